@@ -1,0 +1,19 @@
+# Antlia-SCL build and test entry points
+SHELL := /bin/bash
+ROOT := $(abspath .)
+BUILD ?= $(ROOT)/build
+PYTHON ?= python3
+export TMPDIR ?= /tmp
+
+VERILATOR ?= verilator
+VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique
+RTL_F := rtl/atl.f
+
+.PHONY: all lint test elab mutants model synth pnr clean
+
+all: lint test elab
+
+include $(wildcard dv/unit/*/unit.mk)
+
+clean:
+	rm -rf $(BUILD)

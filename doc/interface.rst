@@ -1,0 +1,688 @@
+Antlia-SCL interface specification
+==================================
+
+Antlia-SCL decodes the PDCCH candidates of a slot with CRC-aided successive-cancellation
+list decoding and writes one result record per candidate. Software loads the LLRs of the
+slot's CCEs over an AXI4-Stream port, programs the slot through APB registers, places a
+table of candidate descriptors in memory and writes ``SLOT_START``. The block fetches the
+descriptors, decodes every candidate and writes the records back over AXI.
+
+This document gives everything that is seen at the ports. A testbench and a reference
+model can be written from it alone.
+
+Ports
+-----
+
+The block has one clock and one synchronous, active-low reset. Every port except
+``qreq_n`` is synchronous to ``clk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 575 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``paddr``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 byte strobes
+   * - ``pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pready``, ``pslverr``
+     - out
+     - 1
+     - APB4 response
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - 1
+     - LLR stream handshake
+   * - ``s_axis_tdata``
+     - in
+     - 128
+     - Sixteen LLRs
+   * - ``s_axis_tkeep``
+     - in
+     - 16
+     - Byte keep
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - Last beat of a CCE
+   * - ``s_axis_tuser``
+     - in
+     - 8
+     - ``{half, store CCE}``
+   * - ``m_axi_aw*``
+     - out/in
+     - 
+     - Write address: ``awvalid``, ``awready``, ``awid[3:0]``, ``awaddr[39:0]``, ``awlen[7:0]``,
+       ``awsize[2:0]``, ``awburst[1:0]``, ``awcache[3:0]``, ``awprot[2:0]``
+   * - ``m_axi_w*``
+     - out/in
+     - 
+     - Write data: ``wvalid``, ``wready``, ``wdata[127:0]``, ``wstrb[15:0]``, ``wlast``
+   * - ``m_axi_b*``
+     - in/out
+     - 
+     - Write response: ``bvalid``, ``bready``, ``bid[3:0]``, ``bresp[1:0]``
+   * - ``m_axi_ar*``
+     - out/in
+     - 
+     - Read address: ``arvalid``, ``arready``, ``arid[3:0]``, ``araddr[39:0]``, ``arlen[7:0]``,
+       ``arsize[2:0]``, ``arburst[1:0]``, ``arcache[3:0]``, ``arprot[2:0]``
+   * - ``m_axi_r*``
+     - in/out
+     - 
+     - Read data: ``rvalid``, ``rready``, ``rid[3:0]``, ``rdata[127:0]``, ``rresp[1:0]``, ``rlast``
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt
+   * - ``qreq_n``
+     - in
+     - 1
+     - Q-channel request, asynchronous
+   * - ``qaccept_n``, ``qdeny``, ``qactive``
+     - out
+     - 1
+     - Q-channel response and activity
+
+Every AXI transaction uses ID 0, ``awsize``/``arsize`` 4 (16 bytes), ``INCR`` bursts,
+``cache`` ``4'b0011`` and ``prot`` ``3'b000``. Write strobes are all ones.
+
+Reset
+-----
+
+``rst_n`` is sampled on the rising edge of ``clk``. While it is low, and in the cycle in which
+it is first seen high, the block accepts nothing and starts nothing: ``pready``,
+``s_axis_tready``, ``arvalid``, ``awvalid``, ``wvalid`` and ``irq`` are low, ``bready`` and
+``rready`` are low, ``qaccept_n`` is high and ``qdeny`` and ``qactive`` are low. From the second
+cycle after reset the ports work normally, and an APB access or a stream beat presented then
+is taken.
+
+Reset clears every register to the value in the register map, both slot contexts, both LLR
+store written maps, the status FIFO, the construction cache and every counter. A reset during
+traffic abandons every slot and every AXI transaction, so the AXI subordinate must be reset
+with the block. There is one clock domain, so there is no partial reset.
+
+LLR stream
+----------
+
+One packet carries one CCE of one LLR store half. It has seven beats of sixteen signed 8-bit
+LLRs, LLR ``i`` of a beat in ``tdata[8i+7:8i]``. Beats 0 to 5 carry sixteen LLRs with
+``tkeep = 16'hffff``, and beat 6 carries twelve with ``tkeep = 16'h0fff`` and ``tlast`` high.
+``tuser[6:0]`` is the store CCE and ``tuser[7]`` the half. A positive LLR favours bit 0.
+
+The 108 LLRs of a packet are the CCE's six REGs, eighteen LLRs per REG. Word ``w`` (0 to 5) of
+the CCE with CORESET index ``j`` is REG ``(w mod B)`` of REG bundle ``f(6j/B + floor(w/B))``,
+where ``B`` is the bundle size and ``f`` the CCE-to-REG mapping of 3GPP TS 38.211 section
+7.3.2.2. The eighteen LLRs of a REG are its nine data resource elements in increasing
+subcarrier order, two LLRs each (the bits ``b(2i)`` and ``b(2i+1)`` of the QPSK symbol).
+The store CCE of CORESET CCE ``j`` is the CORESET's store base plus ``j``.
+
+For example, a one-symbol CORESET of 48 REGs with ``B = 2``, ``R = 2`` and shift 0 has
+``f(0) = 0``, ``f(1) = 12`` and ``f(2) = 1``. CCE 0 is sent as REGs 0, 1, 24, 25, 2 and 3.
+
+Each LLR is saturated to 6 bits (symmetric, -31 to +31) and stored. A beat is taken only
+when the named half is filling. Beats for a sealed half wait with ``s_axis_tready`` low until
+that half is released. A CCE may be written again while its half fills, and the last
+packet wins.
+
+A packet is malformed when ``tlast`` comes on a beat other than beat 6, ``tlast`` is missing on
+beat 6, ``tkeep`` differs from the value above, or ``tuser`` changes inside the packet. A
+malformed packet is dropped whole, its CCE is left as it was, ``CNT_STREAM_ERR`` counts it and
+the ``STREAM_ERR`` cause is raised. When ``tlast`` is missing, the packet ends after beat 6
+and the next beat starts a new packet. When ``tlast`` comes early, the packet ends with that
+beat. When ``tuser`` changes, the packet still ends on its ``tlast``.
+
+Slots
+-----
+
+Software writes the next-slot registers and then ``SLOT_START``. An accepted start copies
+the next-slot registers into a free slot context, seals the named LLR half and increments the
+slot sequence number, which is carried into every record and status word of the slot. The
+next-slot registers may be rewritten at once, and the change reaches only later slots. An
+RNTI written while a slot decodes therefore never affects that slot.
+
+A start is refused in the following cases, checked in this order:
+
+1. The named half is sealed. ``CNT_HALF_REFUSED`` counts it and ``HALF_REFUSED`` is raised.
+2. Both slot contexts are busy. ``CNT_START_REFUSED`` counts it and ``TABLE_OVERRUN`` is raised.
+
+A refused start changes nothing else. A table count over 64 is accepted as 64,
+``CNT_TABLE_OVERRUN`` counts it and ``TABLE_OVERRUN`` is raised.
+
+The block fetches the slot's descriptors from the table address, 16 bytes each, in ``INCR``
+bursts of at most 16 beats that never cross a 4 KB boundary, with at most two bursts
+outstanding. Slots are processed in the order they were started. The slot ends when every
+entry has its record written and its write response received, and no preparation for the
+slot is still reading its LLR half. Then the context and the half are released, the half's
+written map is cleared and ``SLOT_DONE`` is raised. A slot with a table count of 0 ends
+without any AXI traffic.
+
+Descriptors
+-----------
+
+A descriptor is 16 bytes, one AXI beat, little endian. Entry ``i`` is at table address
+``+ 16i``. The low four bits of the table address are taken as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 1:0
+     - ``coreset``
+     - CORESET index
+   * - 14:8
+     - ``first_cce``
+     - First CCE of the candidate inside the CORESET
+   * - 18:16
+     - ``al``
+     - Aggregation level code, 0 to 4 for AL 1, 2, 4, 8 and 16
+   * - 31:24
+     - ``a``
+     - Payload size A
+   * - 62:32
+     - ``c_init``
+     - Scrambling initialization of 3GPP TS 38.211 section 7.3.2.3
+   * - 71:64
+     - ``rnti_mask``
+     - RNTIs of the slot's table to check
+   * - 75:72
+     - ``ss``
+     - Search space, selects the starting list size
+   * - others
+     - reserved
+     - Ignored
+
+An entry is ``INVALID`` and is not decoded when any of the following holds: ``al`` above 4,
+``a`` outside 12 to 140, ``K = A + 24`` above ``E = 108 x AL``, ``rnti_mask`` zero,
+``first_cce + AL`` above the CORESET's CCE count, or the CORESET's CCE count zero, its store
+range above CCE 128 or, for an interleaved CORESET, ``6 x CCE count`` not a multiple of
+``B x R``. An entry whose store CCEs are not all written in the slot's half is
+``LLR_MISSING`` and is not decoded. A descriptor beat returned with an error response makes
+its entry ``DESC_ERROR``.
+
+Candidate processing
+--------------------
+
+Every valid candidate with all its CCEs written is decoded. Its LLRs go through the steps
+below, which the reference model follows exactly.
+
+Gather
+~~~~~~
+
+The candidate's REGs are the six REGs of each of its AL CCEs, found with the mapping above.
+REG ``rho`` of the CORESET lies in resource block ``floor(rho / D)`` and symbol ``rho mod D``,
+where ``D`` is the duration, because REGs are numbered time first. The candidate's REGs are
+read in increasing symbol, and within a symbol in increasing resource block, which is the
+order of 3GPP TS 38.211 section 7.3.2.5. Each contributes its eighteen LLRs in stored order.
+This gives ``E = 108 x AL`` LLRs ``r(0)`` to ``r(E-1)``, each a 6-bit value.
+
+For a non-interleaved CORESET ``f(x) = x`` and ``B = 6``. For an interleaved one,
+``f(x) = (rC + c + n_shift) mod (6 x CCE count / B)`` with ``x = cR + r``, ``r`` from 0 to
+``R - 1``, and ``C = 6 x CCE count / (B x R)``.
+
+Descrambling
+~~~~~~~~~~~~
+
+The Gold sequence ``c(i)`` of 3GPP TS 38.211 section 5.2.1 with the descriptor's ``c_init``
+negates ``r(i)`` wherever ``c(i) = 1``. The result is widened to 8 bits, ``s(i)``.
+
+Rate recovery
+~~~~~~~~~~~~~
+
+``K = A + 24``, ``E = 108 x AL`` and the mother code size ``N = 2^n`` follow 3GPP TS 38.212
+section 5.3.1 with ``n_max = 9``::
+
+    n1 = ceil(log2 E) - 1   if 8E <= 9 x 2^(ceil(log2 E) - 1) and 16K < 9E
+    n1 = ceil(log2 E)       otherwise
+    n2 = ceil(log2 8K)
+    n  = max(min(n1, n2, 9), 5)
+
+The mode is repetition when ``E >= N``, puncturing when ``E < N`` and ``16K <= 7E``, and
+shortening otherwise. A vector ``y(0)`` to ``y(N-1)`` of 8-bit values is built:
+
+- Repetition: ``y`` starts at zero and ``s(i)`` is added to ``y(i mod N)`` with saturation to
+  +-127 (at AL 16 no sum exceeds 124, so the order does not matter).
+- Puncturing: ``y(n) = 0`` for ``n < N - E`` and ``y(i + N - E) = s(i)``.
+- Shortening: ``y(i) = s(i)`` for ``i < E`` and ``y(n) = +127`` for ``n >= E``.
+
+Sub-block deinterleaving of 3GPP TS 38.212 section 5.4.1.1 then gives the channel LLRs
+``d(J(n)) = y(n)`` with ``J(n) = P(floor(32n / N)) x N/32 + (n mod N/32)``. There is no
+coded-bit interleaver in the downlink.
+
+Code construction
+~~~~~~~~~~~~~~~~~
+
+The information set follows 3GPP TS 38.212 section 5.3.1.2 with ``n_PC = 0``. The reliability
+sequence restricted to indices below ``N`` is scanned from the most reliable end, and the
+first ``K`` indices outside the pre-frozen set are the information positions. The
+pre-frozen set is empty for repetition. For puncturing it holds ``J(n)`` for ``n < N - E``
+and the indices below ``T``, with ``T = 3N/4 - floor(E/2)`` when ``E >= 3N/4`` and
+``T = 9N/16 - floor(E/4)`` otherwise. For shortening it holds ``J(n)`` for ``n >= E``.
+
+The CRC-coded block ``c(0)`` to ``c(K-1)`` is the payload ``a(0)`` to ``a(A-1)`` followed by the
+24 CRC bits. The CRC is CRC24C over 24 ones followed by the payload, with the ones then
+removed, and its last 16 bits are XORed with the RNTI, MSB first (3GPP TS 38.212 section
+7.3.2). The downlink CRC interleaver ``Pi`` is taken from the 164-entry pattern of section
+5.3.1.1 by keeping, in order, the entries not below ``164 - K`` and subtracting ``164 - K``.
+The ``j``-th information position in increasing index order carries ``c(Pi(j))``.
+
+Decoding
+~~~~~~~~
+
+The decoder is SC list decoding over the tree of ``G_N``, leaves in increasing index order,
+with list size ``L`` of 2, 4 or 8. All arithmetic below is exact and the model reproduces it
+bit for bit.
+
+Each live path holds LLRs and partial sums. At a node of size ``2^s`` with input LLRs
+``alpha``, the left child gets ``f(alpha(i), alpha(i + 2^(s-1)))`` and, once the left child's
+partial sums ``beta_l`` are known, the right child gets
+``g(alpha(i), alpha(i + 2^(s-1)), beta_l(i))``. The node's partial sums are
+``[beta_l XOR beta_r, beta_r]``. The root's input is ``d``.
+
+- ``f(a, b)`` has magnitude ``min(|a|, |b|)`` and is negative when exactly one of ``a`` and
+  ``b`` is negative.
+- ``g(a, b, u)`` is ``b + a`` when ``u = 0`` and ``b - a`` when ``u = 1``, saturated to +-127.
+
+Each path has a slot from 0 to ``L - 1`` and a relative metric ``pm`` of 12 bits. The decoder
+also holds one offset of 16 bits that saturates at 65535. A decode starts with only slot 0
+live, ``pm = 0`` and offset 0. At a leaf with LLR ``lambda`` on each live path:
+
+- Frozen leaf. Every path takes bit 0 with penalty ``|lambda|`` when ``lambda < 0`` and 0
+  otherwise. With ``dmin`` the smallest penalty over the live paths, each path's metric
+  becomes ``min(pm + penalty - dmin, 4095)`` and ``dmin`` is added to the offset.
+- Information leaf. Every live path ``p`` offers two children. Child ``c = 0`` takes the hard
+  decision (1 when ``lambda < 0``, else 0) with metric ``pm``. Child ``c = 1`` takes the other
+  bit with metric ``min(pm + |lambda|, 4095)``. Every child gets the key
+  ``{dead, metric, p, c}``, where ``dead`` is 1 for the children of slots that are not live.
+  The ``L`` children with the smallest keys, compared as unsigned numbers in that field
+  order, survive if they are not dead. So ``min(L, 2 x live)`` paths survive.
+- Slots after a fork. A parent with one surviving child keeps it in its own slot. A parent
+  with two keeps child 0 in its slot, and the child 1 clones take the lowest free slots in
+  increasing order of parent slot. A free slot is one whose parent has no surviving child or
+  which was not live.
+- Normalization after a fork. The smallest surviving metric is subtracted from every
+  surviving metric and added to the offset.
+
+A path's absolute metric is ``min(offset + pm, 65535)``.
+
+CRC checks
+~~~~~~~~~~
+
+Each path keeps its decoded payload bits, a 24-bit remainder, a pass flag and an RNTI mask.
+The remainder starts at the contribution of the 24 leading ones for this ``A``, and each
+payload bit ``a(i) = 1`` adds (XOR) the remainder of ``x^(A + 23 - i)``. The flag starts at 1
+and the mask at the descriptor's ``rnti_mask`` (after merging, the union). When an
+information leaf carries CRC bit ``r`` (``Pi(j) = A + r``), every surviving path compares its
+decided bit with remainder bit ``r`` (bit ``r`` is the coefficient of ``x^(23 - r)``). For
+``r < 8`` a mismatch clears the flag. For ``r >= 8`` each RNTI ``k`` stays in the mask only if
+the bit equals remainder bit ``r`` XOR bit ``r - 8`` of RNTI ``k`` counted from its MSB. The
+state of a clone is a copy of its parent's. A path passes while its flag is 1 and its mask
+is not zero.
+
+The first time a check leaves no live path passing, the escalation metric is captured as
+the smallest absolute metric over the live paths. When early termination is enabled for
+the slot, the decode stops there. Otherwise it goes on to the last leaf.
+
+After the last leaf the passing paths are the candidates. The winner is the passing path
+with the smallest ``pm``, ties to the lower slot, and its RNTI is the lowest index in its
+mask. The record then reports ``FOUND`` with the winner's payload, RNTI index and absolute
+metric. With no passing path the job is not found and the record carries the escalation
+metric, which is therefore the same with early termination on or off.
+
+List size and escalation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The starting list size of a job is the list size of its search space, from the slot's
+``SS_LSIZE`` register. When a job is not found at ``L < 8``, escalation is enabled in the slot,
+the search space starts at ``L = 2`` and the escalation metric is below the slot's threshold,
+the job is decoded again at ``L = 8`` from the same LLRs. The second decode gives the
+record, which then shows list size 8 and the escalated flag.
+
+Search order, merging and early stop
+------------------------------------
+
+Entries with the same store CCE, AL, A and ``c_init`` are one job. The job checks the union
+of their RNTI masks, starts at the largest list size among their search spaces, and
+escalates when any of them starts at ``L = 2``. Each of its entries reports ``FOUND`` when the
+winning RNTI is in the entry's own mask and ``NOT_FOUND`` otherwise. Invalid entries,
+``LLR_MISSING`` entries and entries with a descriptor error never merge.
+
+A slot's first job is decoded only after its last descriptor beat has arrived. Jobs are
+decoded in descending AL, and in table order of their first entry within an AL.
+
+A found DCI marks its CCEs in the slot's found map, except that an AL 16 job marks only its
+first eight CCEs, because an AL 8 DCI repeated over them decodes at AL 16 too. A job whose
+CCEs overlap the map when its turn comes is not decoded and its entries report ``SKIPPED``.
+
+Each job adds one to the found count of its winning RNTI only. When at least one RNTI has a
+nonzero expected count and every such RNTI has reached it, the slot stops, and the entries
+not yet decoded report ``SKIPPED``.
+
+When the budget is nonzero and that many cycles have passed since the slot's start was
+accepted, the job in the decoder is aborted and it and every entry not yet decoded report
+``BUDGET``. ``CNT_BUDGET`` counts the slot and ``BUDGET`` is raised.
+
+Results
+-------
+
+Every table entry gets exactly one record of 32 bytes at result address ``+ 32 x entry``,
+written as one burst of two beats. The low five bits of the result address are taken as
+zero. Records may be written in any order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 139:0
+     - ``payload``
+     - ``a(i)`` in bit ``i`` when found, else zero
+   * - 143:140
+     - reserved
+     - Zero
+   * - 147:144
+     - ``status``
+     - Outcome, below
+   * - 150:148
+     - ``rnti_idx``
+     - Winning RNTI index when found, else zero
+   * - 151
+     - ``escalated``
+     - The job was decoded again at L = 8
+   * - 153:152
+     - ``lsize``
+     - List size of the decode that gave the result (1, 2, 3 for L = 2, 4, 8), zero when
+       not decoded
+   * - 159:154
+     - ``entry``
+     - Table entry index
+   * - 175:160
+     - ``metric``
+     - Absolute metric of the winner when found, the escalation metric when not found,
+       else zero
+   * - 191:176
+     - ``cycles``
+     - Cycles from the job's first decode start to its result, saturating, zero when not
+       decoded
+   * - 199:192
+     - ``a``
+     - Payload size of the entry
+   * - 215:208
+     - ``seq``
+     - Slot sequence number
+   * - 239:224
+     - ``rnti``
+     - Winning RNTI value when found, else zero
+   * - others
+     - reserved
+     - Zero
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Status
+     - Meaning
+   * - 0
+     - ``NOT_FOUND``
+     - Decoded, no RNTI of the entry passed
+   * - 1
+     - ``FOUND``
+     - Decoded, the winning RNTI is in the entry's mask
+   * - 2
+     - ``SKIPPED``
+     - Not decoded, the slot stopped early or the candidate overlaps a found DCI
+   * - 3
+     - ``BUDGET``
+     - Aborted or not decoded because the cycle budget ran out
+   * - 4
+     - ``INVALID``
+     - Descriptor invalid
+   * - 5
+     - ``LLR_MISSING``
+     - A CCE of the candidate was not written
+   * - 6
+     - ``DESC_ERROR``
+     - The descriptor read returned an error
+
+After a record's write response, a status word is pushed into the 64-entry status FIFO:
+``[5:0]`` entry, ``[9:6]`` status, ``[12:10]`` RNTI index, ``[23:16]`` slot sequence and
+``[31]`` valid. A word that finds the FIFO full is dropped, ``CNT_FIFO_OVERFLOW`` counts it and
+``FIFO_OVERFLOW`` is raised. The record is written regardless. A record whose write returns
+an error response is not retried. ``CNT_RESULT_ERR`` counts it, ``RESULT_ERR`` is raised and
+its status word is still pushed.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. ``pready`` is high in the access phase of every
+transfer, so there are no wait states. ``pstrb`` selects the bytes written. Reserved bits
+read as zero. A write to a read-only register is ignored without error. An access to an
+address not listed returns ``pslverr`` and reads zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x41544C01
+     - Block identifier and version
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - ``[0]`` Q-channel policy: 0 drains and accepts, 1 denies while work is pending
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - ``[1:0]`` context busy, ``[3:2]`` half sealed, ``[4]`` decoder busy, ``[14:8]`` status
+       FIFO level, ``[23:16]`` sequence of the last accepted start
+   * - 0x00C
+     - ``SLOT_START``
+     - WO
+     - 
+     - Writing ``[0] = 1`` requests a slot start
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - One bit per cause, below
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - One bit per cause
+   * - 0x018
+     - ``STATUS_POP``
+     - RO
+     - 
+     - Reading returns the oldest status word and removes it. An empty FIFO reads zero.
+   * - 0x100
+     - ``NS_TABLE_ADDR_LO``
+     - RW
+     - 0
+     - Table address ``[31:0]``
+   * - 0x104
+     - ``NS_TABLE_ADDR_HI``
+     - RW
+     - 0
+     - Table address ``[39:32]`` in ``[7:0]``
+   * - 0x108
+     - ``NS_TABLE_COUNT``
+     - RW
+     - 0
+     - ``[7:0]`` number of entries
+   * - 0x10C
+     - ``NS_RESULT_ADDR_LO``
+     - RW
+     - 0
+     - Result address ``[31:0]``
+   * - 0x110
+     - ``NS_RESULT_ADDR_HI``
+     - RW
+     - 0
+     - Result address ``[39:32]`` in ``[7:0]``
+   * - 0x114
+     - ``NS_SLOT_CFG``
+     - RW
+     - 0
+     - ``[0]`` LLR half, ``[1]`` early termination, ``[2]`` escalation
+   * - 0x118
+     - ``NS_ESC_THRESHOLD``
+     - RW
+     - 0
+     - ``[15:0]`` escalation threshold
+   * - 0x11C
+     - ``NS_BUDGET``
+     - RW
+     - 0
+     - ``[23:0]`` cycle budget from ``SLOT_START``, 0 for none
+   * - 0x120
+     - ``NS_SS_LSIZE``
+     - RW
+     - 0
+     - Two bits per search space ``s`` in ``[2s+1:2s]``: 1, 2, 3 for L = 2, 4, 8; 0 means 8
+   * - 0x140 + 4k
+     - ``NS_RNTI[k]``
+     - RW
+     - 0
+     - ``[15:0]`` RNTI ``k``, ``[27:24]`` expected DCI count, k from 0 to 7
+   * - 0x180 + 8c
+     - ``NS_CORESET_GEOM[c]``
+     - RW
+     - 0
+     - ``[6:0]`` store base CCE, ``[15:8]`` CCE count, ``[17:16]`` duration, ``[22:20]`` bundle
+       size, ``[24]`` interleaved, ``[30:28]`` R, c from 0 to 3
+   * - 0x184 + 8c
+     - ``NS_CORESET_SHIFT[c]``
+     - RW
+     - 0
+     - ``[8:0]`` shift index
+   * - 0x200 to 0x230
+     - Counters
+     - RW
+     - 0
+     - 16-bit saturating, any write clears
+
+The counters are, in address order from 0x200: ``CNT_STREAM_ERR``, ``CNT_START_REFUSED``,
+``CNT_HALF_REFUSED``, ``CNT_TABLE_OVERRUN``, ``CNT_DESC_ERR``, ``CNT_INVALID``,
+``CNT_LLR_MISSING``, ``CNT_RESULT_ERR``, ``CNT_FIFO_OVERFLOW``, ``CNT_BUDGET``,
+``CNT_ESCALATED``, ``CNT_DCI_FOUND`` and ``CNT_SLOTS_DONE``. ``CNT_DESC_ERR`` counts descriptor
+beats with an error response and ``CNT_BUDGET`` counts slots whose budget ran out.
+
+Interrupts
+----------
+
+``irq`` is the OR of ``IRQ_STATUS AND IRQ_ENABLE``. A cause sets its bit whether or not it
+is enabled, and writing 1 clears it. When a cause event and a clearing write meet in one
+cycle, the bit stays set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Raised when
+   * - 0
+     - ``SLOT_DONE``
+     - A slot ended
+   * - 1
+     - ``DCI_FOUND``
+     - A ``FOUND`` record was written
+   * - 2
+     - ``STATUS_AVAIL``
+     - A status word was pushed
+   * - 3
+     - ``STREAM_ERR``
+     - A malformed packet was dropped
+   * - 4
+     - ``TABLE_OVERRUN``
+     - A start was refused with both contexts busy, or a count was truncated
+   * - 5
+     - ``HALF_REFUSED``
+     - A start named a sealed half
+   * - 6
+     - ``DESC_ERR``
+     - A descriptor read returned an error
+   * - 7
+     - ``RESULT_ERR``
+     - A record write returned an error
+   * - 8
+     - ``FIFO_OVERFLOW``
+     - A status word was dropped
+   * - 9
+     - ``BUDGET``
+     - A slot's cycle budget ran out
+
+Requests that meet
+------------------
+
+- APB write to a next-slot register and ``SLOT_START`` in consecutive cycles: the start copies
+  the value written before it. Only one APB transfer completes per two cycles, so they never
+  meet in one cycle.
+- ``SLOT_START`` and a slot end in one cycle: the end is applied first, so a context or half
+  freed in that cycle is available to the start.
+- Stream beat for a half and ``SLOT_START`` sealing that half in one cycle: the beat is
+  written and the half is sealed after it. A packet in progress when its half is sealed
+  completes its remaining beats only after the half is released, so a packet never straddles
+  a start. Software must not start a slot before its LLRs are sent.
+- Two records of one slot: the order of record writes and of status words is free.
+- A cause event and a W1C write to its bit: the bit stays set.
+- A counter increment and a clearing write in one cycle: the counter reads 0 afterwards and
+  the event is lost.
+- Status FIFO push and ``STATUS_POP`` read in one cycle: both happen. A pop of an empty FIFO
+  reads zero and changes nothing.
+
+Q-channel
+---------
+
+``qreq_n`` is asynchronous and passes a two-flop synchronizer before use. ``qaccept_n``,
+``qdeny`` and ``qactive`` come from flops. ``qactive`` is high while any slot is pending,
+``s_axis_tvalid`` is high or ``psel`` is high.
+
+With ``CTRL[0] = 0`` a request is accepted after a drain. No new job is prepared and no
+descriptor is fetched, the job in the decoder and the prepared job are decoded and their
+records written, outstanding AXI transactions complete and the stream is held off. Then
+``qaccept_n`` falls. The construction cache is invalidated on acceptance. All other state is
+kept. When ``qreq_n`` rises, ``qaccept_n`` rises and work resumes. With ``CTRL[0] = 1`` a request
+that finds a slot pending is denied with ``qdeny``, which falls after ``qreq_n`` rises.

@@ -1,0 +1,27 @@
+// List-size decisions asked of the power unit by the scheduler.
+interface atl_esc_if;
+  import atl_pkg::*;
+
+  // Starting list size of a job from its search spaces
+  lsize_e ss_lsize;  // largest list size over the job's entries
+  logic starts_at_2;  // some entry's search space starts at L = 2
+  lsize_e job_lsize;
+
+  // Escalation of a job that was not found
+  lsize_e dec_lsize;
+  logic esc_enable;
+  logic esc_valid;
+  metric_t esc_metric;
+  metric_t esc_threshold;
+  logic escalate;
+
+  modport sched(
+      output ss_lsize, starts_at_2, dec_lsize, esc_enable, esc_valid, esc_metric, esc_threshold,
+      input job_lsize, escalate
+  );
+
+  modport pwr(
+      input ss_lsize, starts_at_2, dec_lsize, esc_enable, esc_valid, esc_metric, esc_threshold,
+      output job_lsize, escalate
+  );
+endinterface

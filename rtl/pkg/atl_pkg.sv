@@ -1,0 +1,325 @@
+// Widths, encodings and shared functions of the Antlia-SCL decoder.
+package atl_pkg;
+
+  // ARCHITECTURAL LIMITS
+  localparam int unsigned NMaxLog2 = 9;  // largest code, N = 512
+  localparam int unsigned NMinLog2 = 5;  // smallest code, N = 32
+  localparam int unsigned NMax = 1 << NMaxLog2;
+  localparam int unsigned LMax = 8;
+  localparam int unsigned LMaxLog2 = 3;
+  localparam int unsigned PeNum = 16;  // f/g elements per path
+  localparam int unsigned PeNumLog2 = 4;
+
+  // LLR AND METRIC FORMATS
+  localparam int unsigned LlrWidth = 8;
+  localparam int signed LlrMax = 127;
+  localparam int unsigned ChLlrWidth = 6;  // LLR store
+  localparam int signed ChLlrMax = 31;
+  localparam int unsigned PmWidth = 12;  // relative path metric
+  localparam int unsigned PmMax = 4095;
+  localparam int unsigned MetricWidth = 16;  // offset plus relative metric
+  localparam int unsigned MetricMax = 65535;
+
+  typedef logic signed [LlrWidth-1:0] llr_t;
+  typedef logic signed [ChLlrWidth-1:0] ch_llr_t;
+  typedef logic [PmWidth-1:0] pm_t;
+  typedef logic [MetricWidth-1:0] metric_t;
+
+  // PAYLOAD, CRC AND CODE SIZES
+  localparam int unsigned AMin = 12;
+  localparam int unsigned AMax = 140;
+  localparam int unsigned CrcWidth = 24;
+  localparam int unsigned CrcMasked = 16;  // low CRC bits XORed with the RNTI
+  localparam int unsigned KMax = AMax + CrcWidth;  // 164
+  localparam int unsigned AWidth = 8;
+  localparam int unsigned KWidth = 8;
+  localparam int unsigned EMax = 1728;
+  localparam int unsigned EWidth = 11;
+  localparam int unsigned NLog2Width = 4;
+
+  typedef logic [AWidth-1:0] a_t;
+  typedef logic [KWidth-1:0] k_t;
+  typedef logic [EWidth-1:0] e_t;
+  typedef logic [AMax-1:0] payload_t;  // bit i is payload bit a_i
+
+  // LLR STORE
+  localparam int unsigned StoreCces = 128;
+  localparam int unsigned CceWidth = 7;
+  localparam int unsigned RegsPerCce = 6;
+  localparam int unsigned LlrsPerReg = 18;
+  localparam int unsigned LlrsPerCce = RegsPerCce * LlrsPerReg;  // 108
+  localparam int unsigned RegWordWidth = LlrsPerReg * ChLlrWidth;  // 108
+  localparam int unsigned StoreWords = StoreCces * RegsPerCce;  // 768 per half
+  localparam int unsigned StoreAddrWidth = 10;
+  localparam int unsigned MaxAlLog2 = 4;
+  localparam int unsigned MaxRegs = RegsPerCce << MaxAlLog2;  // 96 REGs at AL 16
+
+  typedef logic [CceWidth-1:0] cce_t;
+  typedef logic [StoreAddrWidth-1:0] store_addr_t;
+  typedef logic [RegWordWidth-1:0] reg_word_t;
+
+  // Aggregation level, encoded as log2(AL)
+  typedef enum logic [2:0] {
+    AL_1  = 3'd0,
+    AL_2  = 3'd1,
+    AL_4  = 3'd2,
+    AL_8  = 3'd3,
+    AL_16 = 3'd4
+  } al_e;
+
+  // Run-time list size; code 0 is reserved and decodes as L = 8
+  typedef enum logic [1:0] {
+    LSIZE_8_RSVD = 2'd0,
+    LSIZE_2      = 2'd1,
+    LSIZE_4      = 2'd2,
+    LSIZE_8      = 2'd3
+  } lsize_e;
+
+  // CANDIDATES, RNTIS, SEARCH SPACES
+  localparam int unsigned CandMax = 64;
+  localparam int unsigned EntryWidth = 6;
+  localparam int unsigned RntiNum = 8;
+  localparam int unsigned RntiIdxWidth = 3;
+  localparam int unsigned RntiWidth = 16;
+  localparam int unsigned ExpectWidth = 4;
+  localparam int unsigned SsNum = 16;
+  localparam int unsigned SsWidth = 4;
+  localparam int unsigned CoresetNum = 4;
+  localparam int unsigned CoresetWidth = 2;
+  localparam int unsigned CinitWidth = 31;
+  localparam int unsigned CtxNum = 2;
+  localparam int unsigned SeqWidth = 8;
+  localparam int unsigned BudgetWidth = 24;
+  localparam int unsigned CyclesWidth = 16;
+
+  typedef logic [EntryWidth-1:0] entry_t;
+  typedef logic [RntiNum-1:0] rnti_mask_t;
+  typedef logic [RntiIdxWidth-1:0] rnti_idx_t;
+  typedef logic [RntiWidth-1:0] rnti_t;
+  typedef logic [CinitWidth-1:0] cinit_t;
+
+  // CONSTRUCTION CACHE
+  localparam int unsigned CacheEntries = 4;
+  localparam int unsigned CacheIdxWidth = 2;
+
+  // BUSES
+  localparam int unsigned ApbAddrWidth = 12;
+  localparam int unsigned ApbDataWidth = 32;
+  localparam int unsigned AxiAddrWidth = 40;
+  localparam int unsigned AxiDataWidth = 128;
+  localparam int unsigned AxiStrbWidth = AxiDataWidth / 8;
+  localparam int unsigned AxiIdWidth = 4;
+  localparam int unsigned AxisUserWidth = 8;
+  localparam int unsigned AxisBeatLlrs = 16;
+  localparam int unsigned AxisBeatsPerCce = 7;
+  localparam logic [15:0] AxisLastKeep = 16'h0fff;
+
+  // Records, descriptors and status words
+  localparam int unsigned DescBytes = 16;
+  localparam int unsigned RecordBytes = 32;
+  localparam int unsigned StatusFifoDepth = 64;
+
+  // ENTRY OUTCOMES
+  typedef enum logic [3:0] {
+    ST_NOT_FOUND   = 4'd0,
+    ST_FOUND       = 4'd1,
+    ST_SKIPPED     = 4'd2,
+    ST_BUDGET      = 4'd3,
+    ST_INVALID     = 4'd4,
+    ST_LLR_MISSING = 4'd5,
+    ST_DESC_ERROR  = 4'd6
+  } status_e;
+
+  // RATE MATCHING
+  typedef enum logic [1:0] {
+    RM_REPEAT   = 2'd0,
+    RM_PUNCTURE = 2'd1,
+    RM_SHORTEN  = 2'd2
+  } rm_mode_e;
+
+  typedef struct packed {
+    logic [NLog2Width-1:0] n_log2;
+    rm_mode_e mode;
+  } rm_param_t;
+
+  // CORESET GEOMETRY
+  typedef struct packed {
+    cce_t store_base;  // first store CCE of the CORESET
+    logic [7:0] cce_count;  // 1 to 128
+    logic [1:0] duration;  // symbols, 1 to 3
+    logic [2:0] bundle;  // REG bundle size, 2, 3 or 6
+    logic interleaved;
+    logic [2:0] r;  // interleaver size R, 2, 3 or 6
+    logic [8:0] shift;  // n_shift, 0 to 274
+  } coreset_t;
+
+  // SLOT CONTEXT, copied from the next-slot registers by SLOT_START
+  typedef struct packed {
+    logic [AxiAddrWidth-1:0] table_addr;
+    logic [6:0] table_count;  // 0 to 64 after truncation
+    logic [AxiAddrWidth-1:0] result_addr;
+    coreset_t [CoresetNum-1:0] coreset;
+    rnti_t [RntiNum-1:0] rnti;
+    logic [RntiNum-1:0][ExpectWidth-1:0] expected;
+    lsize_e [SsNum-1:0] ss_lsize;
+    metric_t esc_threshold;
+    logic esc_enable;
+    logic et_enable;
+    logic [BudgetWidth-1:0] budget;  // 0 disables the budget
+    logic half;
+    logic [SeqWidth-1:0] seq;
+  } slot_ctx_t;
+
+  // DESCRIPTOR (16 bytes, one AXI beat)
+  typedef struct packed {
+    logic [47:0] reserved_hi;
+    logic [3:0] reserved_ss;
+    logic [SsWidth-1:0] ss;
+    rnti_mask_t rnti_mask;
+    logic reserved_cinit;
+    cinit_t c_init;
+    a_t a;
+    logic [4:0] reserved_al;
+    logic [2:0] al;  // al_e code, others invalid
+    logic reserved_cce;
+    cce_t first_cce;  // inside the CORESET
+    logic [5:0] reserved_cs;
+    logic [CoresetWidth-1:0] coreset;
+  } desc_t;
+
+  // JOB, one unique candidate passed down the pipeline
+  typedef struct packed {
+    entry_t entry;  // first table entry of the job
+    logic ctx;
+    logic half;  // LLR store half
+    logic chan_half;  // channel memory half for preparation
+    logic [CoresetWidth-1:0] coreset;
+    cce_t first_cce;
+    al_e al;
+    a_t a;
+    k_t k;
+    e_t e;
+    rm_param_t rm;
+    cinit_t c_init;
+    rnti_mask_t rnti_mask;
+    lsize_e lsize;
+  } job_t;
+
+  // Decoder outcome for one job
+  typedef struct packed {
+    logic found;
+    rnti_idx_t rnti_idx;
+    payload_t payload;
+    metric_t metric;  // winner metric, or best metric when not found
+    logic esc_valid;  // a CRC check failed on every live path
+    metric_t esc_metric;  // best live metric at that check
+    logic aborted;
+    logic [CyclesWidth-1:0] cycles;
+  } dec_result_t;
+
+  // Result record fields beyond the payload (second beat, bits 127:12)
+  typedef struct packed {
+    logic [15:0] reserved_hi;
+    rnti_t rnti;
+    logic [7:0] reserved_seq;
+    logic [SeqWidth-1:0] seq;
+    logic [7:0] reserved_a;
+    a_t a;
+    logic [CyclesWidth-1:0] cycles;
+    metric_t metric;
+    entry_t entry;
+    lsize_e lsize;
+    logic escalated;
+    rnti_idx_t rnti_idx;
+    status_e status;
+    logic [3:0] reserved_lo;
+  } record_tail_t;
+
+  // Status FIFO word
+  typedef struct packed {
+    logic valid;  // reads as 0 when the FIFO is empty
+    logic [6:0] reserved_hi;
+    logic [SeqWidth-1:0] seq;
+    logic [2:0] reserved_lo;
+    rnti_idx_t rnti_idx;
+    status_e status;
+    logic [1:0] reserved_entry;
+    entry_t entry;
+  } status_word_t;
+
+  // INTERRUPT CAUSES
+  localparam int unsigned CauseNum = 10;
+  localparam int unsigned CAUSE_SLOT_DONE = 0;
+  localparam int unsigned CAUSE_DCI_FOUND = 1;
+  localparam int unsigned CAUSE_STATUS_AVAIL = 2;
+  localparam int unsigned CAUSE_STREAM_ERR = 3;
+  localparam int unsigned CAUSE_TABLE_OVERRUN = 4;
+  localparam int unsigned CAUSE_HALF_REFUSED = 5;
+  localparam int unsigned CAUSE_DESC_ERR = 6;
+  localparam int unsigned CAUSE_RESULT_ERR = 7;
+  localparam int unsigned CAUSE_FIFO_OVERFLOW = 8;
+  localparam int unsigned CAUSE_BUDGET = 9;
+
+  // FUNCTIONS
+  function automatic int unsigned al_cces(al_e al);
+    return 1 << al;
+  endfunction
+
+  function automatic e_t al_to_e(al_e al);
+    return e_t'(LlrsPerCce) << al;
+  endfunction
+
+  function automatic logic al_valid(logic [2:0] al);
+    return al <= 3'(AL_16);
+  endfunction
+
+  function automatic int unsigned lsize_value(lsize_e lsize);
+    case (lsize)
+      LSIZE_2: return 2;
+      LSIZE_4: return 4;
+      default: return 8;
+    endcase
+  endfunction
+
+  // ceil(log2(x)) for 1 <= x <= 2048
+  function automatic logic [NLog2Width-1:0] ceil_log2_e(e_t x);
+    logic [NLog2Width-1:0] result;
+    result = '0;
+    for (int unsigned m = EWidth; m > 0; m--) begin
+      if ({1'b0, x} <= (12'd1 << (m - 1))) result = NLog2Width'(m - 1);
+    end
+    return result;
+  endfunction
+
+  // Mother code size and rate-matching mode (3GPP TS 38.212 sections 5.3.1 and 5.4.1.1)
+  function automatic rm_param_t rm_params(k_t k, e_t e);
+    logic [NLog2Width-1:0] log2_e;
+    logic [NLog2Width-1:0] n1;
+    logic [NLog2Width-1:0] n2;
+    logic [NLog2Width-1:0] n;
+    logic [14:0] e8;
+    logic [14:0] e_half9;
+    e_t k8;
+    rm_param_t result;
+
+    log2_e = ceil_log2_e(e);
+    e8 = {1'b0, e, 3'b000};
+    e_half9 = 15'(9) * (15'(1) << (log2_e - 1));
+    if (e8 <= e_half9 && {3'b000, k, 4'b0000} < 15'(9) * 15'(e)) n1 = log2_e - 1;
+    else n1 = log2_e;
+
+    k8 = {k, 3'b000};
+    n2 = ceil_log2_e(k8);
+
+    n = n1 < n2 ? n1 : n2;
+    if (n > NLog2Width'(NMaxLog2)) n = NLog2Width'(NMaxLog2);
+    if (n < NLog2Width'(NMinLog2)) n = NLog2Width'(NMinLog2);
+
+    result.n_log2 = n;
+    if ({4'b0, e} >= (15'd1 << n)) result.mode = RM_REPEAT;
+    else if ({3'b000, k, 4'b0000} <= 15'(7) * 15'(e)) result.mode = RM_PUNCTURE;
+    else result.mode = RM_SHORTEN;
+    return result;
+  endfunction
+
+endpackage
