@@ -13,7 +13,10 @@ RTL_F := rtl/atl.f
 
 all: lint test elab
 
-include $(wildcard dv/unit/*/unit.mk)
+TESTS :=
+include $(wildcard dv/model/unit.mk dv/unit/*/unit.mk dv/tb/unit.mk)
+
+test: $(TESTS)
 
 clean:
 	rm -rf $(BUILD)
