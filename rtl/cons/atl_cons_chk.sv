@@ -1,0 +1,155 @@
+// Assertions for code construction and its cache.
+module atl_cons_chk
+  import atl_pkg::*;
+#(
+    parameter int unsigned ChunkLanes = 32,
+    parameter int unsigned BuildCycleLimit = 128
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // JOB HANDSHAKE
+    input logic cons_valid,
+    input logic cons_ready,
+    input logic cons_done,
+    input logic [CacheIdxWidth-1:0] cons_entry,
+    input logic cons_busy,
+    input logic [CacheEntries-1:0] cons_lock,
+    input logic cancel,
+    input logic invalidate,
+
+    // CACHE STATE
+    input logic [CacheEntries-1:0] tag_valid,
+    input k_t tag_k[CacheEntries],
+    input e_t tag_e[CacheEntries],
+    input k_t key_k,
+    input e_t key_e,
+    input logic building,
+    input logic build_finish,
+    input logic [CacheIdxWidth-1:0] build_entry,
+
+    // ENTRY WRITES
+    input logic frozen_we,
+    input logic [ChunkLanes-1:0] frozen_wdata,
+    input logic pi_we,
+
+    // READ PORT
+    input logic rd_frozen_en,
+    input logic rd_pi_en,
+    input logic [CacheIdxWidth-1:0] rd_entry
+);
+
+  localparam int unsigned ChunkNum = NMax / ChunkLanes;
+
+  logic accept;
+  logic pending;  // accepted, neither done nor cancelled
+  logic [NMaxLog2:0] info_count;
+  logic [NMaxLog2:0] chunk_count;
+  logic [7:0] wait_cycles;
+
+  assign accept = cons_valid && cons_ready;
+
+  // Failures are counted, so a testbench that raises the error limit can report them. Only the
+  // first few are printed to keep a broken run readable.
+  localparam int unsigned PrintLimit = 20;
+  int unsigned failures = 0;
+
+  function automatic void fail(string name);
+    failures++;
+    if (failures <= PrintLimit) $error("%s", name);
+  endfunction
+
+  // MODEL STATE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= 1'b0;
+      wait_cycles <= '0;
+    end else begin
+      if (accept) pending <= 1'b1;
+      else if (cons_done || (cancel && cons_busy)) pending <= 1'b0;
+      if (!pending || &cons_lock) wait_cycles <= '0;
+      else if (wait_cycles != '1) wait_cycles <= wait_cycles + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !building) begin
+      info_count  <= '0;
+      chunk_count <= '0;
+    end else if (frozen_we) begin
+      info_count  <= info_count + ($bits(info_count))'($countones(~frozen_wdata));
+      chunk_count <= chunk_count + 1'b1;
+    end
+  end
+
+  // HANDSHAKES
+  a_ready_only_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cons_ready == (!cons_busy && !cancel))
+  else fail("a_ready_only_idle");
+
+  a_busy_while_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) cons_busy |-> pending)
+  else fail("a_busy_while_pending");
+
+  a_done_needs_job :
+  assert property (@(posedge clk) disable iff (!rst_n) cons_done |-> pending && !cons_busy)
+  else fail("a_done_needs_job");
+
+  a_done_after_build :
+  assert property (@(posedge clk) disable iff (!rst_n) build_finish |=> cons_done)
+  else fail("a_done_after_build");
+
+  a_bounded_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_cycles) <= BuildCycleLimit)
+  else fail("a_bounded_wait");
+
+  a_done_entry_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cons_done |-> tag_valid[cons_entry] && tag_k[cons_entry] == key_k &&
+          tag_e[cons_entry] == key_e)
+  else fail("a_done_entry_matches");
+
+  // LOCKS
+  a_locked_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (frozen_we || pi_we) |-> !cons_lock[build_entry])
+  else fail("a_locked_not_written");
+
+  a_locked_building :
+  assert property (@(posedge clk) disable iff (!rst_n) building |-> !cons_lock[build_entry])
+  else fail("a_locked_building");
+
+  for (genvar i = 0; i < CacheEntries; i++) begin : g_entry
+    a_locked_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cons_lock[i] && tag_valid[i] |=> tag_valid[i])
+    else fail("a_locked_kept");
+
+    a_invalidate_drops :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        invalidate && !cons_lock[i] && !(build_finish && build_entry == i) |=> !tag_valid[i])
+    else fail("a_invalidate_drops");
+
+    for (genvar j = i + 1; j < CacheEntries; j++) begin : g_other
+      a_unique_key :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(tag_valid[i] && tag_valid[j] && tag_k[i] == tag_k[j] && tag_e[i] == tag_e[j]))
+      else fail("a_unique_key");
+    end
+  end
+
+  // BUILD RESULT
+  a_k_unfrozen :
+  assert property (@(posedge clk) disable iff (!rst_n) build_finish |-> info_count == ($bits(
+      info_count
+  ))'(key_k) && chunk_count == ($bits(
+      chunk_count
+  ))'(ChunkNum))
+  else fail("a_k_unfrozen");
+
+  a_no_read_while_built :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      building && (rd_frozen_en || rd_pi_en) |-> rd_entry != build_entry)
+  else fail("a_no_read_while_built");
+
+endmodule
