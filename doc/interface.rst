@@ -478,7 +478,8 @@ zero. Records may be written in any order.
      - ``DESC_ERROR``
      - The descriptor read returned an error
 
-After a record's write response, a status word is pushed into the 64-entry status FIFO:
+``DCI_FOUND`` and ``CNT_DCI_FOUND`` follow the write response of a ``FOUND`` record, whether
+that response is an error or not. After a record's write response, a status word is pushed into the 64-entry status FIFO:
 ``[5:0]`` entry, ``[9:6]`` status, ``[12:10]`` RNTI index, ``[23:16]`` slot sequence and
 ``[31]`` valid. A word that finds the FIFO full is dropped, ``CNT_FIFO_OVERFLOW`` counts it and
 ``FIFO_OVERFLOW`` is raised. The record is written regardless. A record whose write returns
@@ -491,7 +492,11 @@ Registers
 Registers are 32 bits wide at word addresses. ``pready`` is high in the access phase of every
 transfer, so there are no wait states. ``pstrb`` selects the bytes written. Reserved bits
 read as zero. A write to a read-only register is ignored without error. An access to an
-address not listed returns ``pslverr`` and reads zero.
+address not listed, or not a multiple of four, returns ``pslverr`` and reads zero.
+
+The first accepted start gets sequence number 1. The context keeps the table address with
+its low four bits cleared and the result address with its low five bits cleared. Any write
+to a counter clears it, whatever ``pstrb`` holds.
 
 .. list-table::
    :header-rows: 1
@@ -670,8 +675,8 @@ Requests that meet
 - A cause event and a W1C write to its bit: the bit stays set.
 - A counter increment and a clearing write in one cycle: the counter reads 0 afterwards and
   the event is lost.
-- Status FIFO push and ``STATUS_POP`` read in one cycle: both happen. A pop of an empty FIFO
-  reads zero and changes nothing.
+- Status FIFO push and ``STATUS_POP`` read in one cycle: both happen, also when the FIFO is
+  full. A pop of an empty FIFO reads zero and changes nothing.
 
 Q-channel
 ---------
@@ -685,4 +690,5 @@ descriptor is fetched, the job in the decoder and the prepared job are decoded a
 records written, outstanding AXI transactions complete and the stream is held off. Then
 ``qaccept_n`` falls. The construction cache is invalidated on acceptance. All other state is
 kept. When ``qreq_n`` rises, ``qaccept_n`` rises and work resumes. With ``CTRL[0] = 1`` a request
-that finds a slot pending is denied with ``qdeny``, which falls after ``qreq_n`` rises.
+that finds a slot pending, or sees one become pending before it is accepted, is denied
+with ``qdeny``, which falls after ``qreq_n`` rises.

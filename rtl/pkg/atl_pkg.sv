@@ -243,7 +243,6 @@ package atl_pkg;
     logic [2:0] reserved_lo;
     rnti_idx_t rnti_idx;
     status_e status;
-    logic [1:0] reserved_entry;
     entry_t entry;
   } status_word_t;
 

@@ -1,0 +1,145 @@
+module tb_atl_fifo;
+
+  localparam int unsigned WatchdogCycles = 50_000;
+  localparam int Width = 12;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = ~clk;
+
+  int passed = 0;
+  int failed = 0;
+  int unsigned cycle = 0;
+
+  task automatic check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      if (failed < 30) $display("FAIL @%0d: %s", cycle, what);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL: watchdog after %0d cycles", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // One small FIFO of odd depth and one at the status FIFO size
+  logic [1:0] in_valid;
+  logic [1:0] in_ready;
+  logic [1:0] out_valid;
+  logic [1:0] out_ready;
+  logic [1:0] full;
+  logic [1:0] empty;
+  logic [Width-1:0] in_data[2];
+  logic [Width-1:0] out_data[2];
+  logic [2:0] level_small;
+  logic [6:0] level_large;
+  int depth[2] = '{5, 64};
+
+  atl_fifo #(
+      .DEPTH(5),
+      .WIDTH(Width)
+  ) u_small (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(in_valid[0]),
+      .in_ready(in_ready[0]),
+      .in_data(in_data[0]),
+      .out_valid(out_valid[0]),
+      .out_ready(out_ready[0]),
+      .out_data(out_data[0]),
+      .full(full[0]),
+      .empty(empty[0]),
+      .level(level_small)
+  );
+
+  atl_fifo #(
+      .DEPTH(64),
+      .WIDTH(Width)
+  ) u_large (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(in_valid[1]),
+      .in_ready(in_ready[1]),
+      .in_data(in_data[1]),
+      .out_valid(out_valid[1]),
+      .out_ready(out_ready[1]),
+      .out_data(out_data[1]),
+      .full(full[1]),
+      .empty(empty[1]),
+      .level(level_large)
+  );
+
+  // REFERENCE QUEUES
+  logic [Width-1:0] model[2][$];
+  int push_percent;
+  int pop_percent;
+  int full_pass_through;
+  int rates[6][2] = '{'{50, 50}, '{80, 20}, '{95, 90}, '{20, 80}, '{100, 100}, '{90, 60}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model[0].delete();
+      model[1].delete();
+    end else begin
+      for (int f = 0; f < 2; f++) begin
+        int level;
+        logic was_full;
+        level = f == 0 ? int'(level_small) : int'(level_large);
+        was_full = model[f].size() == depth[f];
+        check(level == model[f].size(), $sformatf(
+              "fifo %0d level %0d, expected %0d", f, level, model[f].size()));
+        check(empty[f] == (model[f].size() == 0), "empty flag");
+        check(full[f] == (model[f].size() == depth[f]), "full flag");
+        check(out_valid[f] == (model[f].size() != 0), "out_valid");
+        check(in_ready[f] == (model[f].size() < depth[f] || out_ready[f]), "in_ready");
+        if (out_valid[f] && out_ready[f]) begin
+          check(out_data[f] == model[f][0], "data order");
+          void'(model[f].pop_front());
+        end
+        if (in_valid[f] && in_ready[f]) begin
+          if (was_full) full_pass_through++;
+          model[f].push_back(in_data[f]);
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int f = 0; f < 2; f++) begin
+      in_valid[f]  = $urandom_range(99) < push_percent;
+      in_data[f]   = Width'($urandom);
+      out_ready[f] = $urandom_range(99) < pop_percent;
+    end
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    push_percent = 50;
+    pop_percent = 50;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    for (int phase = 0; phase < 6; phase++) begin
+      push_percent = rates[phase][0];
+      pop_percent  = rates[phase][1];
+      repeat (2000) @(posedge clk);
+      if (phase == 2) begin
+        @(negedge clk);
+        rst_n = 1'b0;
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+    end
+    check(full_pass_through > 0, "push taken by a full FIFO during a pop");
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "atl_fifo unit test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,428 @@
+module tb_atl_pwr;
+  import atl_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 100_000;
+  localparam int HandshakeLimit = 400;  // cycles for a drain or a wake
+
+  // CLOCK AND DUT
+  logic clk = 1'b0;
+  logic rst_n;
+  logic qreq_n;
+  logic qaccept_n;
+  logic qdeny;
+  logic qactive;
+
+  always #5 clk = ~clk;
+
+  atl_pwr_if pwr ();
+  atl_esc_if esc ();
+
+  atl_pwr dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pwr(pwr),
+      .esc(esc),
+      .qreq_n(qreq_n),
+      .qaccept_n(qaccept_n),
+      .qdeny(qdeny),
+      .qactive(qactive)
+  );
+
+  int passed = 0;
+  int failed = 0;
+  int unsigned cycle = 0;
+
+  task automatic check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      if (failed < 30) $display("FAIL @%0d: %s", cycle, what);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL: watchdog after %0d cycles", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // LIST SIZE REFERENCE
+  function automatic int list_size(logic [1:0] code);
+    return code == 2'd1 ? 2 : code == 2'd2 ? 4 : 8;
+  endfunction
+
+  function automatic logic expected_escalate(logic enable, logic starts_at_2, logic [1:0] dec,
+                                             logic valid, int metric, int threshold);
+    return enable && starts_at_2 && list_size(dec) < 8 && valid && metric < threshold;
+  endfunction
+
+  task automatic escalation_table();
+    int pairs[][2] = '{
+        '{100, 101},
+        '{101, 101},
+        '{102, 101},
+        '{0, 0},
+        '{0, 1},
+        '{65535, 65535},
+        '{65534, 65535},
+        '{1, 0},
+        '{32768, 32767}
+    };
+    for (int code = 0; code < 4; code++) begin
+      esc.ss_lsize = lsize_e'(code);
+      #1
+      check(
+          esc.job_lsize == lsize_e'(code == 0 ? 3 : code),
+          $sformatf(
+              "job_lsize for search-space code %0d", code
+          ));
+    end
+    for (int bits = 0; bits < 64; bits++) begin
+      foreach (pairs[i]) begin
+        esc.esc_enable = bits[0];
+        esc.starts_at_2 = bits[1];
+        esc.esc_valid = bits[2];
+        esc.dec_lsize = lsize_e'(bits[4:3]);
+        esc.esc_metric = 16'(pairs[i][0]);
+        esc.esc_threshold = 16'(pairs[i][1]);
+        #1;
+        check(esc.escalate == expected_escalate(
+              bits[0], bits[1], bits[4:3], bits[2], pairs[i][0], pairs[i][1]), $sformatf(
+              "escalate, inputs %b metric %0d threshold %0d", bits[4:0], pairs[i][0], pairs[i][1]));
+      end
+    end
+    repeat (2000) begin
+      int metric;
+      int threshold;
+      esc.esc_enable = 1'($urandom);
+      esc.starts_at_2 = 1'($urandom);
+      esc.esc_valid = 1'($urandom);
+      esc.dec_lsize = lsize_e'($urandom);
+      metric = $urandom_range(0, 65535);
+      threshold = $urandom_range(0, 65535);
+      esc.esc_metric = 16'(metric);
+      esc.esc_threshold = 16'(threshold);
+      #1;
+      check(esc.escalate == expected_escalate(
+            esc.esc_enable, esc.starts_at_2, esc.dec_lsize, esc.esc_valid, metric, threshold),
+            "escalate, random inputs");
+    end
+  endtask
+
+  // ACTIVITY AND DRAIN MODEL
+  // Work is added only without hold, and drains away under hold.
+  int   work;
+  int   add_percent;
+  logic rand_activity;  // random busy and request inputs
+
+  assign pwr.drained = work == 0;
+
+  always @(posedge clk) begin
+    if (pwr.hold) begin
+      if (work > 0 && $urandom_range(99) < 40) work--;
+    end else if ($urandom_range(99) < add_percent) begin
+      work += $urandom_range(1, 6);
+    end else if (work > 0 && $urandom_range(99) < 30) begin
+      work--;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rand_activity) begin
+      pwr.llrbuf_busy = $urandom_range(99) < 20;
+      pwr.sched_busy = $urandom_range(99) < 20;
+      pwr.rrec_busy = $urandom_range(99) < 20;
+      pwr.cons_busy = $urandom_range(99) < 20;
+      pwr.core_busy = $urandom_range(99) < 30;
+      pwr.out_busy = $urandom_range(99) < 20;
+      pwr.core_lsize = lsize_e'($urandom);
+      pwr.stream_valid = $urandom_range(99) < 15;
+      pwr.apb_sel = $urandom_range(99) < 15;
+    end
+  end
+
+  // ENABLE CHECKS
+  logic apb_sel_before;
+  logic qactive_expected;
+  logic reset_before;
+
+  always @(posedge clk) begin
+    #1;
+    if (!rst_n || !reset_before) begin
+      check(qaccept_n && !qdeny && !qactive, "Q-channel outputs idle in reset and the cycle after");
+    end
+    if (!rst_n) begin
+      check(
+          pwr.llrbuf_en && pwr.sched_en && pwr.rrec_en && pwr.cons_en && pwr.core_en &&
+            pwr.out_en && &pwr.path_en,
+          "every enable high in reset");
+    end
+  end
+
+  always @(negedge clk) begin
+    #2;
+    if (rst_n) begin
+      for (int p = 0; p < LMax; p++) begin
+        check(pwr.path_en[p] == (pwr.core_busy && p < list_size(pwr.core_lsize)), $sformatf(
+              "path_en[%0d] with core_busy %0b lsize %0d", p, pwr.core_busy, pwr.core_lsize));
+      end
+      check(!pwr.llrbuf_busy || pwr.llrbuf_en, "busy store is clocked");
+      check(!pwr.sched_busy || pwr.sched_en, "busy scheduler is clocked");
+      check(!pwr.rrec_busy || pwr.rrec_en, "busy rate recovery is clocked");
+      check(!pwr.cons_busy || pwr.cons_en, "busy construction is clocked");
+      check(!pwr.core_busy || pwr.core_en, "busy core is clocked");
+      check(!pwr.out_busy || pwr.out_en, "busy writer is clocked");
+      check(!pwr.stream_valid || pwr.llrbuf_en, "stream beat wakes the store");
+      check(!pwr.apb_sel || (pwr.out_en && pwr.sched_en && pwr.llrbuf_en),
+            "APB access wakes the units it reaches");
+      check(!apb_sel_before || (pwr.out_en && pwr.sched_en && pwr.llrbuf_en),
+            "cycle after an APB access wakes the units it reaches");
+      check(!pwr.slot_pending || pwr.sched_en, "pending slot keeps the scheduler clocked");
+      check(!pwr.sched_busy || (pwr.rrec_en && pwr.cons_en && pwr.core_en && pwr.llrbuf_en),
+            "busy scheduler keeps its consumers clocked");
+      check(!pwr.rrec_busy || pwr.llrbuf_en, "store clocked while rate recovery reads it");
+      check(!pwr.core_busy || (pwr.rrec_en && pwr.cons_en),
+            "channel memory and cache clocked while the core reads them");
+      check(!pwr.cache_invalidate || pwr.cons_en, "invalidate reaches the cache");
+      if (!pwr.llrbuf_busy && !pwr.sched_busy && !pwr.rrec_busy && !pwr.cons_busy &&
+          !pwr.core_busy && !pwr.out_busy && !pwr.stream_valid && !pwr.apb_sel &&
+          !apb_sel_before && !pwr.slot_pending && !pwr.cache_invalidate) begin
+        check(
+            !pwr.llrbuf_en && !pwr.sched_en && !pwr.rrec_en && !pwr.cons_en && !pwr.core_en &&
+              !pwr.out_en && pwr.path_en == '0,
+            "every enable low with no work");
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && reset_before) begin
+      check(qactive == qactive_expected, "qactive follows pending work, stream and APB");
+    end
+    apb_sel_before <= rst_n && pwr.apb_sel;
+    qactive_expected <= pwr.slot_pending || pwr.stream_valid || pwr.apb_sel;
+    reset_before <= rst_n;
+  end
+
+  // Q-CHANNEL MONITOR
+  int   invalidates;
+  int   drained_under_hold;  // consecutive drained cycles with hold high
+  logic qaccept_before;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drained_under_hold = 0;
+    end else begin
+      check(!(!qaccept_n && qdeny), "never accept and deny together");
+      if (pwr.cache_invalidate) begin
+        invalidates++;
+        check(!qaccept_n && qaccept_before, "invalidate in the first accepted cycle");
+      end
+      if (!qaccept_n && qaccept_before) begin
+        check(drained_under_hold >= 1, "accept only after a drained cycle under hold");
+      end
+      if (!qaccept_n) check(pwr.hold, "hold kept while stopped");
+      if (pwr.hold && pwr.drained) drained_under_hold++;
+      else drained_under_hold = 0;
+    end
+    qaccept_before <= qaccept_n;
+  end
+
+  // Q-CHANNEL CONTROLLER
+  // qreq_n moves at a random point of the clock period, edges included.
+  task automatic drive_qreq(logic value);
+    @(posedge clk);
+    #($urandom_range(0, 99) / 10.0);
+    qreq_n = value;
+  endtask
+
+  task automatic wait_for(string what, int limit, output int waited);
+    waited = 0;
+    while (waited < limit) begin
+      @(posedge clk);
+      #1;
+      waited++;
+      case (what)
+        "response": if (!qaccept_n || qdeny) break;
+        "hold": if (pwr.hold || qdeny) break;
+        "accept_rise": if (qaccept_n) break;
+        "deny_fall": if (!qdeny) break;
+        default: ;
+      endcase
+    end
+    check(waited < limit, $sformatf("%s within %0d cycles", what, limit));
+  endtask
+
+  task automatic handshake(logic deny_policy, logic pending, int stopped_cycles);
+    int   waited;
+    int   invalidates_before;
+    logic expect_deny;
+    invalidates_before = invalidates;
+    @(negedge clk);
+    pwr.policy_deny = deny_policy;
+    pwr.slot_pending = pending;
+    expect_deny = deny_policy && pending;
+    repeat ($urandom_range(0, 20)) @(posedge clk);
+
+    drive_qreq(1'b0);
+    wait_for("hold", 6, waited);
+    if (!expect_deny) check(pwr.hold, "hold raised soon after the request");
+    wait_for("response", HandshakeLimit, waited);
+    if (expect_deny) begin
+      check(qdeny && qaccept_n && !pwr.hold, "request denied with a slot pending");
+    end else begin
+      check(!qaccept_n && !qdeny, "request accepted after the drain");
+      check(work == 0, "nothing left in flight at acceptance");
+      @(posedge clk);
+      #1 check(invalidates == invalidates_before + 1, "one cache invalidate per acceptance");
+    end
+
+    repeat (stopped_cycles) begin
+      @(posedge clk);
+      #1 check(expect_deny ? qdeny : (!qaccept_n && pwr.hold), "response kept while qreq_n low");
+    end
+
+    drive_qreq(1'b1);
+    if (expect_deny) begin
+      wait_for("deny_fall", 6, waited);
+      check(!qdeny && qaccept_n, "qdeny falls after qreq_n rises");
+    end else begin
+      wait_for("accept_rise", 6, waited);
+      @(posedge clk);
+      #1 check(qaccept_n && !pwr.hold, "work resumes after qreq_n rises");
+    end
+    check(invalidates == invalidates_before + (expect_deny ? 0 : 1), "no extra invalidate");
+  endtask
+
+  task automatic do_reset(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // TESTS
+  initial begin
+    rst_n = 1'b0;
+    qreq_n = 1'b1;
+    work = 0;
+    add_percent = 0;
+    rand_activity = 1'b0;
+    pwr.llrbuf_busy = 1'b0;
+    pwr.sched_busy = 1'b0;
+    pwr.rrec_busy = 1'b0;
+    pwr.cons_busy = 1'b0;
+    pwr.core_busy = 1'b0;
+    pwr.out_busy = 1'b0;
+    pwr.core_lsize = LSIZE_8;
+    pwr.stream_valid = 1'b0;
+    pwr.apb_sel = 1'b0;
+    pwr.slot_pending = 1'b0;
+    pwr.policy_deny = 1'b0;
+    esc.ss_lsize = LSIZE_2;
+    esc.starts_at_2 = 1'b0;
+    esc.dec_lsize = LSIZE_2;
+    esc.esc_enable = 1'b0;
+    esc.esc_valid = 1'b0;
+    esc.esc_metric = '0;
+    esc.esc_threshold = '0;
+    do_reset(4);
+
+    escalation_table();
+
+    // Enables under random activity
+    rand_activity = 1'b1;
+    repeat (3000) @(posedge clk);
+    rand_activity = 1'b0;
+    @(negedge clk);
+    pwr.llrbuf_busy = 1'b0;
+    pwr.sched_busy = 1'b0;
+    pwr.rrec_busy = 1'b0;
+    pwr.cons_busy = 1'b0;
+    pwr.core_busy = 1'b0;
+    pwr.out_busy = 1'b0;
+    pwr.stream_valid = 1'b0;
+    pwr.apb_sel = 1'b0;
+    repeat (3) @(negedge clk);
+    check(
+        !pwr.llrbuf_en && !pwr.sched_en && !pwr.rrec_en && !pwr.cons_en && !pwr.core_en &&
+          !pwr.out_en,
+        "enables fall when the block is idle");
+
+    // Handshakes over both policies, with and without a slot pending
+    add_percent = 30;
+    for (int i = 0; i < 80; i++) begin
+      handshake(1'($urandom), 1'($urandom), $urandom_range(0, 30));
+    end
+    for (int i = 0; i < 4; i++) begin
+      handshake(1'(i[0]), 1'(i[1]), 5);
+    end
+
+    // Handshakes with random unit activity
+    rand_activity = 1'b1;
+    for (int i = 0; i < 40; i++) handshake(1'($urandom), 1'($urandom), $urandom_range(0, 10));
+
+    // Slot started during a drain under the deny policy
+    rand_activity = 1'b0;
+    add_percent = 0;
+    work = 50;
+    pwr.policy_deny = 1'b1;
+    pwr.slot_pending = 1'b0;
+    drive_qreq(1'b0);
+    repeat (8) @(posedge clk);
+    check(pwr.hold && qaccept_n, "draining");
+    @(negedge clk);
+    pwr.slot_pending = 1'b1;
+    repeat (3) @(posedge clk);
+    #1 check(qdeny && qaccept_n && !pwr.hold, "slot start during the drain turns into a deny");
+    drive_qreq(1'b1);
+    repeat (4) @(posedge clk);
+    #1 check(!qdeny, "deny released");
+    pwr.slot_pending = 1'b0;
+    work = 0;
+
+    // Reset while stopped, with qreq_n low through reset and after it
+    add_percent = 20;
+    pwr.policy_deny = 1'b0;
+    drive_qreq(1'b0);
+    begin
+      int waited;
+      wait_for("response", HandshakeLimit, waited);
+    end
+    check(!qaccept_n, "stopped before reset");
+    do_reset(3);
+    #1 check(qaccept_n && !qdeny, "first cycle after reset is idle");
+    begin
+      int waited;
+      wait_for("response", HandshakeLimit, waited);
+    end
+    check(!qaccept_n, "request still low after reset is accepted again");
+    drive_qreq(1'b1);
+    repeat (5) @(posedge clk);
+    #1 check(qaccept_n && !pwr.hold, "wake after the reset handshake");
+
+    // Reset while draining and with qreq_n rising inside reset
+    work = 40;
+    add_percent = 0;
+    drive_qreq(1'b0);
+    repeat (6) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    #3 qreq_n = 1'b1;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    work  = 0;
+    repeat (5) @(posedge clk);
+    #1 check(qaccept_n && !qdeny && !pwr.hold, "reset during a drain leaves the channel running");
+    handshake(1'b0, 1'b1, 3);
+
+    repeat (5) @(posedge clk);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "atl_pwr unit test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,12 @@
+UNIT_FILES_regs := rtl/pkg/atl_pkg.sv rtl/if/atl_apb_if.sv rtl/if/atl_slot_if.sv \
+	rtl/if/atl_evt_if.sv rtl/if/atl_stat_if.sv rtl/regs/atl_regs.sv rtl/regs/atl_regs_chk.sv \
+	rtl/regs/atl_regs_bind.sv
+
+.PHONY: test-regs
+test-regs:
+	mkdir -p $(BUILD)/regs
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -j 2 --timescale 1ns/100ps -Mdir $(BUILD)/regs/obj \
+		--top-module tb_atl_regs -o tb_atl_regs $(UNIT_FILES_regs) dv/unit/regs/tb_atl_regs.sv
+	$(BUILD)/regs/obj/tb_atl_regs +verilator+seed+1 +verilator+rand+reset+2
+
+TESTS += test-regs

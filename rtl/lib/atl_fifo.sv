@@ -1,0 +1,66 @@
+// Flop FIFO with valid/ready on both sides.
+module atl_fifo #(
+    parameter int unsigned DEPTH = 4,
+    parameter int unsigned WIDTH = 8,
+    localparam int unsigned PtrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned LevelWidth = $clog2(DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  logic [WIDTH-1:0] in_data,
+
+    output logic             out_valid,
+    input  logic             out_ready,
+    output logic [WIDTH-1:0] out_data,
+
+    output logic                  full,
+    output logic                  empty,
+    output logic [LevelWidth-1:0] level
+);
+
+  // STORAGE
+  logic [WIDTH-1:0] mem[DEPTH];
+  logic [PtrWidth-1:0] write_ptr;
+  logic [PtrWidth-1:0] read_ptr;
+  logic push;
+  logic pop;
+
+  assign full = level == LevelWidth'(DEPTH);
+  assign empty = level == '0;
+
+  // A full FIFO takes a word in the cycle its head leaves.
+  assign in_ready = !full || out_ready;
+  assign out_valid = !empty;
+  assign out_data = mem[read_ptr];
+
+  assign push = in_valid && in_ready;
+  assign pop = out_valid && out_ready;
+
+  // POINTERS AND LEVEL
+  function automatic logic [PtrWidth-1:0] next_ptr(logic [PtrWidth-1:0] ptr);
+    if (ptr == PtrWidth'(DEPTH - 1)) return '0;
+    return ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_ptr <= '0;
+      read_ptr <= '0;
+      level <= '0;
+    end else begin
+      if (push) write_ptr <= next_ptr(write_ptr);
+      if (pop) read_ptr <= next_ptr(read_ptr);
+      if (push && !pop) level <= level + 1'b1;
+      else if (pop && !push) level <= level - 1'b1;
+    end
+  end
+
+  // DATA
+  always_ff @(posedge clk) begin
+    if (push) mem[write_ptr] <= in_data;
+  end
+
+endmodule

@@ -1,0 +1,242 @@
+// Result record writer and status FIFO.
+module atl_out
+  import atl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    atl_res_if.out        res,
+    atl_axi_wr_if.manager axi,
+    atl_stat_if.out       stat,
+    atl_evt_if.out        evt,
+    atl_pwr_if.out        pwr
+);
+
+  localparam int unsigned Outstanding = 4;
+  localparam int unsigned QueueDepth = 2;  // records waiting for AW or W
+  localparam int unsigned RecordWidth = RecordBytes * 8;
+  localparam int unsigned LineAddrWidth = AxiAddrWidth - $clog2(RecordBytes);
+  localparam int unsigned QueueLevelWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned OutLevelWidth = $clog2(Outstanding + 1);
+
+  localparam logic [7:0] BurstLen = 8'd1;  // two beats
+  localparam logic [2:0] BurstSize = 3'd4;  // 16 bytes
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [3:0] CacheAttr = 4'b0011;
+
+  typedef struct packed {
+    logic [SeqWidth-1:0] seq;
+    rnti_idx_t rnti_idx;
+    status_e status;
+    entry_t entry;
+  } info_t;
+
+  localparam int unsigned InfoWidth = $bits(info_t);
+
+  // RESET EXIT
+  logic alive;
+  logic active;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) alive <= 1'b0;
+    else alive <= 1'b1;
+  end
+
+  assign active = alive && rst_n;
+
+  // RECORD ASSEMBLY
+  record_tail_t tail;
+  logic [RecordWidth-1:0] record;
+  info_t info_in;
+
+  always_comb begin
+    tail = res.tail;
+    tail.reserved_hi = '0;
+    tail.reserved_seq = '0;
+    tail.reserved_a = '0;
+    tail.reserved_lo = '0;
+  end
+
+  assign record = {tail, res.payload};
+  assign info_in = '{
+          seq: res.tail.seq,
+          rnti_idx: res.tail.rnti_idx,
+          status: res.tail.status,
+          entry: res.tail.entry
+      };
+
+  // INTAKE
+  logic accept;
+  logic aw_full;
+  logic w_full;
+  logic info_full;
+  logic info_empty_unused;
+
+  assign res.ready = active && !aw_full && !w_full && !info_full;
+  assign accept = res.valid && res.ready;
+
+  // WRITE ADDRESS
+  logic [LineAddrWidth-1:0] aw_line;
+  logic aw_valid;
+  logic aw_ready_unused;
+  logic aw_empty;
+  logic [QueueLevelWidth-1:0] aw_level_unused;
+
+  atl_fifo #(
+      .DEPTH(QueueDepth),
+      .WIDTH(LineAddrWidth)
+  ) u_aw_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(accept),
+      .in_ready(aw_ready_unused),
+      .in_data(res.addr[AxiAddrWidth-1-:LineAddrWidth]),
+      .out_valid(aw_valid),
+      .out_ready(axi.awready && active),
+      .out_data(aw_line),
+      .full(aw_full),
+      .empty(aw_empty),
+      .level(aw_level_unused)
+  );
+
+  assign axi.awvalid = aw_valid && active;
+  assign axi.awid = '0;
+  assign axi.awaddr = {aw_line, {(AxiAddrWidth - LineAddrWidth) {1'b0}}};
+  assign axi.awlen = BurstLen;
+  assign axi.awsize = BurstSize;
+  assign axi.awburst = BurstIncr;
+  assign axi.awcache = CacheAttr;
+  assign axi.awprot = '0;
+
+  // WRITE DATA
+  logic [RecordWidth-1:0] w_record;
+  logic w_valid;
+  logic w_ready_unused;
+  logic w_empty;
+  logic [QueueLevelWidth-1:0] w_level_unused;
+  logic beat;  // second beat of the head record
+  logic w_fire;
+
+  assign w_fire = axi.wvalid && axi.wready;
+
+  atl_fifo #(
+      .DEPTH(QueueDepth),
+      .WIDTH(RecordWidth)
+  ) u_w_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(accept),
+      .in_ready(w_ready_unused),
+      .in_data(record),
+      .out_valid(w_valid),
+      .out_ready(w_fire && beat),
+      .out_data(w_record),
+      .full(w_full),
+      .empty(w_empty),
+      .level(w_level_unused)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) beat <= 1'b0;
+    else if (w_fire) beat <= !beat;
+  end
+
+  assign axi.wvalid = w_valid && active;
+  assign axi.wdata  = beat ? w_record[RecordWidth-1-:AxiDataWidth] : w_record[AxiDataWidth-1:0];
+  assign axi.wstrb  = '1;
+  assign axi.wlast  = beat;
+
+  // WRITE RESPONSE
+  // Responses come back in AW order because every write uses ID 0.
+  info_t info_head;
+  logic info_ready_unused;
+  logic info_valid;
+  logic [OutLevelWidth-1:0] outstanding;
+  logic b_fire;
+
+  assign axi.bready = active && info_valid;
+  assign b_fire = axi.bvalid && axi.bready;
+
+  // Every write uses ID 0, and OKAY and EXOKAY are treated alike.
+  logic response_unused;
+  assign response_unused = ^{axi.bid, axi.bresp[0]};
+
+  atl_fifo #(
+      .DEPTH(Outstanding),
+      .WIDTH(InfoWidth)
+  ) u_info_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(accept),
+      .in_ready(info_ready_unused),
+      .in_data(info_in),
+      .out_valid(info_valid),
+      .out_ready(b_fire),
+      .out_data(info_head),
+      .full(info_full),
+      .empty(info_empty_unused),
+      .level(outstanding)
+  );
+
+  // STATUS FIFO
+  info_t status_head;
+  logic  status_in_ready;
+  logic  status_valid;
+  logic  status_full_unused;
+
+  atl_fifo #(
+      .DEPTH(StatusFifoDepth),
+      .WIDTH(InfoWidth)
+  ) u_status_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(b_fire),
+      .in_ready(status_in_ready),
+      .in_data(info_head),
+      .out_valid(status_valid),
+      .out_ready(stat.pop),
+      .out_data(status_head),
+      .full(status_full_unused),
+      .empty(stat.empty),
+      .level(stat.level)
+  );
+
+  always_comb begin
+    stat.data = '0;
+    if (status_valid) begin
+      stat.data.valid = 1'b1;
+      stat.data.seq = status_head.seq;
+      stat.data.rnti_idx = status_head.rnti_idx;
+      stat.data.status = status_head.status;
+      stat.data.entry = status_head.entry;
+    end
+  end
+
+  // EVENTS
+  logic result_err_q;
+  logic dci_found_q;
+  logic fifo_overflow_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_err_q <= 1'b0;
+      dci_found_q <= 1'b0;
+      fifo_overflow_q <= 1'b0;
+    end else begin
+      result_err_q <= b_fire && axi.bresp[1];  // SLVERR or DECERR
+      dci_found_q <= b_fire && info_head.status == ST_FOUND;
+      fifo_overflow_q <= b_fire && !status_in_ready;
+    end
+  end
+
+  assign evt.result_err = result_err_q;
+  assign evt.dci_found = dci_found_q;
+  assign evt.fifo_overflow = fifo_overflow_q;
+
+  // ACTIVITY
+  // Event pulses count as work because their flops must be clocked once more to fall.
+  assign res.idle = outstanding == '0 && aw_empty && w_empty;
+  assign pwr.out_busy = res.valid || outstanding != '0 || result_err_q || dci_found_q
+      || fifo_overflow_q;
+
+endmodule

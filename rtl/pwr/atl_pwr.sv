@@ -1,0 +1,165 @@
+// Clock enables, list-size decisions and the Q-channel handshake.
+module atl_pwr
+  import atl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    atl_pwr_if.pwr pwr,
+    atl_esc_if.pwr esc,
+
+    input  logic qreq_n,
+    output logic qaccept_n,
+    output logic qdeny,
+    output logic qactive
+);
+
+  localparam int unsigned SettleCycles = 2;  // drained cycles needed under hold
+
+  typedef enum logic [1:0] {
+    Q_RUN,
+    Q_DRAIN,
+    Q_STOPPED,
+    Q_DENIED
+  } q_state_e;
+
+  // LIST SIZE AND ESCALATION
+  logic dec_below_8;
+
+  assign esc.job_lsize = (esc.ss_lsize == LSIZE_8_RSVD) ? LSIZE_8 : esc.ss_lsize;
+  assign dec_below_8 = esc.dec_lsize == LSIZE_2 || esc.dec_lsize == LSIZE_4;
+  assign esc.escalate = esc.esc_enable && esc.starts_at_2 && dec_below_8 && esc.esc_valid
+      && esc.esc_metric < esc.esc_threshold;
+
+  // CLOCK ENABLES
+  // An APB access wakes the units it can reach in its own cycle and in the next, where the
+  // registered slot start appears. A unit also runs while a producer that can send it work
+  // is busy, and while a reader of its memories is busy, so no pulse or read meets a
+  // stopped clock.
+  logic apb_sel_q;
+  logic apb_wake;
+  logic [LMaxLog2:0] path_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) apb_sel_q <= 1'b0;
+    else apb_sel_q <= pwr.apb_sel;
+  end
+
+  assign apb_wake = pwr.apb_sel || apb_sel_q;
+
+  assign pwr.llrbuf_en = !rst_n || pwr.llrbuf_busy || pwr.stream_valid || apb_wake
+      || pwr.sched_busy || pwr.rrec_busy;
+  assign pwr.sched_en = !rst_n || pwr.sched_busy || pwr.slot_pending || apb_wake;
+  assign pwr.rrec_en = !rst_n || pwr.rrec_busy || pwr.sched_busy || pwr.core_busy;
+  assign pwr.cons_en = !rst_n || pwr.cons_busy || pwr.sched_busy || pwr.core_busy
+      || pwr.cache_invalidate;
+  assign pwr.core_en = !rst_n || pwr.core_busy || pwr.sched_busy;
+  assign pwr.out_en = !rst_n || pwr.out_busy || apb_wake;
+
+  assign path_count = (LMaxLog2 + 1)'(lsize_value(pwr.core_lsize));
+
+  always_comb begin
+    for (int p = 0; p < LMax; p++) begin
+      pwr.path_en[p] = !rst_n || (pwr.core_busy && (LMaxLog2 + 1)'(p) < path_count);
+    end
+  end
+
+  // Q-CHANNEL
+  // The synchronizer resets to 1 so that reset never reads as a request.
+  logic qreq_sync_n;
+  logic request;
+  q_state_e state;
+  logic [1:0] settle;
+  logic qaccept_n_q;
+  logic qdeny_q;
+  logic qactive_q;
+  logic hold_q;
+  logic invalidate_q;
+  logic deny_now;
+
+  atl_sync2 #(
+      .ResetValue(1'b1)
+  ) u_qreq_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .d(qreq_n),
+      .q(qreq_sync_n)
+  );
+
+  assign request  = !qreq_sync_n;
+  assign deny_now = pwr.policy_deny && pwr.slot_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= Q_RUN;
+      settle <= '0;
+      qaccept_n_q <= 1'b1;
+      qdeny_q <= 1'b0;
+      hold_q <= 1'b0;
+      invalidate_q <= 1'b0;
+    end else begin
+      invalidate_q <= 1'b0;
+      case (state)
+        Q_RUN: begin
+          settle <= '0;
+          if (request && deny_now) begin
+            state   <= Q_DENIED;
+            qdeny_q <= 1'b1;
+          end else if (request) begin
+            state  <= Q_DRAIN;
+            hold_q <= 1'b1;
+          end
+        end
+
+        // A withdrawn request breaks the protocol, and we go back to work.
+        Q_DRAIN: begin
+          if (!request) begin
+            state  <= Q_RUN;
+            hold_q <= 1'b0;
+          end else if (deny_now) begin
+            state   <= Q_DENIED;
+            hold_q  <= 1'b0;
+            qdeny_q <= 1'b1;
+          end else if (!pwr.drained) begin
+            settle <= '0;
+          end else if (settle == 2'(SettleCycles - 1)) begin
+            state <= Q_STOPPED;
+            qaccept_n_q <= 1'b0;
+            invalidate_q <= 1'b1;
+          end else begin
+            settle <= settle + 1'b1;
+          end
+        end
+
+        Q_STOPPED: begin
+          if (!request) begin
+            state <= Q_RUN;
+            qaccept_n_q <= 1'b1;
+            hold_q <= 1'b0;
+          end
+        end
+
+        Q_DENIED: begin
+          if (!request) begin
+            state   <= Q_RUN;
+            qdeny_q <= 1'b0;
+          end
+        end
+
+        default: state <= Q_RUN;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) qactive_q <= 1'b0;
+    else qactive_q <= pwr.slot_pending || pwr.stream_valid || pwr.apb_sel;
+  end
+
+  assign qaccept_n = qaccept_n_q;
+  assign qdeny = qdeny_q;
+  assign qactive = qactive_q;
+  assign pwr.hold = hold_q;
+  assign pwr.cache_invalidate = invalidate_q;
+
+endmodule

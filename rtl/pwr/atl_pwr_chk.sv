@@ -1,0 +1,114 @@
+// Assertions for the power unit.
+module atl_pwr_chk
+  import atl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic llrbuf_en,
+    input logic sched_en,
+    input logic rrec_en,
+    input logic cons_en,
+    input logic core_en,
+    input logic out_en,
+    input logic [LMax-1:0] path_en,
+    input logic llrbuf_busy,
+    input logic sched_busy,
+    input logic rrec_busy,
+    input logic cons_busy,
+    input logic core_busy,
+    input logic out_busy,
+
+    input logic request,
+    input logic drained,
+    input logic policy_deny,
+    input logic slot_pending,
+    input logic hold,
+    input logic cache_invalidate,
+    input logic qaccept_n,
+    input logic qdeny,
+
+    input logic escalate,
+    input logic esc_enable,
+    input logic starts_at_2,
+    input logic esc_valid,
+    input lsize_e dec_lsize,
+    input metric_t esc_metric,
+    input metric_t esc_threshold,
+    input lsize_e job_lsize
+);
+
+  // ENABLES
+  a_enables_in_reset :
+  assert property (@(posedge clk)
+      !rst_n |-> llrbuf_en && sched_en && rrec_en && cons_en && core_en && out_en && &path_en);
+
+  a_busy_units_clocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!llrbuf_busy || llrbuf_en) && (!sched_busy || sched_en) && (!rrec_busy || rrec_en)
+          && (!cons_busy || cons_en) && (!core_busy || core_en) && (!out_busy || out_en));
+
+  a_paths_need_core :
+  assert property (@(posedge clk) disable iff (!rst_n) path_en != '0 |-> core_busy && core_en);
+
+  a_invalidate_reaches_cache :
+  assert property (@(posedge clk) disable iff (!rst_n) cache_invalidate |-> cons_en);
+
+  // Q-CHANNEL
+  a_accept_or_deny :
+  assert property (@(posedge clk) disable iff (!rst_n) !(!qaccept_n && qdeny));
+
+  a_accept_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
+      qaccept_n
+  ) |-> $past(
+      hold && drained && request
+  ));
+
+  a_hold_while_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) !qaccept_n |-> hold);
+
+  a_invalidate_on_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) cache_invalidate |-> !qaccept_n && $past(
+      qaccept_n
+  ));
+
+  a_accept_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $rose(
+      qaccept_n
+  ) |-> !$past(
+      request
+  ));
+
+  a_deny_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $rose(
+      qdeny
+  ) |-> $past(
+      policy_deny && slot_pending && request
+  ));
+
+  a_deny_held :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
+      qdeny
+  ) |-> !$past(
+      request
+  ));
+
+  // LIST SIZE
+  a_escalate_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      escalate |-> esc_enable && starts_at_2 && esc_valid && esc_metric < esc_threshold
+          && (dec_lsize == LSIZE_2 || dec_lsize == LSIZE_4));
+
+  a_job_lsize_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) job_lsize != LSIZE_8_RSVD);
+
+endmodule

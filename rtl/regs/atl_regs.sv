@@ -1,0 +1,439 @@
+// APB register file, slot contexts, counters and interrupt causes.
+module atl_regs
+  import atl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    atl_apb_if.completer apb,
+    atl_slot_if.regs     slot,
+    atl_evt_if.regs      evt,
+    atl_stat_if.regs     stat,
+
+    input  logic core_busy,
+    output logic policy_deny,
+    output logic irq
+);
+
+  // REGISTER MAP
+  localparam logic [31:0] IdValue = 32'h41544C01;
+
+  localparam logic [ApbAddrWidth-1:0] AddrId = 12'h000;
+  localparam logic [ApbAddrWidth-1:0] AddrCtrl = 12'h004;
+  localparam logic [ApbAddrWidth-1:0] AddrStatus = 12'h008;
+  localparam logic [ApbAddrWidth-1:0] AddrSlotStart = 12'h00C;
+  localparam logic [ApbAddrWidth-1:0] AddrIrqStatus = 12'h010;
+  localparam logic [ApbAddrWidth-1:0] AddrIrqEnable = 12'h014;
+  localparam logic [ApbAddrWidth-1:0] AddrStatusPop = 12'h018;
+  localparam logic [ApbAddrWidth-1:0] AddrNsFirst = 12'h100;
+  localparam logic [ApbAddrWidth-1:0] AddrNsLast = 12'h120;
+  localparam logic [ApbAddrWidth-1:0] AddrRntiBase = 12'h140;  // 0x140 to 0x15C
+  localparam logic [ApbAddrWidth-1:0] AddrCoresetBase = 12'h180;  // 0x180 to 0x19C
+  localparam logic [ApbAddrWidth-1:0] AddrCounterFirst = 12'h200;
+  localparam logic [ApbAddrWidth-1:0] AddrCounterLast = 12'h230;
+
+  // Next-slot words in address order, then the RNTI and CORESET words
+  localparam int unsigned NsTableLo = 0;
+  localparam int unsigned NsTableHi = 1;
+  localparam int unsigned NsTableCount = 2;
+  localparam int unsigned NsResultLo = 3;
+  localparam int unsigned NsResultHi = 4;
+  localparam int unsigned NsSlotCfg = 5;
+  localparam int unsigned NsEscThreshold = 6;
+  localparam int unsigned NsBudget = 7;
+  localparam int unsigned NsSsLsize = 8;
+  localparam int unsigned NsRnti = 9;
+  localparam int unsigned NsCoreset = NsRnti + RntiNum;
+  localparam int unsigned NsWords = NsCoreset + 2 * CoresetNum;
+  localparam int unsigned NsIdxWidth = $clog2(NsWords);
+
+  localparam int unsigned CounterNum = 13;
+  localparam int unsigned CounterWidth = 16;
+  localparam int unsigned CntIdxWidth = 4;
+  localparam int unsigned CntStreamErr = 0;
+  localparam int unsigned CntStartRefused = 1;
+  localparam int unsigned CntHalfRefused = 2;
+  localparam int unsigned CntTableOverrun = 3;
+  localparam int unsigned CntDescErr = 4;
+  localparam int unsigned CntInvalid = 5;
+  localparam int unsigned CntLlrMissing = 6;
+  localparam int unsigned CntResultErr = 7;
+  localparam int unsigned CntFifoOverflow = 8;
+  localparam int unsigned CntBudget = 9;
+  localparam int unsigned CntEscalated = 10;
+  localparam int unsigned CntDciFound = 11;
+  localparam int unsigned CntSlotsDone = 12;
+
+  localparam logic [7:0] TableCountMax = 8'(CandMax);
+
+  typedef enum logic [3:0] {
+    SEL_NONE,
+    SEL_ID,
+    SEL_CTRL,
+    SEL_STATUS,
+    SEL_SLOT_START,
+    SEL_IRQ_STATUS,
+    SEL_IRQ_ENABLE,
+    SEL_STATUS_POP,
+    SEL_NS,
+    SEL_COUNTER
+  } sel_e;
+
+  typedef struct packed {
+    sel_e kind;
+    logic [NsIdxWidth-1:0] ns_idx;
+    logic [CntIdxWidth-1:0] cnt_idx;
+  } decode_t;
+
+  // Writable bits of each next-slot word
+  function automatic logic [31:0] ns_mask(int unsigned idx);
+    if (idx == NsTableLo || idx == NsResultLo || idx == NsSsLsize) return 32'hFFFF_FFFF;
+    if (idx == NsTableHi || idx == NsResultHi || idx == NsTableCount) return 32'h0000_00FF;
+    if (idx == NsSlotCfg) return 32'h0000_0007;
+    if (idx == NsEscThreshold) return 32'h0000_FFFF;
+    if (idx == NsBudget) return 32'h00FF_FFFF;
+    if (idx < NsCoreset) return 32'h0F00_FFFF;
+    if (((idx - NsCoreset) & 1) == 0) return 32'h7171_FF7F;
+    return 32'h0000_01FF;
+  endfunction
+
+  function automatic logic [31:0] strobe_mask(logic [ApbDataWidth/8-1:0] strb);
+    logic [31:0] mask;
+    for (int b = 0; b < ApbDataWidth / 8; b++) mask[8*b+:8] = {8{strb[b]}};
+    return mask;
+  endfunction
+
+  function automatic decode_t decode(logic [ApbAddrWidth-1:0] addr);
+    decode_t result;
+
+    result = '{kind: SEL_NONE, ns_idx: '0, cnt_idx: '0};
+    if (addr[1:0] != 2'b00) return result;
+
+    case (addr)
+      AddrId: result.kind = SEL_ID;
+      AddrCtrl: result.kind = SEL_CTRL;
+      AddrStatus: result.kind = SEL_STATUS;
+      AddrSlotStart: result.kind = SEL_SLOT_START;
+      AddrIrqStatus: result.kind = SEL_IRQ_STATUS;
+      AddrIrqEnable: result.kind = SEL_IRQ_ENABLE;
+      AddrStatusPop: result.kind = SEL_STATUS_POP;
+      default: ;
+    endcase
+
+    // Both ranges start on a 64-byte boundary, so the word index is addr[5:2].
+    if (addr >= AddrNsFirst && addr <= AddrNsLast) begin
+      result.kind   = SEL_NS;
+      result.ns_idx = NsIdxWidth'(addr[5:2]);
+    end
+    if (addr[ApbAddrWidth-1:5] == AddrRntiBase[ApbAddrWidth-1:5]) begin
+      result.kind   = SEL_NS;
+      result.ns_idx = NsIdxWidth'(NsRnti) + NsIdxWidth'(addr[4:2]);
+    end
+    if (addr[ApbAddrWidth-1:5] == AddrCoresetBase[ApbAddrWidth-1:5]) begin
+      result.kind   = SEL_NS;
+      result.ns_idx = NsIdxWidth'(NsCoreset) + NsIdxWidth'(addr[4:2]);
+    end
+    if (addr >= AddrCounterFirst && addr <= AddrCounterLast) begin
+      result.kind = SEL_COUNTER;
+      result.cnt_idx = CntIdxWidth'(addr[5:2]);
+    end
+    return result;
+  endfunction
+
+  // STATE
+  logic alive;  // low in reset and in the first cycle after it
+  decode_t decode_q;
+  logic [ApbDataWidth-1:0] rdata_q;
+  logic pop_valid_q;
+  logic ctrl_q;
+  logic [CauseNum-1:0] irq_status_q;
+  logic [CauseNum-1:0] irq_enable_q;
+  logic irq_q;
+  logic [31:0] ns_q[NsWords];
+  logic [CounterWidth-1:0] counter_q[CounterNum];
+  slot_ctx_t [CtxNum-1:0] ctx_q;
+  logic start_q;
+  logic start_ctx_q;
+  logic start_half_q;
+  logic [SeqWidth-1:0] seq_q;
+  logic [6:0] level_q;
+  logic pop_q;
+
+  // APB ADDRESS PHASE
+  decode_t decode_now;
+  logic [ApbDataWidth-1:0] rdata_now;
+  logic [ApbDataWidth-1:0] pop_word;
+  logic [ApbDataWidth-1:0] status_reg;
+
+  assign decode_now = decode(apb.paddr);
+
+  always_comb begin
+    pop_word = '0;
+    if (!stat.empty) begin
+      pop_word[31] = 1'b1;
+      pop_word[23:16] = stat.data.seq;
+      pop_word[12:10] = stat.data.rnti_idx;
+      pop_word[9:6] = stat.data.status;
+      pop_word[5:0] = stat.data.entry;
+    end
+  end
+
+  always_comb begin
+    status_reg = '0;
+    status_reg[1:0] = slot.ctx_busy;
+    status_reg[3:2] = slot.half_sealed;
+    status_reg[4] = core_busy;
+    status_reg[14:8] = stat.level;
+    status_reg[23:16] = seq_q;
+  end
+
+  always_comb begin
+    rdata_now = '0;
+    case (decode_now.kind)
+      SEL_ID: rdata_now = IdValue;
+      SEL_CTRL: rdata_now = 32'(ctrl_q);
+      SEL_STATUS: rdata_now = status_reg;
+      SEL_IRQ_STATUS: rdata_now = 32'(irq_status_q);
+      SEL_IRQ_ENABLE: rdata_now = 32'(irq_enable_q);
+      SEL_STATUS_POP: rdata_now = pop_word;
+      SEL_NS: rdata_now = ns_q[decode_now.ns_idx];
+      SEL_COUNTER: rdata_now = 32'(counter_q[decode_now.cnt_idx]);
+      default: rdata_now = '0;
+    endcase
+  end
+
+  // Read data and decode are taken in every selected cycle, so the access phase answers
+  // from flops even when it follows reset or a held pready.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alive <= 1'b0;
+      decode_q <= '{kind: SEL_NONE, ns_idx: '0, cnt_idx: '0};
+      rdata_q <= '0;
+      pop_valid_q <= 1'b0;
+    end else begin
+      alive <= 1'b1;
+      if (apb.psel) begin
+        decode_q <= decode_now;
+        rdata_q <= rdata_now;
+        pop_valid_q <= !stat.empty;
+      end
+    end
+  end
+
+  // APB ACCESS PHASE
+  logic access;
+  logic write;
+  logic read;
+  logic [31:0] write_mask;
+
+  // Gate with the reset input too, so no transfer completes while rst_n is low.
+  assign access = apb.psel && apb.penable && alive && rst_n;
+  assign write = access && apb.pwrite;
+  assign read = access && !apb.pwrite;
+  assign write_mask = strobe_mask(apb.pstrb);
+
+  assign apb.pready = alive && rst_n;
+  assign apb.prdata = rdata_q;
+  assign apb.pslverr = access && decode_q.kind == SEL_NONE;
+
+  // pprot is ignored, and the FIFO word is read field by field.
+  logic inputs_unused;
+  assign inputs_unused = ^{apb.pprot, stat.data};
+
+  assign stat.pop = read && decode_q.kind == SEL_STATUS_POP && pop_valid_q;
+
+  // SLOT START
+  logic start_request;
+  logic [CtxNum-1:0] ctx_released;
+  logic [CtxNum-1:0] ctx_taken;
+  logic [1:0] half_released;
+  logic [1:0] half_taken;
+  logic start_half;
+  logic half_refused;
+  logic ctx_refused;
+  logic start_accept;
+  logic start_ctx;
+  logic count_truncated;
+  logic [7:0] table_count;
+  slot_ctx_t ctx_next;
+
+  assign start_request = write && decode_q.kind == SEL_SLOT_START && apb.pstrb[0] && apb.pwdata[0];
+  assign start_half = ns_q[NsSlotCfg][0];
+  assign table_count = ns_q[NsTableCount][7:0];
+
+  // A release in this cycle frees its context and half for the start. The start of the last
+  // cycle is counted as taken in case the scheduler or store has not shown it yet.
+  always_comb begin
+    ctx_released = '0;
+    half_released = '0;
+    ctx_taken = slot.ctx_busy;
+    half_taken = slot.half_sealed;
+    if (slot.release_valid) begin
+      ctx_released[slot.release_ctx] = 1'b1;
+      half_released[ctx_q[slot.release_ctx].half] = 1'b1;
+    end
+    if (start_q) begin
+      ctx_taken[start_ctx_q]   = 1'b1;
+      half_taken[start_half_q] = 1'b1;
+    end
+    ctx_taken  = ctx_taken & ~ctx_released;
+    half_taken = half_taken & ~half_released;
+  end
+
+  assign half_refused = start_request && half_taken[start_half];
+  assign ctx_refused = start_request && !half_taken[start_half] && (&ctx_taken);
+  assign start_accept = start_request && !half_taken[start_half] && !(&ctx_taken);
+  assign start_ctx = ctx_taken[0];
+  assign count_truncated = start_accept && table_count > TableCountMax;
+
+  always_comb begin
+    ctx_next.table_addr  = {ns_q[NsTableHi][7:0], ns_q[NsTableLo][31:4], 4'b0000};
+    ctx_next.table_count = (table_count > TableCountMax) ? 7'(CandMax) : table_count[6:0];
+    ctx_next.result_addr = {ns_q[NsResultHi][7:0], ns_q[NsResultLo][31:5], 5'b00000};
+    for (int c = 0; c < CoresetNum; c++) begin
+      ctx_next.coreset[c].store_base = ns_q[NsCoreset+2*c][6:0];
+      ctx_next.coreset[c].cce_count = ns_q[NsCoreset+2*c][15:8];
+      ctx_next.coreset[c].duration = ns_q[NsCoreset+2*c][17:16];
+      ctx_next.coreset[c].bundle = ns_q[NsCoreset+2*c][22:20];
+      ctx_next.coreset[c].interleaved = ns_q[NsCoreset+2*c][24];
+      ctx_next.coreset[c].r = ns_q[NsCoreset+2*c][30:28];
+      ctx_next.coreset[c].shift = ns_q[NsCoreset+2*c+1][8:0];
+    end
+    for (int k = 0; k < RntiNum; k++) begin
+      ctx_next.rnti[k] = ns_q[NsRnti+k][15:0];
+      ctx_next.expected[k] = ns_q[NsRnti+k][27:24];
+    end
+    for (int s = 0; s < SsNum; s++) begin
+      ctx_next.ss_lsize[s] = lsize_e'(ns_q[NsSsLsize][2*s+:2]);
+    end
+    ctx_next.esc_threshold = ns_q[NsEscThreshold][15:0];
+    ctx_next.esc_enable = ns_q[NsSlotCfg][2];
+    ctx_next.et_enable = ns_q[NsSlotCfg][1];
+    ctx_next.budget = ns_q[NsBudget][BudgetWidth-1:0];
+    ctx_next.half = start_half;
+    ctx_next.seq = seq_q + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_q <= '0;
+      start_q <= 1'b0;
+      start_ctx_q <= 1'b0;
+      start_half_q <= 1'b0;
+      seq_q <= '0;
+    end else begin
+      start_q <= start_accept;
+      if (start_accept) begin
+        ctx_q[start_ctx] <= ctx_next;
+        start_ctx_q <= start_ctx;
+        start_half_q <= start_half;
+        seq_q <= seq_q + 1'b1;
+      end
+    end
+  end
+
+  assign slot.start = start_q;
+  assign slot.start_ctx = start_ctx_q;
+  assign slot.start_half = start_half_q;
+  assign slot.ctx = ctx_q;
+
+  // NEXT-SLOT REGISTERS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NsWords; i++) ns_q[i] <= '0;
+    end else begin
+      for (int i = 0; i < NsWords; i++) begin
+        if (write && decode_q.kind == SEL_NS && decode_q.ns_idx == NsIdxWidth'(i)) begin
+          ns_q[i] <= ((ns_q[i] & ~write_mask) | (apb.pwdata & write_mask)) & ns_mask(i);
+        end
+      end
+    end
+  end
+
+  // CONTROL AND INTERRUPTS
+  logic [CauseNum-1:0] cause_set;
+  logic [CauseNum-1:0] irq_clear;
+  logic [CauseNum-1:0] irq_status_next;
+  logic [CauseNum-1:0] irq_enable_next;
+  logic status_pushed;
+
+  // The FIFO level gives the pushes of the last cycle once our own pop is taken out.
+  assign status_pushed = stat.level != level_q - 7'(pop_q);
+
+  always_comb begin
+    cause_set = '0;
+    cause_set[CAUSE_SLOT_DONE] = evt.slot_done;
+    cause_set[CAUSE_DCI_FOUND] = evt.dci_found;
+    cause_set[CAUSE_STATUS_AVAIL] = status_pushed;
+    cause_set[CAUSE_STREAM_ERR] = evt.stream_err;
+    cause_set[CAUSE_TABLE_OVERRUN] = ctx_refused || count_truncated;
+    cause_set[CAUSE_HALF_REFUSED] = half_refused;
+    cause_set[CAUSE_DESC_ERR] = evt.desc_err;
+    cause_set[CAUSE_RESULT_ERR] = evt.result_err;
+    cause_set[CAUSE_FIFO_OVERFLOW] = evt.fifo_overflow;
+    cause_set[CAUSE_BUDGET] = evt.budget;
+  end
+
+  assign irq_clear = (write && decode_q.kind == SEL_IRQ_STATUS) ?
+      CauseNum'(apb.pwdata & write_mask) : '0;
+  assign irq_status_next = (irq_status_q & ~irq_clear) | cause_set;
+  assign irq_enable_next = (write && decode_q.kind == SEL_IRQ_ENABLE) ?
+      CauseNum'((32'(irq_enable_q) & ~write_mask) | (apb.pwdata & write_mask)) : irq_enable_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_q <= 1'b0;
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      irq_q <= 1'b0;
+      level_q <= '0;
+      pop_q <= 1'b0;
+    end else begin
+      if (write && decode_q.kind == SEL_CTRL && apb.pstrb[0]) ctrl_q <= apb.pwdata[0];
+      irq_status_q <= irq_status_next;
+      irq_enable_q <= irq_enable_next;
+      irq_q <= |(irq_status_next & irq_enable_next);
+      level_q <= stat.level;
+      pop_q <= stat.pop;
+    end
+  end
+
+  assign policy_deny = ctrl_q;
+  assign irq = irq_q && rst_n;
+
+  // COUNTERS
+  logic [CounterNum-1:0] count_event;
+
+  always_comb begin
+    count_event = '0;
+    count_event[CntStreamErr] = evt.stream_err;
+    count_event[CntStartRefused] = ctx_refused;
+    count_event[CntHalfRefused] = half_refused;
+    count_event[CntTableOverrun] = count_truncated;
+    count_event[CntDescErr] = evt.desc_err;
+    count_event[CntInvalid] = evt.invalid;
+    count_event[CntLlrMissing] = evt.llr_missing;
+    count_event[CntResultErr] = evt.result_err;
+    count_event[CntFifoOverflow] = evt.fifo_overflow;
+    count_event[CntBudget] = evt.budget;
+    count_event[CntEscalated] = evt.escalated;
+    count_event[CntDciFound] = evt.dci_found;
+    count_event[CntSlotsDone] = evt.slot_done;
+  end
+
+  // A clearing write wins over an increment in the same cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < CounterNum; i++) counter_q[i] <= '0;
+    end else begin
+      for (int i = 0; i < CounterNum; i++) begin
+        if (write && decode_q.kind == SEL_COUNTER && decode_q.cnt_idx == CntIdxWidth'(i)) begin
+          counter_q[i] <= '0;
+        end else if (count_event[i] && counter_q[i] != '1) begin
+          counter_q[i] <= counter_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
