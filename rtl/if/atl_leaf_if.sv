@@ -6,7 +6,8 @@ interface atl_leaf_if;
   logic start;
   lsize_e lsize;
 
-  // One leaf, one cycle; the next leaf waits for the survivor map
+  // One leaf, one cycle. The next leaf comes at least one cycle after the survivor map, and
+  // never in the cycle of start.
   logic valid;
   logic frozen;
   llr_t [LMax-1:0] llr;  // leaf LLR of each slot

@@ -1,0 +1,333 @@
+// CRC unit testbench driven by survivor maps from the vector script.
+module atl_crc_tb #(
+    parameter int unsigned L_MAX = 8
+);
+  import atl_pkg::*;
+
+  localparam int unsigned CycleLimit = 4_000_000;
+  localparam int unsigned IdleTimeout = 50;
+  localparam int unsigned ResetJob = 150;
+  localparam int unsigned AbortJob = 250;  // dropped by the next start
+
+  logic clk;
+  logic rst_n;
+
+  atl_crc_ctl_if ctl ();
+  atl_surv_if surv ();
+  atl_metric_if metric ();
+  atl_cons_rd_if cons ();
+
+  atl_crc #(
+      .L_MAX(L_MAX)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctl(ctl.crc),
+      .surv(surv.user),
+      .metric(metric.user),
+      .pi(cons.pi_rd)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // CONSTRUCTION CACHE MODEL
+  k_t pi_table[KMax];
+
+  always_ff @(posedge clk) begin
+    if (cons.pi_en) cons.pi_data <= pi_table[cons.pi_addr];
+  end
+
+  // RESULT MONITOR
+  int unsigned finals;
+  logic seen_found;
+  rnti_idx_t seen_rnti_idx;
+  payload_t seen_payload;
+  metric_t seen_metric;
+  logic seen_esc_valid;
+  metric_t seen_esc_metric;
+
+  always @(posedge clk) begin
+    if (!rst_n) finals <= 0;
+    else if (ctl.final_valid) begin
+      finals <= finals + 1;
+      seen_found <= ctl.found;
+      seen_rnti_idx <= ctl.rnti_idx;
+      seen_payload <= ctl.payload;
+      seen_metric <= ctl.metric;
+      seen_esc_valid <= ctl.esc_valid;
+      seen_esc_metric <= ctl.esc_metric;
+    end
+  end
+
+  // RESULTS
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned checks_seen;
+  int unsigned final_latency_max;
+
+  int unsigned reports;
+
+  task automatic report(int unsigned job, string what);
+    reports++;
+    if (reports <= 20) $display("job %0d: %s", job, what);
+  endtask
+
+  task automatic wait_idle(int unsigned job);
+    int unsigned cycles;
+    cycles = 0;
+    while (!ctl.idle) begin
+      @(negedge clk);
+      cycles++;
+      if (cycles > IdleTimeout) begin
+        $display("job %0d: CRC unit never idle", job);
+        $display("%0d passed, %0d failed", passed, failed + 1);
+        $fatal(1);
+      end
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    int fd;
+    string path;
+    string tag;
+    string kind;
+    int unsigned job;
+    int map_index;
+    int fail_seen_at;
+    int unsigned a;
+    int unsigned k;
+    int unsigned mask;
+    int unsigned rnti[RntiNum];
+    bit final_with_map;
+    bit in_reset_job;
+    bit ok;
+    int unsigned finals_before;
+
+    passed = 0;
+    failed = 0;
+    checks_seen = 0;
+    reports = 0;
+    final_latency_max = 0;
+    if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors file given");
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+
+    ctl.start = 1'b0;
+    ctl.a = '0;
+    ctl.k = '0;
+    ctl.rnti = '0;
+    ctl.rnti_mask = '0;
+    ctl.final_req = 1'b0;
+    surv.valid = 1'b0;
+    surv.info = 1'b0;
+    surv.live = '0;
+    surv.parent = '0;
+    surv.bits = '0;
+    metric.live = '0;
+    metric.pm = '0;
+    metric.offset = '0;
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    job = 0;
+    map_index = 0;
+    fail_seen_at = -1;
+    final_with_map = 1'b0;
+    in_reset_job = 1'b0;
+    while ($fscanf(
+        fd, "%s", tag
+    ) == 1) begin
+      if (tag == "J") begin
+        void'($fscanf(fd, "%d %d %h", a, k, mask));
+        for (int r = 0; r < RntiNum; r++) void'($fscanf(fd, "%h", rnti[r]));
+        void'($fscanf(fd, "%s", kind));
+        void'($fscanf(fd, "%s", tag));
+        if (tag != "I") $fatal(1, "job %0d: interleaver line missing", job);
+        for (int j = 0; j < k; j++) void'($fscanf(fd, "%d", pi_table[j]));
+
+        @(negedge clk);
+        ctl.start <= 1'b1;
+        ctl.a <= a_t'(a);
+        ctl.k <= k_t'(k);
+        ctl.rnti_mask <= rnti_mask_t'(mask);
+        for (int r = 0; r < RntiNum; r++) ctl.rnti[r] <= rnti_t'(rnti[r]);
+        metric.live <= LMax'(1);
+        metric.pm <= '0;
+        metric.offset <= '0;
+        @(negedge clk);
+        ctl.start <= 1'b0;
+        repeat (3) @(negedge clk);
+        map_index = 0;
+        fail_seen_at = -1;
+        final_with_map = job % 5 == 0;
+        finals_before = finals;
+        ok = 1'b1;
+        in_reset_job = job == ResetJob;
+
+      end else if (tag == "M") begin
+        int unsigned info;
+        int unsigned live;
+        int unsigned parent[LMax];
+        int unsigned bits;
+        int unsigned pm[LMax];
+        int unsigned offset;
+        int unsigned gap;
+        int unsigned last;
+        void'($fscanf(fd, "%d %h", info, live));
+        for (int s = 0; s < LMax; s++) void'($fscanf(fd, "%d", parent[s]));
+        void'($fscanf(fd, "%h", bits));
+        for (int s = 0; s < LMax; s++) void'($fscanf(fd, "%d", pm[s]));
+        void'($fscanf(fd, "%d %d %d", offset, gap, last));
+
+        // A reset in the middle of one job, which is then dropped
+        if (in_reset_job && map_index == 40) begin
+          rst_n <= 1'b0;
+          repeat (3) @(negedge clk);
+          rst_n <= 1'b1;
+          @(negedge clk);
+          if (ctl.fail_all || ctl.final_valid || !ctl.idle || ctl.esc_valid) begin
+            report(job, "state left after reset");
+            failed++;
+          end else passed++;
+          in_reset_job = 1'b0;
+          map_index = -1_000_000;
+        end
+        if (job == AbortJob && map_index == 30) map_index = -1_000_000;
+        if (map_index < 0) continue;
+
+        if (ctl.fail_all && fail_seen_at < 0) fail_seen_at = map_index - 1;
+
+        surv.valid <= 1'b1;
+        surv.info  <= info[0];
+        surv.live  <= LMax'(live);
+        for (int s = 0; s < LMax; s++) begin
+          surv.parent[s] <= LMaxLog2'(parent[s]);
+          metric.pm[s]   <= pm_t'(pm[s]);
+        end
+        surv.bits <= LMax'(bits);
+        metric.live <= LMax'(live);
+        metric.offset <= metric_t'(offset);
+        if (last != 0 && final_with_map) ctl.final_req <= 1'b1;
+        @(negedge clk);
+        surv.valid <= 1'b0;
+        ctl.final_req <= 1'b0;
+        for (int s = 0; s < LMax; s++) surv.parent[s] <= LMaxLog2'($urandom);
+        surv.bits <= LMax'($urandom);
+        repeat (gap) @(negedge clk);
+        map_index++;
+
+      end else if (tag == "E") begin
+        int unsigned found;
+        int unsigned rnti_idx;
+        payload_t payload;
+        int unsigned metric_value;
+        int unsigned esc_valid;
+        int unsigned esc_metric;
+        int first_fail;
+        int unsigned latency;
+        void'($fscanf(
+            fd,
+            "%d %d %h %d %d %d %d",
+            found,
+            rnti_idx,
+            payload,
+            metric_value,
+            esc_valid,
+            esc_metric,
+            first_fail
+        ));
+        if (map_index < 0) begin
+          job++;
+          continue;
+        end
+
+        if (!final_with_map) begin
+          wait_idle(job);
+          if (ctl.fail_all && fail_seen_at < 0) fail_seen_at = map_index - 1;
+          ctl.final_req <= 1'b1;
+          @(negedge clk);
+          ctl.final_req <= 1'b0;
+        end
+        latency = 1;
+        while (finals == finals_before) begin
+          @(negedge clk);
+          latency++;
+          if (latency > IdleTimeout) begin
+            $display("job %0d: no final_valid", job);
+            $display("%0d passed, %0d failed", passed, failed + 1);
+            $fatal(1);
+          end
+        end
+        if (latency > final_latency_max) final_latency_max = latency;
+        repeat (2) @(negedge clk);
+        if (finals != finals_before + 1) begin
+          report(job, "more than one final_valid");
+          ok = 1'b0;
+        end
+        if (ctl.fail_all && fail_seen_at < 0) fail_seen_at = map_index - 1;
+
+        if (seen_found != found[0]) begin
+          ok = 1'b0;
+          report(job, $sformatf("%s, A %0d: found %0d, expected %0d", kind, a, seen_found, found));
+        end
+        if (seen_rnti_idx != rnti_idx_t'(rnti_idx)) begin
+          ok = 1'b0;
+          report(job, $sformatf("RNTI index %0d, expected %0d", seen_rnti_idx, rnti_idx));
+        end
+        if (seen_payload != payload) begin
+          ok = 1'b0;
+          report(job, $sformatf("payload %h, expected %h", seen_payload, payload));
+        end
+        if (seen_metric != metric_t'(metric_value)) begin
+          ok = 1'b0;
+          report(job, $sformatf("metric %0d, expected %0d", seen_metric, metric_value));
+        end
+        if (seen_esc_valid != esc_valid[0] || ctl.fail_all != esc_valid[0] ||
+            (esc_valid != 0 && seen_esc_metric != metric_t'(esc_metric))) begin
+          ok = 1'b0;
+          report(job, $sformatf(
+                 "escalation %0d %0d fail_all %0d, expected %0d %0d",
+                 seen_esc_valid,
+                 seen_esc_metric,
+                 ctl.fail_all,
+                 esc_valid,
+                 esc_metric
+                 ));
+        end
+        if (fail_seen_at != first_fail) begin
+          ok = 1'b0;
+          report(job, $sformatf("first failing map %0d, expected %0d", fail_seen_at, first_fail));
+        end
+        if (first_fail >= 0) checks_seen++;
+        if (ok) passed++;
+        else failed++;
+        job++;
+      end else begin
+        $fatal(1, "bad vector line tag %s", tag);
+      end
+    end
+    $fclose(fd);
+
+    $display("%0d jobs, %0d with a failing check, final latency up to %0d cycles", job,
+             checks_seen, final_latency_max);
+    if (job == 0) begin
+      failed++;
+      $display("no jobs read");
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1);
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    repeat (CycleLimit) @(posedge clk);
+    $display("watchdog: no completion after %0d cycles", CycleLimit);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,260 @@
+#!/usr/bin/env python3
+
+import argparse
+import random
+
+import numpy as np
+from py3gpp import nrCRCEncode
+from py3gpp.helper import polar_precode_interleave
+
+CRC_WIDTH = 24
+FLAG_BITS = 8
+PM_MAX = 4095
+METRIC_MAX = 65535
+RNTI_NUM = 8
+SLOTS = 8
+A_MIN = 12
+A_MAX = 140
+
+JOB_KINDS = ("clean", "clean", "error", "lost", "other_rnti", "noise", "partial")
+
+_crc_cache = {}
+
+
+def crc_bits(payload, rnti):
+    """The 24 CRC bits of a payload, MSB first, after the RNTI mask."""
+    key = (tuple(payload), rnti)
+    if key not in _crc_cache:
+        block = np.array([1] * CRC_WIDTH + list(payload), dtype=int)
+        coded = nrCRCEncode(block, "24C", rnti).flatten()
+        _crc_cache[key] = [int(b) for b in coded[-CRC_WIDTH:]]
+    return _crc_cache[key]
+
+
+def rnti_bit(rnti, index):
+    """Bit of an RNTI counted from its MSB."""
+    return (rnti >> (15 - index)) & 1
+
+
+class Path:
+    def __init__(self, a, mask):
+        self.payload = [0] * a
+        self.flag = 1
+        self.mask = mask
+
+    def clone(self):
+        other = Path(0, self.mask)
+        other.payload = list(self.payload)
+        other.flag = self.flag
+        return other
+
+    def passes(self):
+        return self.flag == 1 and self.mask != 0
+
+
+def absorb(path, bit, position, a, rntis):
+    """Apply one information bit; the partial remainder uses the payload bits seen so far."""
+    if position < a:
+        path.payload[position] = bit
+        return
+    r = position - a
+    expected = crc_bits(path.payload, 0)[r]
+    if r < FLAG_BITS:
+        if bit != expected:
+            path.flag = 0
+    else:
+        for k in range(RNTI_NUM):
+            if (path.mask >> k) & 1 and bit != expected ^ rnti_bit(rntis[k], r - FLAG_BITS):
+                path.mask &= ~(1 << k)
+
+
+def assign_slots(parents, survivors, size):
+    """Slot rule: child 0 keeps the parent's slot, clones fill the lowest free slots."""
+    keep = {p for (p, c) in survivors if c == 0}
+    clones = sorted(p for (p, c) in survivors if c == 1)
+    free = [s for s in range(size) if s not in keep]
+    placement = {p: (p, 0) for p in keep}
+    for p, s in zip(clones, free):
+        placement[s] = (p, 1)
+    return placement
+
+
+def make_job(rng, a, size, kind, early_stop):
+    k_len = a + CRC_WIDTH
+    pi = [int(x) for x in polar_precode_interleave(k_len)]
+    rntis = [rng.randrange(1 << 16) for _ in range(RNTI_NUM)]
+    mask = rng.randrange(1, 1 << RNTI_NUM)
+    true_index = rng.choice([k for k in range(RNTI_NUM) if (mask >> k) & 1])
+    if rng.random() < 0.15:
+        # a duplicate RNTI at a lower index must win
+        low = rng.randrange(RNTI_NUM)
+        rntis[low] = rntis[true_index]
+        mask |= 1 << low
+    payload = [rng.randrange(2) for _ in range(a)]
+    sent_rnti = rntis[true_index]
+    if kind == "other_rnti":
+        outside = [k for k in range(RNTI_NUM) if not (mask >> k) & 1]
+        sent_rnti = rntis[rng.choice(outside)] if outside else rntis[true_index] ^ 0x0101
+    coded = payload + crc_bits(payload, sent_rnti)
+    target = [coded[p] for p in pi]
+    if kind == "noise":
+        target = [rng.randrange(2) for _ in range(k_len)]
+    if kind == "error":
+        target[rng.randrange(k_len)] ^= 1
+    lost_at = rng.randrange(k_len) if kind == "lost" else None
+    # A partial job asks for the result early, while several paths still pass
+    stop_at = rng.randrange(1, k_len) if kind == "partial" else k_len
+
+    paths = {0: Path(a, mask)}
+    guided = 0
+    offset = 0
+    maps = []
+    first_fail = -1
+    esc_metric = 0
+    pm = [0] * SLOTS
+
+    def add_map(info, live, parent, bits):
+        nonlocal offset
+        step = rng.choice([0, 0, 5, 60, 400])
+        if rng.random() < 0.01:
+            step = rng.randrange(20000, 70000)
+        offset = min(offset + step, METRIC_MAX)
+        ties = rng.random() < 0.25
+        for s in range(SLOTS):
+            if s not in live:
+                pm[s] = 0
+            elif ties:
+                pm[s] = rng.choice([0, 0, 1])
+            else:
+                pm[s] = PM_MAX if rng.random() < 0.05 else rng.randrange(PM_MAX + 1)
+        if live:
+            pm[rng.choice(sorted(live))] = 0
+        gap = rng.choice([2, 2, 3, 4, 7])
+        maps.append((info, sorted(live), list(parent), list(bits), list(pm), offset, gap))
+
+    for j in range(stop_at):
+        for _ in range(rng.choice([0, 0, 1, 2])):
+            live = set(paths)
+            add_map(0, live, list(range(SLOTS)), [0] * SLOTS)
+
+        # Children scored so that child 1 never ranks below child 0 of its parent
+        scored = []
+        zero_bit = {}
+        for p in sorted(paths):
+            if p == guided:
+                zero_bit[p] = target[j]
+                base = -1.0 if lost_at != j else 2.0
+            else:
+                zero_bit[p] = rng.randrange(2)
+                base = rng.random()
+            scored.append((base, p, 0))
+            scored.append((base + rng.random(), p, 1))
+        scored.sort()
+        count = min(size, 2 * len(paths))
+        survivors = [(p, c) for (_, p, c) in scored[:count]]
+        placement = assign_slots(sorted(paths), survivors, size)
+
+        parent = list(range(SLOTS))
+        bits = [0] * SLOTS
+        new_paths = {}
+        new_guided = None
+        for s, (p, c) in placement.items():
+            parent[s] = p
+            bits[s] = zero_bit[p] ^ c
+            child = paths[p].clone()
+            absorb(child, bits[s], pi[j], a, rntis)
+            new_paths[s] = child
+            if p == guided and c == 0:
+                new_guided = s
+        paths = new_paths
+        guided = new_guided
+        add_map(1, set(paths), parent, bits)
+
+        if pi[j] >= a and first_fail < 0 and not any(x.passes() for x in paths.values()):
+            first_fail = len(maps) - 1
+            esc_metric = min(min(offset + pm[s], METRIC_MAX) for s in paths)
+            if early_stop:
+                break
+
+    # The partial checks must let the sent codeword through with its own RNTI
+    if kind == "clean" and guided is not None and len(maps) and j == k_len - 1:
+        survivor = paths[guided]
+        if not survivor.passes() or not (survivor.mask >> true_index) & 1:
+            raise RuntimeError("reference rejects a clean codeword at A = %d" % a)
+
+    passing = [s for s in sorted(paths) if paths[s].passes()]
+    if passing:
+        winner = min(passing, key=lambda s: (pm[s], s))
+        found = 1
+        win_mask = paths[winner].mask
+        rnti_idx = min(k for k in range(RNTI_NUM) if (win_mask >> k) & 1)
+        result_payload = sum(b << i for i, b in enumerate(paths[winner].payload))
+        metric = min(offset + pm[winner], METRIC_MAX)
+    else:
+        found = 0
+        rnti_idx = 0
+        result_payload = 0
+        metric = esc_metric
+    esc_valid = 1 if first_fail >= 0 else 0
+    return {
+        "a": a,
+        "k": k_len,
+        "mask": mask,
+        "rntis": rntis,
+        "pi": pi,
+        "maps": maps,
+        "found": found,
+        "rnti_idx": rnti_idx,
+        "payload": result_payload,
+        "metric": metric,
+        "esc_valid": esc_valid,
+        "esc_metric": esc_metric,
+        "first_fail": first_fail,
+        "kind": kind,
+    }
+
+
+def write_job(out, job):
+    out.write("J %d %d %x %s %s\n" % (job["a"], job["k"], job["mask"],
+                                      " ".join("%x" % r for r in job["rntis"]),
+                                      job["kind"]))
+    out.write("I %s\n" % " ".join(str(p) for p in job["pi"]))
+    for n, (info, live, parent, bits, pm, offset, gap) in enumerate(job["maps"]):
+        live_bits = sum(1 << s for s in live)
+        bit_word = sum(b << s for s, b in enumerate(bits))
+        last = 1 if n == len(job["maps"]) - 1 else 0
+        out.write("M %d %x %s %x %s %d %d %d\n" % (info, live_bits,
+                                                  " ".join(str(p) for p in parent), bit_word,
+                                                  " ".join(str(m) for m in pm), offset, gap,
+                                                  last))
+    out.write("E %d %d %x %d %d %d %d\n" % (job["found"], job["rnti_idx"], job["payload"],
+                                           job["metric"], job["esc_valid"], job["esc_metric"],
+                                           job["first_fail"]))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=7)
+    parser.add_argument("--jobs", type=int, default=400)
+    parser.add_argument("--l-max", type=int, default=8)
+    args = parser.parse_args()
+
+    rng = random.Random(args.seed)
+    sizes = [s for s in (2, 4, 8) if s <= args.l_max]
+    lengths = list(range(A_MIN, A_MAX + 1))
+    counts = {}
+    with open(args.out, "w") as out:
+        for n in range(args.jobs):
+            a = lengths[n] if n < len(lengths) else rng.randrange(A_MIN, A_MAX + 1)
+            kind = JOB_KINDS[n % len(JOB_KINDS)]
+            job = make_job(rng, a, rng.choice(sizes), kind, rng.random() < 0.5)
+            write_job(out, job)
+            label = "found" if job["found"] else "not found"
+            counts[label] = counts.get(label, 0) + 1
+    print("crc vectors: %d jobs, %s" % (args.jobs, ", ".join(
+        "%d %s" % (v, k) for k, v in sorted(counts.items()))))
+
+
+if __name__ == "__main__":
+    main()
