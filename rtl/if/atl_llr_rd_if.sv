@@ -9,7 +9,7 @@ interface atl_llr_rd_if;
 
   // Data returns with rvalid, in request order, a fixed latency after req
   logic rvalid;
-  reg_word_t rdata;
+  reg_word_t rdata;  // LLR j of the REG in bits 6j+5:6j
 
   // One bit per store CCE of each half
   logic [1:0][StoreCces-1:0] written;

@@ -284,7 +284,7 @@ package atl_pkg;
   function automatic logic [NLog2Width-1:0] ceil_log2_e(e_t x);
     logic [NLog2Width-1:0] result;
     result = '0;
-    for (int unsigned m = EWidth; m > 0; m--) begin
+    for (int unsigned m = EWidth + 1; m > 0; m--) begin
       if ({1'b0, x} <= (12'd1 << (m - 1))) result = NLog2Width'(m - 1);
     end
     return result;

@@ -1,0 +1,424 @@
+// Unit testbench of rate recovery against cases from gen_cases.py.
+module tb_atl_rrec;
+  import atl_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 2_000_000;
+  localparam int unsigned JobTimeout = 4_000;
+  localparam int unsigned Groups = NMax / PeNum;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = !clk;
+
+  atl_job_if job ();
+  atl_slot_if slot ();
+  atl_llr_rd_if llr ();
+  atl_chan_rd_if chan ();
+
+  atl_rrec dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .job  (job),
+      .slot (slot),
+      .llr  (llr),
+      .chan (chan)
+  );
+
+  int passed = 0;
+  int failed = 0;
+  longint unsigned cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL watchdog after %0d cycles", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1);
+    end
+  end
+
+  // LLR STORE MODEL
+  reg_word_t store[2][StoreWords];
+  int reads = 0;
+  int bad_reads = 0;
+
+  always @(posedge clk) begin
+    llr.rvalid <= rst_n && llr.req;
+    if (llr.req) begin
+      reads <= reads + 1;
+      if (llr.addr >= StoreWords) bad_reads <= bad_reads + 1;
+      llr.rdata <= store[llr.half][llr.addr];
+    end
+  end
+
+  // CHANNEL MEMORY MODEL
+  // Known contents of each half, -1000 where the design is free.
+  int expected_chan[2][NMax];
+  int chan_errors = 0;
+  logic background_en = 1'b0;
+  logic background_half;
+
+  task automatic check_group(input logic half, input int group, input llr_t data[PeNum],
+                             input string what);
+    for (int i = 0; i < PeNum; i++) begin
+      int want;
+      want = expected_chan[half][group*PeNum+i];
+      if ((want != -1000) && (int'(data[i]) != want)) begin
+        if (chan_errors < 10) begin
+          $display("  %s: half %0d entry %0d is %0d, expected %0d", what, half, group * PeNum + i,
+                   data[i], want);
+        end
+        chan_errors++;
+      end
+    end
+  endtask
+
+  // Random decoder reads of the half that is not being filled
+  initial begin
+    chan.en = 1'b0;
+    chan.half = 1'b0;
+    chan.addr_a = '0;
+    chan.addr_b = '0;
+    forever begin
+      @(negedge clk);
+      if (background_en && ($urandom_range(0, 1) == 1)) begin
+        logic [4:0] addr_a;
+        logic [4:0] addr_b;
+        logic half;
+        llr_t data_a[PeNum];
+        llr_t data_b[PeNum];
+        addr_a = 5'($urandom_range(0, Groups - 1));
+        addr_b = 5'($urandom_range(0, Groups - 1));
+        half = background_half;
+        chan.en = 1'b1;
+        chan.half = half;
+        chan.addr_a = addr_a;
+        chan.addr_b = addr_b;
+        @(negedge clk);
+        chan.en = 1'b0;
+        for (int i = 0; i < PeNum; i++) begin
+          data_a[i] = chan.data_a[i];
+          data_b[i] = chan.data_b[i];
+        end
+        check_group(half, int'(addr_a), data_a, "background");
+        check_group(half, int'(addr_b), data_b, "background");
+      end
+    end
+  end
+
+  // CASE FILE
+  int fd;
+  string token;
+
+  typedef struct {
+    int index;
+    coreset_t geo;
+    logic half;
+    int first_cce;
+    int al_code;
+    int a;
+    int k;
+    int e;
+    int n_log2;
+    int mode;
+    longint c_init;
+    bit missing;
+    int cancel;
+    int word_count;
+    int address[MaxRegs];
+    int llrs[MaxRegs][LlrsPerReg];
+    int n;
+    int d[NMax];
+  } case_t;
+
+  function automatic int read_int();
+    int value;
+    void'($fscanf(fd, "%d", value));
+    return value;
+  endfunction
+
+  function automatic bit read_case(ref case_t c);
+    int code;
+    code = $fscanf(fd, "%s", token);
+    while (code == 1 && token == "#") begin
+      void'($fgets(token, fd));
+      code = $fscanf(fd, "%s", token);
+    end
+    if (code != 1 || token == "end") return 0;
+    c.index = read_int();
+    void'($fscanf(fd, "%s", token));
+    c.geo.store_base = cce_t'(read_int());
+    c.geo.cce_count = 8'(read_int());
+    c.geo.duration = 2'(read_int());
+    c.geo.bundle = 3'(read_int());
+    c.geo.interleaved = 1'(read_int());
+    c.geo.r = 3'(read_int());
+    c.geo.shift = 9'(read_int());
+    void'($fscanf(fd, "%s", token));
+    c.half = 1'(read_int());
+    c.first_cce = read_int();
+    c.al_code = read_int();
+    c.a = read_int();
+    c.k = read_int();
+    c.e = read_int();
+    c.n_log2 = read_int();
+    c.mode = read_int();
+    void'($fscanf(fd, "%d", c.c_init));
+    c.missing = 1'(read_int());
+    c.cancel  = read_int();
+    void'($fscanf(fd, "%s", token));
+    c.word_count = read_int();
+    for (int w = 0; w < c.word_count; w++) begin
+      c.address[w] = read_int();
+      for (int j = 0; j < LlrsPerReg; j++) c.llrs[w][j] = read_int();
+    end
+    void'($fscanf(fd, "%s", token));
+    c.n = read_int();
+    for (int i = 0; i < c.n; i++) c.d[i] = read_int();
+    return 1;
+  endfunction
+
+  // ONE JOB
+  task automatic load_store(ref case_t c);
+    int start;
+    start = int'(c.geo.store_base) + c.first_cce;
+    for (int h = 0; h < 2; h++) begin
+      for (int w = 0; w < StoreWords; w++) begin
+        store[h][w] = {$urandom(), $urandom(), $urandom(), $urandom()};
+      end
+      llr.written[h] = {$urandom(), $urandom(), $urandom(), $urandom()};
+    end
+    for (int w = 0; w < c.word_count; w++) begin
+      reg_word_t word;
+      for (int j = 0; j < LlrsPerReg; j++)
+      word[j*ChLlrWidth+:ChLlrWidth] = ChLlrWidth'(c.llrs[w][j]);
+      store[c.half][c.address[w]] = word;
+    end
+    for (int t = 0; t < (1 << c.al_code); t++) llr.written[c.half][start+t] = 1'b1;
+    if (c.missing) llr.written[c.half][start+$urandom_range(0, (1<<c.al_code)-1)] = 1'b0;
+  endtask
+
+  task automatic drive_job(ref case_t c, input logic chan_half, input bit at_once = 0);
+    job_t j;
+    int   ctx;
+    int   coreset;
+    ctx = $urandom_range(0, 1);
+    coreset = $urandom_range(0, CoresetNum - 1);
+    for (int x = 0; x < CtxNum; x++) begin
+      for (int y = 0; y < CoresetNum; y++) begin
+        slot.ctx[x].coreset[y] = coreset_t'({$urandom(), $urandom()});
+      end
+    end
+    slot.ctx[ctx].coreset[coreset] = c.geo;
+
+    j = job_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    j.ctx = 1'(ctx);
+    j.half = c.half;
+    j.chan_half = chan_half;
+    j.coreset = CoresetWidth'(coreset);
+    j.first_cce = cce_t'(c.first_cce);
+    j.al = al_e'(c.al_code);
+    j.a = a_t'(c.a);
+    j.k = k_t'(c.k);
+    j.e = e_t'(c.e);
+    j.rm.n_log2 = NLog2Width'(c.n_log2);
+    j.rm.mode = rm_mode_e'(c.mode);
+    j.c_init = cinit_t'(c.c_init);
+
+    if (!at_once) repeat ($urandom_range(0, 3)) @(negedge clk);
+    job.job = j;
+    job.rrec_valid = 1'b1;
+
+    // Ready is sampled a little after the falling edge, once everything has settled.
+    #1;
+    while (!job.rrec_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    job.rrec_valid = 1'b0;
+  endtask
+
+  task automatic wait_done(output bit done, output bit missing, output int cycles);
+    done = 0;
+    missing = 0;
+    cycles = 0;
+    while (cycles < JobTimeout) begin
+      @(negedge clk);
+      cycles++;
+      if (job.rrec_done) begin
+        done = 1;
+        missing = job.rrec_llr_missing;
+        break;
+      end
+    end
+  endtask
+
+  task automatic read_back(ref case_t c, input logic half);
+    for (int g = 0; g < c.n / PeNum; g += 2) begin
+      llr_t data_a[PeNum];
+      llr_t data_b[PeNum];
+      @(negedge clk);
+      chan.en = 1'b1;
+      chan.half = half;
+      chan.addr_a = 5'(g);
+      chan.addr_b = 5'(g + 1);
+      @(negedge clk);
+      chan.en = 1'b0;
+      for (int i = 0; i < PeNum; i++) begin
+        data_a[i] = chan.data_a[i];
+        data_b[i] = chan.data_b[i];
+      end
+      check_group(half, g, data_a, "read back");
+      check_group(half, g + 1, data_b, "read back");
+    end
+  endtask
+
+  task automatic run_case(ref case_t c, input logic chan_half);
+    int reads_before;
+    int cycles;
+    bit done;
+    bit missing;
+    bit ok;
+    rm_param_t rm;
+
+    // The package function that gives job.rm, checked on its own
+    rm = rm_params(k_t'(c.k), e_t'(c.e));
+    if ((int'(rm.n_log2) != c.n_log2) || (int'(rm.mode) != c.mode)) begin
+      $display(
+          "FAIL case %0d rm_params: K %0d E %0d gives n %0d mode %0d, the model n %0d mode %0d",
+          c.index, c.k, c.e, rm.n_log2, rm.mode, c.n_log2, c.mode);
+      failed++;
+    end else begin
+      passed++;
+    end
+
+    ok = 1;
+
+    load_store(c);
+    chan_errors = 0;
+    bad_reads = 0;
+    reads_before = reads;
+
+    // Abandoned preparation first, then the same job again into the same half
+    if (c.cancel > 0) begin
+      background_half = !chan_half;
+      background_en   = 1'b1;
+      drive_job(c, chan_half);
+      repeat (c.cancel) @(negedge clk);
+      job.cancel = 1'b1;
+      @(negedge clk);
+      job.cancel = 1'b0;
+      repeat (20) begin
+        @(negedge clk);
+        if (job.rrec_done) begin
+          $display("  case %0d: done after cancel", c.index);
+          ok = 0;
+        end
+      end
+      background_en = 1'b0;
+      reads_before  = reads;
+    end
+
+    // Reset during the job; the job comes again in the first cycle after reset
+    if (c.cancel < 0) begin
+      drive_job(c, chan_half);
+      repeat (-c.cancel) @(negedge clk);
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      reads_before = reads;
+      drive_job(c, chan_half, 1);
+    end else begin
+      background_half = !chan_half;
+      @(negedge clk);
+      background_en = 1'b1;
+      drive_job(c, chan_half);
+    end
+    wait_done(done, missing, cycles);
+    @(negedge clk);
+    background_en = 1'b0;
+    repeat (2) @(negedge clk);
+
+    if (!done) begin
+      $display("  case %0d: no done within %0d cycles", c.index, JobTimeout);
+      ok = 0;
+    end else if (missing != c.missing) begin
+      $display("  case %0d: llr_missing %0d, expected %0d", c.index, missing, c.missing);
+      ok = 0;
+    end else if (c.missing) begin
+      if (reads != reads_before) begin
+        $display("  case %0d: %0d reads for a missing CCE", c.index, reads - reads_before);
+        ok = 0;
+      end
+    end else begin
+      if (reads - reads_before != c.word_count) begin
+        $display("  case %0d: %0d reads, expected %0d", c.index, reads - reads_before,
+                 c.word_count);
+        ok = 0;
+      end
+      for (int i = 0; i < NMax; i++) expected_chan[chan_half][i] = (i < c.n) ? c.d[i] : -1000;
+      read_back(c, chan_half);
+    end
+
+    if (bad_reads != 0) ok = 0;
+    if (chan_errors != 0) begin
+      $display("  case %0d: %0d channel entries differ", c.index, chan_errors);
+      ok = 0;
+    end
+
+    if (ok) passed++;
+    else begin
+      failed++;
+      $display("FAIL case %0d: AL %0d A %0d D %0d B %0d int %0d R %0d shift %0d N %0d mode %0d",
+               c.index, 1 << c.al_code, c.a, c.geo.duration, c.geo.bundle, c.geo.interleaved,
+               c.geo.r, c.geo.shift, 1 << c.n_log2, c.mode);
+    end
+    if (!c.missing) begin
+      $display("case %0d: AL %0d N %0d mode %0d, %0d cycles", c.index, 1 << c.al_code, c.n, c.mode,
+               cycles);
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    string path;
+    case_t c;
+    logic  chan_half;
+
+    if (!$value$plusargs("cases=%s", path)) path = "cases.txt";
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("FAIL cannot open %s", path);
+      $display("0 passed, 1 failed");
+      $fatal(1);
+    end
+    void'($urandom(20261220));
+    for (int h = 0; h < 2; h++) for (int i = 0; i < NMax; i++) expected_chan[h][i] = -1000;
+
+    job.job = '0;
+    job.rrec_valid = 1'b0;
+    job.cancel = 1'b0;
+    job.cons_valid = 1'b0;
+    job.cons_lock = '0;
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    chan_half = 1'b0;
+    while (read_case(
+        c
+    )) begin
+      run_case(c, chan_half);
+      chan_half = !chan_half;
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $fclose(fd);
+    if (failed != 0 || passed == 0) $fatal(1);
+    $finish;
+  end
+
+endmodule

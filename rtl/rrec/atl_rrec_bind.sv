@@ -1,0 +1,23 @@
+// Checker binding for rate recovery.
+bind atl_rrec atl_rrec_chk u_atl_rrec_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .job(job.job),
+    .rrec_valid(job.rrec_valid),
+    .rrec_ready(job.rrec_ready),
+    .rrec_done(job.rrec_done),
+    .rrec_llr_missing(job.rrec_llr_missing),
+    .rrec_busy(job.rrec_busy),
+    .cancel(job.cancel),
+    .duration(geometry.duration),
+    .bundle(geometry.bundle),
+    .interleaved(geometry.interleaved),
+    .r(geometry.r),
+    .llr_req(llr.req),
+    .llr_half(llr.half),
+    .llr_rvalid(llr.rvalid),
+    .chan_en(chan.en),
+    .chan_half(chan.half),
+    .job_half(job_half),
+    .job_chan_half(job_chan_half)
+);

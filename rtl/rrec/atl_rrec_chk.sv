@@ -1,0 +1,82 @@
+// Assertions for rate recovery.
+module atl_rrec_chk
+  import atl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input job_t job,
+    input logic rrec_valid,
+    input logic rrec_ready,
+    input logic rrec_done,
+    input logic rrec_llr_missing,
+    input logic rrec_busy,
+    input logic cancel,
+    input logic [1:0] duration,
+    input logic [2:0] bundle,
+    input logic interleaved,
+    input logic [2:0] r,
+
+    input logic llr_req,
+    input logic llr_half,
+    input logic llr_rvalid,
+
+    input logic chan_en,
+    input logic chan_half,
+
+    input logic job_half,
+    input logic job_chan_half
+);
+
+  logic accept;
+
+  assign accept = rrec_valid && rrec_ready;
+
+  // JOB HANDSHAKE
+  a_job_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrec_valid && !rrec_ready && !cancel |=> rrec_valid && $stable(
+      job
+  ));
+
+  a_ready_only_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) rrec_ready |-> !rrec_busy);
+
+  a_done_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) rrec_done |=> !rrec_done);
+
+  a_done_after_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) rrec_done |-> $past(rrec_busy));
+
+  a_missing_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) rrec_llr_missing |-> rrec_done);
+
+  // Repetition needs E >= N, which only AL 8 and 16 reach, both at N = 512.
+  a_repetition_at_512 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && (job.rm.mode == RM_REPEAT) |-> job.rm.n_log2 == NLog2Width'(NMaxLog2));
+
+  // GEOMETRY OF THE JOB
+  a_duration_range :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      rrec_busy
+  ) |=> duration inside {2'd1, 2'd2, 2'd3});
+
+  a_bundle_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      rrec_busy
+  ) && interleaved |=> ((duration == 2'd3) ? bundle inside {3'd3, 3'd6} :
+                        bundle inside {3'd2, 3'd6}) && r inside {3'd2, 3'd3, 3'd6});
+
+  // MEMORIES
+  a_read_own_half :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_req |-> llr_half == job_half);
+
+  a_no_data_without_request :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_rvalid |-> $past(llr_req));
+
+  a_decoder_reads_other_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrec_busy && chan_en |-> chan_half != job_chan_half);
+
+endmodule

@@ -1,0 +1,288 @@
+// Descrambling, bit-selection recovery and sub-block deinterleaving into the channel memory.
+module atl_rrec_fill
+  import atl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Job setup, ahead of the first word
+    input logic init,
+    input logic fill_half,
+    input rm_param_t rm,
+    input logic [NMaxLog2-1:0] e_low,  // E, used only when E < N
+    input cinit_t c_init,
+
+    // REG words in gather order
+    input logic word_valid,
+    input reg_word_t word,
+    input logic flush,
+    output logic busy,
+
+    // Decoder read port
+    input logic chan_en,
+    input logic chan_half,
+    input logic [NMaxLog2-PeNumLog2-1:0] chan_addr_a,
+    input logic [NMaxLog2-PeNumLog2-1:0] chan_addr_b,
+    output llr_t [PeNum-1:0] chan_data_a,
+    output llr_t [PeNum-1:0] chan_data_b
+);
+
+  localparam int unsigned Lanes = LlrsPerReg;  // 18
+  localparam int unsigned SlotNum = 32;  // window over n modulo 32
+  localparam int unsigned SlotWidth = 5;
+  localparam int unsigned BlockNum = NMax / SlotNum;  // 16
+  localparam int unsigned BlockWidth = 4;
+  localparam int unsigned GoldWidth = 31;
+  localparam int unsigned NOptions = NMaxLog2 - NMinLog2 + 1;
+  localparam int unsigned PosWidth = NMaxLog2;
+
+  // SUB-BLOCK PERMUTATION CONSTANTS
+  function automatic int unsigned perm_inverse(int unsigned p);
+    for (int unsigned i = 0; i < 32; i++) begin
+      if (int'(atl_tables_pkg::SUBBLOCK_PERM[i]) == int'(p)) return i;
+    end
+    return 0;
+  endfunction
+
+  // Position n of y that lands on channel entry k for N = 2^log2n
+  function automatic int unsigned y_position(int unsigned k, int unsigned log2n);
+    int unsigned sub_size;
+    sub_size = 1 << (log2n - 5);
+    return perm_inverse(k / sub_size) * sub_size + k % sub_size;
+  endfunction
+
+  // Channel entry J(n) for N = 512
+  function automatic int unsigned entry_512(int unsigned n);
+    return int'(atl_tables_pkg::SUBBLOCK_PERM[n/16]) * 16 + n % 16;
+  endfunction
+
+  // GOLD SEQUENCE
+  logic [GoldWidth-1:0] x1;
+  logic [GoldWidth-1:0] x2;
+  logic [GoldWidth-1:0] x2_start;
+  logic [GoldWidth-1:0] x1_next;
+  logic [GoldWidth-1:0] x2_next;
+  logic [Lanes-1:0] gold;
+
+  always_comb begin
+    x2_start = '0;
+    for (int c = 0; c < GoldWidth; c++) begin
+      if (c_init[c]) x2_start ^= atl_tables_pkg::GOLD_X2_ADV[c];
+    end
+  end
+
+  always_comb begin
+    x1_next = x1 >> Lanes;
+    x2_next = x2 >> Lanes;
+    for (int j = 0; j < Lanes; j++) begin
+      x1_next[GoldWidth-Lanes+j] = x1[j+3] ^ x1[j];
+      x2_next[GoldWidth-Lanes+j] = x2[j+3] ^ x2[j+2] ^ x2[j+1] ^ x2[j];
+    end
+    gold = x1[Lanes-1:0] ^ x2[Lanes-1:0];
+  end
+
+  // POSITION IN Y
+  logic [PosWidth-1:0] n_pos;  // y position of lane 0
+  logic [PosWidth-1:0] n_start;
+  logic [PosWidth:0] n_step;
+  logic repeat_mode;
+  logic [NLog2Width-1:0] n_log2;
+
+  assign n_step = {1'b0, n_pos} + (PosWidth + 1)'(Lanes);
+
+  // Puncturing drops the first N - E positions.
+  assign n_start = (rm.mode == RM_PUNCTURE)
+      ? PosWidth'((PosWidth + 1)'(1) << rm.n_log2) - e_low : '0;
+
+  always_ff @(posedge clk) begin
+    if (init) begin
+      x1 <= atl_tables_pkg::GOLD_X1_1600;
+      x2 <= x2_start;
+      n_pos <= n_start;
+      repeat_mode <= rm.mode == RM_REPEAT;
+      n_log2 <= rm.n_log2;
+    end else if (word_valid) begin
+      x1 <= x1_next;
+      x2 <= x2_next;
+      if (repeat_mode && (n_step >= ((PosWidth + 1)'(1) << n_log2))) begin
+        n_pos <= PosWidth'(n_step - ((PosWidth + 1)'(1) << n_log2));
+      end else begin
+        n_pos <= PosWidth'(n_step);
+      end
+    end
+  end
+
+  // STAGE 1, DESCRAMBLE AND WIDEN
+  logic s1_valid;
+  llr_t [Lanes-1:0] s1_lane;
+  logic [PosWidth-1:0] s1_pos;
+  ch_llr_t [Lanes-1:0] lane_llr;
+
+  assign lane_llr = word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) s1_valid <= 1'b0;
+    else s1_valid <= word_valid && !init;
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_valid) begin
+      s1_pos <= n_pos;
+      for (int j = 0; j < Lanes; j++) begin
+        s1_lane[j] <= gold[j] ? -llr_t'(lane_llr[j]) : llr_t'(lane_llr[j]);
+      end
+    end
+  end
+
+  // STAGE 2, WINDOW OVER N MODULO 32
+  // Eighteen consecutive positions fall in at most two 32-position blocks, A and the next.
+  logic s2_valid;
+  llr_t [SlotNum-1:0] s2_value;
+  logic [SlotNum-1:0] s2_used;
+  logic [SlotNum-1:0] s2_in_a;
+  logic [BlockWidth-1:0] s2_block_a;
+  logic [BlockWidth-1:0] s2_block_b;
+  logic [BlockNum-1:0] s2_hot_a;
+  logic [BlockNum-1:0] s2_hot_b;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) s2_valid <= 1'b0;
+    else s2_valid <= s1_valid;
+  end
+
+  logic [SlotWidth-1:0] first_slot;
+  logic [BlockWidth-1:0] block_a;
+  logic [BlockWidth-1:0] block_b;
+  logic [BlockWidth:0] block_count;
+  logic [SlotNum-1:0][SlotWidth-1:0] slot_lane;
+
+  assign first_slot = SlotWidth'(s1_pos);
+  assign block_a = BlockWidth'(s1_pos >> SlotWidth);
+  assign block_count = (BlockWidth + 1)'(1) << (n_log2 - NLog2Width'(SlotWidth));
+  assign block_b = ({1'b0, block_a} + 1'b1 == block_count) ? '0 : block_a + 1'b1;
+
+  for (genvar w = 0; w < SlotNum; w++) begin : g_window
+    assign slot_lane[w] = SlotWidth'(w) - first_slot;
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      for (int w = 0; w < SlotNum; w++) begin
+        s2_used[w]  <= slot_lane[w] < SlotWidth'(Lanes);
+        s2_value[w] <= (slot_lane[w] < SlotWidth'(Lanes)) ? s1_lane[slot_lane[w]] : '0;
+        s2_in_a[w]  <= SlotWidth'(w) >= first_slot;
+      end
+      s2_block_a <= block_a;
+      s2_block_b <= block_b;
+      s2_hot_a   <= BlockNum'(1) << block_a;
+      s2_hot_b   <= BlockNum'(1) << block_b;
+    end
+  end
+
+  // STAGE 3, COMBINE AND WRITE
+  llr_t [1:0][NMax-1:0] mem;  // channel halves
+  llr_t [SlotNum-1:0] slot_result;
+  logic [NOptions-1:0] size_hot;  // one-hot N = 32 to 512
+  logic fill_half_q;
+  logic init_q;
+  llr_t init_value;
+
+  always_ff @(posedge clk) begin
+    if (init) begin
+      fill_half_q <= fill_half;
+      init_value <= (rm.mode == RM_SHORTEN) ? llr_t'(LlrMax) : '0;
+      size_hot <= NOptions'(1) << (rm.n_log2 - NLog2Width'(NMinLog2));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) init_q <= 1'b0;
+    else init_q <= init;
+  end
+
+  // Repetition only occurs at N = 512 (E >= N needs AL 8 or 16), so the old values are read
+  // through the N = 512 mapping alone.
+  for (genvar w = 0; w < SlotNum; w++) begin : g_slot
+    llr_t [BlockNum-1:0] candidates;
+    llr_t old_value;
+    logic [BlockWidth-1:0] block;
+    logic signed [LlrWidth:0] sum;
+
+    for (genvar c = 0; c < BlockNum; c++) begin : g_block
+      localparam int unsigned Entry = entry_512(c * SlotNum + w);
+      assign candidates[c] = fill_half_q ? mem[1][Entry] : mem[0][Entry];
+    end
+
+    assign block = s2_in_a[w] ? s2_block_a : s2_block_b;
+    assign old_value = candidates[block];
+    assign sum = (LlrWidth + 1)'(old_value) + (LlrWidth + 1)'(s2_value[w]);
+
+    always_comb begin
+      if (!repeat_mode) slot_result[w] = s2_value[w];
+      else if (sum > (LlrWidth + 1)'(LlrMax)) slot_result[w] = llr_t'(LlrMax);
+      else if (sum < -(LlrWidth + 1)'(LlrMax)) slot_result[w] = -llr_t'(LlrMax);
+      else slot_result[w] = llr_t'(sum);
+    end
+  end
+
+  // Each entry takes the window slot of its own y position for the current N.
+  logic [NMax-1:0] entry_write;
+  llr_t [NMax-1:0] entry_value;
+
+  for (genvar k = 0; k < NMax; k++) begin : g_entry
+    logic [NOptions-1:0] hit;
+    llr_t [NOptions-1:0] pick;
+
+    for (genvar o = 0; o < NOptions; o++) begin : g_size
+      localparam bit InCode = k < (1 << (NMinLog2 + o));
+      localparam int unsigned Pos = InCode ? y_position(k, NMinLog2 + o) : 0;
+      localparam int unsigned Slot = Pos % SlotNum;
+      localparam int unsigned Block = Pos / SlotNum;
+
+      assign hit[o] = InCode && size_hot[o] && s2_used[Slot]
+          && (s2_in_a[Slot] ? s2_hot_a[Block] : s2_hot_b[Block]);
+      assign pick[o] = (InCode && size_hot[o]) ? slot_result[Slot] : '0;
+    end
+
+    assign entry_write[k] = s2_valid && (hit != '0);
+    assign entry_value[k] = pick[0] | pick[1] | pick[2] | pick[3] | pick[4];
+  end
+
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < 2; h++) begin
+      for (int k = 0; k < NMax; k++) begin
+        if (fill_half_q == 1'(h)) begin
+          if (init_q) mem[h][k] <= init_value;
+          else if (entry_write[k]) mem[h][k] <= entry_value[k];
+        end
+      end
+    end
+  end
+
+  assign busy = s1_valid || s2_valid;
+
+  // DECODER READ PORT
+  localparam int unsigned Groups = NMax / PeNum;
+
+  llr_t [PeNum-1:0] group_a;
+  llr_t [PeNum-1:0] group_b;
+
+  always_comb begin
+    group_a = '0;
+    group_b = '0;
+    for (int g = 0; g < Groups; g++) begin
+      if (chan_addr_a == 5'(g))
+        group_a = chan_half ? mem[1][g*PeNum+:PeNum] : mem[0][g*PeNum+:PeNum];
+      if (chan_addr_b == 5'(g))
+        group_b = chan_half ? mem[1][g*PeNum+:PeNum] : mem[0][g*PeNum+:PeNum];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chan_en) begin
+      chan_data_a <= group_a;
+      chan_data_b <= group_b;
+    end
+  end
+
+endmodule
