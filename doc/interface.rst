@@ -226,9 +226,12 @@ A descriptor is 16 bytes, one AXI beat, little endian. Entry ``i`` is at table a
 
 An entry is ``INVALID`` and is not decoded when any of the following holds: ``al`` above 4,
 ``a`` outside 12 to 140, ``K = A + 24`` above ``E = 108 x AL``, ``rnti_mask`` zero,
-``first_cce + AL`` above the CORESET's CCE count, or the CORESET's CCE count zero, its store
-range above CCE 128 or, for an interleaved CORESET, ``6 x CCE count`` not a multiple of
-``B x R``. An entry whose store CCEs are not all written in the slot's half is
+``first_cce + AL`` above the CORESET's CCE count, or a CORESET geometry that 3GPP TS 38.211
+section 7.3.2.2 does not allow. The geometry is invalid when the CCE count is zero, the store
+range ends above CCE 128 or the duration is outside 1 to 3. An interleaved CORESET is also
+invalid when ``R`` is not 2, 3 or 6, ``B`` is not 2 or 6 at duration 1 or not the duration or
+6 at durations 2 and 3, or ``6 x CCE count`` is not a multiple of ``B x R``. A
+non-interleaved CORESET ignores its bundle size, ``R`` and shift fields. An entry whose store CCEs are not all written in the slot's half is
 ``LLR_MISSING`` and is not decoded. A descriptor beat returned with an error response makes
 its entry ``DESC_ERROR``.
 
@@ -366,14 +369,14 @@ List size and escalation
 
 The starting list size of a job is the list size of its search space, from the slot's
 ``SS_LSIZE`` register. When a job is not found at ``L < 8``, escalation is enabled in the slot,
-the search space starts at ``L = 2`` and the escalation metric is below the slot's threshold,
+the search space starts at ``L = 2`` and the escalation metric is strictly below the slot's threshold,
 the job is decoded again at ``L = 8`` from the same LLRs. The second decode gives the
 record, which then shows list size 8 and the escalated flag.
 
 Search order, merging and early stop
 ------------------------------------
 
-Entries with the same store CCE, AL, A and ``c_init`` are one job. The job checks the union
+Entries with the same CORESET, first CCE, AL, A and ``c_init`` are one job. The job checks the union
 of their RNTI masks, starts at the largest list size among their search spaces, and
 escalates when any of them starts at ``L = 2``. Each of its entries reports ``FOUND`` when the
 winning RNTI is in the entry's own mask and ``NOT_FOUND`` otherwise. Invalid entries,
@@ -421,7 +424,8 @@ zero. Records may be written in any order.
      - Winning RNTI index when found, else zero
    * - 151
      - ``escalated``
-     - The job was decoded again at L = 8
+     - The job was decoded again at L = 8 (also set on entries of that job reporting
+       ``NOT_FOUND``)
    * - 153:152
      - ``lsize``
      - List size of the decode that gave the result (1, 2, 3 for L = 2, 4, 8), zero when
@@ -431,8 +435,8 @@ zero. Records may be written in any order.
      - Table entry index
    * - 175:160
      - ``metric``
-     - Absolute metric of the winner when found, the escalation metric when not found,
-       else zero
+     - Metric of the job's decode: the winner's absolute metric when the job found a DCI,
+       else its escalation metric. Zero when not decoded.
    * - 191:176
      - ``cycles``
      - Cycles from the job's first decode start to its result, saturating, zero when not

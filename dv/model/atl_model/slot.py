@@ -1,0 +1,294 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import coreset as coreset_module
+from . import decoder, polar, receiver, tables
+
+NOT_FOUND = 0
+FOUND = 1
+SKIPPED = 2
+BUDGET = 3
+INVALID = 4
+LLR_MISSING = 5
+DESC_ERROR = 6
+
+TABLE_MAX = 64
+LSIZE_CODES = {2: 1, 4: 2, 8: 3}
+FOUND_MAP_AL16_CCES = 8
+
+
+def lsize_from_code(code):
+    return {1: 2, 2: 4, 3: 8}.get(code & 3, 8)
+
+
+@dataclass
+class Descriptor:
+    coreset: int
+    first_cce: int
+    al: int  # code, 0 to 4 for AL 1 to 16
+    a: int
+    c_init: int
+    rnti_mask: int
+    ss: int = 0
+
+    def pack(self):
+        return (
+            (self.coreset & 0x3)
+            | (self.first_cce & 0x7F) << 8
+            | (self.al & 0x7) << 16
+            | (self.a & 0xFF) << 24
+            | (self.c_init & 0x7FFFFFFF) << 32
+            | (self.rnti_mask & 0xFF) << 64
+            | (self.ss & 0xF) << 72
+        )
+
+    @property
+    def cces(self):
+        return 1 << self.al
+
+
+@dataclass
+class SlotConfig:
+    half: int = 0
+    et: int = 0
+    esc: int = 0
+    esc_threshold: int = 0
+    ss_lsize: list = field(default_factory=lambda: [0] * 16)
+    rnti: list = field(default_factory=lambda: [0] * 8)
+    expected: list = field(default_factory=lambda: [0] * 8)
+    coresets: list = field(default_factory=lambda: [coreset_module.Coreset()] * 4)
+    table_addr: int = 0x1000
+    result_addr: int = 0x8000
+    table_count: int = 0
+    seq: int = 1
+
+    def ss_lsize_register(self):
+        value = 0
+        for ss, code in enumerate(self.ss_lsize):
+            value |= (code & 3) << (2 * ss)
+        return value
+
+
+@dataclass
+class Record:
+    entry: int
+    status: int
+    a: int
+    seq: int
+    payload: np.ndarray = None
+    rnti_idx: int = 0
+    escalated: int = 0
+    lsize: int = 0  # code 1 to 3, 0 when not decoded
+    metric: int = 0
+    rnti: int = 0
+
+    def pack(self):
+        value = 0
+        if self.payload is not None:
+            for index in np.flatnonzero(self.payload):
+                value |= 1 << int(index)
+        value |= (self.status & 0xF) << 144
+        value |= (self.rnti_idx & 0x7) << 148
+        value |= (self.escalated & 1) << 151
+        value |= (self.lsize & 3) << 152
+        value |= (self.entry & 0x3F) << 154
+        value |= (self.metric & 0xFFFF) << 160
+        value |= (self.a & 0xFF) << 192
+        value |= (self.seq & 0xFF) << 208
+        value |= (self.rnti & 0xFFFF) << 224
+        return value
+
+
+CYCLES_FIELD = ((1 << 16) - 1) << 176
+RECORD_COMPARE_MASK = ((1 << 256) - 1) ^ CYCLES_FIELD
+
+
+class LlrStore:
+    """Both halves of the CCE-indexed store, 6-bit LLRs, with written maps."""
+
+    def __init__(self):
+        shape = (2, coreset_module.STORE_CCES, coreset_module.REGS_PER_CCE,
+                 coreset_module.LLRS_PER_REG)
+        self.values = np.zeros(shape, dtype=np.int64)
+        self.written = np.zeros((2, coreset_module.STORE_CCES), dtype=bool)
+
+    def write(self, half, cce, llrs):
+        saturated = receiver.saturate_store(llrs)
+        self.values[half, cce] = saturated.reshape(coreset_module.REGS_PER_CCE, -1)
+        self.written[half, cce] = True
+
+    def release(self, half):
+        self.written[half] = False
+
+
+@dataclass
+class Job:
+    entries: list
+    store_cce: int
+    al: int
+    a: int
+    c_init: int
+    mask: int
+    lsize: int
+    escalate: bool
+    code: polar.Code
+    chan: np.ndarray
+
+
+# ENTRY CHECKS AND MERGING
+
+def entry_status(config, descriptor, store):
+    if descriptor.al > 4 or not tables.A_MIN <= descriptor.a <= tables.A_MAX:
+        return INVALID
+    if descriptor.a + tables.CRC_WIDTH > 108 * descriptor.cces or descriptor.rnti_mask == 0:
+        return INVALID
+    geometry = config.coresets[descriptor.coreset]
+    if not geometry.valid_geometry() or descriptor.first_cce + descriptor.cces > geometry.cce_count:
+        return INVALID
+    first = geometry.store_base + descriptor.first_cce
+    if not store.written[config.half, first : first + descriptor.cces].all():
+        return LLR_MISSING
+    return None
+
+
+def build_jobs(config, descriptors, store):
+    """Entry statuses known before decoding, and the slot's jobs in table order."""
+    count = min(config.table_count, TABLE_MAX)
+    statuses = {}
+    jobs = {}
+    for entry in range(count):
+        descriptor = descriptors[entry]
+        status = entry_status(config, descriptor, store)
+        if status is not None:
+            statuses[entry] = status
+            continue
+        geometry = config.coresets[descriptor.coreset]
+        store_cce = geometry.store_base + descriptor.first_cce
+        key = (store_cce, descriptor.al, descriptor.a, descriptor.c_init)
+        lsize = lsize_from_code(config.ss_lsize[descriptor.ss])
+        if key not in jobs:
+            gathered = coreset_module.gather(
+                geometry, store.values[config.half], descriptor.first_cce, descriptor.cces
+            )
+            code = polar.construct(descriptor.a, 108 * descriptor.cces)
+            chan = receiver.rate_recover(code, receiver.descramble(gathered, descriptor.c_init))
+            jobs[key] = Job([], store_cce, descriptor.al, descriptor.a, descriptor.c_init, 0, 2,
+                            False, code, chan)
+        job = jobs[key]
+        job.entries.append(entry)
+        job.mask |= descriptor.rnti_mask
+        job.lsize = max(job.lsize, lsize)
+        job.escalate |= lsize == 2
+    return statuses, list(jobs.values())
+
+
+def decode_order(jobs):
+    return sorted(jobs, key=lambda job: (-job.al, job.entries[0]))
+
+
+# SLOT PROCESSING
+
+def decode_requests(config, jobs):
+    """Every decode the slot may need, at the job's list size and at L = 8 if it can escalate."""
+    requests = []
+    for job in jobs:
+        requests.append((job, job.lsize))
+        if config.esc and job.escalate and job.lsize < 8:
+            requests.append((job, 8))
+    return requests
+
+
+def run_requests(items):
+    """Decode (config, job, lsize) items in batches; results keyed by position."""
+    if not items:
+        return []
+    channels = [job.chan for _, job, _ in items]
+    codes = [job.code for _, job, _ in items]
+    lsizes = np.array([lsize for _, _, lsize in items])
+    rntis = np.array([config.rnti for config, _, _ in items])
+    masks = np.array([job.mask for _, job, _ in items])
+    early = np.array([bool(config.et) for config, _, _ in items])
+    result = decoder.decode_grouped(channels, codes, lsizes, rntis, masks, early_termination=early)
+    return [
+        dict(
+            found=bool(result.found[index]),
+            rnti_idx=int(result.rnti_idx[index]),
+            payload=result.payload[index].copy(),
+            metric=int(result.metric[index]),
+            esc_valid=bool(result.esc_valid[index]),
+            esc_metric=int(result.esc_metric[index]),
+        )
+        for index in range(len(items))
+    ]
+
+
+def finish_slot(config, descriptors, statuses, jobs, results):
+    """Records of every entry, given decode results keyed by (id(job), lsize)."""
+    count = min(config.table_count, TABLE_MAX)
+    records = {}
+    for entry, status in statuses.items():
+        records[entry] = Record(entry, status, descriptors[entry].a, config.seq)
+
+    found_map = np.zeros(coreset_module.STORE_CCES, dtype=bool)
+    found_count = [0] * 8
+    stopped = False
+    for job in decode_order(jobs):
+        cces = range(job.store_cce, job.store_cce + (1 << job.al))
+        if stopped or found_map[list(cces)].any():
+            for entry in job.entries:
+                records[entry] = Record(entry, SKIPPED, job.a, config.seq)
+            continue
+
+        outcome = results[(id(job), job.lsize)]
+        lsize = job.lsize
+        escalated = 0
+        if (not outcome["found"] and lsize < 8 and config.esc and job.escalate
+                and outcome["metric"] < config.esc_threshold):
+            outcome = results[(id(job), 8)]
+            lsize = 8
+            escalated = 1
+
+        for entry in job.entries:
+            own = (descriptors[entry].rnti_mask >> outcome["rnti_idx"]) & 1
+            found = outcome["found"] and own
+            records[entry] = Record(
+                entry,
+                FOUND if found else NOT_FOUND,
+                job.a,
+                config.seq,
+                payload=outcome["payload"][: job.a] if found else None,
+                rnti_idx=outcome["rnti_idx"] if found else 0,
+                escalated=escalated,
+                lsize=LSIZE_CODES[lsize],
+                metric=outcome["metric"],
+                rnti=config.rnti[outcome["rnti_idx"]] if found else 0,
+            )
+
+        if outcome["found"]:
+            marked = (1 << job.al) if job.al < 4 else FOUND_MAP_AL16_CCES
+            found_map[job.store_cce : job.store_cce + marked] = True
+            found_count[outcome["rnti_idx"]] += 1
+            watched = [k for k in range(8) if config.expected[k] > 0]
+            if watched and all(found_count[k] >= config.expected[k] for k in watched):
+                stopped = True
+
+    assert sorted(records) == list(range(count))
+    return records
+
+
+def run_slots(slots):
+    """Records of a list of (config, descriptors, store) slots, decoded in one batch."""
+    prepared = []
+    items = []
+    for config, descriptors, store in slots:
+        statuses, jobs = build_jobs(config, descriptors, store)
+        prepared.append((statuses, jobs))
+        for job, lsize in decode_requests(config, jobs):
+            items.append((config, job, lsize))
+    outcomes = run_requests(items)
+    results = {(id(job), lsize): outcome for (_, job, lsize), outcome in zip(items, outcomes)}
+    return [
+        finish_slot(config, descriptors, statuses, jobs, results)
+        for (config, descriptors, _), (statuses, jobs) in zip(slots, prepared)
+    ]

@@ -1,0 +1,90 @@
+from dataclasses import dataclass
+
+import numpy as np
+
+from . import channel, polar, tables
+
+CODE_SIZES = (128, 256, 512)
+
+
+@dataclass
+class Transmission:
+    code: polar.Code
+    payload: np.ndarray
+    rnti: int
+    c_init: int
+    llrs: np.ndarray  # E stream LLRs, 8 bits, candidate order
+    snr_db: float
+
+
+def random_payload(rng, a):
+    return rng.integers(0, 2, a).astype(np.uint8)
+
+
+def reference_snr(code):
+    """Es/N0 near the decoding threshold of a code, a rough centre for random noise."""
+    return 1.5 + 10.0 * np.log10(2.0 * code.k / code.e)
+
+
+def coded_bits(code, payload, rnti):
+    return polar.encode(code, polar.crc_attach(payload, rnti))
+
+
+def make_llrs(code, payload, rnti, c_init, rng, snr_db=None, kind="awgn", flip_rate=0.0,
+              coded=None):
+    """Stream LLRs of one candidate after scrambling and QPSK."""
+    if coded is None:
+        coded = coded_bits(code, payload, rnti)
+    bits = channel.scramble(coded, c_init)
+    if kind == "awgn":
+        received, _ = channel.qpsk_awgn(bits, snr_db, rng)
+        llrs = channel.quantize(received)
+    elif kind == "noiseless":
+        llrs = np.where(bits != 0, -channel.NOISELESS_LLR, channel.NOISELESS_LLR).astype(np.int64)
+    elif kind == "saturated":
+        signs = bits ^ (rng.random(bits.shape) < flip_rate)
+        llrs = np.where(signs != 0, -tables.LLR_MAX, tables.LLR_MAX).astype(np.int64)
+    elif kind == "noise":
+        llrs = rng.choice([-tables.LLR_MAX, tables.LLR_MAX], size=bits.shape).astype(np.int64)
+    elif kind == "zero":
+        llrs = np.zeros(bits.shape, dtype=np.int64)
+    else:
+        raise ValueError(kind)
+    return Transmission(code, payload, int(rnti), int(c_init), llrs, snr_db)
+
+
+def random_rntis(rng):
+    return [int(value) for value in rng.choice(np.arange(1, 0xFFF0), size=8, replace=False)]
+
+
+def pick_code(rng, n_log2=None, a=None, al=None):
+    """Random (A, E) whose mother code has the given size. PDCCH sizes first, else any E."""
+    for _ in range(10000):
+        if al is not None:
+            e = 108 * al
+        elif n_log2 in (None, 7, 8, 9) and rng.random() < 0.8:
+            e = 108 * int(rng.choice([1, 2, 4, 8, 16] if n_log2 is None else
+                                    {7: [1], 8: [2], 9: [4, 8, 16]}[n_log2]))
+        else:
+            e = int(rng.integers(36, 1729))
+        a_max = min(tables.A_MAX, e - tables.CRC_WIDTH)
+        if a_max < tables.A_MIN:
+            continue
+        if a == "min":
+            a_value = tables.A_MIN
+        elif a == "max":
+            a_value = a_max
+        elif a is None:
+            a_value = int(rng.integers(tables.A_MIN, a_max + 1))
+        else:
+            a_value = int(a)
+            if a_value > a_max:
+                continue
+        size_log2, _ = polar.rm_params(a_value + tables.CRC_WIDTH, e)
+        if n_log2 is not None and size_log2 != n_log2:
+            continue
+        try:
+            return polar.construct(a_value, e)
+        except ValueError:
+            continue
+    raise ValueError(f"no code with n_log2={n_log2} a={a}")

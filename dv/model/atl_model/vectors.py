@@ -1,0 +1,564 @@
+import argparse
+import sys
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import channel, coreset, decoder, polar, receiver, slot, stimulus
+
+LSIZES = (2, 4, 8)
+CORE_MODES = ("random", "saturated", "zero", "sat4095", "kmin", "kmax")
+
+
+def payload_hex(bits):
+    value = 0
+    for index in np.flatnonzero(np.asarray(bits)):
+        value |= 1 << int(index)
+    return f"{value:035x}"
+
+
+# CORE VECTORS
+
+def high_metric_cases(rng, count, lsize, generations=30, population=64):
+    """Channel LLRs that push relative metrics as high as a short evolutionary search gets.
+
+    The first information leaf of this code ends the left half, so the two paths after it
+    see the right half as b + a and b - a. The search keeps b + a at +127, which leaves the
+    hard-decision path clean, and evolves w = b - a for the other path. It reaches about
+    3,000, because LLR saturation bounds what a frozen run can charge.
+    """
+    code = polar.construct(12, 864)
+    half = code.size // 2
+    lsizes = np.full(population, lsize)
+    rntis = [stimulus.random_rntis(rng) for _ in range(population)]
+    masks = rng.integers(1, 256, population)
+    elite_count = population // 4
+
+    def channels_of(words):
+        right = np.clip(np.ceil((127 + words) / 2), 0, 127)
+        left = np.clip(right - words, 0, 127)
+        return np.concatenate([left, right], axis=1).astype(np.int64)
+
+    words = rng.integers(-127, 128, (population, half))
+    for generation in range(generations + 1):
+        channels = channels_of(words)
+        result = decoder.decode(channels, [code] * population, lsizes, rntis, masks, trace=True)
+        score = result.trace["pm"].max(axis=(0, 2))
+        order = np.argsort(-score, kind="stable")
+        if generation == generations:
+            break
+        elite = words[order[:elite_count]]
+        words = elite[rng.integers(0, elite_count, population)]
+        mutate = rng.random(words.shape) < 0.02
+        words[mutate] = rng.integers(-127, 128, int(mutate.sum()))
+        words[:elite_count] = elite
+    print(f"high-metric search reached pm {int(score.max())}")
+    return [(code, channels[order[index % population]], rntis[order[index % population]],
+             int(masks[order[index % population]])) for index in range(count)]
+
+
+def core_case(rng, n_log2, mode):
+    """One codeword for the core testbench: code, channel LLRs and RNTI table."""
+    size_choice = {"kmin": "min", "kmax": "max"}.get(mode)
+    code = stimulus.pick_code(rng, n_log2, a=size_choice)
+    rntis = stimulus.random_rntis(rng)
+    mask = int(rng.integers(1, 256))
+    choice = rng.random()
+    if choice < 0.7:
+        rnti = rntis[int(rng.choice(np.flatnonzero([(mask >> k) & 1 for k in range(8)])))]
+    elif choice < 0.85:
+        rnti = rntis[int(rng.integers(0, 8))]
+    else:
+        rnti = int(rng.integers(0, 0x10000))
+    payload = stimulus.random_payload(rng, code.a)
+    c_init = int(rng.integers(0, 1 << 31))
+
+    if mode in ("random", "kmin", "kmax"):
+        if rng.random() < 0.1:
+            tx = stimulus.make_llrs(code, payload, rnti, c_init, rng, kind="noise")
+        else:
+            snr = stimulus.reference_snr(code) + rng.uniform(-3.0, 3.0)
+            tx = stimulus.make_llrs(code, payload, rnti, c_init, rng, snr_db=snr)
+    elif mode == "saturated":
+        flips = float(rng.choice([0.0, 0.02, 0.05, 0.1]))
+        tx = stimulus.make_llrs(code, payload, rnti, c_init, rng, kind="saturated", flip_rate=flips)
+    elif mode == "zero":
+        tx = stimulus.make_llrs(code, payload, rnti, c_init, rng, kind="zero")
+    stored = receiver.saturate_store(tx.llrs)
+    chan = receiver.rate_recover(code, receiver.descramble(stored, c_init))
+    return code, chan, rntis, mask
+
+
+def write_core_case(out, case_id, code, chan, lsize, et, rntis, mask, result, trace, column):
+    size = code.size
+    out.write(f"case {case_id}\n")
+    rnti_text = " ".join(f"{value:04x}" for value in rntis)
+    out.write(f"job {code.n_log2} {code.a} {code.k} {lsize} {et} {mask:02x} {rnti_text}\n")
+    out.write("chan " + " ".join(str(int(value)) for value in chan) + "\n")
+    out.write("frozen " + "".join(str(int(value)) for value in code.frozen) + "\n")
+    out.write("pi " + " ".join(str(int(value)) for value in code.pi) + "\n")
+    last = size - 1
+    if et and result.esc_valid[column]:
+        last = int(result.stop_leaf[column])
+    for leaf in range(last + 1):
+        live = trace["live"][leaf, column]
+        live_bits = sum(1 << slot for slot in range(8) if live[slot])
+        decided = trace["bits"][leaf, column]
+        bit_field = sum(int(decided[slot]) << slot for slot in range(8))
+        parents = " ".join(str(int(value)) for value in trace["parent"][leaf, column])
+        metrics = " ".join(str(int(value)) for value in trace["pm"][leaf, column])
+        info = 1 - int(code.frozen[leaf])
+        offset = int(trace["offset"][leaf, column])
+        out.write(
+            f"leaf {leaf} {info} {live_bits:02x} {parents} {bit_field:02x} {metrics} {offset}\n"
+        )
+    out.write(
+        f"result {int(result.found[column])} {int(result.rnti_idx[column])} "
+        f"{payload_hex(result.payload[column])} {int(result.metric[column])} "
+        f"{int(result.esc_valid[column])} {int(result.esc_metric[column])}\n"
+    )
+    out.write("end\n")
+
+
+def generate_core(args):
+    rng = np.random.default_rng(args.seed)
+    cases = []
+    if args.mode == "sat4095":
+        lsize = args.lsize if args.lsize is not None else 8
+        et = args.et if args.et is not None else 0
+        while len(cases) < args.count:
+            part = high_metric_cases(rng, min(args.count - len(cases), 128), lsize)
+            for code, chan, rntis, mask in part:
+                cases.append([code, chan, rntis, mask, lsize, et])
+    while len(cases) < args.count:
+        n_log2 = args.n_log2
+        if n_log2 is None:
+            n_log2 = int(rng.choice([6, 7, 8, 9], p=[0.1, 0.25, 0.25, 0.4]))
+        lsize = args.lsize if args.lsize is not None else int(rng.choice(LSIZES))
+        et = args.et if args.et is not None else int(rng.integers(0, 2))
+        code, chan, rntis, mask = core_case(rng, n_log2, args.mode)
+        case = [code, chan, rntis, mask, lsize, et]
+        cases.append(case)
+
+    decoded = [None] * len(cases)
+    for size in sorted({case[0].size for case in cases}):
+        members = [index for index, case in enumerate(cases) if case[0].size == size]
+        for start in range(0, len(members), 128):
+            part = members[start : start + 128]
+            batch = [cases[index] for index in part]
+            result = decoder.decode(
+                np.stack([case[1] for case in batch]),
+                [case[0] for case in batch],
+                np.array([case[4] for case in batch]),
+                np.array([case[2] for case in batch]),
+                np.array([case[3] for case in batch]),
+                trace=True,
+            )
+            for column, index in enumerate(part):
+                decoded[index] = (result, column)
+
+    with open(args.out, "w") as out:
+        out.write(f"# Generated by python3 -m atl_model.vectors {args.command_line}\n")
+        for index, (code, chan, rntis, mask, lsize, et) in enumerate(cases):
+            result, column = decoded[index]
+            write_core_case(
+                out, index, code, chan, lsize, et, rntis, mask, result, result.trace, column
+            )
+    print(f"wrote {len(cases)} core cases to {args.out}")
+
+
+# TOP-LEVEL SLOTS
+
+REG_SLOT_START = 0x00C
+REG_TABLE_ADDR_LO = 0x100
+REG_TABLE_ADDR_HI = 0x104
+REG_TABLE_COUNT = 0x108
+REG_RESULT_ADDR_LO = 0x10C
+REG_RESULT_ADDR_HI = 0x110
+REG_SLOT_CFG = 0x114
+REG_ESC_THRESHOLD = 0x118
+REG_BUDGET = 0x11C
+REG_SS_LSIZE = 0x120
+REG_RNTI = 0x140
+REG_CORESET_GEOM = 0x180
+REG_CORESET_SHIFT = 0x184
+
+
+@dataclass
+class SlotCase:
+    config: slot.SlotConfig
+    descriptors: list
+    packets: list  # (half, store CCE, 108 LLRs)
+    table_register: int  # table address as written, low bits included
+    result_register: int
+    sent: list = field(default_factory=list)  # (RNTI, payload) of every DCI placed
+
+
+def random_geometry(rng, min_cces, max_cces=None, store_base=None, interleaved=None):
+    """A CORESET that 3GPP TS 38.211 allows, with a whole number of 6-RB groups."""
+    for _ in range(1000):
+        duration = int(rng.integers(1, 4))
+        if interleaved is None:
+            interleaved_now = bool(rng.random() < 0.6)
+        else:
+            interleaved_now = interleaved
+        bundle = int(rng.choice([2, 6] if duration < 3 else [3, 6])) if interleaved_now else 6
+        r = int(rng.choice([2, 3, 6]))
+        upper = max_cces or max(min_cces, min(64, 4 * min_cces))
+        count = int(rng.integers(min_cces, upper + 1))
+        if count % duration or (interleaved_now and (6 * count) % (bundle * r)):
+            continue
+        base = store_base if store_base is not None else int(rng.integers(0, 128 - count + 1))
+        if base + count > 128:
+            continue
+        shift = int(rng.integers(0, 275)) if interleaved_now else 0
+        return coreset.Coreset(base, count, duration, bundle, interleaved_now, r, shift)
+    raise ValueError("no CORESET geometry")
+
+
+def transmit(rng, code, payload, rnti, c_init, channel_kind, snr):
+    """Stream LLRs of one DCI, encoded by py3gpp where it is 3GPP-correct."""
+    c = polar.crc_attach(payload, rnti)
+    bits = polar.encode(code, c)
+    if code.size == 512 and code.e >= 512:
+        reference = polar.encode_py3gpp(code, c)
+        if not np.array_equal(bits, reference):
+            raise AssertionError(f"encoder differs from py3gpp at A={code.a} E={code.e}")
+        bits = reference
+    tx = stimulus.make_llrs(code, payload, rnti, c_init, rng, snr_db=snr, kind=channel_kind,
+                            coded=bits)
+    return tx.llrs
+
+
+def channel_choice(rng, code, saturated_share=0.1, low_snr_share=0.15):
+    draw = rng.random()
+    if draw < saturated_share:
+        return "saturated", None
+    if draw < saturated_share + low_snr_share:
+        return "awgn", stimulus.reference_snr(code) + rng.uniform(-2.0, 1.0)
+    return "awgn", stimulus.reference_snr(code) + rng.uniform(2.0, 8.0)
+
+
+def background_noise(snr_db):
+    """Standard deviation of the stream LLRs of an empty REG at an SNR."""
+    if snr_db is None:
+        return 6.0
+    sigma = np.sqrt(0.5 * 10.0 ** (-snr_db / 10.0))
+    return channel.NOISELESS_LLR * np.sqrt(2.0) * sigma
+
+
+def list_size_codes(rng, option):
+    if option == "random":
+        return [int(value) for value in rng.integers(0, 4, 16)]
+    return [slot.LSIZE_CODES[int(option)]] * 16
+
+
+def single_slot(rng, al_code, a, args):
+    al = 1 << al_code
+    geometry = random_geometry(rng, al)
+    position = int(rng.integers(0, geometry.cce_count // al)) * al
+    config = slot.SlotConfig()
+    config.half = int(rng.integers(0, 2))
+    config.et = int(rng.integers(0, 2)) if args.et == "random" else int(args.et)
+    config.esc = int(args.esc)
+    config.esc_threshold = int(rng.integers(0, 2000)) if config.esc else 0
+    config.ss_lsize = list_size_codes(rng, args.lsize)
+    config.rnti = stimulus.random_rntis(rng)
+    config.coresets = [random_geometry(rng, 1) for _ in range(4)]
+    index = int(rng.integers(0, 4))
+    config.coresets[index] = geometry
+    config.table_count = 1
+
+    mask = 0
+    while mask == 0:
+        mask = int(rng.integers(0, 256)) & int(rng.integers(0, 256))
+    members = [k for k in range(8) if (mask >> k) & 1]
+    draw = rng.random()
+    if draw < 0.8:
+        rnti = config.rnti[int(rng.choice(members))]
+    elif draw < 0.9:
+        rnti = config.rnti[int(rng.integers(0, 8))]
+    else:
+        rnti = int(rng.integers(0, 0x10000))
+    c_init = int(rng.integers(0, 1 << 31))
+    code = polar.construct(a, 108 * al)
+    kind, snr = channel_choice(rng, code)
+    payload = stimulus.random_payload(rng, a)
+    llrs = transmit(rng, code, payload, rnti, c_init, kind, snr)
+    sent = [(rnti, payload)]
+
+    grid = coreset.ResourceGrid(geometry, rng, noise=background_noise(snr))
+    if kind == "saturated":
+        grid.llrs = np.where(rng.random(grid.llrs.shape) < 0.5, -127, 127)
+    grid.place(position, al, llrs)
+    packets = [(config.half, geometry.store_base + cce, grid.packet(cce))
+               for cce in range(geometry.cce_count)]
+    descriptor = slot.Descriptor(index, position, al_code, a, c_init, mask,
+                                 int(rng.integers(0, 16)))
+    case = finish_case(rng, config, [descriptor], packets)
+    case.sent = sent
+    return case
+
+
+def multi_slot(rng, args):
+    """Up to 64 candidates over several CORESETs carrying zero to four DCIs."""
+    config = slot.SlotConfig()
+    config.half = int(rng.integers(0, 2))
+    config.et = int(rng.integers(0, 2)) if args.et == "random" else int(args.et)
+    config.esc = int(rng.integers(0, 2))
+    config.esc_threshold = int(rng.integers(0, 3000))
+    config.ss_lsize = list_size_codes(rng, "random" if args.lsize == "8" else args.lsize)
+    config.rnti = stimulus.random_rntis(rng)
+
+    # CORESETs on disjoint store ranges
+    geometries = []
+    base = 0
+    for _ in range(int(rng.integers(1, 4))):
+        if base + 16 > 128:
+            break
+        geometry = random_geometry(rng, 16, max_cces=min(48, 128 - base), store_base=base)
+        geometries.append(geometry)
+        base += geometry.cce_count + int(rng.integers(0, 4))
+    while len(geometries) < 4:
+        geometries.append(random_geometry(rng, 1))
+    if rng.random() < 0.2:
+        broken = geometries[-1]
+        geometries[-1] = coreset.Coreset(broken.store_base, 5, 1, 2, True, 2, 0)
+    used = [index for index, geometry in enumerate(geometries) if geometry.cce_count >= 16]
+    config.coresets = geometries
+
+    # Candidates per search space
+    sizes = [int(value) for value in rng.choice(np.arange(12, 141), 3, replace=False)]
+    entries = []
+    for ss in range(int(rng.integers(2, 6))):
+        index = int(rng.choice(used))
+        geometry = geometries[index]
+        a = sizes[int(rng.integers(0, 3))]
+        mask = int(rng.integers(1, 256)) & int(rng.integers(1, 256)) or 1
+        c_init = int(rng.integers(0, 1 << 31))
+        for al_code in range(5):
+            al = 1 << al_code
+            if al > geometry.cce_count or a + 24 > 108 * al:
+                continue
+            slots_here = geometry.cce_count // al
+            picks = min(slots_here, int(rng.integers(1, 4)))
+            for position in rng.choice(slots_here, picks, replace=False):
+                entries.append(
+                    slot.Descriptor(index, int(position) * al, al_code, a, c_init, mask, ss)
+                )
+    rng.shuffle(entries)
+
+    # Shared candidates under another search space
+    for _ in range(int(rng.integers(0, 4))):
+        if entries:
+            base_entry = entries[int(rng.integers(0, len(entries)))]
+            mask = int(rng.integers(1, 256))
+            entries.insert(int(rng.integers(0, len(entries) + 1)),
+                           slot.Descriptor(base_entry.coreset, base_entry.first_cce, base_entry.al,
+                                           base_entry.a, base_entry.c_init, mask,
+                                           int(rng.integers(0, 16))))
+
+    # Invalid entries
+    for _ in range(int(rng.integers(0, 4))):
+        broken = slot.Descriptor(int(rng.integers(0, 4)), int(rng.integers(0, 128)),
+                                 int(rng.integers(0, 8)), int(rng.integers(0, 256)),
+                                 int(rng.integers(0, 1 << 31)), int(rng.integers(0, 256)),
+                                 int(rng.integers(0, 16)))
+        entries.insert(int(rng.integers(0, len(entries) + 1)), broken)
+    entries = entries[: int(rng.integers(1, 71))]
+    config.table_count = len(entries)
+
+    # DCIs on disjoint CCEs
+    noise = background_noise(float(rng.uniform(-4.0, 6.0)))
+    grids = {index: coreset.ResourceGrid(geometries[index], rng, noise) for index in used}
+    taken = {index: set() for index in used}
+    dcis = []
+    sent = []
+    for candidate in rng.permutation(len(entries))[: int(rng.integers(0, 5))]:
+        entry = entries[int(candidate)]
+        if entry.coreset not in grids or entry.al > 4 or not 12 <= entry.a <= 140:
+            continue
+        geometry = geometries[entry.coreset]
+        cces = set(range(entry.first_cce, entry.first_cce + entry.cces))
+        if entry.first_cce + entry.cces > geometry.cce_count or cces & taken[entry.coreset]:
+            continue
+        if entry.a + 24 > 108 * entry.cces or entry.rnti_mask == 0:
+            continue
+        members = [k for k in range(8) if (entry.rnti_mask >> k) & 1]
+        rnti_index = int(rng.choice(members))
+        code = polar.construct(entry.a, 108 * entry.cces)
+        kind, snr = channel_choice(rng, code, saturated_share=0.05, low_snr_share=0.1)
+        payload = stimulus.random_payload(rng, entry.a)
+        llrs = transmit(rng, code, payload, config.rnti[rnti_index], entry.c_init, kind, snr)
+        grids[entry.coreset].place(entry.first_cce, entry.cces, llrs)
+        taken[entry.coreset] |= cces
+        dcis.append(rnti_index)
+        sent.append((config.rnti[rnti_index], payload))
+
+    # Expected counts, sometimes exactly the DCIs sent so the slot can stop early
+    if rng.random() < 0.5:
+        for rnti_index in dcis:
+            config.expected[rnti_index] += 1
+    elif rng.random() < 0.5:
+        config.expected = [int(value) for value in rng.integers(0, 3, 8)]
+
+    # Packets, with some CCEs missing and some written twice
+    packets = []
+    missing_rate = 0.05 if rng.random() < 0.3 else 0.0
+    for index in used:
+        geometry = geometries[index]
+        for cce in range(geometry.cce_count):
+            if cce not in taken[index] and rng.random() < missing_rate:
+                continue
+            if rng.random() < 0.03:
+                junk = rng.integers(-127, 128, coreset.LLRS_PER_CCE)
+                packets.append((config.half, geometry.store_base + cce, junk))
+            packets.append((config.half, geometry.store_base + cce, grids[index].packet(cce)))
+    case = finish_case(rng, config, entries, packets)
+    case.sent = sent
+    return case
+
+
+def finish_case(rng, config, descriptors, packets):
+    table = (int(rng.integers(1, 1 << 23)) << 16) + 16 * int(rng.integers(0, 256))
+    result = (table & ~0xFFFF) + (1 << 14) + (int(rng.integers(0, 64)) << 16)
+    config.table_addr = table
+    config.result_addr = result
+    table_register = table | (int(rng.integers(0, 16)) if rng.random() < 0.1 else 0)
+    result_register = result | (int(rng.integers(0, 32)) if rng.random() < 0.1 else 0)
+    return SlotCase(config, descriptors, packets, table_register, result_register)
+
+
+def single_combinations(count, rng):
+    """Every (AL, A) pair in turn, then corner pairs, shuffled with a fixed seed."""
+    pairs = [(al_code, a) for al_code in range(5) for a in range(12, 141)
+             if a + 24 <= 108 << al_code]
+    corners = [(0, 23), (0, 24), (1, 70), (1, 71), (0, 12), (0, 84), (4, 140), (3, 12),
+               (4, 12), (2, 140)]
+    order = list(pairs)
+    rng.shuffle(order)
+    chosen = (corners + order) * (count // (len(pairs) + len(corners)) + 1)
+    return chosen[:count]
+
+
+def register_writes(case):
+    config = case.config
+    writes = [
+        (REG_TABLE_ADDR_LO, case.table_register & 0xFFFFFFFF),
+        (REG_TABLE_ADDR_HI, case.table_register >> 32 & 0xFF),
+        (REG_TABLE_COUNT, config.table_count & 0xFF),
+        (REG_RESULT_ADDR_LO, case.result_register & 0xFFFFFFFF),
+        (REG_RESULT_ADDR_HI, case.result_register >> 32 & 0xFF),
+        (REG_SLOT_CFG, config.half | config.et << 1 | config.esc << 2),
+        (REG_ESC_THRESHOLD, config.esc_threshold),
+        (REG_BUDGET, 0),
+        (REG_SS_LSIZE, config.ss_lsize_register()),
+    ]
+    for k in range(8):
+        writes.append((REG_RNTI + 4 * k, config.rnti[k] | config.expected[k] << 24))
+    for index, geometry in enumerate(config.coresets):
+        writes.append((REG_CORESET_GEOM + 8 * index, geometry.geom_register()))
+        writes.append((REG_CORESET_SHIFT + 8 * index, geometry.shift))
+    writes.append((REG_SLOT_START, 1))
+    return writes
+
+
+def write_slot(out, slot_id, case, records):
+    config = case.config
+    out.write(f"slot {slot_id}\n")
+    for half, cce, llrs in case.packets:
+        out.write(f"pkt {half} {cce} " + " ".join(str(int(value)) for value in llrs) + "\n")
+    for entry, descriptor in enumerate(case.descriptors):
+        out.write(f"mem {config.table_addr + 16 * entry:010x} {descriptor.pack():032x}\n")
+    for offset, value in register_writes(case):
+        out.write(f"reg {offset:03x} {value:08x}\n")
+    for entry in sorted(records):
+        out.write(f"expect {entry} {records[entry].pack():064x} {slot.RECORD_COMPARE_MASK:064x}\n")
+    out.write("end\n")
+
+
+def generate_top(args):
+    rng = np.random.default_rng(args.seed)
+    cases = []
+    if args.kind in ("single", "mixed"):
+        count = args.count if args.kind == "single" else args.count // 2
+        for al_code, a in single_combinations(count, rng):
+            cases.append(single_slot(rng, al_code, a, args))
+    if args.kind in ("multi", "mixed"):
+        while len(cases) < args.count:
+            cases.append(multi_slot(rng, args))
+
+    for number, case in enumerate(cases):
+        case.config.seq = (args.first_seq + number) & 0xFF
+    slots = []
+    for case in cases:
+        store = slot.LlrStore()
+        for half, cce, llrs in case.packets:
+            store.write(half, cce, llrs)
+        slots.append((case.config, case.descriptors, store))
+    records = slot.run_slots(slots)
+
+    with open(args.out, "w") as out:
+        out.write(f"# Generated by python3 -m atl_model.vectors {args.command_line}\n")
+        for number, (case, slot_records) in enumerate(zip(cases, records)):
+            write_slot(out, number, case, slot_records)
+    statuses = np.bincount([record.status for slot_records in records
+                            for record in slot_records.values()], minlength=7)
+    escalated = sum(
+        record.escalated for slot_records in records for record in slot_records.values()
+    )
+    print(f"wrote {len(cases)} slots to {args.out}, entry statuses {statuses.tolist()}, "
+          f"escalated {escalated}")
+
+
+def run_accuracy(args):
+    from . import accuracy
+
+    return accuracy.run(count=args.count, seed=args.seed, out=args.out,
+                        log=lambda line: print(line, flush=True))
+
+
+# COMMAND LINE
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="atl_model.vectors")
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    core = commands.add_parser("core", help="decoder core vectors")
+    core.add_argument("--out", required=True)
+    core.add_argument("--count", type=int, default=100)
+    core.add_argument("--seed", type=int, default=1)
+    core.add_argument("--n-log2", type=int, choices=[6, 7, 8, 9])
+    core.add_argument("--lsize", type=int, choices=LSIZES)
+    core.add_argument("--et", type=int, choices=[0, 1])
+    core.add_argument("--mode", choices=CORE_MODES, default="random")
+    core.set_defaults(handler=generate_core)
+
+    top = commands.add_parser("top", help="top-level slot cases")
+    top.add_argument("--out", required=True)
+    top.add_argument("--count", type=int, default=100)
+    top.add_argument("--seed", type=int, default=1)
+    top.add_argument("--kind", choices=["single", "multi", "mixed"], default="single")
+    top.add_argument("--lsize", choices=["2", "4", "8", "random"], default="8")
+    top.add_argument("--et", choices=["0", "1", "random"], default="0")
+    top.add_argument("--esc", type=int, choices=[0, 1], default=0)
+    top.add_argument("--first-seq", type=int, default=1)
+    top.set_defaults(handler=generate_top)
+
+    accuracy_command = commands.add_parser("accuracy", help="BLER against the float peer")
+    accuracy_command.add_argument("--out")
+    accuracy_command.add_argument("--count", type=int, default=4000)
+    accuracy_command.add_argument("--seed", type=int, default=2024)
+    accuracy_command.set_defaults(handler=run_accuracy)
+
+    if argv is None:
+        argv = sys.argv[1:]
+    args = parser.parse_args(argv)
+    kept = [word for index, word in enumerate(argv)
+            if word != "--out" and (index == 0 or argv[index - 1] != "--out")]
+    args.command_line = " ".join(kept)
+    return 0 if args.handler(args) is not False else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

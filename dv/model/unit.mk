@@ -1,0 +1,24 @@
+MODEL_BUILD := $(BUILD)/model
+MODEL_RUN := PYTHONPATH=$(ROOT)/dv/model PYTHONDONTWRITEBYTECODE=1
+
+.PHONY: test-model test-model-slow accuracy
+
+# pytest returns 5 when it collects nothing, which must fail the target
+test-model:
+	@mkdir -p $(MODEL_BUILD)
+	cd $(MODEL_BUILD) && $(MODEL_RUN) $(PYTHON) -m pytest -q -p no:cacheprovider \
+	  -m "not slow" $(ROOT)/dv/model/tests; status=$$?; \
+	  if [ $$status -eq 5 ]; then echo "no model tests collected"; exit 1; fi; exit $$status
+
+test-model-slow:
+	@mkdir -p $(MODEL_BUILD)
+	cd $(MODEL_BUILD) && $(MODEL_RUN) $(PYTHON) -m pytest -q -p no:cacheprovider \
+	  -m slow $(ROOT)/dv/model/tests; status=$$?; \
+	  if [ $$status -eq 5 ]; then echo "no model tests collected"; exit 1; fi; exit $$status
+
+accuracy:
+	@mkdir -p $(MODEL_BUILD)
+	cd $(MODEL_BUILD) && $(MODEL_RUN) $(PYTHON) -m atl_model.vectors accuracy \
+	  --out $(MODEL_BUILD)/accuracy.txt
+
+TESTS += test-model
