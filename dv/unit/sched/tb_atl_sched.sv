@@ -1,0 +1,1038 @@
+// Unit testbench of the slot scheduler with memory, preparation, decoder and writer models.
+module tb_atl_sched;
+  import atl_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 400_000;
+  localparam int unsigned SlotTimeout = 60_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic drained;
+  longint unsigned cycle = 0;
+
+  always #5 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  atl_slot_if slot ();
+  atl_axi_rd_if axi ();
+  atl_job_if job ();
+  atl_dec_if dec ();
+  atl_res_if res ();
+  atl_evt_if evt ();
+  atl_esc_if esc ();
+  atl_pwr_if pwr ();
+
+  atl_sched u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slot(slot),
+      .axi(axi),
+      .job(job),
+      .dec(dec),
+      .res(res),
+      .evt(evt),
+      .esc(esc),
+      .pwr(pwr),
+      .drained(drained)
+  );
+
+  // RANDOM NUMBERS
+  int unsigned rng_state = 32'h1234_5678;
+
+  function automatic int unsigned rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned rnd_range(int unsigned low, int unsigned high);
+    return low + rnd() % (high - low + 1);
+  endfunction
+
+  // RESULT BOOKKEEPING
+  int errors = 0;
+  int case_errors = 0;
+  int cases_passed = 0;
+  int cases_failed = 0;
+
+  function automatic void fail(string msg);
+    $display("[%0d] ERROR %s", cycle, msg);
+    errors++;
+    case_errors++;
+  endfunction
+
+  // INDEPENDENT REFERENCE RULES
+  function automatic int ceil_log2(int x);
+    int n = 0;
+    while ((1 << n) < x) n++;
+    return n;
+  endfunction
+
+  function automatic rm_param_t ref_rm(int k, int e);
+    int c;
+    int n1;
+    int n2;
+    int n;
+    rm_param_t p;
+    c = ceil_log2(e);
+    if (8 * e <= 9 * (1 << (c - 1)) && 16 * k < 9 * e) n1 = c - 1;
+    else n1 = c;
+    n2 = ceil_log2(8 * k);
+    n  = n1 < n2 ? n1 : n2;
+    if (n > 9) n = 9;
+    if (n < 5) n = 5;
+    p.n_log2 = 4'(n);
+    if (e >= (1 << n)) p.mode = RM_REPEAT;
+    else if (16 * k <= 7 * e) p.mode = RM_PUNCTURE;
+    else p.mode = RM_SHORTEN;
+    return p;
+  endfunction
+
+  function automatic bit ref_invalid(desc_t d, coreset_t g);
+    int al_n;
+    if (d.al > 4) return 1;
+    al_n = 1 << d.al;
+    if (d.a < 12 || d.a > 140) return 1;
+    if (d.a + 24 > 108 * al_n) return 1;
+    if (d.rnti_mask == 0) return 1;
+    if (d.first_cce + al_n > g.cce_count) return 1;
+    if (g.cce_count == 0) return 1;
+    if (g.store_base + g.cce_count > 128) return 1;
+    if (g.interleaved && ((6 * g.cce_count) % (g.bundle * g.r)) != 0) return 1;
+    return 0;
+  endfunction
+
+  function automatic int lsize_code(lsize_e l);
+    return l == LSIZE_8_RSVD ? 3 : int'(l);
+  endfunction
+
+  // SLOT DATA
+  // Plan of one entry: how the stand-in decoder answers it
+  typedef struct {
+    desc_t desc;
+    bit desc_error;
+    bit missing;
+    int found_from;  // smallest list size code that finds it, 4 for never
+    int rnti_idx;
+    int metric;
+    int esc_metric;
+    payload_t payload;
+    int cons_delay;
+  } plan_t;
+
+  typedef struct {
+    slot_ctx_t cfg;
+    int ctx;
+    plan_t plan[CandMax];
+    bit recorded[CandMax];
+    int records;
+    bit released;
+    longint unsigned start_cycle;
+    bit allow_budget;
+    bit missing_record_while_cons;  // a record was taken while cons was still busy
+    int beats_seen;
+  } slot_t;
+
+  slot_t slots[$];
+  int head_slot = 0;  // index of the oldest slot not released
+  logic [AxiAddrWidth-1:0] err_beats[$];
+
+  // Per entry of the head slot: decode history
+  longint unsigned first_start[CandMax];
+  longint unsigned last_done[CandMax];
+  int decode_count[CandMax];
+  int prep_half_of[CandMax];
+  int cons_entry_of[CandMax];
+
+  // AXI MEMORY MODEL
+  logic [127:0] memory[logic [AxiAddrWidth-1:0]];
+  typedef struct {
+    logic [AxiAddrWidth-1:0] addr;
+    int beats;
+    longint unsigned ready_cycle;
+  } burst_t;
+  burst_t bursts[$];
+  int outstanding = 0;
+  int beat_in_burst = 0;
+  int max_outstanding_seen = 0;
+  int read_latency_max = 20;
+
+  function automatic bit is_err_beat(logic [AxiAddrWidth-1:0] addr);
+    foreach (err_beats[i]) if (err_beats[i] == addr) return 1;
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      axi.arready <= 1'b0;
+      axi.rvalid <= 1'b0;
+      axi.rlast <= 1'b0;
+      axi.rid <= '0;
+      axi.rresp <= '0;
+      axi.rdata <= '0;
+      outstanding = 0;
+      bursts.delete();
+      beat_in_burst = 0;
+    end else begin
+      // Address channel
+      if (axi.arvalid && axi.arready) begin
+        burst_t b;
+        if (axi.arlen > 15) fail($sformatf("arlen %0d", axi.arlen));
+        if (int'(axi.araddr[11:0]) + (int'(axi.arlen) + 1) * 16 > 4096)
+          fail($sformatf("burst at %h len %0d crosses 4 KB", axi.araddr, axi.arlen));
+        if (axi.arsize != 3'd4 || axi.arburst != 2'b01 || axi.arcache != 4'b0011 ||
+            axi.arid != 0 || axi.arprot != 0)
+          fail("AR attributes");
+        b.addr = axi.araddr;
+        b.beats = int'(axi.arlen) + 1;
+        b.ready_cycle = cycle + rnd_range(1, read_latency_max);
+        bursts.push_back(b);
+        outstanding++;
+        if (outstanding > max_outstanding_seen) max_outstanding_seen = outstanding;
+        if (outstanding > 2) fail("more than two bursts outstanding");
+      end
+      axi.arready <= (rnd() % 4) != 0;
+
+      // Read data channel, in order
+      if (axi.rvalid && axi.rready) begin
+        logic [AxiAddrWidth-1:0] beat_addr;
+        bit owned;
+        beat_addr = bursts[0].addr + AxiAddrWidth'(16 * beat_in_burst);
+        owned = 0;
+        for (int i = head_slot; i < slots.size(); i++) begin
+          logic [AxiAddrWidth-1:0] base;
+          base = {slots[i].cfg.table_addr[AxiAddrWidth-1:4], 4'b0};
+          if (beat_addr >= base && beat_addr < base + AxiAddrWidth'(16 * slots[i].cfg.table_count))
+          begin
+            slots[i].beats_seen++;
+            owned = 1;
+            if (slots[i].beats_seen > int'(slots[i].cfg.table_count))
+              fail("descriptor beat fetched twice");
+          end
+        end
+        if (!owned) fail($sformatf("read of %h outside every pending table", beat_addr));
+        if (axi.rlast) begin
+          void'(bursts.pop_front());
+          outstanding--;
+          beat_in_burst = 0;
+        end else begin
+          beat_in_burst++;
+        end
+      end
+      if (!(axi.rvalid && !axi.rready)) begin
+        axi.rvalid <= 1'b0;
+        if (bursts.size() != 0 && bursts[0].ready_cycle <= cycle && (rnd() % 5) != 0) begin
+          logic [AxiAddrWidth-1:0] addr;
+          addr = bursts[0].addr + AxiAddrWidth'(16 * beat_in_burst);
+          axi.rvalid <= 1'b1;
+          axi.rdata  <= memory.exists(addr) ? memory[addr] : {4{32'hdead_beef}};
+          axi.rresp  <= is_err_beat(addr) ? 2'b10 : 2'b00;
+          axi.rlast  <= beat_in_burst == bursts[0].beats - 1;
+        end
+      end
+    end
+  end
+
+  // PREPARATION MODELS
+  // Rate recovery: random acceptance and run time, LLR_MISSING from the plan
+  int   rrec_timer = 0;
+  bit   rrec_active = 0;
+  job_t rrec_job;
+  int   order_al = -1;
+  int   order_entry = -1;
+  int   rrec_finished;
+  int   cons_finished;
+  int   cons_timer = 0;
+  bit   cons_active = 0;
+  job_t cons_job;
+  bit   dec_active = 0;
+  int   dec_entry = 0;
+  int   dec_half = 0;
+
+  function automatic void check_job(job_t j, string who);
+    slot_t s;
+    plan_t p;
+    int e;
+    s = slots[head_slot];
+    p = s.plan[j.entry];
+    e = 108 << p.desc.al;
+    if (int'(j.entry) >= int'(s.cfg.table_count)) fail($sformatf("%s job entry %0d", who, j.entry));
+    if (j.ctx != 1'(s.ctx) || j.half != s.cfg.half) fail($sformatf("%s job ctx or half", who));
+    if (j.coreset != p.desc.coreset || j.first_cce != p.desc.first_cce || j.al != al_e'(p.desc.al)
+        || j.a != p.desc.a || j.c_init != p.desc.c_init || j.rnti_mask != p.desc.rnti_mask)
+      fail($sformatf("%s job fields of entry %0d", who, j.entry));
+    if (int'(j.k) != int'(p.desc.a) + 24 || int'(j.e) != e || j.rm != ref_rm(int'(j.k), e))
+      fail($sformatf("%s job K, E or rate matching of entry %0d", who, j.entry));
+    if (p.desc_error || ref_invalid(p.desc, s.cfg.coreset[p.desc.coreset]))
+      fail($sformatf("%s job for an entry that must not be prepared (%0d)", who, j.entry));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job.rrec_ready <= 1'b0;
+      job.rrec_done <= 1'b0;
+      job.rrec_llr_missing <= 1'b0;
+      job.rrec_busy <= 1'b0;
+      rrec_active = 0;
+    end else begin
+      job.rrec_done <= 1'b0;
+      job.rrec_llr_missing <= 1'b0;
+      if (job.cancel && rrec_active) begin
+        rrec_active = 0;
+        job.rrec_busy <= 1'b0;
+      end else if (rrec_active) begin
+        if (rrec_timer == 0) begin
+          rrec_active = 0;
+          job.rrec_busy <= 1'b0;
+          job.rrec_done <= 1'b1;
+          job.rrec_llr_missing <= slots[head_slot].plan[rrec_job.entry].missing;
+          rrec_finished = int'(rrec_job.entry);
+        end else begin
+          rrec_timer--;
+        end
+      end
+      if (job.rrec_valid && job.rrec_ready) begin
+        if (rrec_active) fail("rrec job while busy");
+        rrec_job = job.job;
+        check_job(job.job, "rrec");
+        if (slots[head_slot].beats_seen != int'(slots[head_slot].cfg.table_count))
+          fail("preparation before the last descriptor beat");
+        // Descending AL, table order within an AL
+        if (order_al >= 0 && (int'(job.job.al) > order_al ||
+            int'(job.job.al) == order_al && int'(job.job.entry) <= order_entry))
+          fail($sformatf(
+               "entry %0d at AL code %0d prepared after entry %0d at AL code %0d",
+               job.job.entry,
+               job.job.al,
+               order_entry,
+               order_al
+               ));
+        order_al = int'(job.job.al);
+        order_entry = int'(job.job.entry);
+        if (dec_active && int'(job.job.chan_half) == dec_half)
+          fail("preparation writes the channel half under decode");
+        prep_half_of[job.job.entry] = int'(job.job.chan_half);
+        rrec_active = 1;
+        rrec_timer = rnd_range(3, 40);
+        job.rrec_busy <= 1'b1;
+      end
+      job.rrec_ready <= !rrec_active && (rnd() % 3) != 0;
+    end
+  end
+
+  // Code construction: any entry not locked
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job.cons_ready <= 1'b0;
+      job.cons_done  <= 1'b0;
+      job.cons_entry <= '0;
+      job.cons_busy  <= 1'b0;
+      cons_active = 0;
+    end else begin
+      job.cons_done <= 1'b0;
+      if (job.cancel && cons_active) begin
+        cons_active = 0;
+        job.cons_busy <= 1'b0;
+      end else if (cons_active) begin
+        if (cons_timer == 0) begin
+          int pick;
+          pick = rnd_range(0, 3);
+          while (job.cons_lock[pick]) pick = (pick + 1) % 4;
+          cons_active = 0;
+          job.cons_busy  <= 1'b0;
+          job.cons_done  <= 1'b1;
+          job.cons_entry <= 2'(pick);
+          cons_entry_of[cons_job.entry] = pick;
+          cons_finished = int'(cons_job.entry);
+        end else begin
+          cons_timer--;
+        end
+      end
+      if (job.cons_valid && job.cons_ready) begin
+        if (cons_active) fail("cons job while busy");
+        cons_job = job.job;
+        check_job(job.job, "cons");
+        cons_active = 1;
+        cons_timer  = slots[head_slot].plan[job.job.entry].cons_delay;
+        job.cons_busy <= 1'b1;
+      end
+      job.cons_ready <= !cons_active && (rnd() % 3) != 0;
+    end
+  end
+
+  // Prepared job waiting for the decoder, seen from the done pulses
+  int rrec_done_entry = -1;
+  int cons_done_entry = -1;
+  int prepared_entry = -1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rrec_done_entry = -1;
+      cons_done_entry = -1;
+      prepared_entry  = -1;
+    end else begin
+      if (job.rrec_done && !job.rrec_llr_missing) rrec_done_entry = rrec_finished;
+      if (job.cons_done) cons_done_entry = cons_finished;
+      if (rrec_done_entry >= 0 && rrec_done_entry == cons_done_entry) begin
+        prepared_entry  = rrec_done_entry;
+        rrec_done_entry = -1;
+        cons_done_entry = -1;
+      end
+      if (dec.start && prepared_entry == dec_entry_of_half[dec.chan_half]) prepared_entry = -1;
+    end
+  end
+
+  // DECODER MODEL
+  int dec_timer = 0;
+  lsize_e dec_lsize_seen;
+  int dec_entry_of_half[2];
+
+  always @(posedge clk) begin
+    if (job.rrec_valid && job.rrec_ready) dec_entry_of_half[job.job.chan_half] = job.job.entry;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dec.ready  <= 1'b0;
+      dec.done   <= 1'b0;
+      dec.result <= '0;
+      dec_active = 0;
+    end else begin
+      dec.done <= 1'b0;
+      if (dec.done) last_done[dec_entry] = cycle;
+      if (dec_active) begin
+        if (dec_timer == 0 || dec.abort) begin
+          plan_t p;
+          dec_result_t r;
+          p = slots[head_slot].plan[dec_entry];
+          r = '0;
+          if (dec.abort) begin
+            r.aborted = 1'b1;
+            r.metric  = 16'(rnd());
+          end else if (lsize_code(dec_lsize_seen) >= p.found_from) begin
+            r.found = 1'b1;
+            r.rnti_idx = 3'(p.rnti_idx);
+            r.payload = p.payload;
+            r.metric = 16'(p.metric);
+          end else begin
+            r.esc_valid = 1'b1;
+            r.esc_metric = 16'(p.esc_metric);
+            r.metric = 16'(p.esc_metric + 7);
+          end
+          r.cycles = 16'(rnd());
+          dec.result <= r;
+          dec.done   <= 1'b1;
+          dec_active = 0;
+        end else begin
+          dec_timer--;
+        end
+      end
+      if (dec.start) begin
+        slot_t s;
+        plan_t p;
+        int expect_l;
+        if (!dec.ready || dec_active) fail("decoder started while not ready");
+        if (budget_watch && budget_pulses != 0) fail("decode started after the budget ran out");
+        dec_entry = dec_entry_of_half[dec.chan_half];
+        dec_half = int'(dec.chan_half);
+        s = slots[head_slot];
+        p = s.plan[dec_entry];
+        if (prep_half_of[dec_entry] != int'(dec.chan_half))
+          fail("decode on the wrong channel half");
+        if (int'(dec.cons_entry) != cons_entry_of[dec_entry])
+          fail("decode on the wrong cons entry");
+        if (dec.a != p.desc.a || int'(dec.k) != int'(p.desc.a) + 24 || dec.n_log2 != ref_rm(
+                int'(p.desc.a) + 24, 108 << p.desc.al
+            ).n_log2)
+          fail($sformatf("decode parameters of entry %0d", dec_entry));
+        if (dec.rnti != s.cfg.rnti || dec.rnti_mask != p.desc.rnti_mask ||
+            dec.et_enable != s.cfg.et_enable)
+          fail("decode RNTIs or early termination");
+        expect_l = decode_count[dec_entry] == 0 ? lsize_code(s.cfg.ss_lsize[p.desc.ss]) : 3;
+        if (lsize_code(dec.lsize) != expect_l)
+          fail($sformatf(
+               "entry %0d decode %0d list size %0d, expected %0d",
+               dec_entry,
+               decode_count[dec_entry],
+               dec.lsize,
+               expect_l
+               ));
+        if (decode_count[dec_entry] == 0) first_start[dec_entry] = cycle;
+        decode_count[dec_entry]++;
+        dec_lsize_seen = dec.lsize;
+        dec_active = 1;
+        dec_timer = rnd_range(10, 150);
+      end
+      dec.ready <= !dec_active && !dec.start && (rnd() % 4) != 0;
+    end
+  end
+
+  // POWER UNIT MODEL
+  // List size straight from the search space; escalation decided with one register stage.
+  assign esc.job_lsize = esc.ss_lsize;
+
+  always @(posedge clk) begin
+    if (!rst_n) esc.escalate <= 1'b0;
+    else
+      esc.escalate <= esc.esc_valid && esc.esc_enable && esc.starts_at_2 &&
+          esc.dec_lsize != LSIZE_8 && esc.dec_lsize != LSIZE_8_RSVD &&
+          esc.esc_metric < esc.esc_threshold;
+  end
+
+  logic hold = 1'b0;
+  assign pwr.hold = hold;
+
+  // RESULT WRITER MODEL
+  int status_seen[16];
+  int escalated_seen = 0;
+  int inflight = 0;
+  longint unsigned response_due[$];
+
+  function automatic void check_record(logic [AxiAddrWidth-1:0] addr, payload_t payload,
+                                       record_tail_t t);
+    slot_t s;
+    plan_t p;
+    int e;
+    record_tail_t x;
+    payload_t x_payload;
+    int l0;
+    bit escalate;
+    bit budget_ok;
+
+    s = slots[head_slot];
+    e = int'(t.entry);
+    if (e >= int'(s.cfg.table_count)) begin
+      fail($sformatf("record for entry %0d beyond the table", e));
+      return;
+    end
+    if (s.recorded[e]) fail($sformatf("second record for entry %0d", e));
+    slots[head_slot].recorded[e] = 1;
+    status_seen[t.status]++;
+    if (t.escalated) escalated_seen++;
+    slots[head_slot].records++;
+    p = s.plan[e];
+    if (addr != {s.cfg.result_addr[AxiAddrWidth-1:5], 5'b0} + AxiAddrWidth'(32 * e))
+      fail($sformatf("record address %h for entry %0d", addr, e));
+
+    // Expected record
+    x = '0;
+    x_payload = '0;
+    x.entry = 6'(e);
+    x.seq = s.cfg.seq;
+    x.a = p.desc.a;
+    if (p.desc_error) begin
+      x.status = ST_DESC_ERROR;
+      x.a = '0;
+    end else if (ref_invalid(p.desc, s.cfg.coreset[p.desc.coreset])) begin
+      x.status = ST_INVALID;
+    end else if (p.missing) begin
+      x.status = ST_LLR_MISSING;
+    end else begin
+      l0 = lsize_code(s.cfg.ss_lsize[p.desc.ss]);
+      x.lsize = lsize_e'(l0);
+      if (l0 < p.found_from) begin
+        escalate = s.cfg.esc_enable && l0 == 1 && p.esc_metric < int'(s.cfg.esc_threshold);
+        if (escalate) begin
+          x.escalated = 1'b1;
+          x.lsize = LSIZE_8;
+        end
+      end
+      if (lsize_code(x.lsize) >= p.found_from) begin
+        x.status = ST_FOUND;
+        x_payload = p.payload;
+        x.rnti_idx = 3'(p.rnti_idx);
+        x.rnti = s.cfg.rnti[p.rnti_idx];
+        x.metric = 16'(p.metric);
+      end else begin
+        x.status = ST_NOT_FOUND;
+        x.metric = 16'(p.esc_metric);
+      end
+      x.cycles = (last_done[e] - first_start[e] > 65535) ? 16'hffff :
+          16'(last_done[e] - first_start[e]);
+    end
+
+    // A budget record may stand for any entry not yet settled when the budget ran out.
+    budget_ok = s.allow_budget && t.status == ST_BUDGET && x.status != ST_INVALID &&
+        x.status != ST_DESC_ERROR;
+    if (budget_ok) begin
+      if (payload != '0 || t.rnti != 0 || t.rnti_idx != 0 || t.metric != 0 || t.a != x.a ||
+          t.seq != x.seq)
+        fail($sformatf("budget record of entry %0d: %p", e, t));
+    end else if (t != x || payload != x_payload) begin
+      fail($sformatf("record of entry %0d\n  seen     %p\n  expected %p", e, t, x));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      res.ready <= 1'b0;
+      res.idle  <= 1'b1;
+      inflight = 0;
+      response_due.delete();
+    end else begin
+      while (response_due.size() != 0 && response_due[0] <= cycle) begin
+        void'(response_due.pop_front());
+        inflight--;
+      end
+      if (res.valid && res.ready) begin
+        check_record(res.addr, res.payload, res.tail);
+        if (res.tail.status == ST_LLR_MISSING && cons_active)
+          slots[head_slot].missing_record_while_cons = 1;
+        inflight++;
+        response_due.push_back(cycle + rnd_range(2, 25));
+      end
+      res.idle  <= inflight == 0;
+      res.ready <= (rnd() % 3) != 0;
+    end
+  end
+
+  // SLOT RELEASE AND EVENTS
+  int budget_pulses = 0;
+  bit budget_watch = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (evt.budget) budget_pulses++;
+      if (slot.release_valid) begin
+        if (!evt.slot_done) fail("release without slot_done");
+        if (head_slot >= slots.size()) begin
+          fail("release with no slot");
+        end else begin
+          slot_t s;
+          s = slots[head_slot];
+          if (int'(slot.release_ctx) != s.ctx || slot.release_half != s.cfg.half)
+            fail("release of the wrong context or half");
+          if (s.beats_seen != int'(s.cfg.table_count)) fail("release before every descriptor beat");
+          if (s.records != int'(s.cfg.table_count))
+            fail($sformatf("release with %0d of %0d records", s.records, s.cfg.table_count));
+          if (inflight != 0 || res.valid) fail("release with a record in flight");
+          if (rrec_active || cons_active || job.rrec_busy || job.cons_busy)
+            fail("release while a preparation runs");
+          if (dec_active) fail("release while decoding");
+          slots[head_slot].released = 1;
+          head_slot++;
+          order_al = -1;
+          for (int i = 0; i < CandMax; i++) begin
+            decode_count[i] = 0;
+            first_start[i] = 0;
+            last_done[i] = 0;
+          end
+        end
+      end else if (evt.slot_done) begin
+        fail("slot_done without release");
+      end
+    end
+  end
+
+  // Hold: no new fetch and no new preparation may begin
+  logic arvalid_q;
+  logic rrec_valid_q;
+  logic cons_valid_q;
+  logic hold_q;
+
+  always @(posedge clk) begin
+    arvalid_q <= axi.arvalid;
+    rrec_valid_q <= job.rrec_valid;
+    cons_valid_q <= job.cons_valid;
+    hold_q <= hold;
+    if (rst_n && hold && hold_q) begin
+      if (axi.arvalid && !arvalid_q) fail("burst requested under hold");
+      if (job.rrec_valid && !rrec_valid_q || job.cons_valid && !cons_valid_q)
+        fail("preparation started under hold");
+    end
+  end
+
+  // STIMULUS
+  function automatic coreset_t make_coreset(int base, int count, bit interleaved);
+    coreset_t g;
+    int b_opts[3] = '{2, 3, 6};
+    g = '0;
+    g.store_base = 7'(base);
+    g.cce_count = 8'(count);
+    g.duration = 2'(rnd_range(1, 3));
+    g.interleaved = interleaved;
+    g.bundle = interleaved ? 3'(b_opts[rnd_range(0, 2)]) : 3'd6;
+    g.r = 3'(b_opts[rnd_range(0, 2)]);
+    g.shift = 9'(rnd_range(0, 274));
+    return g;
+  endfunction
+
+  function automatic slot_ctx_t make_cfg(int count, logic [AxiAddrWidth-1:0] table_addr,
+                                         logic [AxiAddrWidth-1:0] result_addr, int half, int seq);
+    slot_ctx_t c;
+    c = '0;
+    c.table_addr = table_addr;
+    c.table_count = 7'(count);
+    c.result_addr = result_addr;
+    c.coreset[0] = make_coreset(0, 48, 0);
+    c.coreset[1] = make_coreset(48, 36, 1);
+    c.coreset[2] = make_coreset(84, 36, 1);
+    c.coreset[3] = make_coreset(120, 8, 0);
+    for (int k = 0; k < RntiNum; k++) c.rnti[k] = 16'(rnd());
+    for (int s = 0; s < SsNum; s++) c.ss_lsize[s] = lsize_e'(rnd_range(0, 3));
+    c.esc_threshold = 16'd1000;
+    c.esc_enable = 1'b1;
+    c.et_enable = 1'(rnd());
+    c.budget = '0;
+    c.half = 1'(half);
+    c.seq = 8'(seq);
+    return c;
+  endfunction
+
+  // A descriptor that passes validation
+  function automatic desc_t make_good_desc(slot_ctx_t cfg);
+    desc_t d;
+    int al;
+    int count;
+    d = desc_t'({rnd(), rnd(), rnd(), rnd()});
+    d.coreset = 2'(rnd_range(0, 3));
+    count = int'(cfg.coreset[d.coreset].cce_count);
+    al = rnd_range(0, 4);
+    while ((1 << al) > count) al--;
+    d.al = 3'(al);
+    d.first_cce = 7'(rnd_range(0, (count - (1 << al)) >> al) << al);
+    d.a = 8'(rnd_range(12, 140));
+    while (int'(d.a) + 24 > 108 * (1 << al)) d.a = 8'(rnd_range(12, 140));
+    d.rnti_mask = 8'(rnd_range(1, 255));
+    d.ss = 4'(rnd_range(0, 15));
+    return d;
+  endfunction
+
+  // A descriptor with one field broken, or left random
+  function automatic desc_t make_bad_desc(slot_ctx_t cfg);
+    desc_t d;
+    d = make_good_desc(cfg);
+    case (rnd_range(
+        0, 5
+    ))
+      0: d.al = 3'(rnd_range(5, 7));
+      1: d.a = 8'(rnd() % 2 ? rnd_range(0, 11) : rnd_range(141, 255));
+      2: begin
+        d.al = 3'd0;
+        d.a  = 8'(rnd_range(85, 140));
+      end
+      3: d.rnti_mask = '0;
+      4: d.first_cce = 7'(cfg.coreset[d.coreset].cce_count - (1 << d.al) + rnd_range(1, 8));
+      default: d = desc_t'({rnd(), rnd(), rnd(), rnd()});
+    endcase
+    return d;
+  endfunction
+
+  function automatic plan_t make_plan(desc_t d);
+    plan_t p;
+    p.desc = d;
+    p.desc_error = 0;
+    p.missing = (rnd() % 10) == 0;
+    p.found_from = rnd_range(1, 4);
+    p.rnti_idx = rnd_range(0, 7);
+    while (d.rnti_mask != 0 && !d.rnti_mask[p.rnti_idx]) p.rnti_idx = (p.rnti_idx + 1) % 8;
+    p.metric = rnd_range(0, 3000);
+    p.esc_metric = rnd_range(0, 2000);
+    p.payload = '0;
+    for (int i = 0; i < int'(d.a) && i < AMax; i++) p.payload[i] = 1'(rnd());
+    p.cons_delay = rnd_range(2, 30);
+    return p;
+  endfunction
+
+  // Place the table in memory and queue the slot
+  task automatic add_slot(slot_ctx_t cfg, plan_t plan[CandMax], bit allow_budget);
+    slot_t s;
+    s.cfg = cfg;
+    s.plan = plan;
+    s.records = 0;
+    s.released = 0;
+    s.allow_budget = allow_budget;
+    s.missing_record_while_cons = 0;
+    s.beats_seen = 0;
+    for (int i = 0; i < CandMax; i++) s.recorded[i] = 0;
+    for (int i = 0; i < int'(cfg.table_count); i++) begin
+      logic [AxiAddrWidth-1:0] addr;
+      addr = {cfg.table_addr[AxiAddrWidth-1:4], 4'b0} + AxiAddrWidth'(16 * i);
+      memory[addr] = plan[i].desc;
+      if (plan[i].desc_error) err_beats.push_back(addr);
+    end
+
+    // Regs model: wait for a free context, then a one-cycle start
+    @(posedge clk);
+    while (&slot.ctx_busy) @(posedge clk);
+    s.ctx = slot.ctx_busy[0] ? 1 : 0;
+    s.start_cycle = cycle;
+    slots.push_back(s);
+    slot.ctx[s.ctx] <= cfg;
+    slot.start <= 1'b1;
+    slot.start_ctx <= 1'(s.ctx);
+    slot.start_half <= cfg.half;
+    @(posedge clk);
+    slot.start <= 1'b0;
+  endtask
+
+  task automatic wait_slots_done(string name);
+    longint unsigned limit;
+    limit = cycle + SlotTimeout;
+    while (head_slot < slots.size() && cycle < limit) @(posedge clk);
+    if (head_slot < slots.size()) fail($sformatf("%s: slot %0d never released", name, head_slot));
+  endtask
+
+  task automatic finish_case(string name);
+    if (case_errors == 0) begin
+      cases_passed++;
+      $display("PASS %s", name);
+    end else begin
+      cases_failed++;
+      $display("FAIL %s (%0d errors)", name, case_errors);
+    end
+    case_errors = 0;
+  endtask
+
+  int seq_next = 1;
+  logic [AxiAddrWidth-1:0] table_base = 40'h12_3456_0000;
+
+  function automatic logic [AxiAddrWidth-1:0] next_table(int offset_beats);
+    table_base += 40'h1_0000;
+    return table_base + AxiAddrWidth'(offset_beats * 16);
+  endfunction
+
+  // CASES
+  task automatic case_basic();
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    // Table 5 beats below a 4 KB boundary, so the first burst is cut there
+    cfg = make_cfg(40, next_table(256 - 5), 40'h80_0000_0000, 0, seq_next++);
+    for (int i = 0; i < 40; i++) begin
+      plan[i] = make_plan(make_good_desc(cfg));
+      plan[i].missing = 0;
+    end
+    add_slot(cfg, plan, 0);
+    wait_slots_done("basic");
+    if (max_outstanding_seen != 2)
+      fail($sformatf("at most %0d bursts outstanding, expected two", max_outstanding_seen));
+    finish_case("basic table in order, 4 KB split");
+  endtask
+
+  task automatic case_validation();
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    int invalid_seen;
+    cfg = make_cfg(64, next_table(rnd_range(0, 255)), 40'h80_0001_0000 + 40'h1f, 1, seq_next++);
+    cfg.coreset[3].store_base = 7'd124;  // store range runs past CCE 128
+    cfg.coreset[2].cce_count = 8'd35;  // 6 x 35 fits only some interleavers
+    for (int i = 0; i < 64; i++) begin
+      plan[i] = make_plan(rnd() % 2 ? make_bad_desc(cfg) : make_good_desc(cfg));
+      plan[i].desc_error = (rnd() % 8) == 0;
+    end
+    add_slot(cfg, plan, 0);
+    wait_slots_done("validation");
+    finish_case("validation, descriptor errors, LLR_MISSING");
+  endtask
+
+  task automatic case_escalation();
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    cfg = make_cfg(12, next_table(3), 40'h80_0002_0000, 0, seq_next++);
+    cfg.ss_lsize[0] = LSIZE_2;
+    cfg.ss_lsize[1] = LSIZE_4;
+    cfg.ss_lsize[2] = LSIZE_8_RSVD;
+    for (int i = 0; i < 12; i++) begin
+      plan[i] = make_plan(make_good_desc(cfg));
+      plan[i].missing = 0;
+      plan[i].desc.ss = 4'(i % 3);
+      plan[i].found_from = (i % 4 == 0) ? 4 : 3;  // found only at L = 8, or never
+      plan[i].esc_metric = (i % 6 < 3) ? 500 : 1500;  // below and above the threshold
+    end
+    add_slot(cfg, plan, 0);
+    wait_slots_done("escalation");
+    // Threshold met in a slot with escalation off: no second decode
+    cfg = make_cfg(6, next_table(0), 40'h80_0003_0000, 1, seq_next++);
+    cfg.esc_enable = 1'b0;
+    for (int s = 0; s < SsNum; s++) cfg.ss_lsize[s] = LSIZE_2;
+    for (int i = 0; i < 6; i++) begin
+      plan[i] = make_plan(make_good_desc(cfg));
+      plan[i].missing = 0;
+      plan[i].found_from = 3;
+      plan[i].esc_metric = 10;
+    end
+    add_slot(cfg, plan, 0);
+    wait_slots_done("escalation off");
+    finish_case("escalation re-decode at L = 8");
+  endtask
+
+  task automatic case_late_preparation();
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    cfg = make_cfg(5, next_table(10), 40'h80_0004_0000, 0, seq_next++);
+    for (int i = 0; i < 5; i++) begin
+      plan[i] = make_plan(make_good_desc(cfg));
+      plan[i].missing = 0;
+    end
+    plan[4].missing = 1;
+    plan[4].cons_delay = 400;  // rrec reports the CCE missing long before cons is done
+    add_slot(cfg, plan, 0);
+    wait_slots_done("late preparation");
+    if (!slots[slots.size()-1].missing_record_while_cons)
+      fail("the last record never met a running preparation");
+    finish_case("release waits for a preparation after the last record");
+  endtask
+
+  task automatic case_two_slots();
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    // Three slots back to back, one of them empty, so both contexts are busy at once
+    for (int n = 0; n < 3; n++) begin
+      int count;
+      count = n == 1 ? 0 : rnd_range(20, 64);
+      cfg = make_cfg(
+          count,
+          next_table(
+              rnd_range(200, 255)
+          ),
+          40'h80_0010_0000 + 40'(n) * 40'h1000,
+          n % 2,
+          seq_next++
+      );
+      for (int i = 0; i < count; i++) plan[i] = make_plan(make_good_desc(cfg));
+      add_slot(cfg, plan, 0);
+    end
+    wait_slots_done("two slots");
+    finish_case("back-to-back slots, empty table");
+  endtask
+
+  task automatic case_budget();
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    cfg = make_cfg(30, next_table(0), 40'h80_0020_0000, 1, seq_next++);
+    cfg.budget = 24'd1500;
+    for (int i = 0; i < 30; i++)
+      plan[i] = make_plan(rnd() % 5 == 0 ? make_bad_desc(cfg) : make_good_desc(cfg));
+    budget_pulses = 0;
+    budget_watch  = 1;
+    add_slot(cfg, plan, 1);
+    wait_slots_done("budget");
+    budget_watch = 0;
+    if (budget_pulses != 1) fail($sformatf("%0d budget events, expected one", budget_pulses));
+    finish_case("cycle budget abort");
+  endtask
+
+  task automatic case_hold();
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    longint unsigned limit;
+    int waiting;
+    cfg = make_cfg(64, next_table(100), 40'h80_0030_0000, 0, seq_next++);
+    for (int i = 0; i < 64; i++) plan[i] = make_plan(make_good_desc(cfg));
+    add_slot(cfg, plan, 0);
+    // Raise hold with one job decoding and the next one prepared
+    limit = cycle + 5000;
+    while (!(dec_active && prepared_entry >= 0) && cycle < limit) @(posedge clk);
+    if (!(dec_active && prepared_entry >= 0)) fail("no prepared job behind a decoding one");
+    waiting = prepared_entry;
+    hold <= 1'b1;
+    limit = cycle + 5000;
+    while (!drained && cycle < limit) @(posedge clk);
+    if (!drained) fail("never drained under hold");
+    repeat (3) @(posedge clk);
+    if (!drained || rrec_active || cons_active || dec_active || inflight != 0 || outstanding != 0)
+      fail("drained while work is in flight");
+    if (waiting >= 0 && !slots[head_slot].recorded[waiting])
+      fail("the prepared job was not decoded during the drain");
+    repeat (200) @(posedge clk);
+    if (!drained) fail("drained fell under hold");
+    hold <= 1'b0;
+    // Hold again during the table fetch of the next slot
+    cfg = make_cfg(64, next_table(250), 40'h80_0031_0000, 1, seq_next++);
+    for (int i = 0; i < 64; i++) plan[i] = make_plan(make_good_desc(cfg));
+    fork
+      add_slot(cfg, plan, 0);
+      begin
+        repeat (4) @(posedge clk);
+        hold <= 1'b1;
+        repeat (300) @(posedge clk);
+        hold <= 1'b0;
+      end
+    join
+    wait_slots_done("hold");
+    finish_case("hold stops fetch and preparation");
+  endtask
+
+  // Reset in the middle of a slot abandons it, and the next slot runs normally
+  task automatic case_reset();
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    cfg = make_cfg(64, next_table(128), 40'h80_0040_0000, 0, seq_next++);
+    for (int i = 0; i < 64; i++) plan[i] = make_plan(make_good_desc(cfg));
+    add_slot(cfg, plan, 0);
+    repeat (rnd_range(100, 900)) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    if (slot.ctx_busy != 0 || axi.arvalid || axi.rready || res.valid || job.rrec_valid ||
+        job.cons_valid || dec.start || slot.release_valid)
+      fail("outputs active in reset");
+    rst_n <= 1'b1;
+    head_slot = slots.size();
+    order_al  = -1;
+    for (int i = 0; i < CandMax; i++) decode_count[i] = 0;
+    @(posedge clk);
+    if (axi.rready || axi.arvalid) fail("read channel active in the first cycle after reset");
+    cfg = make_cfg(20, next_table(240), 40'h80_0041_0000, 0, seq_next++);
+    for (int i = 0; i < 20; i++) plan[i] = make_plan(make_good_desc(cfg));
+    add_slot(cfg, plan, 0);
+    wait_slots_done("after reset");
+    finish_case("reset in mid-slot");
+  endtask
+
+  task automatic case_random(int n);
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    for (int k = 0; k < n; k++) begin
+      int count;
+      count = rnd_range(0, 64);
+      read_latency_max = rnd_range(1, 60);
+      cfg = make_cfg(count, next_table(rnd_range(0, 255)), {8'h81, 32'(rnd())}, k % 2, seq_next++);
+      if (rnd() % 3 == 0) cfg.budget = 24'(rnd_range(200, 6000));
+      for (int i = 0; i < count; i++) begin
+        plan[i] = make_plan(rnd() % 4 == 0 ? make_bad_desc(cfg) : make_good_desc(cfg));
+        plan[i].desc_error = (rnd() % 16) == 0;
+      end
+      add_slot(cfg, plan, cfg.budget != 0);
+    end
+    wait_slots_done("random");
+    finish_case($sformatf("%0d random slots", n));
+  endtask
+
+  // MAIN
+  initial begin
+    slot.start = 1'b0;
+    slot.start_ctx = 1'b0;
+    slot.start_half = 1'b0;
+    slot.ctx = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    case_basic();
+    case_validation();
+    case_escalation();
+    case_late_preparation();
+    case_two_slots();
+    case_budget();
+    case_hold();
+    case_reset();
+    case_random(12);
+
+    $display("records: %0d not found, %0d found, %0d budget, %0d invalid, %0d missing",
+             status_seen[0], status_seen[1], status_seen[3], status_seen[4], status_seen[5]);
+    $display("records: %0d descriptor error, %0d escalated", status_seen[6], escalated_seen);
+    $display("%0d passed, %0d failed", cases_passed, cases_failed);
+    if (cases_failed != 0 || errors != 0) $fatal(1, "scheduler unit test failed");
+    $finish;
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("ERROR watchdog after %0d cycles", WatchdogCycles);
+    $display("%0d passed, %0d failed", cases_passed, cases_failed + 1);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,18 @@
+SCHED_BUILD := $(BUILD)/sched
+UNIT_FILES_sched := rtl/pkg/atl_pkg.sv rtl/if/atl_slot_if.sv rtl/if/atl_axi_rd_if.sv \
+  rtl/if/atl_job_if.sv rtl/if/atl_dec_if.sv rtl/if/atl_res_if.sv rtl/if/atl_evt_if.sv \
+  rtl/if/atl_esc_if.sv rtl/if/atl_pwr_if.sv rtl/sched/atl_sched_pkg.sv \
+  rtl/sched/atl_sched_fetch.sv rtl/sched/atl_sched.sv
+CHK_FILES_sched := rtl/sched/atl_sched_chk.sv rtl/sched/atl_sched_bind.sv
+TB_FILES_sched := dv/unit/sched/tb_atl_sched.sv
+
+TESTS += test-sched
+.PHONY: test-sched
+
+$(SCHED_BUILD)/Vtb_atl_sched: $(UNIT_FILES_sched) $(CHK_FILES_sched) $(TB_FILES_sched)
+	mkdir -p $(SCHED_BUILD)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -j 2 --top-module tb_atl_sched --Mdir $(SCHED_BUILD) \
+	  -o Vtb_atl_sched $(UNIT_FILES_sched) $(CHK_FILES_sched) $(TB_FILES_sched)
+
+test-sched: $(SCHED_BUILD)/Vtb_atl_sched
+	cd $(SCHED_BUILD) && ./Vtb_atl_sched +verilator+seed+1 +verilator+rand+reset+2

@@ -1,0 +1,191 @@
+// Assertions for the slot scheduler.
+module atl_sched_chk
+  import atl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Descriptor reads
+    input logic                    arvalid,
+    input logic                    arready,
+    input logic [  AxiIdWidth-1:0] arid,
+    input logic [AxiAddrWidth-1:0] araddr,
+    input logic [             7:0] arlen,
+    input logic [             2:0] arsize,
+    input logic [             1:0] arburst,
+    input logic [             3:0] arcache,
+    input logic                    rvalid,
+    input logic                    rready,
+    input logic                    rlast,
+
+    // Preparation
+    input job_t job,
+    input logic rrec_valid,
+    input logic rrec_ready,
+    input logic cons_valid,
+    input logic cons_ready,
+    input logic cancel,
+    input logic rrec_busy,
+
+    // Decode
+    input logic                     dec_start,
+    input logic                     dec_ready,
+    input logic                     dec_done,
+    input logic [CacheIdxWidth-1:0] dec_cons_entry,
+    input logic [   NLog2Width-1:0] dec_n_log2,
+    input logic                     dec_chan_half,
+    input logic [ CacheEntries-1:0] cons_lock,
+
+    // Records
+    input logic                            res_valid,
+    input logic                            res_ready,
+    input logic         [AxiAddrWidth-1:0] res_addr,
+    input record_tail_t                    res_tail,
+    input logic                            res_idle,
+
+    // Slots
+    input logic                    start,
+    input logic                    start_ctx,
+    input logic [      CtxNum-1:0] ctx_busy,
+    input logic                    release_valid,
+    input logic                    release_ctx,
+    input logic                    head,
+    input logic [             6:0] head_count,
+    input logic [AxiAddrWidth-1:5] head_result_row  // result address without its low bits
+);
+
+  // AXI READ RULES
+  logic [2:0] bursts;
+  logic ar_take;
+  logic r_end;
+
+  assign ar_take = arvalid && arready;
+  assign r_end   = rvalid && rready && rlast;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) bursts <= '0;
+    else bursts <= bursts + 3'(ar_take) - 3'(r_end);
+  end
+
+  a_two_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) bursts <= 3'd2);
+
+  a_read_needs_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> bursts != '0);
+
+  a_burst_length :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> arlen <= 8'd15);
+
+  a_no_4k_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid |-> 13'(araddr[11:0]) + ((13'(arlen) + 13'd1) << 4) <= 13'd4096);
+
+  a_fixed_attributes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid |-> arid == '0 && arsize == 3'd4 && arburst == 2'b01 && arcache == 4'b0011 &&
+      araddr[3:0] == '0);
+
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+      araddr
+  ) && $stable(
+      arlen
+  ));
+
+  // PREPARATION HANDSHAKES
+  a_rrec_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrec_valid && !rrec_ready |=> rrec_valid || cancel);
+
+  a_cons_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cons_valid && !cons_ready |=> cons_valid || cancel);
+
+  a_job_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rrec_valid && !rrec_ready || cons_valid && !cons_ready) |=> cancel || $stable(
+      job
+  ));
+
+  // DECODE
+  logic decoding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) decoding <= 1'b0;
+    else if (dec_start) decoding <= 1'b1;
+    else if (dec_done) decoding <= 1'b0;
+  end
+
+  a_start_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_start |-> dec_ready && !decoding);
+
+  a_decode_inputs_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) decoding && !dec_done |=> $stable(
+      dec_cons_entry
+  ) && $stable(
+      dec_n_log2
+  ) && $stable(
+      dec_chan_half
+  ));
+
+  a_decode_entry_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) decoding |-> cons_lock[dec_cons_entry]);
+
+  a_chan_half_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decoding && (rrec_valid && rrec_ready) |-> job.chan_half != dec_chan_half);
+
+  // RECORDS, ONE PER ENTRY
+  logic [CandMax-1:0] written;
+  logic [CandMax-1:0] expected;
+  logic record_take;
+
+  assign record_take = res_valid && res_ready;
+
+  for (genvar i = 0; i < CandMax; i++) begin : g_expected
+    assign expected[i] = 7'(i) < head_count;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) written <= '0;
+    else if (release_valid) written <= '0;
+    else if (record_take) written[res_tail.entry] <= 1'b1;
+  end
+
+  a_record_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && !res_ready |=> res_valid && $stable(
+      res_addr
+  ) && $stable(
+      res_tail
+  ));
+
+  a_record_once :
+  assert property (@(posedge clk) disable iff (!rst_n) record_take |-> !written[res_tail.entry]);
+
+  a_record_in_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_take |-> 7'(res_tail.entry) < head_count);
+
+  a_record_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid |-> res_addr == {head_result_row, 5'b00000} +
+      (AxiAddrWidth'(res_tail.entry) << 5));
+
+  // SLOTS
+  a_start_free_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> !ctx_busy[start_ctx] || release_valid && release_ctx == start_ctx);
+
+  a_release_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid |-> ctx_busy[release_ctx] && release_ctx == head);
+
+  a_release_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid |-> written == expected && res_idle && !res_valid && !rrec_busy);
+
+  a_release_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |=> !release_valid);
+
+endmodule

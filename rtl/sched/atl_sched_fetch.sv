@@ -1,0 +1,267 @@
+// Descriptor fetch, validation and the double-buffered candidate table.
+module atl_sched_fetch
+  import atl_pkg::*;
+  import atl_sched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    atl_axi_rd_if.manager axi,
+
+    // Slot contexts in start order
+    input slot_ctx_t [CtxNum-1:0] ctx,
+    input logic      [CtxNum-1:0] ctx_busy,
+    input logic                   head,
+    input logic                   start,
+    input logic                   start_ctx,
+    input logic                   hold,
+
+    // Table read, combinational
+    input  logic   read_ctx,
+    input  entry_t read_entry,
+    output cand_t  read_data,
+    output entry_t read_next,   // entry after read_entry in its list
+
+    // Dispatch lists of the read context
+    output logic   [ListNum-1:0] list_filled,
+    output entry_t [ListNum-1:0] list_head,
+    output entry_t [ListNum-1:0] list_tail,
+
+    output logic [CtxNum-1:0] fetched,   // every descriptor of the context is in the table
+    output logic              idle,      // no burst requested or outstanding
+    output logic              desc_err,
+    output logic              invalid
+);
+
+  localparam int unsigned CountWidth = 7;
+  localparam int unsigned BeatAddrWidth = AxiAddrWidth - 4;
+  localparam int unsigned MaxBurst = 16;
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [2:0] Size16 = 3'd4;
+  localparam logic [3:0] CacheModifiable = 4'b0011;
+
+  // REQUEST SIDE
+  logic [CtxNum-1:0][CountWidth-1:0] issued;
+  logic [CtxNum-1:0][CountWidth-1:0] received;
+  logic [1:0] outstanding;
+  logic ar_valid_q;
+  logic [AxiAddrWidth-1:0] ar_addr_q;
+  logic [7:0] ar_len_q;
+  logic issue_ctx;
+  logic issue_want;
+  logic [CountWidth-1:0] issue_left;
+  logic [BeatAddrWidth-1:0] issue_beat_addr;
+  logic [8:0] to_boundary;
+  logic [CountWidth-1:0] burst_beats;
+  logic launch;
+  logic ar_done;
+  logic r_last_done;
+
+  // The younger context is fetched only after every burst of the older one is requested.
+  always_comb begin
+    issue_ctx = head;
+    if (!ctx_busy[head] || issued[head] == ctx[head].table_count) issue_ctx = !head;
+  end
+
+  assign issue_want = ctx_busy[issue_ctx] && issued[issue_ctx] != ctx[issue_ctx].table_count;
+  assign issue_left = ctx[issue_ctx].table_count - issued[issue_ctx];
+  assign issue_beat_addr = ctx[issue_ctx].table_addr[AxiAddrWidth-1:4] +
+      BeatAddrWidth'(issued[issue_ctx]);
+  assign to_boundary = 9'd256 - 9'(issue_beat_addr[7:0]);
+
+  always_comb begin
+    burst_beats = CountWidth'(MaxBurst);
+    if (issue_left < burst_beats) burst_beats = issue_left;
+    if (to_boundary < 9'(burst_beats)) burst_beats = CountWidth'(to_boundary);
+  end
+
+  assign launch = issue_want && !ar_valid_q && !hold && (outstanding < 2'd2);
+  assign ar_done = ar_valid_q && axi.arready;
+  assign r_last_done = axi.rvalid && axi.rready && axi.rlast;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+      ar_addr_q <= '0;
+      ar_len_q <= '0;
+      outstanding <= '0;
+      issued <= '0;
+    end else begin
+      if (launch) begin
+        ar_valid_q <= 1'b1;
+        ar_addr_q <= {issue_beat_addr, 4'b0000};
+        ar_len_q <= 8'(burst_beats - 1'b1);
+        issued[issue_ctx] <= issued[issue_ctx] + burst_beats;
+      end else if (ar_done) begin
+        ar_valid_q <= 1'b0;
+      end
+
+      // A burst counts as outstanding from launch, before its address is taken.
+      if (launch && !r_last_done) outstanding <= outstanding + 1'b1;
+      else if (r_last_done && !launch) outstanding <= outstanding - 1'b1;
+
+      if (start) issued[start_ctx] <= '0;
+    end
+  end
+
+  assign axi.arvalid = ar_valid_q;
+  assign axi.arid = '0;
+  assign axi.araddr = ar_addr_q;
+  assign axi.arlen = ar_len_q;
+  assign axi.arsize = Size16;
+  assign axi.arburst = BurstIncr;
+  assign axi.arcache = CacheModifiable;
+  assign axi.arprot = '0;
+
+  assign idle = !ar_valid_q && outstanding == '0;
+
+  // READ DATA SIDE
+  // rready rises one cycle after reset so that nothing is taken in the first cycle.
+  logic alive_q;
+  logic receive_ctx;
+  logic beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) alive_q <= 1'b0;
+    else alive_q <= 1'b1;
+  end
+
+  assign axi.rready = alive_q;
+
+  // Every read uses ID 0, and EXOKAY is never asked for, so only rresp[1] matters.
+  /* verilator lint_off UNUSEDSIGNAL */  // sink for the ignored read channel bits
+  logic unused_read_bits;
+  assign unused_read_bits = ^{axi.rid, axi.rresp[0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign beat = axi.rvalid && axi.rready;
+
+  always_comb begin
+    receive_ctx = head;
+    if (!ctx_busy[head] || received[head] == ctx[head].table_count) receive_ctx = !head;
+  end
+
+  // BEAT REGISTER
+  logic   beat_valid_q;
+  logic   beat_ctx_q;
+  entry_t beat_entry_q;
+  desc_t  beat_desc_q;
+  logic   beat_err_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+      beat_ctx_q <= 1'b0;
+      beat_entry_q <= '0;
+      beat_err_q <= 1'b0;
+      received <= '0;
+    end else begin
+      beat_valid_q <= beat;
+      if (beat) begin
+        beat_ctx_q <= receive_ctx;
+        beat_entry_q <= entry_t'(received[receive_ctx]);
+        beat_err_q <= axi.rresp[1];
+        received[receive_ctx] <= received[receive_ctx] + 1'b1;
+      end
+      if (start) received[start_ctx] <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat) beat_desc_q <= desc_t'(axi.rdata);
+  end
+
+  // VALIDATION
+  logic  beat_invalid;
+  cand_t checked;
+  logic  table_write;
+
+  assign beat_invalid = desc_invalid(beat_desc_q, ctx[beat_ctx_q].coreset[beat_desc_q.coreset]);
+
+  always_comb begin
+    checked.bad = beat_err_q || beat_invalid;
+    checked.al = beat_err_q ? 3'd1 : (beat_invalid ? 3'd0 : beat_desc_q.al);
+    checked.coreset = beat_desc_q.coreset;
+    checked.first_cce = beat_desc_q.first_cce;
+    checked.a = beat_err_q ? '0 : beat_desc_q.a;
+    checked.c_init = beat_desc_q.c_init;
+    checked.rnti_mask = beat_desc_q.rnti_mask;
+    checked.ss = beat_desc_q.ss;
+  end
+
+  assign table_write = beat_valid_q;
+
+  // TABLE
+  // One array per context keeps each at 4,096 bits, the largest that may stay in flops.
+  cand_t [CtxNum-1:0] table_read;
+
+  for (genvar c = 0; c < CtxNum; c++) begin : g_table
+    cand_t entries_q[CandMax];
+
+    always_ff @(posedge clk) begin
+      if (table_write && beat_ctx_q == 1'(c)) entries_q[beat_entry_q] <= checked;
+    end
+
+    assign table_read[c] = entries_q[read_entry];
+  end
+
+  assign read_data = table_read[read_ctx];
+
+  // DISPATCH LISTS
+  // Entries arrive in table order, so appending keeps every list in table order.
+  entry_t [CtxNum-1:0] next_read;
+  logic [CtxNum-1:0][ListNum-1:0] filled;
+  entry_t [CtxNum-1:0][ListNum-1:0] heads;
+  entry_t [CtxNum-1:0][ListNum-1:0] tails;
+  list_t checked_list;
+
+  assign checked_list = cand_list(checked);
+
+  for (genvar c = 0; c < CtxNum; c++) begin : g_lists
+    entry_t next_q [CandMax];
+    logic   append;
+
+    assign append = table_write && beat_ctx_q == 1'(c);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        filled[c] <= '0;
+        heads[c]  <= '0;
+        tails[c]  <= '0;
+      end else if (start && start_ctx == 1'(c)) begin
+        filled[c] <= '0;
+      end else if (append) begin
+        filled[c][checked_list] <= 1'b1;
+        tails[c][checked_list]  <= beat_entry_q;
+        if (!filled[c][checked_list]) heads[c][checked_list] <= beat_entry_q;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (append && filled[c][checked_list]) next_q[tails[c][checked_list]] <= beat_entry_q;
+    end
+
+    assign next_read[c] = next_q[read_entry];
+  end
+
+  assign read_next   = next_read[read_ctx];
+  assign list_filled = filled[read_ctx];
+  assign list_head   = heads[read_ctx];
+  assign list_tail   = tails[read_ctx];
+
+  // EVENTS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_err <= 1'b0;
+      invalid  <= 1'b0;
+    end else begin
+      desc_err <= beat_valid_q && beat_err_q;
+      invalid  <= beat_valid_q && !beat_err_q && beat_invalid;
+    end
+  end
+
+  // The last beat is in the table once it has left the beat register.
+  for (genvar c = 0; c < CtxNum; c++) begin : g_fetched
+    assign fetched[c] = received[c] == ctx[c].table_count && !(beat_valid_q && beat_ctx_q == 1'(c));
+  end
+
+endmodule

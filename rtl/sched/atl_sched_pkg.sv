@@ -1,0 +1,90 @@
+// Candidate table entry and validation rules of the scheduler.
+package atl_sched_pkg;
+  import atl_pkg::*;
+
+  // Entry outcome known at fetch time
+  typedef enum logic [1:0] {
+    CAND_OK         = 2'd0,
+    CAND_INVALID    = 2'd1,
+    CAND_DESC_ERROR = 2'd2
+  } cand_state_e;
+
+  // One table entry, 64 bits, so each context's half of the table stays at 4,096 bits of flops
+  typedef struct packed {
+    logic bad;  // INVALID or DESC_ERROR
+    logic [2:0] al;  // al_e when good, 1 for DESC_ERROR when bad
+    logic [CoresetWidth-1:0] coreset;
+    cce_t first_cce;
+    a_t a;
+    cinit_t c_init;
+    rnti_mask_t rnti_mask;
+    logic [SsWidth-1:0] ss;
+  } cand_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the checks read only some fields of their arguments
+  // Dispatch lists: bad entries first, then AL 16 down to AL 1
+  localparam int unsigned ListNum = 6;
+  localparam int unsigned ListWidth = 3;
+
+  typedef logic [ListWidth-1:0] list_t;
+
+  function automatic list_t cand_list(cand_t cand);
+    if (cand.bad) return '0;
+    return list_t'(5) - list_t'(cand.al);
+  endfunction
+
+  function automatic cand_state_e cand_state(cand_t cand);
+    if (!cand.bad) return CAND_OK;
+    if (cand.al == 3'd1) return CAND_DESC_ERROR;
+    return CAND_INVALID;
+  endfunction
+
+  // x mod 3 == 0, from the alternating bit sums because 2^i mod 3 is 1 or 2
+  function automatic logic multiple_of_3(logic [7:0] x);
+    logic [2:0] even_sum;
+    logic [2:0] odd_sum;
+    even_sum = 3'(x[0]) + 3'(x[2]) + 3'(x[4]) + 3'(x[6]);
+    odd_sum  = 3'(x[1]) + 3'(x[3]) + 3'(x[5]) + 3'(x[7]);
+    return even_sum == odd_sum || even_sum == odd_sum + 3'd3 || odd_sum == even_sum + 3'd3;
+  endfunction
+
+  // 6 x cce_count is a multiple of bundle x R, for B and R from {2, 3, 6}
+  function automatic logic interleaver_fits(logic [7:0] cce_count, logic [2:0] bundle,
+                                            logic [2:0] r);
+    logic need_2;
+    logic need_3;
+    logic legal;
+    legal = (bundle == 3'd2 || bundle == 3'd3 || bundle == 3'd6) &&
+        (r == 3'd2 || r == 3'd3 || r == 3'd6);
+    // B x R is 4, 6, 9, 12, 18 or 36, and 6 x n covers one factor 2 and one factor 3 already
+    need_2 = bundle == 3'd2 && r == 3'd2 || bundle == 3'd6 && r == 3'd6 ||
+        bundle == 3'd2 && r == 3'd6 || bundle == 3'd6 && r == 3'd2;
+    need_3 = bundle == 3'd3 && r == 3'd3 || bundle == 3'd6 && r == 3'd6 ||
+        bundle == 3'd3 && r == 3'd6 || bundle == 3'd6 && r == 3'd3;
+    return legal && (!need_2 || !cce_count[0]) && (!need_3 || multiple_of_3(cce_count));
+  endfunction
+
+  // Descriptor checks against the slot's CORESET geometry
+  function automatic logic desc_invalid(desc_t desc, coreset_t geom);
+    logic [8:0] k;
+    logic [11:0] e;
+    logic [8:0] last_cce;
+    logic [8:0] store_end;
+    logic bad;
+    k = 9'(desc.a) + 9'(CrcWidth);
+    e = 12'(LlrsPerCce) << desc.al;
+    last_cce = 9'(desc.first_cce) + (9'd1 << desc.al);
+    store_end = 9'(geom.store_base) + 9'(geom.cce_count);
+    bad = !al_valid(desc.al);
+    bad |= desc.a < a_t'(AMin) || desc.a > a_t'(AMax);
+    bad |= 12'(k) > e;
+    bad |= desc.rnti_mask == '0;
+    bad |= last_cce > 9'(geom.cce_count);
+    bad |= geom.cce_count == '0;
+    bad |= store_end > 9'(StoreCces);
+    bad |= geom.interleaved && !interleaver_fits(geom.cce_count, geom.bundle, geom.r);
+    return bad;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
