@@ -1,0 +1,58 @@
+CORE_BUILD := $(BUILD)/core
+# Random codewords per N and L, 56 for the full run of 504
+CORE_COUNT ?= 12
+CORE_SEED ?= 1
+CORE_MODEL := PYTHONPATH=$(ROOT)/dv/model $(PYTHON) -m atl_model.vectors core
+
+UNIT_FILES_core := rtl/if/atl_psum_if.sv rtl/sc/atl_sc_pe.sv rtl/sc/atl_sc_mem.sv rtl/sc/atl_sc.sv \
+  rtl/psum/atl_psum.sv rtl/core/atl_core.sv
+CHK_FILES_core := rtl/sc/atl_sc_chk.sv rtl/sc/atl_sc_bind.sv rtl/psum/atl_psum_chk.sv \
+  rtl/psum/atl_psum_bind.sv
+TB_FILES_core := dv/unit/core/atl_core_tb.sv
+
+CORE_SOURCES := $(shell cat rtl/core/atl_core.f)
+CORE_OTHER_CHK := rtl/path/atl_path_chk.sv rtl/path/atl_path_bind.sv rtl/crc/atl_crc_chk.sv \
+  rtl/crc/atl_crc_bind.sv
+
+# Vector sets: random codewords for every N and L, then the corner cases
+CORE_SETS := $(foreach n,7 8 9,$(foreach l,2 4 8,random-$(n)-$(l))) saturated zero sat4095 kmin kmax
+
+TESTS += test-core
+.PHONY: test-core test-core-small
+
+$(CORE_BUILD)/Vatl_core_tb: $(CORE_SOURCES) $(CHK_FILES_core) $(CORE_OTHER_CHK) \
+    $(TB_FILES_core) rtl/core/atl_core.f
+	mkdir -p $(CORE_BUILD)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -j 2 --top-module atl_core_tb --Mdir $(CORE_BUILD)/obj \
+	  -o ../Vatl_core_tb $(CORE_SOURCES) $(CHK_FILES_core) $(CORE_OTHER_CHK) \
+	  $(TB_FILES_core)
+
+core_set_args = $(if $(filter random-%,$(1)),--count $(CORE_COUNT) \
+  --n-log2 $(word 2,$(subst -, ,$(1))) --lsize $(word 3,$(subst -, ,$(1))),--count 8 --mode $(1))
+
+test-core: $(CORE_BUILD)/Vatl_core_tb
+	mkdir -p $(CORE_BUILD)/vectors
+	$(foreach set,$(CORE_SETS),$(CORE_MODEL) --out $(CORE_BUILD)/vectors/$(set).txt \
+	  --seed $(CORE_SEED) $(call core_set_args,$(set)) &&) true
+	PYTHONPATH=$(ROOT)/dv/model $(PYTHON) dv/unit/core/core_corners.py \
+	  --out $(CORE_BUILD)/vectors/ceiling.txt --count 4 --seed $(CORE_SEED)
+	cat $(foreach set,$(CORE_SETS) ceiling,$(CORE_BUILD)/vectors/$(set).txt) > $(CORE_BUILD)/vectors.txt
+	$(CORE_BUILD)/Vatl_core_tb +vectors=$(CORE_BUILD)/vectors.txt
+
+# Reduced build, L_MAX = 4 and N_MAX = 256, as laid out by the flow
+CORE_SMALL_SETS := $(foreach n,7 8,$(foreach l,2 4,random-$(n)-$(l)))
+
+$(CORE_BUILD)/small/Vatl_core_tb: $(CORE_SOURCES) $(CHK_FILES_core) \
+    $(CORE_OTHER_CHK) $(TB_FILES_core) rtl/core/atl_core.f
+	mkdir -p $(CORE_BUILD)/small
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -j 2 --top-module atl_core_tb -GL_MAX=4 -GN_MAX=256 \
+	  --Mdir $(CORE_BUILD)/small/obj -o ../Vatl_core_tb $(CORE_SOURCES) \
+	  $(CHK_FILES_core) $(CORE_OTHER_CHK) $(TB_FILES_core)
+
+test-core-small: $(CORE_BUILD)/small/Vatl_core_tb
+	mkdir -p $(CORE_BUILD)/small/vectors
+	$(foreach set,$(CORE_SMALL_SETS),$(CORE_MODEL) --out $(CORE_BUILD)/small/vectors/$(set).txt \
+	  --seed $(CORE_SEED) $(call core_set_args,$(set)) &&) true
+	cat $(foreach set,$(CORE_SMALL_SETS),$(CORE_BUILD)/small/vectors/$(set).txt) \
+	  > $(CORE_BUILD)/small/vectors.txt
+	$(CORE_BUILD)/small/Vatl_core_tb +vectors=$(CORE_BUILD)/small/vectors.txt

@@ -1,0 +1,21 @@
+// Checker binding for the partial sums.
+bind atl_psum atl_psum_chk #(
+    .L_MAX(L_MAX),
+    .N_MAX(N_MAX)
+) u_atl_psum_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(ps.start),
+    .commit(ps.commit),
+    .commit_info(ps.commit_info),
+    .commit_write(ps.commit_write),
+    .commit_stage(ps.commit_stage),
+    .rd_en(ps.rd_en),
+    .rd_stage(ps.rd_stage),
+    .live(ps.live),
+    .path_en(ps.path_en),
+    .surv_parent(surv.parent),
+    .commit_live(commit_live),
+    .ptr_row(ptr_row),
+    .src_row(src_row)
+);

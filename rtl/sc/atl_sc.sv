@@ -1,0 +1,480 @@
+// SC list controller: lockstep tree walk, per-path datapaths and the LLR crossbar.
+module atl_sc
+  import atl_pkg::*;
+#(
+    parameter int unsigned L_MAX = 8,
+    parameter int unsigned N_MAX = 512
+) (
+    input logic clk,
+    input logic rst_n,
+    atl_dec_if.core dec,
+    atl_chan_rd_if.core chan,
+    atl_cons_rd_if.frozen_rd cons_frozen,
+    atl_pwr_if.core pwr,
+    atl_leaf_if.sc leaf,
+    atl_surv_if.user surv,
+    atl_crc_ctl_if.sc crc,
+    atl_psum_if.sc ps
+);
+
+  localparam int unsigned Stages = $clog2(N_MAX);  // LLR arrays 0 to n_max - 1
+  localparam int unsigned StageSelWidth = $clog2(Stages);
+  localparam int unsigned ChunkWidth = NMaxLog2 - PeNumLog2;
+  localparam int unsigned DirectStage = PeNumLog2 + 1;  // largest single-cycle stage
+
+  typedef logic [NLog2Width-1:0] stage_t;
+  typedef logic [ChunkWidth-1:0] chunk_t;
+  typedef logic [NMaxLog2-1:0] leaf_t;
+  typedef logic [LMaxLog2-1:0] slot_t;
+  typedef slot_t [Stages-1:0] row_t;
+
+  // Operation types of the walk
+  typedef enum logic [1:0] {
+    OP_F,
+    OP_G
+  } op_e;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_ENABLE,
+    ST_RUN,
+    ST_STOP,
+    ST_FINAL,
+    ST_RESULT
+  } state_e;
+
+  // Trailing ones of a leaf index, the stage whose left node the leaf completes
+  function automatic stage_t trailing_ones(leaf_t index);
+    stage_t count;
+    logic   run;
+    count = '0;
+    run   = 1'b1;
+    for (int unsigned b = 0; b < NMaxLog2; b++) begin
+      run = run & index[b];
+      if (run) count = stage_t'(b + 1);
+    end
+    return count;
+  endfunction
+
+  // DECODE PARAMETERS
+  state_e state;
+  stage_t n_log2;
+  lsize_e lsize;
+  logic et_enable;
+  logic abort_seen;
+  logic [L_MAX-1:0] lsize_mask;
+  logic [L_MAX-1:0] live;
+  logic start_pulse;
+
+  // WALK STATE
+  leaf_t walk_leaf;
+  stage_t op_stage;
+  op_e op_type;
+  logic walk_done;
+  logic info_wait;  // an information leaf is computed, its survivor map is not yet in
+
+  // PIPELINED OPERATION
+  logic rd_active;
+  chunk_t rd_chunk;
+  logic pipe_valid;
+  stage_t pipe_stage;
+  op_e pipe_type;
+  chunk_t pipe_chunk;
+  logic pipe_chan;
+  logic pipe_last;
+
+  // LEAVES AND FROZEN FLAGS
+  logic [PeNum-1:0] frozen_word;
+  logic frozen_valid;
+  logic frozen_capture;
+  logic leaf_pending;  // stage 0 holds a leaf LLR not yet sent
+  logic pending_frozen;
+  logic in_flight;
+  logic flight_info;
+
+  // POINTER ROWS
+  row_t llr_ptr[L_MAX];
+
+  // RESULT
+  logic done;
+  dec_result_t result;
+
+  // CONTROL DECODE
+  leaf_t last_leaf;
+  stage_t leaf_stage;
+  logic leaf_last;
+  logic leaf_frozen;
+  logic stop_now;
+  logic at_boundary;
+  logic et_ok;
+  logic leaf_fire;
+  logic op_direct;
+  chunk_t op_chunks;
+  logic op_ready;
+  logic start_op;
+  logic start_direct;
+  logic start_pipe;
+  logic rd_issue;
+  chunk_t issue_chunk;
+  logic issue_last;
+  logic cmp_valid;
+  stage_t cmp_stage;
+  op_e cmp_type;
+  chunk_t cmp_chunk;
+  logic op_done;
+  logic leaf_done;
+  logic info_map;
+  logic advance;
+  leaf_t next_leaf;
+
+  assign last_leaf = leaf_t'((1 << n_log2) - 1);
+  assign leaf_stage = trailing_ones(walk_leaf);
+  assign leaf_last = walk_leaf == last_leaf;
+  assign leaf_frozen = frozen_word[walk_leaf[PeNumLog2-1:0]];
+
+  assign stop_now = abort_seen || dec.abort || (et_enable && crc.fail_all);
+  assign at_boundary = !rd_active && !pipe_valid;
+  assign et_ok = !et_enable || (crc.idle && !crc.fail_all);
+  assign leaf_fire = state == ST_RUN && leaf_pending && !in_flight && !stop_now && et_ok;
+
+  assign op_direct = op_stage <= stage_t'(DirectStage) && op_stage != n_log2;
+  assign op_chunks = op_stage > stage_t'(DirectStage) ?
+      chunk_t'((1 << (op_stage - stage_t'(DirectStage))) - 1) : '0;  // chunks minus one
+  assign op_ready = !walk_done && !info_wait && at_boundary &&
+      (op_stage != stage_t'(1) || ((!leaf_pending || leaf_fire) && frozen_valid));
+  assign start_op = state == ST_RUN && op_ready && !stop_now;
+  assign start_direct = start_op && op_direct;
+  assign start_pipe = start_op && !op_direct;
+
+  assign rd_issue = start_pipe || rd_active;
+  assign issue_chunk = rd_active ? rd_chunk : '0;
+  assign issue_last = issue_chunk == op_chunks;
+
+  assign cmp_valid = start_direct || pipe_valid;
+  assign cmp_stage = start_direct ? op_stage : pipe_stage;
+  assign cmp_type = start_direct ? op_type : pipe_type;
+  assign cmp_chunk = start_direct ? '0 : pipe_chunk;
+  assign op_done = start_direct || (pipe_valid && pipe_last);
+
+  // Stage-1 operations are always direct, so a leaf completes with its operation
+  assign leaf_done = start_direct && op_stage == stage_t'(1);
+  assign info_map = surv.valid && flight_info;
+  assign advance = (leaf_done && leaf_frozen && !leaf_last) || (info_map && !leaf_last);
+  assign next_leaf = walk_leaf + leaf_t'(1);
+
+  // CONTROLLER
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      n_log2 <= '0;
+      lsize <= LSIZE_8_RSVD;
+      et_enable <= 1'b0;
+      abort_seen <= 1'b0;
+      lsize_mask <= '0;
+      live <= '0;
+      start_pulse <= 1'b0;
+      walk_leaf <= '0;
+      op_stage <= '0;
+      op_type <= OP_F;
+      walk_done <= 1'b0;
+      info_wait <= 1'b0;
+      rd_active <= 1'b0;
+      rd_chunk <= '0;
+      pipe_valid <= 1'b0;
+      pipe_stage <= '0;
+      pipe_type <= OP_F;
+      pipe_chunk <= '0;
+      pipe_chan <= 1'b0;
+      pipe_last <= 1'b0;
+      frozen_word <= '0;
+      frozen_valid <= 1'b0;
+      frozen_capture <= 1'b0;
+      leaf_pending <= 1'b0;
+      pending_frozen <= 1'b0;
+      in_flight <= 1'b0;
+      flight_info <= 1'b0;
+      done <= 1'b0;
+      result <= '0;
+    end else begin
+      start_pulse <= 1'b0;
+      done <= 1'b0;
+
+      // Frozen map, one cycle after the read
+      frozen_capture <= cons_frozen.frozen_en;
+      if (frozen_capture) begin
+        frozen_word  <= cons_frozen.frozen_data;
+        frozen_valid <= 1'b1;
+      end
+      if (cons_frozen.frozen_en) frozen_valid <= 1'b0;
+
+      if (state != ST_IDLE && dec.abort) abort_seen <= 1'b1;
+
+      // Pipelined reads and computes
+      pipe_valid <= rd_issue;
+      if (rd_issue) begin
+        pipe_stage <= op_stage;
+        pipe_type  <= op_type;
+        pipe_chunk <= issue_chunk;
+        pipe_chan  <= op_stage == n_log2;
+        pipe_last  <= issue_last;
+        rd_active  <= !issue_last;
+        rd_chunk   <= issue_chunk + chunk_t'(1);
+      end
+
+      // Walk, one level down per operation
+      if (op_done && cmp_stage != stage_t'(1)) begin
+        op_stage <= cmp_stage - stage_t'(1);
+        op_type  <= OP_F;
+      end
+
+      if (leaf_done) begin
+        if (!leaf_frozen) info_wait <= 1'b1;
+        else if (leaf_last) walk_done <= 1'b1;
+      end
+
+      if (info_map) begin
+        info_wait <= 1'b0;
+        if (leaf_last) walk_done <= 1'b1;
+      end
+
+      if (advance) begin
+        walk_leaf <= next_leaf;
+        op_stage  <= leaf_stage + stage_t'(1);
+        op_type   <= OP_G;
+      end
+
+      // Leaf hand-off
+      if (leaf_fire) begin
+        leaf_pending <= 1'b0;
+        in_flight <= 1'b1;
+        flight_info <= !pending_frozen;
+      end
+      if (leaf_done) begin
+        leaf_pending   <= 1'b1;
+        pending_frozen <= leaf_frozen;
+      end
+      if (surv.valid) begin
+        in_flight <= 1'b0;
+        live <= surv.live[L_MAX-1:0];
+      end
+
+      // Decode sequence
+      case (state)
+        ST_IDLE: begin
+          if (dec.start) begin
+            state <= ST_ENABLE;
+            n_log2 <= dec.n_log2;
+            lsize <= dec.lsize;
+            et_enable <= dec.et_enable;
+            abort_seen <= dec.abort;
+            lsize_mask <= L_MAX'((1 << lsize_value(dec.lsize)) - 1);
+            live <= L_MAX'(1);
+            start_pulse <= 1'b1;
+            walk_leaf <= '0;
+            op_stage <= dec.n_log2;
+            op_type <= OP_F;
+            walk_done <= 1'b0;
+            info_wait <= 1'b0;
+            leaf_pending <= 1'b0;
+            in_flight <= 1'b0;
+            result <= '0;
+          end
+        end
+
+        // Hold the walk until every datapath of the list has its clock
+        ST_ENABLE: begin
+          if (!start_pulse && (pwr.path_en[L_MAX-1:0] & lsize_mask) == lsize_mask) begin
+            state <= ST_RUN;
+          end
+        end
+
+        ST_RUN: begin
+          if (stop_now && at_boundary) state <= ST_STOP;
+          else if (walk_done && !leaf_pending && !in_flight) state <= ST_FINAL;
+        end
+
+        ST_STOP: begin
+          if (!in_flight && !surv.valid) state <= abort_seen ? ST_RESULT : ST_FINAL;
+        end
+
+        ST_FINAL: begin
+          if (crc.idle) state <= ST_RESULT;
+        end
+
+        ST_RESULT: begin
+          if (abort_seen || dec.abort) begin
+            state <= ST_IDLE;
+            done <= 1'b1;
+            result <= '0;
+            result.aborted <= 1'b1;
+          end else if (crc.final_valid) begin
+            state <= ST_IDLE;
+            done <= 1'b1;
+            result.found <= crc.found;
+            result.rnti_idx <= crc.rnti_idx;
+            result.payload <= crc.payload;
+            result.metric <= crc.metric;
+            result.esc_valid <= crc.esc_valid;
+            result.esc_metric <= crc.esc_metric;
+            result.aborted <= 1'b0;
+          end
+        end
+
+        default: state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // FROZEN MAP READS
+  // A new group of sixteen leaves is read when the walk enters it, at least five operations
+  // before its first stage-1 operation needs the flag.
+  assign cons_frozen.entry = dec.cons_entry;
+  assign cons_frozen.frozen_en = start_pulse || (advance && next_leaf[PeNumLog2-1:0] == '0);
+  assign cons_frozen.frozen_addr = start_pulse ? '0 : next_leaf[NMaxLog2-1:PeNumLog2];
+
+  // CHANNEL READS
+  assign chan.en = rd_issue && op_stage == n_log2;
+  assign chan.half = dec.chan_half;
+  assign chan.addr_a = ChunkWidth'(issue_chunk);
+  assign chan.addr_b = ChunkWidth'((1 << (n_log2 - stage_t'(DirectStage))) + issue_chunk);
+
+  // DATAPATHS
+  logic [StageSelWidth-1:0] read_sel;
+  logic [StageSelWidth-1:0] write_sel;
+  llr_t [PeNum-1:0] owner_a[L_MAX];
+  llr_t [PeNum-1:0] owner_b[L_MAX];
+  llr_t [PeNum-1:0] alpha_a[L_MAX];
+  llr_t [PeNum-1:0] alpha_b[L_MAX];
+  llr_t [PeNum-1:0] pe_a[L_MAX];
+  llr_t [PeNum-1:0] pe_b[L_MAX];
+  llr_t [PeNum-1:0] pe_out[L_MAX];
+  llr_t [L_MAX-1:0] leaf_llr;
+  logic [L_MAX-1:0] gclk;
+  logic [L_MAX-1:0] path_write;
+
+  assign read_sel  = op_stage < stage_t'(Stages) ? StageSelWidth'(op_stage) : '0;
+  assign write_sel = StageSelWidth'(cmp_stage - stage_t'(1));
+
+  for (genvar p = 0; p < L_MAX; p++) begin : g_path
+    atl_clkgate u_gate (
+        .clk    (clk),
+        .en     (pwr.path_en[p]),
+        .test_en(1'b0),
+        .gclk   (gclk[p])
+    );
+
+    assign path_write[p] = cmp_valid && live[p];
+
+    atl_sc_mem #(
+        .N_MAX(N_MAX)
+    ) u_mem (
+        .gclk     (gclk[p]),
+        .wr_en    (path_write[p]),
+        .wr_stage (cmp_stage - stage_t'(1)),
+        .wr_chunk (cmp_chunk),
+        .wr_data  (pe_out[p]),
+        .rd_direct(op_direct),
+        .rd_stage (op_stage),
+        .rd_chunk (issue_chunk),
+        .rd_a     (owner_a[p]),
+        .rd_b     (owner_b[p]),
+        .leaf_llr (leaf_llr[p])
+    );
+
+    // Crossbar, through the pointer row
+    assign alpha_a[p] = owner_a[llr_ptr[p][read_sel]];
+    assign alpha_b[p] = owner_b[llr_ptr[p][read_sel]];
+
+    llr_t [PeNum-1:0] pipe_a;
+    llr_t [PeNum-1:0] pipe_b;
+
+    always_ff @(posedge gclk[p]) begin
+      if (rd_issue) begin
+        pipe_a <= alpha_a[p];
+        pipe_b <= alpha_b[p];
+      end
+    end
+
+    always_comb begin
+      if (start_direct) begin
+        pe_a[p] = alpha_a[p];
+        pe_b[p] = alpha_b[p];
+      end else if (pipe_chan) begin
+        pe_a[p] = chan.data_a;
+        pe_b[p] = chan.data_b;
+      end else begin
+        pe_a[p] = pipe_a;
+        pe_b[p] = pipe_b;
+      end
+    end
+
+    atl_sc_pe u_pe (
+        .is_g   (cmp_type == OP_G),
+        .alpha_a(pe_a[p]),
+        .alpha_b(pe_b[p]),
+        .beta   (ps.rd_bits[p]),
+        .result (pe_out[p])
+    );
+  end
+
+  // POINTER ROWS
+  // A survivor map copies the parent's row and a write points the stage back at the own array.
+  // The two never meet, because the walk waits for every information map.
+  always_ff @(posedge clk) begin
+    if (!rst_n || start_pulse) begin
+      for (int unsigned p = 0; p < L_MAX; p++) begin
+        for (int unsigned s = 0; s < Stages; s++) llr_ptr[p][s] <= slot_t'(p);
+      end
+    end else if (info_map) begin
+      for (int unsigned p = 0; p < L_MAX; p++) begin
+        if (surv.live[p]) llr_ptr[p] <= llr_ptr[surv.parent[p]];
+      end
+    end else if (cmp_valid) begin
+      for (int unsigned p = 0; p < L_MAX; p++) begin
+        if (live[p]) llr_ptr[p][write_sel] <= slot_t'(p);
+      end
+    end
+  end
+
+  // PARTIAL SUMS
+  assign ps.start = start_pulse;
+  assign ps.live = LMax'(live);
+  assign ps.path_en = pwr.path_en;
+  assign ps.commit = (leaf_done && leaf_frozen) || info_map;
+  assign ps.commit_info = info_map;
+  assign ps.commit_write = !leaf_last;
+  assign ps.commit_stage = leaf_stage;
+  assign ps.rd_en = cmp_valid && cmp_type == OP_G;
+  assign ps.rd_stage = cmp_stage - stage_t'(1);
+  assign ps.rd_chunk = cmp_chunk;
+
+  // LEAVES
+  assign leaf.start = start_pulse;
+  assign leaf.lsize = lsize;
+  assign leaf.valid = leaf_fire;
+  assign leaf.frozen = pending_frozen;
+  always_comb begin
+    leaf.llr = '0;
+    for (int unsigned p = 0; p < L_MAX; p++) begin
+      if (live[p]) leaf.llr[p] = leaf_llr[p];
+    end
+  end
+
+  // CRC UNIT
+  assign crc.start = start_pulse;
+  assign crc.a = dec.a;
+  assign crc.k = dec.k;
+  assign crc.rnti = dec.rnti;
+  assign crc.rnti_mask = dec.rnti_mask;
+  assign crc.final_req = state == ST_FINAL && crc.idle;
+
+  // DECODE PORT
+  assign dec.ready = state == ST_IDLE;
+  assign dec.done = done;
+  assign dec.result = result;
+
+  // ACTIVITY
+  assign pwr.core_busy = state != ST_IDLE;
+  assign pwr.core_lsize = lsize;
+
+endmodule

@@ -1,0 +1,37 @@
+// Checker binding for the SC controller.
+bind atl_sc atl_sc_chk #(
+    .L_MAX(L_MAX),
+    .N_MAX(N_MAX)
+) u_atl_sc_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .dec_start(dec.start),
+    .dec_ready(dec.ready),
+    .dec_done(dec.done),
+    .leaf_start(leaf.start),
+    .leaf_valid(leaf.valid),
+    .leaf_frozen(leaf.frozen),
+    .surv_valid(surv.valid),
+    .surv_info(surv.info),
+    .surv_live(surv.live),
+    .surv_parent(surv.parent),
+    .chan_en(chan.en),
+    .chan_addr_a(chan.addr_a),
+    .chan_addr_b(chan.addr_b),
+    .frozen_en(cons_frozen.frozen_en),
+    .frozen_addr(cons_frozen.frozen_addr),
+    .crc_fail_all(crc.fail_all),
+    .crc_final_req(crc.final_req),
+    .path_en(pwr.path_en),
+    .n_log2(n_log2),
+    .et_enable(et_enable),
+    .live(live),
+    .path_write(path_write),
+    .cmp_valid(cmp_valid),
+    .cmp_stage(cmp_stage),
+    .cmp_chunk(cmp_chunk),
+    .start_direct(start_direct),
+    .rd_issue(rd_issue),
+    .op_stage(op_stage),
+    .llr_ptr(llr_ptr)
+);

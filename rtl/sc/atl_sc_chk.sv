@@ -1,0 +1,179 @@
+// Assertions on the SC controller: handshakes, read ranges and LLR array ownership.
+module atl_sc_chk
+  import atl_pkg::*;
+#(
+    parameter  int unsigned L_MAX  = 8,
+    parameter  int unsigned N_MAX  = 512,
+    localparam int unsigned Stages = $clog2(N_MAX)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Ports
+    input logic dec_start,
+    input logic dec_ready,
+    input logic dec_done,
+    input logic leaf_start,
+    input logic leaf_valid,
+    input logic leaf_frozen,
+    input logic surv_valid,
+    input logic surv_info,
+    input logic [LMax-1:0] surv_live,
+    input logic [LMax-1:0][LMaxLog2-1:0] surv_parent,
+    input logic chan_en,
+    input logic [NMaxLog2-PeNumLog2-1:0] chan_addr_a,
+    input logic [NMaxLog2-PeNumLog2-1:0] chan_addr_b,
+    input logic frozen_en,
+    input logic [NMaxLog2-PeNumLog2-1:0] frozen_addr,
+    input logic crc_fail_all,
+    input logic crc_final_req,
+    input logic [LMax-1:0] path_en,
+
+    // Controller state
+    input logic [NLog2Width-1:0] n_log2,
+    input logic et_enable,
+    input logic [L_MAX-1:0] live,
+    input logic [L_MAX-1:0] path_write,
+    input logic cmp_valid,
+    input logic [NLog2Width-1:0] cmp_stage,
+    input logic [NMaxLog2-PeNumLog2-1:0] cmp_chunk,
+    input logic start_direct,
+    input logic rd_issue,
+    input logic [NLog2Width-1:0] op_stage,
+    input logic [Stages-1:0][LMaxLog2-1:0] llr_ptr[L_MAX]
+);
+
+  typedef logic [7:0] generation_t;
+
+  // HANDSHAKE STATE
+  logic busy;
+  logic in_flight;
+  logic flight_frozen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+      in_flight <= 1'b0;
+      flight_frozen <= 1'b0;
+    end else begin
+      if (dec_start && dec_ready) busy <= 1'b1;
+      else if (dec_done) busy <= 1'b0;
+
+      if (leaf_start) begin
+        in_flight <= 1'b0;
+      end else if (leaf_valid) begin
+        in_flight <= 1'b1;
+        flight_frozen <= leaf_frozen;
+      end else if (surv_valid) begin
+        in_flight <= 1'b0;
+      end
+    end
+  end
+
+  // ARRAY GENERATIONS
+  // Every array write starts a new generation, and a pointer remembers the generation it was
+  // set to. A read through a pointer whose array has moved on would use another path's data.
+  generation_t array_gen[L_MAX][Stages];
+  logic array_written[L_MAX][Stages];
+  generation_t pointer_gen[L_MAX][Stages];
+  logic [NLog2Width-1:0] write_stage;
+
+  assign write_stage = cmp_stage - NLog2Width'(1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || leaf_start) begin
+      for (int unsigned q = 0; q < L_MAX; q++) begin
+        for (int unsigned s = 0; s < Stages; s++) begin
+          array_gen[q][s] <= '0;
+          array_written[q][s] <= 1'b0;
+          pointer_gen[q][s] <= '0;
+        end
+      end
+    end else if (surv_valid && surv_info) begin
+      for (int unsigned q = 0; q < L_MAX; q++) begin
+        if (surv_live[q]) pointer_gen[q] <= pointer_gen[surv_parent[q]];
+      end
+    end else if (cmp_valid && cmp_chunk == '0) begin
+      for (int unsigned q = 0; q < L_MAX; q++) begin
+        if (path_write[q]) begin
+          array_gen[q][write_stage] <= array_gen[q][write_stage] + generation_t'(1);
+          array_written[q][write_stage] <= 1'b1;
+          pointer_gen[q][write_stage] <= array_gen[q][write_stage] + generation_t'(1);
+        end
+      end
+    end
+  end
+
+  logic reading;
+  logic fresh;
+  logic pointers_live;
+
+  assign reading = (start_direct || rd_issue) && op_stage < n_log2;
+
+  always_comb begin
+    fresh = 1'b1;
+    pointers_live = 1'b1;
+    for (int unsigned p = 0; p < L_MAX; p++) begin
+      if (live[p]) begin
+        for (int unsigned s = 0; s < Stages; s++) begin
+          if (s < n_log2 && !live[llr_ptr[p][s]]) pointers_live = 1'b0;
+        end
+        if (op_stage < NLog2Width'(Stages)) begin
+          if (!array_written[llr_ptr[p][op_stage]][op_stage] ||
+              array_gen[llr_ptr[p][op_stage]][op_stage] != pointer_gen[p][op_stage]) begin
+            fresh = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // DECODE PORT
+  a_start_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_start |-> dec_ready);
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_done |-> busy);
+  a_busy_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && !dec_done |-> !dec_ready);
+
+  // LEAF AND SURVIVOR MAP
+  a_one_leaf :
+  assert property (@(posedge clk) disable iff (!rst_n) leaf_valid |-> !in_flight);
+  a_map_answers_leaf :
+  assert property (@(posedge clk) disable iff (!rst_n) surv_valid |-> in_flight);
+  a_map_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      surv_valid && in_flight |-> surv_info == !flight_frozen);
+  a_no_leaf_after_fail :
+  assert property (@(posedge clk) disable iff (!rst_n) leaf_valid |-> !(et_enable && crc_fail_all));
+  a_final_after_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n) crc_final_req |-> !in_flight);
+
+  // READ RANGES
+  a_chan_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_en |-> 32'(chan_addr_a) < (32'd1 << (n_log2 - 4)) &&
+                  32'(chan_addr_b) < (32'd1 << (n_log2 - 4)));
+  a_frozen_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frozen_en && busy |-> 32'(frozen_addr) < (32'd1 << (n_log2 - 4)));
+
+  // OWNERSHIP
+  a_live_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n) (live & (live + L_MAX'(1))) == '0);
+  a_write_own_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (path_write & ~live) == '0 && (path_write & ~path_en[L_MAX-1:0]) == '0);
+  a_lockstep :
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_valid |-> path_write == live);
+  a_stages_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_issue && cmp_valid |-> op_stage != write_stage);
+  a_map_between_ops :
+  assert property (@(posedge clk) disable iff (!rst_n) surv_valid && surv_info |-> !cmp_valid);
+  a_pointers_live :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && !leaf_start |-> pointers_live);
+  a_read_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) reading |-> fresh);
+
+endmodule

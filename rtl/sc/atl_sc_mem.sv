@@ -1,0 +1,79 @@
+// LLR stage arrays of one SC path, with one read port shared by every slot that points here.
+module atl_sc_mem
+  import atl_pkg::*;
+#(
+    parameter int unsigned N_MAX = 512
+) (
+    input logic gclk,
+
+    // Write, own arrays only
+    input logic wr_en,
+    input logic [NLog2Width-1:0] wr_stage,
+    input logic [NMaxLog2-PeNumLog2-1:0] wr_chunk,
+    input llr_t [PeNum-1:0] wr_data,
+
+    // Read of a node input, both halves
+    input logic rd_direct,
+    input logic [NLog2Width-1:0] rd_stage,
+    input logic [NMaxLog2-PeNumLog2-1:0] rd_chunk,
+    output llr_t [PeNum-1:0] rd_a,
+    output llr_t [PeNum-1:0] rd_b,
+
+    output llr_t leaf_llr
+);
+
+  localparam int unsigned Stages = $clog2(N_MAX);
+  localparam int unsigned StoreLlrs = (1 << Stages) - 1;  // stage w at 2^w - 1
+  localparam int unsigned DirectStage = PeNumLog2 + 1;
+
+  typedef logic [NMaxLog2-PeNumLog2-1:0] chunk_t;
+
+  llr_t mem[StoreLlrs];
+
+  // WRITE
+  always_ff @(posedge gclk) begin
+    if (wr_en) begin
+      for (int unsigned w = 0; w < Stages; w++) begin
+        for (int unsigned j = 0; j < (1 << w); j++) begin
+          if (wr_stage == NLog2Width'(w) && wr_chunk == chunk_t'(j / PeNum)) begin
+            mem[(1<<w)-1+j] <= wr_data[j%PeNum];
+          end
+        end
+      end
+    end
+  end
+
+  // READ
+  // Single-cycle operations read stages up to the direct limit, so they get their own short
+  // selector and the chunk selector of the large stages stays out of their loop.
+  llr_t [PeNum-1:0] near_a;
+  llr_t [PeNum-1:0] near_b;
+  llr_t [PeNum-1:0] far_a;
+  llr_t [PeNum-1:0] far_b;
+
+  always_comb begin
+    near_a = '0;
+    near_b = '0;
+    far_a  = '0;
+    far_b  = '0;
+    for (int unsigned s = 1; s < Stages; s++) begin
+      if (rd_stage == NLog2Width'(s)) begin
+        for (int unsigned j = 0; j < (1 << (s - 1)); j++) begin
+          if (s <= DirectStage) begin
+            near_a[j] = mem[(1<<s)-1+j];
+            near_b[j] = mem[(1<<s)-1+(1<<(s-1))+j];
+          end else if (rd_chunk == chunk_t'(j / PeNum)) begin
+            far_a[j%PeNum] = mem[(1<<s)-1+j];
+            far_b[j%PeNum] = mem[(1<<s)-1+(1<<(s-1))+j];
+          end
+        end
+      end
+    end
+  end
+
+  assign rd_a = rd_direct ? near_a : far_a;
+  assign rd_b = rd_direct ? near_b : far_b;
+
+  assign leaf_llr = mem[0];
+
+endmodule
