@@ -5,7 +5,9 @@ interface atl_psum_if;
   // Decode start, every pointer row names its own slot
   logic start;
   logic [LMax-1:0] live;
+  /* verilator lint_off UNUSEDSIGNAL */  // slots from L_MAX up are idle in a reduced build
   logic [LMax-1:0] path_en;  // clock enable of each slot's partial sums
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Leaf commit. An information leaf commits in its survivor-map cycle with the parents and
   // bits of the map. A frozen leaf commits zero bits on the identity map.
@@ -18,7 +20,9 @@ interface atl_psum_if;
   logic rd_en;
   logic [NLog2Width-1:0] rd_stage;
   logic [NMaxLog2-PeNumLog2-1:0] rd_chunk;
+  /* verilator lint_off UNUSEDSIGNAL */  // slots from L_MAX up are idle in a reduced build
   logic [LMax-1:0][PeNum-1:0] rd_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   modport sc(
       output start, live, path_en, commit, commit_info, commit_write, commit_stage,

@@ -13,7 +13,7 @@ module atl_psum
 
   localparam int unsigned Stages = $clog2(N_MAX);  // arrays 0 to n_max - 1
   localparam int unsigned StoreBits = (1 << Stages) - 1;  // stage k at bit 2^k - 1
-  localparam int unsigned SlotWidth = LMaxLog2;
+  localparam int unsigned SlotWidth = $clog2(L_MAX);  // slot index within the build
 
   typedef logic [SlotWidth-1:0] slot_t;
   typedef slot_t [Stages-1:0] row_t;
@@ -28,14 +28,19 @@ module atl_psum
   logic [L_MAX-1:0] gclk;
 
   // COMMIT SOURCES
+  slot_t [L_MAX-1:0] parent;
   row_t src_row[L_MAX];
   logic [L_MAX-1:0] commit_bit;
   logic [L_MAX-1:0] commit_live;
 
   always_comb begin
+    for (int unsigned q = 0; q < L_MAX; q++) parent[q] = surv.parent[q][SlotWidth-1:0];
+  end
+
+  always_comb begin
     for (int unsigned q = 0; q < L_MAX; q++) begin
       if (ps.commit_info) begin
-        src_row[q] = ptr_row[surv.parent[q]];
+        src_row[q] = ptr_row[parent[q]];
         commit_bit[q] = surv.bits[q];
         commit_live[q] = surv.live[q];
       end else begin

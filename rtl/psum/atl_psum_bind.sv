@@ -12,9 +12,9 @@ bind atl_psum atl_psum_chk #(
     .commit_stage(ps.commit_stage),
     .rd_en(ps.rd_en),
     .rd_stage(ps.rd_stage),
-    .live(ps.live),
-    .path_en(ps.path_en),
-    .surv_parent(surv.parent),
+    .live(ps.live[L_MAX-1:0]),
+    .path_en(ps.path_en[L_MAX-1:0]),
+    .parent(parent),
     .commit_live(commit_live),
     .ptr_row(ptr_row),
     .src_row(src_row)

@@ -2,9 +2,10 @@
 module atl_psum_chk
   import atl_pkg::*;
 #(
-    parameter  int unsigned L_MAX  = 8,
-    parameter  int unsigned N_MAX  = 512,
-    localparam int unsigned Stages = $clog2(N_MAX)
+    parameter  int unsigned L_MAX     = 8,
+    parameter  int unsigned N_MAX     = 512,
+    localparam int unsigned Stages    = $clog2(N_MAX),
+    localparam int unsigned SlotWidth = $clog2(L_MAX)
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,12 +16,12 @@ module atl_psum_chk
     input logic [NLog2Width-1:0] commit_stage,
     input logic rd_en,
     input logic [NLog2Width-1:0] rd_stage,
-    input logic [LMax-1:0] live,
-    input logic [LMax-1:0] path_en,
-    input logic [LMax-1:0][LMaxLog2-1:0] surv_parent,
+    input logic [L_MAX-1:0] live,
+    input logic [L_MAX-1:0] path_en,
+    input logic [L_MAX-1:0][SlotWidth-1:0] parent,
     input logic [L_MAX-1:0] commit_live,
-    input logic [Stages-1:0][LMaxLog2-1:0] ptr_row[L_MAX],
-    input logic [Stages-1:0][LMaxLog2-1:0] src_row[L_MAX]
+    input logic [Stages-1:0][SlotWidth-1:0] ptr_row[L_MAX],
+    input logic [Stages-1:0][SlotWidth-1:0] src_row[L_MAX]
 );
 
   typedef logic [7:0] generation_t;
@@ -35,7 +36,7 @@ module atl_psum_chk
 
   always_comb begin
     for (int unsigned q = 0; q < L_MAX; q++) begin
-      source_gen[q] = commit_info ? pointer_gen[surv_parent[q]] : pointer_gen[q];
+      source_gen[q] = commit_info ? pointer_gen[parent[q]] : pointer_gen[q];
     end
   end
 
@@ -100,7 +101,7 @@ module atl_psum_chk
       commit && commit_write |-> commit_stage < NLog2Width'(Stages));
   a_write_clocked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit && commit_write |-> (commit_live & ~path_en[L_MAX-1:0]) == '0);
+      commit && commit_write |-> (commit_live & ~path_en) == '0);
   a_read_stage :
   assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> rd_stage < NLog2Width'(Stages));
 

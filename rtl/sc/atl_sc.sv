@@ -21,11 +21,12 @@ module atl_sc
   localparam int unsigned StageSelWidth = $clog2(Stages);
   localparam int unsigned ChunkWidth = NMaxLog2 - PeNumLog2;
   localparam int unsigned DirectStage = PeNumLog2 + 1;  // largest single-cycle stage
+  localparam int unsigned SlotWidth = $clog2(L_MAX);  // slot index within the build
 
   typedef logic [NLog2Width-1:0] stage_t;
   typedef logic [ChunkWidth-1:0] chunk_t;
   typedef logic [NMaxLog2-1:0] leaf_t;
-  typedef logic [LMaxLog2-1:0] slot_t;
+  typedef logic [SlotWidth-1:0] slot_t;
   typedef slot_t [Stages-1:0] row_t;
 
   // Operation types of the walk
@@ -94,6 +95,7 @@ module atl_sc
 
   // POINTER ROWS
   row_t llr_ptr[L_MAX];
+  slot_t [L_MAX-1:0] parent;
 
   // RESULT
   logic done;
@@ -420,6 +422,10 @@ module atl_sc
   // POINTER ROWS
   // A survivor map copies the parent's row and a write points the stage back at the own array.
   // The two never meet, because the walk waits for every information map.
+  always_comb begin
+    for (int unsigned p = 0; p < L_MAX; p++) parent[p] = surv.parent[p][SlotWidth-1:0];
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || start_pulse) begin
       for (int unsigned p = 0; p < L_MAX; p++) begin
@@ -427,7 +433,7 @@ module atl_sc
       end
     end else if (info_map) begin
       for (int unsigned p = 0; p < L_MAX; p++) begin
-        if (surv.live[p]) llr_ptr[p] <= llr_ptr[surv.parent[p]];
+        if (surv.live[p]) llr_ptr[p] <= llr_ptr[parent[p]];
       end
     end else if (cmp_valid) begin
       for (int unsigned p = 0; p < L_MAX; p++) begin

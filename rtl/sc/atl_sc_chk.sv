@@ -2,9 +2,10 @@
 module atl_sc_chk
   import atl_pkg::*;
 #(
-    parameter  int unsigned L_MAX  = 8,
-    parameter  int unsigned N_MAX  = 512,
-    localparam int unsigned Stages = $clog2(N_MAX)
+    parameter  int unsigned L_MAX     = 8,
+    parameter  int unsigned N_MAX     = 512,
+    localparam int unsigned Stages    = $clog2(N_MAX),
+    localparam int unsigned SlotWidth = $clog2(L_MAX)
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,7 +20,6 @@ module atl_sc_chk
     input logic surv_valid,
     input logic surv_info,
     input logic [LMax-1:0] surv_live,
-    input logic [LMax-1:0][LMaxLog2-1:0] surv_parent,
     input logic chan_en,
     input logic [NMaxLog2-PeNumLog2-1:0] chan_addr_a,
     input logic [NMaxLog2-PeNumLog2-1:0] chan_addr_b,
@@ -27,12 +27,13 @@ module atl_sc_chk
     input logic [NMaxLog2-PeNumLog2-1:0] frozen_addr,
     input logic crc_fail_all,
     input logic crc_final_req,
-    input logic [LMax-1:0] path_en,
+    input logic [L_MAX-1:0] path_en,
 
     // Controller state
     input logic [NLog2Width-1:0] n_log2,
     input logic et_enable,
     input logic [L_MAX-1:0] live,
+    input logic [L_MAX-1:0][SlotWidth-1:0] parent,
     input logic [L_MAX-1:0] path_write,
     input logic cmp_valid,
     input logic [NLog2Width-1:0] cmp_stage,
@@ -40,7 +41,7 @@ module atl_sc_chk
     input logic start_direct,
     input logic rd_issue,
     input logic [NLog2Width-1:0] op_stage,
-    input logic [Stages-1:0][LMaxLog2-1:0] llr_ptr[L_MAX]
+    input logic [Stages-1:0][SlotWidth-1:0] llr_ptr[L_MAX]
 );
 
   typedef logic [7:0] generation_t;
@@ -91,7 +92,7 @@ module atl_sc_chk
       end
     end else if (surv_valid && surv_info) begin
       for (int unsigned q = 0; q < L_MAX; q++) begin
-        if (surv_live[q]) pointer_gen[q] <= pointer_gen[surv_parent[q]];
+        if (surv_live[q]) pointer_gen[q] <= pointer_gen[parent[q]];
       end
     end else if (cmp_valid && cmp_chunk == '0) begin
       for (int unsigned q = 0; q < L_MAX; q++) begin
@@ -163,7 +164,7 @@ module atl_sc_chk
   assert property (@(posedge clk) disable iff (!rst_n) (live & (live + L_MAX'(1))) == '0);
   a_write_own_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (path_write & ~live) == '0 && (path_write & ~path_en[L_MAX-1:0]) == '0);
+      (path_write & ~live) == '0 && (path_write & ~path_en) == '0);
   a_lockstep :
   assert property (@(posedge clk) disable iff (!rst_n) cmp_valid |-> path_write == live);
   a_stages_apart :
