@@ -18,5 +18,36 @@ include $(wildcard dv/model/unit.mk dv/unit/*/unit.mk dv/tb/unit.mk)
 
 test: $(TESTS)
 
+print-tests:
+	@echo $(TESTS)
+
+# LINT
+# Each shipped build: the full size and the reduced size laid out by make pnr.
+LINT_BUILDS := L_MAX=8,N_MAX=512 L_MAX=2,N_MAX=512
+VERILATOR_LINT_FLAGS := --lint-only -Wall --top-module atl_top rtl/lint_waivers.vlt
+
+lint:
+	@set -e; for build in $(LINT_BUILDS); do \
+	  params=$$(echo $$build | tr ',' ' ' | sed 's/\([A-Z_]*\)=/-G\1=/g'); \
+	  echo "verilator $$build"; \
+	  $(VERILATOR) $(VERILATOR_LINT_FLAGS) $$params -f $(RTL_F) -f rtl/atl_chk.f; \
+	  echo "slang $$build"; \
+	  slang --top atl_top $$params -f $(RTL_F) -f rtl/atl_chk.f; \
+	done
+
+# ELABORATION CHECKS
+# The SRAM macro is a black box from its Liberty view.
+MACRO_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram_256x128.lib
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	yosys -q -l $(BUILD)/elab/yosys.log -p "read_liberty -lib $(MACRO_LIBS); script scripts/elab.ys"
+
+# MUTANTS
+# Rows of dv/mutants.tsv for the units listed in dv/mutant_units.txt, each run on a copy
+mutants:
+	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --jobs 4
+
 clean:
 	rm -rf $(BUILD)

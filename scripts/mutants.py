@@ -1,0 +1,262 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into the mutant table, and run them against their tests."""
+
+import argparse
+import concurrent.futures
+import csv
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+TABLE = "dv/mutants.tsv"
+WAIVERS = "dv/mutant_waivers.tsv"
+ENABLED = "dv/mutant_units.txt"
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "test", "old", "new"]
+
+# Fixed operator list, tried in this order on a drawn line; the first that applies is used.
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-le", r"(?<![<=])<(?![<=])", "<="),
+    ("gt-to-ge", r"(?<![->=])>(?![>=])", ">="),
+    ("ge-to-gt", r">=", ">"),
+    ("plus-to-minus", r"(?<=\s)\+(?=\s)", "-"),
+    ("minus-to-plus", r"(?<=\s)-(?=\s)", "+"),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?=[A-Za-z_(])", ""),
+    ("drop-invert", r"~(?=[A-Za-z_(])", ""),
+    ("xor-to-or", r"(?<=\s)\^(?=\s)", "|"),
+    ("band-to-bor", r"(?<=\s)&(?=\s)", "|"),
+    ("bor-to-band", r"(?<=\s)\|(?=\s)", "&"),
+    ("invert-assign", r"(?<=<= )(?=[A-Za-z_(][^;]*;\s*$)", "~"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|state|valid|ready|busy|done|start|req|ack|grant|full|empty|"
+    r"last|lock|hold|abort|cancel|release|sealed|pending|fail|stop|en)\w*|_(valid|ready|busy|done|en)\b"
+)
+SKIP_LINE = re.compile(
+    r"^\s*($|//|/\*|\*|`|import|package|endpackage|module|endmodule|input|output|inout|"
+    r"parameter|localparam|typedef|logic|wire|reg|bit|int|genvar|function|endfunction|"
+    r"task|endtask|assert|assume|cover|property|endproperty|bind|interface|modport)"
+)
+
+
+def unit_files(unit):
+    folder = os.path.join("rtl", unit)
+    names = sorted(
+        os.path.join(folder, name)
+        for name in os.listdir(folder)
+        if name.endswith(".sv") and not name.endswith(("_chk.sv", "_bind.sv"))
+    )
+    return names
+
+
+def seeded_stream(seed, path):
+    with open(path, "wb") as handle:
+        block = str(seed).encode()
+        for _ in range(4096):
+            block = hashlib.sha256(block).digest()
+            handle.write(block)
+
+
+def shuffled(lines, seed):
+    with tempfile.TemporaryDirectory() as folder:
+        source = os.path.join(folder, "random")
+        seeded_stream(seed, source)
+        result = subprocess.run(
+            ["shuf", f"--random-source={source}"],
+            input="\n".join(lines) + "\n",
+            capture_output=True,
+            text=True,
+            check=True,
+        )
+    return [line for line in result.stdout.split("\n") if line]
+
+
+def apply_operator(text):
+    code = text.split("//", 1)[0]
+    for name, pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            new = code[: match.start()] + replacement + code[match.end():]
+            return name, new + text[len(code):]
+    return None
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE, newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    candidates = []
+    for path in unit_files(args.unit):
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                if SKIP_LINE.match(text) or (path, str(number)) in taken:
+                    continue
+                if apply_operator(text.rstrip("\n")):
+                    candidates.append(f"{path}:{number}")
+    picked = {"control": 0, "data": 0}
+    want = {"control": args.control, "data": args.count - args.control}
+    for item in shuffled(candidates, args.seed):
+        path, number = item.rsplit(":", 1)
+        with open(path) as handle:
+            text = handle.readlines()[int(number) - 1].rstrip("\n")
+        kind = "control" if CONTROL_WORDS.search(text.split("//", 1)[0]) else "data"
+        if picked[kind] >= want[kind]:
+            continue
+        operator, new = apply_operator(text)
+        rows.append(
+            {
+                "id": str(next_id),
+                "unit": args.unit,
+                "file": path,
+                "line": number,
+                "kind": kind,
+                "operator": operator,
+                "test": args.test,
+                "old": text.strip(),
+                "new": new.strip(),
+            }
+        )
+        next_id += 1
+        picked[kind] += 1
+        if sum(picked.values()) == args.count:
+            break
+    write_table(rows)
+    print(f"drew {sum(picked.values())} rows for {args.unit}: {picked}")
+
+
+def copy_tree(destination):
+    if os.path.exists(destination):
+        shutil.rmtree(destination)
+    files = subprocess.run(
+        ["git", "ls-files", "--cached", "--others", "--exclude-standard"],
+        capture_output=True,
+        text=True,
+        check=True,
+    ).stdout.split()
+    for name in files:
+        if not os.path.isfile(name):
+            continue
+        target = os.path.join(destination, name)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        shutil.copy2(name, target)
+
+
+def run_one(row, build_root, timeout):
+    copy = os.path.join(build_root, f"m{row['id']}")
+    copy_tree(copy)
+    path = os.path.join(copy, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return "line-gone"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    # A mutant that does not elaborate is no kill
+    built = subprocess.run(
+        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module",
+         "atl_top", "-f", "rtl/atl.f"],
+        cwd=copy,
+        capture_output=True,
+        text=True,
+    )
+    if built.returncode != 0:
+        return "no-build"
+    build_dir = os.path.join(copy, "build")
+    log = os.path.join(build_root, f"m{row['id']}.log")
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run(
+                ["make", "-C", copy, f"BUILD={build_dir}", row["test"]],
+                stdout=handle,
+                stderr=subprocess.STDOUT,
+                timeout=timeout,
+            )
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    shutil.rmtree(copy, ignore_errors=True)
+    return "killed" if result.returncode != 0 else "survived"
+
+
+def run(args):
+    enabled = set()
+    if os.path.exists(ENABLED):
+        with open(ENABLED) as handle:
+            enabled = {line.strip() for line in handle if line.strip() and not line.startswith("#")}
+    waived = set()
+    if os.path.exists(WAIVERS):
+        with open(WAIVERS, newline="") as handle:
+            waived = {row["id"] for row in csv.DictReader(handle, delimiter="\t")}
+    rows = [row for row in read_table() if row["unit"] in enabled]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids.split(",")]
+    if not rows:
+        print("no mutant rows for the enabled units")
+        print("0 passed, 1 failed")
+        return 1
+    passed = 0
+    failed = 0
+    os.makedirs(args.build, exist_ok=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, args.build, args.timeout), rows))
+    for row, outcome in zip(rows, outcomes):
+        good = outcome == "killed" or (outcome == "survived" and row["id"] in waived)
+        label = "waived" if outcome == "survived" and good else outcome
+        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: {label}")
+        if good:
+            passed += 1
+        else:
+            failed += 1
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    commands = parser.add_subparsers(dest="command", required=True)
+    drawing = commands.add_parser("draw")
+    drawing.add_argument("--unit", required=True)
+    drawing.add_argument("--count", type=int, required=True)
+    drawing.add_argument("--control", type=int, required=True)
+    drawing.add_argument("--test", required=True)
+    drawing.add_argument("--seed", type=int, default=1)
+    running = commands.add_parser("run")
+    running.add_argument("--build", default="build/mutants")
+    running.add_argument("--timeout", type=int, default=900)
+    running.add_argument("--jobs", type=int, default=4)
+    running.add_argument("--ids", default="")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
