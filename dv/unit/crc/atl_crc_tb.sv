@@ -60,6 +60,21 @@ module atl_crc_tb #(
     end
   end
 
+  // IDLE MONITOR
+  // A map in flight has not been absorbed, so the unit must not look idle in its cycle.
+  int unsigned idle_violations;
+  int unsigned maps_watched;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_violations <= 0;
+      maps_watched <= 0;
+    end else if (surv.valid) begin
+      maps_watched <= maps_watched + 1;
+      if (ctl.idle) idle_violations <= idle_violations + 1;
+    end
+  end
+
   // RESULTS
   int unsigned passed;
   int unsigned failed;
@@ -316,6 +331,12 @@ module atl_crc_tb #(
     if (job == 0) begin
       failed++;
       $display("no jobs read");
+    end
+    if (maps_watched == 0 || idle_violations != 0) begin
+      failed++;
+      $display("idle high during %0d of %0d maps", idle_violations, maps_watched);
+    end else begin
+      passed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
