@@ -93,7 +93,7 @@ module atl_regs
     if (idx == NsEscThreshold) return 32'h0000_FFFF;
     if (idx == NsBudget) return 32'h00FF_FFFF;
     if (idx < NsCoreset) return 32'h0F00_FFFF;
-    if (((idx - NsCoreset) & 1) == 0) return 32'h7171_FF7F;
+    if (((idx - NsCoreset) & 1) == 0) return 32'h7173_FF7F;
     return 32'h0000_01FF;
   endfunction
 

@@ -91,7 +91,7 @@ module tb_atl_regs;
     endcase
     if (addr >= RegRnti && addr < RegRnti + 32) return 32'h0F00_FFFF;
     if (addr >= RegCoresetGeom && addr < RegCoresetGeom + 32) begin
-      if (addr[2] == 1'b0) return 32'h7171_FF7F;
+      if (addr[2] == 1'b0) return 32'h7173_FF7F;
       return 32'h0000_01FF;
     end
     return 32'h0;
