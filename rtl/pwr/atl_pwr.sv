@@ -47,14 +47,42 @@ module atl_pwr
 
   assign apb_wake = pwr.apb_sel || apb_sel_q;
 
-  assign pwr.llrbuf_en = !rst_n || pwr.llrbuf_busy || pwr.stream_valid || apb_wake
+  typedef enum int unsigned {
+    UNIT_LLRBUF,
+    UNIT_SCHED,
+    UNIT_RREC,
+    UNIT_CONS,
+    UNIT_CORE,
+    UNIT_OUT,
+    UNIT_COUNT
+  } unit_e;
+
+  logic [UNIT_COUNT-1:0] wake_now;
+  logic [UNIT_COUNT-1:0] wake_q;
+
+  assign wake_now[UNIT_LLRBUF] = !rst_n || pwr.llrbuf_busy || pwr.stream_valid || apb_wake
       || pwr.sched_busy || pwr.rrec_busy;
-  assign pwr.sched_en = !rst_n || pwr.sched_busy || pwr.slot_pending || apb_wake;
-  assign pwr.rrec_en = !rst_n || pwr.rrec_busy || pwr.sched_busy || pwr.core_busy;
-  assign pwr.cons_en = !rst_n || pwr.cons_busy || pwr.sched_busy || pwr.core_busy
+  assign wake_now[UNIT_SCHED] = !rst_n || pwr.sched_busy || pwr.slot_pending || apb_wake;
+  assign wake_now[UNIT_RREC] = !rst_n || pwr.rrec_busy || pwr.sched_busy || pwr.core_busy;
+  assign wake_now[UNIT_CONS] = !rst_n || pwr.cons_busy || pwr.sched_busy || pwr.core_busy
       || pwr.cache_invalidate;
-  assign pwr.core_en = !rst_n || pwr.core_busy || pwr.sched_busy;
-  assign pwr.out_en = !rst_n || pwr.out_busy || apb_wake;
+  assign wake_now[UNIT_CORE] = !rst_n || pwr.core_busy || pwr.sched_busy;
+  assign wake_now[UNIT_OUT] = !rst_n || pwr.out_busy || apb_wake;
+
+  // A unit keeps its clock for one cycle after its work ends. Its last event pulse is then
+  // cleared before the clock stops, because the registers count pulses on the free clock.
+  // The same cycle gives every unit the edge at which reset is released.
+  always_ff @(posedge clk) begin
+    if (!rst_n) wake_q <= '1;
+    else wake_q <= wake_now;
+  end
+
+  assign pwr.llrbuf_en = wake_now[UNIT_LLRBUF] || wake_q[UNIT_LLRBUF];
+  assign pwr.sched_en = wake_now[UNIT_SCHED] || wake_q[UNIT_SCHED];
+  assign pwr.rrec_en = wake_now[UNIT_RREC] || wake_q[UNIT_RREC];
+  assign pwr.cons_en = wake_now[UNIT_CONS] || wake_q[UNIT_CONS];
+  assign pwr.core_en = wake_now[UNIT_CORE] || wake_q[UNIT_CORE];
+  assign pwr.out_en = wake_now[UNIT_OUT] || wake_q[UNIT_OUT];
 
   assign path_count = (LMaxLog2 + 1)'(lsize_value(pwr.core_lsize));
 

@@ -162,6 +162,20 @@ module tb_atl_pwr;
     end
   end
 
+  // A unit may stay clocked for one cycle after its work ends, so the enables are required
+  // low only after two idle cycles.
+  logic idle_now;
+  logic idle_before;
+
+  assign idle_now = !pwr.llrbuf_busy && !pwr.sched_busy && !pwr.rrec_busy && !pwr.cons_busy &&
+      !pwr.core_busy && !pwr.out_busy && !pwr.stream_valid && !pwr.apb_sel &&
+      !apb_sel_before && !pwr.slot_pending && !pwr.cache_invalidate;
+
+  always @(posedge clk) begin
+    if (!rst_n) idle_before <= 1'b0;
+    else idle_before <= idle_now;
+  end
+
   always @(negedge clk) begin
     #2;
     if (rst_n) begin
@@ -187,9 +201,7 @@ module tb_atl_pwr;
       check(!pwr.core_busy || (pwr.rrec_en && pwr.cons_en),
             "channel memory and cache clocked while the core reads them");
       check(!pwr.cache_invalidate || pwr.cons_en, "invalidate reaches the cache");
-      if (!pwr.llrbuf_busy && !pwr.sched_busy && !pwr.rrec_busy && !pwr.cons_busy &&
-          !pwr.core_busy && !pwr.out_busy && !pwr.stream_valid && !pwr.apb_sel &&
-          !apb_sel_before && !pwr.slot_pending && !pwr.cache_invalidate) begin
+      if (idle_now && idle_before) begin
         check(
             !pwr.llrbuf_en && !pwr.sched_en && !pwr.rrec_en && !pwr.cons_en && !pwr.core_en &&
               !pwr.out_en && pwr.path_en == '0,
