@@ -120,12 +120,12 @@ Every AXI transaction uses ID 0, ``awsize``/``arsize`` 4 (16 bytes), ``INCR`` bu
 Reset
 -----
 
-``rst_n`` is sampled on the rising edge of ``clk``. While it is low, and in the cycle in which
-it is first seen high, the block accepts nothing and starts nothing: ``pready``,
-``s_axis_tready``, ``arvalid``, ``awvalid``, ``wvalid`` and ``irq`` are low, ``bready`` and
-``rready`` are low, ``qaccept_n`` is high and ``qdeny`` and ``qactive`` are low. From the second
-cycle after reset the ports work normally, and an APB access or a stream beat presented then
-is taken.
+``rst_n`` is sampled on the rising edge of ``clk``. Reset ends at the first rising edge that
+samples ``rst_n`` high. Until that edge the block accepts nothing and starts nothing:
+``pready``, ``s_axis_tready``, ``arvalid``, ``awvalid``, ``wvalid``, ``bready``, ``rready`` and
+``irq`` are low, ``qaccept_n`` is high and ``qdeny`` and ``qactive`` are low. In the cycle that
+starts at that edge the ports work normally, so an APB access or a stream beat presented in
+it is taken at the next edge.
 
 Reset clears every register to the value in the register map, both slot contexts, both LLR
 store written maps, the status FIFO, the construction cache and every counter. A reset during
@@ -176,7 +176,10 @@ A start is refused in the following cases, checked in this order:
 1. The named half is sealed. ``CNT_HALF_REFUSED`` counts it and ``HALF_REFUSED`` is raised.
 2. Both slot contexts are busy. ``CNT_START_REFUSED`` counts it and ``TABLE_OVERRUN`` is raised.
 
-A refused start changes nothing else. A table count over 64 is accepted as 64,
+A refused start changes nothing else. Each busy context holds its own sealed half, so with
+both contexts busy every start names a sealed half and is refused by the first rule. The
+second rule and its counter guard the context state and are not reached through the
+registers. A table count over 64 is accepted as 64,
 ``CNT_TABLE_OVERRUN`` counts it and ``TABLE_OVERRUN`` is raised.
 
 The block fetches the slot's descriptors from the table address, 16 bytes each, in ``INCR``
@@ -402,7 +405,10 @@ Results
 
 Every table entry gets exactly one record of 32 bytes at result address ``+ 32 x entry``,
 written as one burst of two beats. The low five bits of the result address are taken as
-zero. Records may be written in any order.
+zero. Records may be written in any order. A ``DESC_ERROR`` record carries zero in every field but
+``status``, ``entry`` and ``seq``. A ``BUDGET`` record of the aborted job carries the list size
+and cycles of the aborted decode. Entries found ``INVALID``, ``LLR_MISSING`` or ``DESC_ERROR``
+keep that status when the budget runs out.
 
 .. list-table::
    :header-rows: 1
@@ -530,7 +536,7 @@ to a counter clears it, whatever ``pstrb`` holds.
      - ``SLOT_START``
      - WO
      - 
-     - Writing ``[0] = 1`` requests a slot start
+     - Writing ``[0] = 1`` requests a slot start. Reads return zero.
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -616,13 +622,14 @@ to a counter clears it, whatever ``pstrb`` holds.
 The counters are, in address order from 0x200: ``CNT_STREAM_ERR``, ``CNT_START_REFUSED``,
 ``CNT_HALF_REFUSED``, ``CNT_TABLE_OVERRUN``, ``CNT_DESC_ERR``, ``CNT_INVALID``,
 ``CNT_LLR_MISSING``, ``CNT_RESULT_ERR``, ``CNT_FIFO_OVERFLOW``, ``CNT_BUDGET``,
-``CNT_ESCALATED``, ``CNT_DCI_FOUND`` and ``CNT_SLOTS_DONE``. ``CNT_DESC_ERR`` counts descriptor
+``CNT_ESCALATED``, ``CNT_DCI_FOUND`` (one per ``FOUND`` record) and ``CNT_SLOTS_DONE``. ``CNT_DESC_ERR`` counts descriptor
 beats with an error response and ``CNT_BUDGET`` counts slots whose budget ran out.
 
 Interrupts
 ----------
 
-``irq`` is the OR of ``IRQ_STATUS AND IRQ_ENABLE``. A cause sets its bit whether or not it
+``irq`` is the OR of ``IRQ_STATUS AND IRQ_ENABLE``. It follows a cause event or a register
+write within two cycles. A cause sets its bit whether or not it
 is enabled, and writing 1 clears it. When a cause event and a clearing write meet in one
 cycle, the bit stays set.
 
@@ -693,6 +700,7 @@ With ``CTRL[0] = 0`` a request is accepted after a drain. No new job is prepared
 descriptor is fetched, the job in the decoder and the prepared job are decoded and their
 records written, outstanding AXI transactions complete and the stream is held off. Then
 ``qaccept_n`` falls. The construction cache is invalidated on acceptance. All other state is
-kept. When ``qreq_n`` rises, ``qaccept_n`` rises and work resumes. With ``CTRL[0] = 1`` a request
+kept. While stopped, ``s_axis_tready`` stays low and the registers remain accessible. When
+``qreq_n`` rises, ``qaccept_n`` rises and work resumes. With ``CTRL[0] = 1`` a request
 that finds a slot pending, or sees one become pending before it is accepted, is denied
 with ``qdeny``, which falls after ``qreq_n`` rises.
