@@ -1,0 +1,87 @@
+module atl_tb_port_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [11:0] paddr,
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [31:0] pwdata,
+    input logic [31:0] prdata,
+    input logic        pready,
+    input logic        pslverr,
+    input logic        s_axis_tready,
+    input logic        arvalid,
+    input logic        awvalid,
+    input logic        wvalid,
+    input logic        bready,
+    input logic        rready,
+    input logic        irq,
+    input logic        qaccept_n,
+    input logic        qdeny,
+    input logic        qactive
+);
+
+  int   errors;
+  logic reset_seen;  // a reset has been applied since time zero
+  logic rst_n_q;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("%0t port_chk: %s", $time, message);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+    rst_n_q <= rst_n;
+  end
+
+  // RESET
+  // Checked in every cycle that follows an edge with rst_n low, which covers the reset itself
+  // and the cycle in which rst_n is first seen high.
+  assert property (@(posedge clk) reset_seen && !$past(
+      rst_n
+  ) |-> !pready && !s_axis_tready && !arvalid && !awvalid && !wvalid && !bready && !rready &&
+      !irq && qaccept_n && !qdeny && !qactive)
+  else
+    fail($sformatf(
+         "port active in reset: pready %b tready %b arvalid %b awvalid %b wvalid %b bready %b rready %b irq %b qaccept_n %b qdeny %b qactive %b",
+         pready,
+         s_axis_tready,
+         arvalid,
+         awvalid,
+         wvalid,
+         bready,
+         rready,
+         irq,
+         qaccept_n,
+         qdeny,
+         qactive
+         ));
+
+  // APB
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q) psel && penable |-> pready)
+  else fail($sformatf("wait state on APB access to %h", paddr));
+
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready && !pwrite |->
+                   !$isunknown(
+      {prdata, pslverr}
+  ))
+  else fail($sformatf("unknown read data from %h", paddr));
+
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready |-> !$isunknown(
+      pslverr
+  ))
+  else fail("unknown pslverr");
+
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable &&
+                   $stable(
+      {paddr, pwrite, pwdata}
+  ))
+  else fail("APB requester left the setup phase wrongly");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {pready, s_axis_tready, irq, qaccept_n, qdeny, qactive}
+  ))
+  else fail("unknown output");
+
+endmodule

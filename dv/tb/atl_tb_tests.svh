@@ -1,0 +1,769 @@
+// BIT-EXACT SLOTS
+task automatic test_bitexact();
+  int limit;
+  int profile;
+  read_cases(1);
+  if (!$value$plusargs("slots=%d", limit) || limit > cases.size()) limit = cases.size();
+  axis.gap_percent = 30;
+  apb.max_gap = 2;
+
+  for (int i = 0; i < limit; i++) begin
+    profile = $urandom_range(2, 0);
+    case (profile)
+      0: mem.set_profile(0, 2, 100, 0);
+      1: mem.set_profile(0, 40, 60, 30);
+      default: mem.set_profile(5, 80, 30, 50);
+    endcase
+    $display("cycle %0d: slot %s", cycle, cases[i].id);
+    run_slot(cases[i]);
+  end
+  $display("bitexact: %0d slots", limit);
+endtask
+
+// SINGLE-CANDIDATE LATENCY
+longint latency_start;
+longint latency_end;
+bit latency_armed;
+
+always @(posedge clk) begin
+  if (latency_armed && m_axi_arvalid && latency_start < 0) latency_start = cycle;
+  if (latency_armed && m_axi_bvalid && m_axi_bready) latency_end = cycle;
+end
+
+function automatic bit latency_slot(slot_case slot);
+  logic [127:0] beat;
+  desc_fields_t desc;
+  logic [1:0] lsize;
+  if (slot.reg_value(RegTableCount, 0) != 1) return 0;
+  if (!slot.find_mem({slot.table_addr() [39:4], 4'd0}, beat)) return 0;
+  desc  = unpack_desc(beat);
+  lsize = slot.reg_value(RegSsLsize, 0) [2*desc.ss+:2];
+  return desc.al == 3'd3 && desc.a == 8'd140 && (lsize == 2'd0 || lsize == 2'd3);
+endfunction
+
+task automatic test_latency();
+  int pick;
+  int fd;
+  string path;
+  slot_case slot;
+  read_cases(1);
+  pick = -1;
+  foreach (cases[i]) if (pick < 0 && latency_slot(cases[i])) pick = i;
+  if (pick < 0) begin
+    note(0, "no single-candidate slot with AL 8, A = 140 and L = 8 in the case file");
+    return;
+  end
+  slot = cases[pick];
+  mem.set_profile(20, 20, 100, 0);
+  axis.gap_percent = 0;
+  apb.max_gap = 0;
+
+  mem.clear();
+  load_tables(slot);
+  send_packets(slot);
+  latency_start = -1;
+  latency_end   = -1;
+  latency_armed = 1'b1;
+  program_slot(slot);
+  finish_slot(slot, seq);
+  latency_armed = 1'b0;
+
+  note(latency_start >= 0 && latency_end >= 0, "latency: no result arrived");
+  if (latency_start < 0 || latency_end < 0) return;
+  $display(
+      "latency: %0d cycles from the first descriptor read request to the write response (slot %s, target 1400)",
+      latency_end - latency_start, slot.id);
+  if (!$value$plusargs("latency_file=%s", path)) path = "latency.txt";
+  fd = $fopen(path, "w");
+  if (fd == 0) begin
+    note(0, $sformatf("latency: cannot write %s", path));
+    return;
+  end
+  $fdisplay(fd, "%0d", latency_end - latency_start);
+  $fclose(fd);
+endtask
+
+// RESET IN MID-TRAFFIC
+task automatic test_reset();
+  entry_plan_t plan[$];
+  case_expect_t expects[$];
+  int target;
+  int waited;
+  bit sender_done;
+  slot_case slot;
+  read_cases(3);
+  mem.set_profile(2, 12, 80, 10);
+
+  // During a stream packet
+  slot = cases[0];
+  target = axis.beats_sent + $urandom_range(5, 1) + 7 * $urandom_range(slot.pkts.size() - 1, 0);
+  sender_done = 1'b0;
+  fork
+    begin
+      send_packets(slot);
+      sender_done = 1'b1;
+    end
+  join_none
+  waited = 0;
+  while (axis.beats_sent < target && !sender_done && waited < 20_000) begin
+    @(posedge clk);
+    waited++;
+  end
+  note(!sender_done, "reset test: stream packets ended before the reset point");
+  axis.halt = 1'b1;
+  apply_reset($urandom_range(6, 1));
+  while (!sender_done) @(posedge clk);
+  axis.halt = 1'b0;
+  first_cycle_access(slot.pkts[0], "reset in a stream packet");
+  expect_reset_state("after reset in a stream packet");
+  mem.clear();
+  load_tables(slot);
+  for (int i = 1; i < slot.pkts.size(); i++)
+    axis.send(slot.pkts[i].half, slot.pkts[i].cce, slot.pkts[i].llrs);
+  program_slot(slot);
+  finish_slot(slot, seq);
+
+  // During a descriptor burst
+  slot = cases[1];
+  plan.delete();
+  for (int i = 0; i < 48; i++) plan.push_back(invalid_entry(i));
+  mem.clear();
+  mem.set_profile(4, 10, 60, 30);
+  program_coresets();
+  program_plan(plan, ScratchTable, ScratchResult, 48, 1'b0, 1'b1, expects);
+  waited = 0;
+  do begin
+    @(posedge clk);
+    waited++;
+  end while (!(m_axi_rvalid && m_axi_rready && !m_axi_rlast && mem.read_beats > 1) &&
+             waited < 20_000);
+  note(waited < 20_000, "reset test: no descriptor burst seen");
+  apply_reset($urandom_range(6, 1));
+  first_cycle_access(slot.pkts[0], "reset in a descriptor burst");
+  expect_reset_state("after reset in a descriptor burst");
+  mem.clear();
+  load_tables(slot);
+  for (int i = 1; i < slot.pkts.size(); i++)
+    axis.send(slot.pkts[i].half, slot.pkts[i].cce, slot.pkts[i].llrs);
+  program_slot(slot);
+  finish_slot(slot, seq);
+
+  // During a record write
+  slot = cases[2];
+  plan.delete();
+  for (int i = 0; i < 64; i++) plan.push_back(invalid_entry(i));
+  mem.clear();
+  mem.set_profile(2, 12, 50, 30);
+  program_coresets();
+  program_plan(plan, ScratchTable, ScratchResult, 64, 1'b1, 1'b1, expects);
+  waited = 0;
+  do begin
+    @(posedge clk);
+    waited++;
+  end while (!(m_axi_wvalid && m_axi_wready && !m_axi_wlast && sb.writes_seen() > 2) &&
+             waited < 40_000);
+  note(waited < 40_000, "reset test: no record write seen");
+  apply_reset($urandom_range(6, 1));
+  first_cycle_access(slot.pkts[0], "reset in a record write");
+  expect_reset_state("after reset in a record write");
+  mem.clear();
+  load_tables(slot);
+  for (int i = 1; i < slot.pkts.size(); i++)
+    axis.send(slot.pkts[i].half, slot.pkts[i].cce, slot.pkts[i].llrs);
+  program_slot(slot);
+  finish_slot(slot, seq);
+endtask
+
+// ERROR HANDLING
+function automatic cce_llrs_t negate_llrs(cce_llrs_t llrs);
+  cce_llrs_t result;
+  for (int i = 0; i < LlrsPerCce; i++) begin
+    logic signed [7:0] value;
+    value = llrs[8*i+:8];
+    result[8*i+:8] = value == -128 ? 8'sd127 : -value;
+  end
+  return result;
+endfunction
+
+task automatic test_errors();
+  int baseline[CounterNum];
+  int changes[int];
+  entry_plan_t plan[$];
+  case_expect_t expects[$];
+  case_expect_t expects_more[$];
+  word_expect_t words[$];
+  logic [7:0] seq_first;
+  logic [7:0] seq_second;
+  logic [31:0] status;
+  slot_case slot;
+  int malformed;
+  read_cases(4);
+  mem.set_profile(0, 20, 70, 20);
+
+  // Malformed packets of every kind, each after a good copy of its CCE
+  slot = cases[0];
+  counters_read(baseline);
+  mem.clear();
+  load_tables(slot);
+  malformed = 0;
+  foreach (slot.pkts[i]) begin
+    axis.send(slot.pkts[i].half, slot.pkts[i].cce, slot.pkts[i].llrs);
+    for (int k = 0; k < 4; k++) begin
+      pkt_kind_e kind;
+      int count;
+      kind = pkt_kind_e'(1 + (i + k) % 4);
+      axis.send(slot.pkts[i].half, slot.pkts[i].cce, negate_llrs(slot.pkts[i].llrs), kind);
+      malformed++;
+      repeat (8) @(posedge clk);
+      counter_read(CNT_STREAM_ERR, count);
+      note(count == baseline[CNT_STREAM_ERR] + malformed, $sformatf(
+           "malformed packet %0d (%s): CNT_STREAM_ERR %0d, expected %0d",
+           malformed,
+           kind.name(),
+           count,
+           baseline[CNT_STREAM_ERR] + malformed
+           ));
+      baseline[CNT_STREAM_ERR] = count - malformed;
+    end
+  end
+  irq_expect(IrqStreamErr, "malformed packets");
+  program_slot(slot);
+  finish_slot(slot, seq);
+
+  // Descriptor read errors on a decodable slot
+  slot = cases[1];
+  counters_read(baseline);
+  mem.clear();
+  load_tables(slot);
+  expects.delete();
+  foreach (slot.expects[e]) begin
+    case_expect_t expected;
+    mem.set_read_error(slot.table_addr() + 40'(16 * slot.expects[e].entry));
+    expected.entry  = slot.expects[e].entry;
+    expected.record = plain_record(StDescError, expected.entry, 8'd0, 8'd0);
+    expected.mask   = ~RecAMask;
+    expects.push_back(expected);
+  end
+  send_packets(slot);
+  program_slot(slot);
+  finish_plan({"descriptor error ", slot.id}, slot.result_addr(), expects, seq);
+  changes.delete();
+  changes[CNT_DESC_ERR] = expects.size();
+  counters_expect(baseline, changes, "descriptor error");
+  irq_expect(IrqDescErr, "descriptor error");
+
+  // Descriptor read errors inside a two-burst table
+  counters_read(baseline);
+  mem.clear();
+  program_coresets();
+  plan.delete();
+  for (int i = 0; i < 20; i++) begin
+    entry_plan_t entry;
+    entry = invalid_entry(i);
+    if (i == 3 || i == 17) begin
+      entry.status = StDescError;
+      entry.error_beat = 1'b1;
+    end
+    plan.push_back(entry);
+  end
+  program_plan(plan, ScratchTable + 40'h0F80, ScratchResult, 20, 1'b0, 1'b1, expects);
+  finish_plan("descriptor errors in a table", ScratchResult, expects, seq);
+  changes.delete();
+  changes[CNT_DESC_ERR] = 2;
+  changes[CNT_INVALID]  = 18;
+  counters_expect(baseline, changes, "descriptor errors in a table");
+
+  // Result write error, never retried
+  slot = cases[2];
+  counters_read(baseline);
+  mem.clear();
+  load_tables(slot);
+  mem.set_write_error({slot.result_addr() [39:5], 5'd0} + 40'(32 * slot.expects[0].entry));
+  send_packets(slot);
+  program_slot(slot);
+  finish_slot(slot, seq, 1'b1, 1'b0);
+  changes.delete();
+  changes[CNT_RESULT_ERR] = 1;
+  counters_expect(baseline, changes, "result write error");
+  irq_expect(IrqResultErr, "result write error");
+  reg_write(RegIrqStatus, IrqMask);
+  mem.clear();
+
+  // Status FIFO overflow
+  counters_read(baseline);
+  program_coresets();
+  plan.delete();
+  for (int i = 0; i < 64; i++) plan.push_back(invalid_entry(i));
+  program_plan(plan, ScratchTable, ScratchResult, 64, 1'b0, 1'b1, expects);
+  seq_first = seq;
+  finish_plan("status FIFO fill", ScratchResult, expects, seq, 1'b0);
+  reg_read(RegStatus, status);
+  note(status[14:8] == 7'd64, $sformatf("status FIFO level %0d, expected 64", status[14:8]));
+  plan.delete();
+  for (int i = 0; i < 3; i++) plan.push_back(invalid_entry(i));
+  program_plan(plan, ScratchTable + 40'h1000, ScratchResult + 40'h1000, 3, 1'b1, 1'b1,
+               expects_more);
+  finish_plan("status FIFO overflow", ScratchResult + 40'h1000, expects_more, seq, 1'b0);
+  changes.delete();
+  changes[CNT_FIFO_OVERFLOW] = 3;
+  changes[CNT_INVALID] = 67;
+  counters_expect(baseline, changes, "status FIFO overflow");
+  irq_expect(IrqFifoOverflow, "status FIFO overflow");
+  words.delete();
+  expect_words(expects, seq_first, words);
+  check_status_words("status FIFO after overflow", words);
+  reg_write(RegIrqStatus, IrqMask);
+
+  // SLOT_START refused for a sealed half and with both contexts busy
+  counters_read(baseline);
+  mem.clear();
+  mem.hold_reads = 1'b1;
+  plan.delete();
+  plan.push_back(invalid_entry(1));
+  program_plan(plan, ScratchTable, ScratchResult, 1, 1'b0, 1'b1, expects);
+  seq_first = seq;
+  start_slot(1'b0, "start on a sealed half");
+  reg_read(RegStatus, status);
+  note(status[1:0] != 2'b00 && status[1:0] != 2'b11 && status[3:2] == 2'b01, $sformatf(
+       "STATUS %h with one slot held, expected one context busy and half 0 sealed", status));
+  program_plan(plan, ScratchTable + 40'h1000, ScratchResult + 40'h1000, 1, 1'b1, 1'b1,
+               expects_more);
+  seq_second = seq;
+  reg_read(RegStatus, status);
+  note(status[3:0] == 4'hF, $sformatf("STATUS %h with two slots held, expected 0xF in [3:0]", status
+       ));
+  reg_write(RegSlotCfg, 32'd0);
+  start_slot(1'b0, "start with both contexts busy");
+  changes.delete();
+  changes[CNT_HALF_REFUSED] = 2;
+  counters_expect(baseline, changes, "refused starts");
+  irq_expect(IrqHalfRefused, "refused starts");
+  reg_read(RegIrqStatus, status);
+  note(!status[IrqTableOverrun], "TABLE_OVERRUN raised, but a sealed half is checked first");
+  mem.hold_reads = 1'b0;
+  slots_done += 2;
+  wait_slots_done(slots_done, "held slots");
+  sb.check_slot("held slot 0", ScratchResult, expects, seq_first);
+  sb.check_slot("held slot 1", ScratchResult + 40'h1000, expects_more, seq_second);
+  sb.check_leftover("held slots");
+  words.delete();
+  expect_words(expects, seq_first, words);
+  expect_words(expects_more, seq_second, words);
+  check_status_words("held slots", words);
+  reg_write(RegIrqStatus, IrqMask);
+
+  // Table count over 64, then a count of zero on each half
+  counters_read(baseline);
+  mem.clear();
+  plan.delete();
+  for (int i = 0; i < 64; i++) plan.push_back(invalid_entry(i));
+  program_plan(plan, ScratchTable, ScratchResult, 80, 1'b0, 1'b1, expects);
+  finish_plan("table count 80", ScratchResult, expects, seq);
+  changes.delete();
+  changes[CNT_TABLE_OVERRUN] = 1;
+  changes[CNT_INVALID] = 64;
+  counters_expect(baseline, changes, "table count 80");
+  irq_expect(IrqTableOverrun, "table count 80");
+  for (int half = 0; half < 2; half++) begin
+    int bursts;
+    plan.delete();
+    bursts = mem.read_bursts;
+    program_plan(plan, ScratchTable, ScratchResult, 0, half[0], 1'b1, expects);
+    finish_plan("table count 0", ScratchResult, expects, seq);
+    note(mem.read_bursts == bursts, "table count 0: descriptors were read");
+  end
+  reg_write(RegIrqStatus, IrqMask);
+
+  // Every invalid-descriptor rule, and CCEs that were never written
+  counters_read(baseline);
+  mem.clear();
+  for (int cce = 0; cce < 8; cce++) axis.send(1'b1, cce, random_llrs());
+  plan.delete();
+  for (int i = 0; i < 10; i++) plan.push_back(invalid_entry(i));
+  for (int i = 0; i < 3; i++) begin
+    entry_plan_t  entry;
+    desc_fields_t desc;
+    desc = '{
+        coreset: 0,
+        first_cce: 8,
+        al: 0,
+        a: 8'd40,
+        c_init: 31'($urandom),
+        rnti_mask: 8'h03,
+        ss: 0
+    };
+    if (i == 1) begin
+      desc.first_cce = 0;
+      desc.al = 3'd4;
+    end
+    if (i == 2) begin
+      desc.first_cce = 7;
+      desc.al = 3'd1;
+    end
+    entry.beat = pack_desc(desc);
+    entry.status = StLlrMissing;
+    entry.error_beat = 1'b0;
+    plan.push_back(entry);
+  end
+  program_plan(plan, ScratchTable, ScratchResult, plan.size(), 1'b1, 1'b1, expects);
+  finish_plan("invalid descriptors", ScratchResult, expects, seq);
+  changes.delete();
+  changes[CNT_INVALID] = 10;
+  changes[CNT_LLR_MISSING] = 3;
+  counters_expect(baseline, changes, "invalid descriptors");
+
+  // Reserved descriptor bits are ignored
+  slot = cases[3];
+  foreach (slot.mems[i]) begin
+    logic [39:0] offset;
+    offset = slot.mems[i].addr - {slot.table_addr() [39:4], 4'd0};
+    if (offset < 40'(16 * slot.reg_value(RegTableCount, 0))) begin
+      slot.mems[i].data[127:76] = '1;
+      slot.mems[i].data[63] = 1'b1;
+      slot.mems[i].data[23:19] = '1;
+      slot.mems[i].data[15] = 1'b1;
+      slot.mems[i].data[7:2] = '1;
+    end
+  end
+  slot.id = {slot.id, " with reserved bits set"};
+  run_slot(slot);
+endtask
+
+// REGISTERS
+typedef struct {
+  logic [11:0] offset;
+  logic [31:0] mask;
+} rw_reg_t;
+
+task automatic rw_registers(ref rw_reg_t list[$]);
+  list.delete();
+  list.push_back('{RegCtrl, 32'h0000_0001});
+  list.push_back('{RegIrqEnable, IrqMask});
+  list.push_back('{RegTableAddrLo, 32'hFFFF_FFFF});
+  list.push_back('{RegTableAddrHi, 32'h0000_00FF});
+  list.push_back('{RegTableCount, 32'h0000_00FF});
+  list.push_back('{RegResultAddrLo, 32'hFFFF_FFFF});
+  list.push_back('{RegResultAddrHi, 32'h0000_00FF});
+  list.push_back('{RegSlotCfg, 32'h0000_0007});
+  list.push_back('{RegEscThreshold, 32'h0000_FFFF});
+  list.push_back('{RegBudget, 32'h00FF_FFFF});
+  list.push_back('{RegSsLsize, 32'hFFFF_FFFF});
+  for (int k = 0; k < 8; k++) list.push_back('{RegRnti + 12'(4 * k), 32'h0F00_FFFF});
+  for (int c = 0; c < 4; c++) begin
+    list.push_back('{RegCoresetGeom + 12'(8 * c), 32'h7173_FF7F});
+    list.push_back('{RegCoresetShift + 12'(8 * c), 32'h0000_01FF});
+  end
+endtask
+
+function automatic logic [31:0] strobe_mask(logic [3:0] strb);
+  return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+endfunction
+
+task automatic irq_level_expect(input bit expected, input string what);
+  repeat (2) @(posedge clk);
+  note(irq == expected, $sformatf("%s: irq %b, expected %b", what, irq, expected));
+endtask
+
+task automatic test_registers();
+  rw_reg_t list[$];
+  logic [31:0] shadow[logic [11:0]];
+  logic [31:0] value;
+  logic error;
+  entry_plan_t plan[$];
+  case_expect_t expects[$];
+  int baseline[CounterNum];
+  logic [11:0] unmapped[$];
+  rw_registers(list);
+
+  // Reset values
+  reg_expect(RegId, IdValue, '1, "reset value");
+  reg_expect(RegCtrl, 32'd0, '1, "reset value");
+  reg_expect(RegIrqEnable, 32'd0, '1, "reset value");
+  expect_reset_state("reset value");
+  foreach (list[i]) reg_expect(list[i].offset, 32'd0, '1, "reset value");
+
+  // Read and write, full and partial strobes
+  foreach (list[i]) begin
+    logic [31:0] pattern;
+    pattern = $urandom;
+    reg_write(list[i].offset, pattern);
+    reg_expect(list[i].offset, pattern & list[i].mask, '1, "full write");
+    reg_write(list[i].offset, ~pattern);
+    reg_expect(list[i].offset, ~pattern & list[i].mask, '1, "full write");
+    shadow[list[i].offset] = ~pattern & list[i].mask;
+  end
+  for (int round = 0; round < 3; round++) begin
+    foreach (list[i]) begin
+      logic [31:0] pattern;
+      logic [ 3:0] strb;
+      pattern = $urandom;
+      strb = 4'($urandom_range(15, 0));
+      reg_write(list[i].offset, pattern, strb);
+      shadow[list[i].offset] = (shadow[list[i].offset] & ~strobe_mask(strb) |
+                                pattern & strobe_mask(strb)) & list[i].mask;
+    end
+    foreach (list[i]) reg_expect(list[i].offset, shadow[list[i].offset], '1, "pstrb write");
+  end
+
+  // Read-only and write-only registers
+  apb.write(RegId, 32'h1234_5678, 4'hF, error);
+  note(!error, "write to ID raised pslverr");
+  reg_expect(RegId, IdValue, '1, "ID after a write");
+  apb.write(RegStatus, 32'hFFFF_FFFF, 4'hF, error);
+  note(!error, "write to STATUS raised pslverr");
+  reg_expect(RegStatus, 32'd0, '1, "STATUS after a write");
+  apb.write(RegStatusPop, 32'hFFFF_FFFF, 4'hF, error);
+  note(!error, "write to STATUS_POP raised pslverr");
+  apb.write(RegSlotStart, 32'hFFFF_FFFE, 4'hF, error);
+  note(!error, "write of 0 to SLOT_START[0] raised pslverr");
+  apb.read(RegSlotStart, value, error);
+  note(!error, "read of SLOT_START raised pslverr");
+  reg_expect(RegStatus, 32'd0, '1, "STATUS after SLOT_START[0] = 0");
+
+  // Unmapped addresses
+  unmapped = '{
+      12'h01C,
+      12'h020,
+      12'h0FC,
+      12'h124,
+      12'h13C,
+      12'h160,
+      12'h17C,
+      12'h1A0,
+      12'h1FC,
+      12'h234,
+      12'h300,
+      12'hFFC
+  };
+  foreach (unmapped[i]) begin
+    apb.read(unmapped[i], value, error);
+    note(error && value == 0, $sformatf(
+         "read of unmapped %h: pslverr %b, data %h", unmapped[i], error, value));
+    apb.write(unmapped[i], 32'hFFFF_FFFF, 4'hF, error);
+    note(error, $sformatf("write to unmapped %h: pslverr %b", unmapped[i], error));
+  end
+  foreach (list[i]) reg_expect(list[i].offset, shadow[list[i].offset], '1, "after unmapped writes");
+
+  // Counters clear on any write
+  reg_write(RegIrqStatus, IrqMask);
+  axis.send(1'b0, 0, random_llrs(), PKT_BAD_KEEP);
+  repeat (8) @(posedge clk);
+  reg_expect(counter_addr(CNT_STREAM_ERR), 32'd1, '1, "stream error counter");
+  reg_write(counter_addr(CNT_STREAM_ERR), 32'h0000_0100, 4'b0010);
+  reg_expect(counter_addr(CNT_STREAM_ERR), 32'd0, '1, "counter after a write");
+
+  // Causes, W1C and the irq level
+  reg_write(RegIrqEnable, 32'd0);
+  reg_write(RegCtrl, 32'd0);
+  mem.clear();
+  program_plan(plan, ScratchTable, ScratchResult, 0, 1'b0, 1'b1, expects);
+  finish_plan("empty slot", ScratchResult, expects, seq);
+  reg_expect(RegIrqStatus, 32'h0000_0009, '1, "IRQ_STATUS after a stream error and a slot end");
+  reg_expect(RegStatus, {8'd0, seq, 16'd0}, '1, "STATUS after one slot");
+  irq_level_expect(1'b0, "no cause enabled");
+  reg_write(RegIrqEnable, 32'h0000_0008);
+  irq_level_expect(1'b1, "STREAM_ERR enabled");
+  reg_write(RegIrqEnable, 32'h0000_0002);
+  irq_level_expect(1'b0, "only DCI_FOUND enabled");
+  reg_write(RegIrqStatus, 32'h0000_0000);
+  reg_expect(RegIrqStatus, 32'h0000_0009, '1, "IRQ_STATUS after writing zeros");
+  reg_write(RegIrqStatus, 32'hFFFF_FFFF, 4'b0010);
+  reg_expect(RegIrqStatus, 32'h0000_0009, '1, "IRQ_STATUS after W1C of byte 1 only");
+  reg_write(RegIrqEnable, 32'h0000_0008);
+  reg_write(RegIrqStatus, 32'h0000_0008);
+  reg_expect(RegIrqStatus, 32'h0000_0001, '1, "IRQ_STATUS after clearing STREAM_ERR");
+  irq_level_expect(1'b0, "STREAM_ERR cleared");
+  reg_write(RegIrqEnable, IrqMask);
+  irq_level_expect(1'b1, "every cause enabled");
+  reg_write(RegIrqStatus, 32'h0000_0001);
+  irq_level_expect(1'b0, "every cause cleared");
+  reg_expect(RegIrqStatus, 32'd0, '1, "IRQ_STATUS after clearing SLOT_DONE");
+
+  // STATUS_AVAIL with a one-entry slot, enabled alone
+  reg_write(RegIrqEnable, 32'h0000_0004);
+  program_coresets();
+  plan.push_back(invalid_entry(0));
+  program_plan(plan, ScratchTable, ScratchResult, 1, 1'b1, 1'b1, expects);
+  finish_plan("one-entry slot", ScratchResult, expects, seq, 1'b0);
+  irq_level_expect(1'b1, "STATUS_AVAIL enabled");
+  reg_expect(RegStatus, {8'd0, seq, 1'b0, 7'd1, 8'd0}, '1, "STATUS with one status word");
+  reg_write(RegIrqStatus, IrqMask);
+  irq_level_expect(1'b0, "STATUS_AVAIL cleared");
+  begin
+    word_expect_t words[$];
+    expect_words(expects, seq, words);
+    check_status_words("one-entry slot", words);
+  end
+  reg_write(RegIrqEnable, 32'd0);
+endtask
+
+// Q-CHANNEL
+task automatic quiet_qactive(input string what);
+  repeat (6) @(posedge clk);
+  note(!qactive, $sformatf("%s: qactive high with nothing pending", what));
+endtask
+
+task automatic test_qchannel();
+  q_outcome_e outcome;
+  bit ok;
+  bit sent;
+  slot_case first;
+  slot_case second;
+  word_expect_t words[$];
+  logic [7:0] seq_first;
+  read_cases(4);
+  mem.set_profile(0, 20, 70, 20);
+
+  // Idle request, drain policy
+  reg_write(RegCtrl, 32'd0);
+  quiet_qactive("idle before a request");
+  qch.request(4000, outcome);
+  note(outcome != Q_NONE, "idle request with CTRL[0] = 0: no response");
+  $display("qchannel: idle request with CTRL[0] = 0 was %s", outcome.name());
+  if (outcome == Q_ACCEPTED) begin
+    // A stream beat while stopped must wait and raise qactive
+    sent = 1'b0;
+    fork
+      begin
+        axis.send(cases[0].pkts[0].half, cases[0].pkts[0].cce, cases[0].pkts[0].llrs, PKT_GOOD,
+                  1'b1);
+        sent = 1'b1;
+      end
+    join_none
+    repeat ($urandom_range(200, 50)) @(posedge clk);
+    note(qactive, "stream beat waiting while stopped, qactive low");
+    note(!sent, "stream packet taken while stopped");
+    qch.release_request(4000, ok);
+    note(ok, "no return to run after the request was withdrawn");
+    while (!sent) @(posedge clk);
+  end else begin
+    qch.release_request(4000, ok);
+    note(ok, "qdeny stayed high after the request was withdrawn");
+    axis.send(cases[0].pkts[0].half, cases[0].pkts[0].cce, cases[0].pkts[0].llrs);
+  end
+  mem.clear();
+  load_tables(cases[0]);
+  for (int i = 1; i < cases[0].pkts.size(); i++)
+    axis.send(cases[0].pkts[i].half, cases[0].pkts[i].cce, cases[0].pkts[i].llrs);
+  program_slot(cases[0]);
+  finish_slot(cases[0], seq);
+
+  // Request in mid-decode, with a second slot behind the first
+  first  = cases[1];
+  second = cases[2];
+  first.relocate(1'b0, 40'd0);
+  second.relocate(1'b1, RelocateStep);
+  mem.clear();
+  load_tables(first);
+  load_tables(second);
+  send_packets(first);
+  send_packets(second);
+  program_slot(first);
+  seq_first = seq;
+  program_slot(second);
+  note(qactive, "qactive low with two slots pending");
+  repeat ($urandom_range(400, 50)) @(posedge clk);
+  qch.request(100_000, outcome);
+  note(outcome != Q_NONE, "request in mid-decode: no response");
+  $display("qchannel: request in mid-decode with CTRL[0] = 0 was %s", outcome.name());
+  repeat ($urandom_range(300, 20)) @(posedge clk);
+  qch.release_request(4000, ok);
+  note(ok, "no return to run after a request in mid-decode");
+  slots_done += 2;
+  wait_slots_done(slots_done, "slots around a request");
+  sb.check_slot(first.id, first.result_addr(), first.expects, seq_first);
+  sb.check_slot(second.id, second.result_addr(), second.expects, seq);
+  sb.check_leftover("slots around a request");
+  expect_words(first.expects, seq_first, words);
+  expect_words(second.expects, seq, words);
+  check_status_words("slots around a request", words);
+
+  // Deny policy with a slot pending
+  reg_write(RegCtrl, 32'd1);
+  mem.clear();
+  load_tables(cases[3]);
+  send_packets(cases[3]);
+  program_slot(cases[3]);
+  qch.request(4000, outcome);
+  note(outcome == Q_DENIED, $sformatf(
+       "request with CTRL[0] = 1 and a slot pending was %s, expected Q_DENIED", outcome.name()));
+  repeat ($urandom_range(50, 5)) @(posedge clk);
+  qch.release_request(4000, ok);
+  note(ok, "no return to run after a denied request");
+  finish_slot(cases[3], seq);
+
+  // Deny policy while idle
+  quiet_qactive("idle after the slots");
+  qch.request(4000, outcome);
+  note(outcome != Q_NONE, "idle request with CTRL[0] = 1: no response");
+  $display("qchannel: idle request with CTRL[0] = 1 was %s", outcome.name());
+  repeat ($urandom_range(50, 5)) @(posedge clk);
+  qch.release_request(4000, ok);
+  note(ok, "no return to run after an idle request with CTRL[0] = 1");
+  reg_write(RegCtrl, 32'd0);
+  quiet_qactive("idle at the end");
+endtask
+
+// FEATURES BEYOND THE SINGLE CANDIDATE
+// Copies of one candidate form one job, and every copy reports the same result
+task automatic test_merge();
+  slot_case slot;
+  logic [127:0] beat;
+  case_expect_t copies[$];
+  int entries[$];
+  read_cases(1);
+  mem.set_profile(0, 20, 70, 20);
+  slot = cases[0];
+  note(slot.reg_value(RegTableCount, 0) == 1 && slot.expects.size() == 1,
+       "merge test needs a single-candidate slot first");
+  void'(slot.find_mem({slot.table_addr() [39:4], 4'd0}, beat));
+  entries = '{0, 5, 9, 33};
+  // Only the rules that hold under any CORESET setup
+  for (int i = 1; i < 40; i++) begin
+    entry_plan_t entry;
+    entry = invalid_entry(i % 6);
+    slot.mems.push_back('{slot.table_addr() + 40'(16 * i), i inside {entries} ? beat : entry.beat});
+  end
+  foreach (slot.regs[i]) if (slot.regs[i].offset == RegTableCount) slot.regs[i].value = 40;
+  for (int i = 0; i < 40; i++) begin
+    case_expect_t expected;
+    if (i inside {entries}) begin
+      expected = slot.expects[0];
+      expected.record[RecEntryLsb+:6] = 6'(i);
+    end else begin
+      expected.record = plain_record(StInvalid, i, unpack_desc(invalid_entry(i % 6).beat).a, 8'd0);
+      expected.mask   = '1;
+    end
+    expected.entry = i;
+    copies.push_back(expected);
+  end
+  slot.expects = copies;
+  slot.id = {slot.id, " copied to entries 0, 5, 9 and 33"};
+  run_slot(slot);
+endtask
+
+// A budget of one cycle ends the slot before any decode
+task automatic test_budget();
+  slot_case slot;
+  case_expect_t expects[$];
+  int baseline[CounterNum];
+  int changes[int];
+  read_cases(1);
+  mem.set_profile(0, 20, 70, 20);
+  slot = cases[0];
+  slot.regs.insert(slot.regs.size() - 1, '{RegBudget, 32'd1});
+  foreach (slot.expects[e]) begin
+    case_expect_t expected;
+    expected.entry = slot.expects[e].entry;
+    expected.record =
+        plain_record(StBudget, expected.entry, slot.expects[e].record[RecALsb+:8], 8'd0);
+    expected.mask = ~(RecLsizeMask | RecEscalatedMask);
+    expects.push_back(expected);
+  end
+  slot.expects = expects;
+  slot.id = {slot.id, " with a one-cycle budget"};
+  counters_read(baseline);
+  run_slot(slot);
+  changes[CNT_BUDGET] = 1;
+  counters_expect(baseline, changes, "budget");
+endtask
