@@ -1,0 +1,147 @@
+Antlia-SCL design notes
+=======================
+
+The block decodes one PDCCH candidate at a time through a three-stage job pipeline, while
+the LLR store fills the next slot's half and the scheduler fetches the next table. These
+notes describe the units as built. The port-level behaviour is in the interface
+specification, which the reference model and the tests follow.
+
+Clocking and reset
+------------------
+
+There is one clock and one synchronous, active-low reset. ``atl_regs``, ``atl_pwr`` and the
+clock gates run on the free clock. Every other unit runs on a clock gated by
+``atl_clkgate``, whose enable comes from ``atl_pwr``. All enables are high in reset, because a
+synchronous reset needs the clock. The only asynchronous input is ``qreq_n``, which passes
+``atl_sync2`` before use.
+
+Job pipeline
+------------
+
+``atl_sched`` owns the pipeline. A job is one candidate and passes three stages, each holding
+at most one job:
+
+- Prepare. ``atl_rrec`` and ``atl_cons`` take the job through separate handshakes and work in
+  parallel. Rate recovery fills the channel half that the decoding job does not read, and
+  construction returns a cache entry.
+- Decode. ``atl_core`` decodes from the channel half and the cache entry. A job that fails at
+  L = 2 and meets the escalation rule is decoded again at L = 8 from the same inputs.
+- Report. ``atl_out`` writes one record per table entry and pushes a status word on each
+  write response.
+
+The scheduler derives the channel-half owner and the cache locks from its stage
+registers, so a prepared job's entry is never replaced. A slot is released only when every
+entry has its record, every write response is back and no preparation for the slot is
+running.
+
+We dispatch in descending AL, table order within an AL. Merging of identical candidates,
+the found map and the early stop are not built yet.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Function
+     - Storage
+   * - ``atl_regs``
+     - APB4 registers, next-slot registers, two slot contexts, counters, causes
+     - Flops
+   * - ``atl_llrbuf``
+     - Stream input, 6-bit saturation, REG word assembly, sealing and written maps
+     - Three ``fakeram_256x128`` macros per half
+   * - ``atl_sched``
+     - Slot contexts, descriptor fetch and validation, job pipeline, records, budget
+     - Two 64 x 64-bit candidate tables in flops
+   * - ``atl_rrec``
+     - REG order rebuild, descrambling, rate recovery, sub-block deinterleaving
+     - Two 512 x 8-bit channel halves in flops
+   * - ``atl_cons``
+     - Construction cache of four entries keyed by (K, E)
+     - Per entry a 512-bit frozen map and a 1,344-bit interleaver store in flops
+   * - ``atl_sc``
+     - Tree-walk controller, sixteen f/g elements per path, stage memories, crossbar
+     - Per path 511 x 8 bits in flops
+   * - ``atl_path``
+     - Leaf penalties, metric normalization, 2L-to-L selection, slot map
+     - Flops
+   * - ``atl_psum``
+     - Partial sums per path and stage with pointer rows
+     - Per path 511 bits in flops
+   * - ``atl_crc``
+     - Per-path payload bits, remainder, pass flag, RNTI mask, final check
+     - Flops
+   * - ``atl_out``
+     - Record writes, up to four outstanding, status FIFO
+     - 64 x 32-bit FIFO in flops
+   * - ``atl_pwr``
+     - Clock enables, list size and escalation decisions, Q-channel
+     - Flops
+
+Every array is at most 4,096 bits except the LLR store, which sits in macros behind
+``atl_ram_1p``. The construction cache keeps its interleaver store in flops because a build
+writes one entry while the decoder reads another, which a one-port macro cannot do.
+
+LLR store
+~~~~~~~~~
+
+A packet's 108 LLRs are held until its ``tlast`` is checked and then written as six REG words.
+So a malformed packet never touches the store. A half is either filling or sealed. Reads
+come only from sealed halves and writes only go to the filling half, so a macro never sees
+a read and a write in one cycle. A packet whose ``tlast`` is taken in the cycle of the start
+that seals its half is still written in the next few cycles, and reads of that half take
+priority over those writes.
+
+Rate recovery
+~~~~~~~~~~~~~
+
+The unit lists the candidate's REG bundles, computes each bundle's position with the
+CCE-to-REG interleaver incrementally, and ranks the bundles with parallel compares. It then
+reads one REG word per cycle in the order of 3GPP TS 38.211 section 7.3.2.5. The Gold
+sequence starts from a state advanced 1600 steps by a constant GF(2) matrix and steps
+eighteen bits per cycle. A job takes 5 cycles of setup, one cycle per bundle, 6 x AL reads
+and about four cycles to drain, which is 17 to 19 cycles at AL 1 and 122 to 154 at AL 16.
+
+Code construction
+~~~~~~~~~~~~~~~~~
+
+A hit answers in two cycles. A miss rebuilds the least recently used unlocked entry in 45
+cycles. The first pass scans the reliability sequence 32 entries per cycle from the
+reliable end and counts the usable positions, the second writes the frozen map 32 positions
+per cycle by comparing ranks with the threshold found, and the interleaver compaction runs
+beside them.
+
+Decoder core
+~~~~~~~~~~~~
+
+``atl_sc`` issues one operation at a time for all live paths: f or g at a stage, or a leaf.
+An operation of at most sixteen outputs is a single-cycle read, compute and write on the
+flop stage memories. Wider stages are split into sixteen-output beats. Each path reads
+through its row of stage pointers and the path crossbar and writes only its own arrays. A
+clone copies its parent's pointer row and no data.
+
+``atl_path`` answers a frozen leaf in two cycles and a fork in 3, 4 and 5 cycles at L = 2, 4
+and 8. The bitonic network needs no comparator in its first stage, because child 0 never
+loses to child 1 of the same parent. The following stages are evaluated two at a time on
+groups of four keys from their six pairwise compares. Normalization takes the smallest live
+parent metric, which equals the smallest survivor metric because that survivor is some
+parent's child 0.
+
+``atl_crc`` copies each slot's state from its parent on every survivor map and checks a CRC
+bit on all live paths in one cycle. It prefetches the next interleaver entry between maps,
+which are at least three cycles apart.
+
+Without fast nodes an N = 512, K = 164, L = 8 decode takes about 2,560 cycles. Frozen leaves
+cost three cycles each (about 1,040 in all) and forks about seven (about 1,150). The fast
+nodes of the architecture will remove most of both.
+
+Power
+~~~~~
+
+Unit enables follow the activity of the unit and of the units that feed it. Path enables
+are high for the first L slots while the core is busy. The Q-channel drain holds new
+fetches, preparations and stream beats, waits for the scheduler's drained signal for two
+cycles, accepts and invalidates the construction cache. The deny policy refuses a request
+while a slot is pending.

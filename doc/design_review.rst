@@ -1,0 +1,146 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part in it and
+worked from the requirements and the plan alone. A second review of the plan followed. Each
+row below is a fault they could show with a concrete case, the fix we made, and the test or
+run that covers it. "Not yet built" means the feature is not in the RTL yet. The rule is in
+the interface specification and the case is in the test plan.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - An interleaved or multi-symbol CORESET spreads a candidate's bits over its CCEs in
+       frequency-first order, so reading CCEs in index order loses the DCI.
+     - high
+     - The store keeps one REG per word, the CORESET geometry is in the slot registers and
+       rate recovery rebuilds the order of 3GPP TS 38.211 section 7.3.2.5.
+     - ``make test-rrec`` (every geometry), ``make test-model`` (mapping example),
+       ``make test-top-bitexact`` (interleaved and multi-symbol CORESETs)
+   * - R2
+     - A job dispatched before a later descriptor merges into it misses that entry's RNTI.
+     - high
+     - The slot's first job leaves only after the last descriptor beat has passed.
+     - Not yet built (merging)
+   * - R3
+     - One DCI counted twice toward the early stop (AL 8 copy of an AL 16 DCI, or a merged
+       candidate), and a slot with all expected counts zero stopped at once.
+     - high
+     - One count per job for the winning RNTI, a found map, no stop unless some expected
+       count is nonzero.
+     - Not yet built (early stop)
+   * - R4
+     - A Q-channel accept invalidates the construction entry of the prepared job.
+     - high
+     - Nothing new is prepared after the request, and the drain decodes both the running and
+       the prepared job before acceptance.
+     - ``make test-sched`` (hold with one job decoding and one prepared),
+       ``make test-pwr``, ``make test-top-qchannel`` (request during a decode)
+   * - R5
+     - Escalation depended on whether early termination was on.
+     - high
+     - The escalation metric is the best live metric at the first CRC check that fails on
+       every live path, captured in both modes. A not-found record carries that metric.
+     - ``make test-core`` (early termination on and off), ``make test-model``
+   * - R6
+     - Two slot contexts sealing one LLR half let the stream write a half being decoded.
+     - medium
+     - A start that names a sealed half is refused, counted and raised as a cause.
+     - ``make test-regs``, ``make test-llrbuf``, ``make test-top-errors``
+   * - R7
+     - Merging to the largest list size removed the escalation of an L = 2 entry.
+     - medium
+     - A failed job escalates when any of its entries starts at L = 2.
+     - Not yet built (merging)
+   * - R8
+     - A fork with seven compare-exchange stages takes nine cycles and breaks the latency
+       budget.
+     - high
+     - The first stage needs no comparator and each later pair of stages is one cycle on
+       groups of four keys, so a fork takes at most five cycles at L = 8.
+     - ``make test-path`` (fork cycles). Unit synthesis of ``atl_path`` at L_MAX = 8 met
+       575 MHz at the slow corner with 757 ps to spare, outside make.
+   * - R9
+     - Without fast nodes the single-candidate latency target is out of reach.
+     - medium
+     - None in the design. The latency is measured from the first end-to-end build and listed
+       as a known issue until the fast nodes exist.
+     - ``make test-top-latency`` (2,701 cycles), ``test-latency-target`` listed as a known
+       failure
+   * - R10
+     - The energy target depends on the starting list size.
+     - medium
+     - The energy conditions are fixed (empty candidates start at L = 2, a full decode is L = 8
+       without early termination, one threshold for both figures).
+     - Not yet built (energy measurement)
+   * - R11
+     - The decoder core exceeds the layout size even unit by unit.
+     - medium
+     - ``L_MAX`` and ``N_MAX`` are elaboration parameters. The full size is synthesized and
+       the layout runs at a reduced ``L_MAX``.
+     - ``make lint`` (both builds), ``make test-core-small``. Full-size ``make synth`` has not
+       completed.
+   * - P1
+     - py3gpp encodes and rate-matches correctly only for N = 512 with repetition, has no DCI
+       function and decodes with plain SC.
+     - medium
+     - py3gpp supplies the tables, CRC, Gold sequence and the AL 8 and 16 stimulus. The model
+       package has its own 38.212 encoder for AL 1, 2 and 4 and its own floating-point CA-SCL
+       peer.
+     - ``make test-model`` (encoder cross-check at AL 8 and 16)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - An AL 8 DCI also decodes at AL 16, and marking all sixteen CCEs found skips a real DCI
+       in the upper eight.
+     - high
+     - A found AL 16 job marks only its first eight CCEs.
+     - Not yet built (found map). The rule is in the specification and the case in the test
+       plan.
+   * - S2
+     - At AL 16 with strong LLRs every metric saturates at 4095 and the list degenerates.
+     - high
+     - Metrics are normalized after every leaf (frozen leaves subtract the smallest penalty,
+       forks the smallest survivor metric) and the amount taken out is kept in a 16-bit
+       offset.
+     - ``make test-path``, ``make test-core`` (metrics at 4095), ``make test-model`` (the
+       review's AL 16 case decodes the same with and without the 12-bit ceiling)
+   * - S3
+     - The REG order inside an interleaved CCE packet could be read two ways.
+     - high
+     - The specification gives the order by formula with a worked example.
+     - ``make test-model`` (example), ``make test-rrec``
+   * - S4
+     - A slot could end, and its half reopen, while rate recovery still read it for a
+       cancelled job.
+     - high
+     - A slot ends only when no preparation for it is running, and a stop cancels the
+       preparation.
+     - ``make test-sched``
+   * - S5
+     - ``qreq_n`` was treated as synchronous to the clock it stops.
+     - medium
+     - ``qreq_n`` passes a two-flop synchronizer, the Q-channel outputs come from flops and
+       the port is a false path in the constraints.
+     - ``make test-pwr`` (requests at random phases), ``make test-top-qchannel``

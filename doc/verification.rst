@@ -1,0 +1,104 @@
+Antlia-SCL verification
+=======================
+
+We verify against one bit-exact, transaction-level reference model, written in Python from
+the interface specification by engineers who did not read the RTL. Unit testbenches cover
+the units that are hardest to reach from the ports, and a module-based SystemVerilog
+testbench drives the top level through bus-functional models. Expected values come from
+the model or from an independent implementation in the testbench, never from the design.
+Every run uses fixed seeds, has assertions on, ends with an ``N passed, N failed`` line and
+stops on a cycle watchdog.
+
+Reference model
+---------------
+
+The ``atl_model`` package (``dv/model``) encodes DCIs, maps them onto CORESET REGs and
+decodes them with the exact arithmetic of the specification, batched across codewords with
+NumPy. py3gpp 0.6.0 supplies the reliability sequence, the CRC and sub-block interleaver
+patterns, CRC24C and the Gold sequence. Its encoder and rate matcher are correct only for
+N = 512 with repetition, so they produce the AL 8 and 16 stimulus and check the model's own
+3GPP TS 38.212 encoder, which produces the AL 1, 2 and 4 stimulus. py3gpp's decoder is plain
+SC, so the floating-point CA-SCL peer for the accuracy figures is the model's own (exact f
+and log-likelihood metrics). A slow path-by-path decoder checks the batched one leaf by
+leaf.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+     - Expected values from
+   * - ``test-model``
+     - Encoder against py3gpp at AL 8 and 16, CRC round trip, distributed-CRC order for
+       every K, REG mapping example, rate-matching boundaries, early termination on and
+       off, metric normalization at AL 16, record packing, merging and the found map
+     - py3gpp, the scalar decoder, the specification's examples
+   * - ``tables-check``
+     - The committed table package equals a fresh generation from py3gpp
+     - py3gpp
+   * - ``test-cons``
+     - Frozen map and interleaver sequence for all 589 valid (A, AL) pairs, hits, misses,
+       evictions under locks, invalidate and cancel, clock-gate and synchronizer wrappers
+     - Model construction
+   * - ``test-rrec``
+     - Channel memory for every AL and CORESET geometry, saturated inputs, AL 16, the
+       puncturing and shortening boundary, missing CCEs, cancel, reset mid-job
+     - Independent Python rate recovery, cross-checked with the model
+   * - ``test-llrbuf``
+     - Saturation, every malformed packet kind, sealing and release, gaps, back-pressure,
+       reset mid-packet and a beat in the first cycle after reset
+     - Behavioural store in the testbench
+   * - ``test-path``
+     - Every survivor map and metric over 20,000 leaves per list size, ties, saturated
+       LLRs, metrics held at 4095 and offsets at 65535, fork cycle counts
+     - A plain sort of the 2L keys in the testbench
+   * - ``test-crc``
+     - Found, RNTI index, payload, first failing check and escalation metric for every A
+       from 12 to 140, clones, bit errors, several RNTIs, idle while a map arrives
+     - py3gpp CRC vectors
+   * - ``test-core``
+     - Every survivor map, live metric and final result of 152 decodes at N = 128, 256 and
+       512 and L = 2, 4 and 8, saturated and all-zero LLRs, smallest and largest K, metrics
+       at 4095, early termination on and off, aborts
+     - Model core vectors
+   * - ``test-regs``, ``test-out``, ``test-pwr``, ``test-sched``
+     - Registers and refusals, record layout and write errors, escalation table and
+       Q-channel at random phases, fetch bursts, validation, escalation re-decode and slot
+       release
+     - Independent testbench code
+   * - ``test-top-*``
+     - Top level through the ports: bit-exact single candidates, latency, reset in
+       mid-traffic, error handling, registers, Q-channel, merge, budget and multi-candidate
+       slots
+     - Model case files
+
+``make test-core CORE_COUNT=56`` runs the full 548-decode set and ``make test-top-bitexact
+TB_COUNT=2000`` the full 2,000-codeword set. CI runs the smaller default sets.
+
+Mutants
+-------
+
+``dv/mutants.tsv`` holds 30 one-line faults drawn with ``shuf`` over every unit, half on
+control lines, each with the test that must catch it. ``make mutants`` applies each row to a
+copy of the tree and runs that test. A row that no longer elaborates is reported, and a
+timeout is no kill. A survivor needs a new test or an equivalence proof. Up to two may be
+waived with a reason in ``dv/mutant_waivers.tsv``.
+
+Formal
+------
+
+SymbiYosys proves at small sizes that the scheduler gives exactly one record per entry and
+that no live path writes a path memory another live path owns. Each property is also a
+concurrent assertion in the unit's bound checker. ``make formal`` runs the proofs.
+
+Not yet covered
+---------------
+
+- Line and branch coverage, and the cover points of this plan, are not measured yet.
+- The energy figures and the escalation share need the fast nodes and the final
+  early-termination accounting, and are not measured.
+- Merging, the found map and the early stop are checked in the model, but the design does
+  not build them yet.

@@ -1,0 +1,36 @@
+export PLATFORM = asap7
+
+ifeq ($(SYN_ROOT),)
+  SYN_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+endif
+
+SYN_TOP ?= atl_top
+export DESIGN_NAME = $(SYN_TOP)
+export DESIGN_NICKNAME = $(SYN_TOP)$(SYN_TAG)
+
+export VERILOG_FILES = $(SYN_FILES)
+export VERILOG_DEFINES = -D ATL_ASAP7 -D SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export VERILOG_TOP_PARAMS = $(SYN_PARAMS)
+export SYNTH_SLANG_ARGS ?=
+export SDC_FILE = $(SYN_ROOT)/syn/constraint.sdc
+
+# The CRC column tables are constant ROMs of 140 and 141 words that synthesis rounds up to
+# 256 words, 6,144 bits. Every writable array stays at or under 4,096 bits or is a macro.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
+# Both corners, with the SRAM macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export ADDER_MAP_FILE :=
+
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY ?= 0.60
+export SKIP_LAST_GASP ?= 1
