@@ -14,6 +14,7 @@ import tempfile
 
 TABLE = "dv/mutants.tsv"
 WAIVERS = "dv/mutant_waivers.tsv"
+EQUIVALENT = "dv/mutant_equivalent.tsv"
 ENABLED = "dv/mutant_units.txt"
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "test", "old", "new"]
 
@@ -165,7 +166,49 @@ def copy_tree(destination):
         shutil.copy2(name, target)
 
 
-def run_one(row, build_root, timeout):
+EQY_READ = """read_liberty -lib {macro_lib}
+read_slang --keep-hierarchy -f {file_list} --top atl_top
+hierarchy -top atl_top
+proc
+hierarchy -top {module}
+flatten
+rename {module} unit
+memory
+opt_clean
+"""
+
+
+def absolute_list(tree, destination):
+    with open(os.path.join(tree, "rtl/atl.f")) as handle:
+        names = [line.strip() for line in handle if line.strip()]
+    with open(destination, "w") as handle:
+        handle.writelines(os.path.join(tree, name) + "\n" for name in names)
+
+
+def prove_equivalent(row, module, copy):
+    """Run eqy on one module instance of the original tree against the mutated copy."""
+    macro_lib = os.path.join(os.environ.get("FLOW_HOME", ""), "platforms/asap7/lib/NLDM/fakeram_256x128.lib")
+    if not os.path.isfile(macro_lib):
+        return False
+    gold_list = os.path.join(copy, "gold.f")
+    gate_list = os.path.join(copy, "gate.f")
+    absolute_list(os.getcwd(), gold_list)
+    absolute_list(copy, gate_list)
+    config = os.path.join(copy, f"m{row['id']}.eqy")
+    with open(config, "w") as handle:
+        handle.write("[gold]\n" + EQY_READ.format(macro_lib=macro_lib, file_list=gold_list, module=module))
+        handle.write("\n[gate]\n" + EQY_READ.format(macro_lib=macro_lib, file_list=gate_list, module=module))
+        handle.write("\n[strategy simple]\nuse sat\ndepth 5\n")
+    result = subprocess.run(
+        ["eqy", "-f", "-j", "4", "-d", os.path.join(copy, "eqy"), config],
+        capture_output=True,
+        text=True,
+        env=dict(os.environ, TMPDIR="/tmp"),
+    )
+    return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+
+
+def run_one(row, build_root, timeout, equivalent):
     copy = os.path.join(build_root, f"m{row['id']}")
     copy_tree(copy)
     path = os.path.join(copy, row["file"])
@@ -200,8 +243,13 @@ def run_one(row, build_root, timeout):
             )
     except subprocess.TimeoutExpired:
         return "timeout"
-    shutil.rmtree(copy, ignore_errors=True)
-    return "killed" if result.returncode != 0 else "survived"
+    if result.returncode != 0:
+        shutil.rmtree(copy, ignore_errors=True)
+        return "killed"
+    if row["id"] in equivalent and prove_equivalent(row, equivalent[row["id"]], copy):
+        shutil.rmtree(copy, ignore_errors=True)
+        return "equivalent"
+    return "survived"
 
 
 def run(args):
@@ -213,6 +261,10 @@ def run(args):
     if os.path.exists(WAIVERS):
         with open(WAIVERS, newline="") as handle:
             waived = {row["id"] for row in csv.DictReader(handle, delimiter="\t")}
+    equivalent = {}
+    if os.path.exists(EQUIVALENT):
+        with open(EQUIVALENT, newline="") as handle:
+            equivalent = {row["id"]: row["module"] for row in csv.DictReader(handle, delimiter="\t")}
     rows = [row for row in read_table() if row["unit"] in enabled]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids.split(",")]
@@ -224,9 +276,9 @@ def run(args):
     failed = 0
     os.makedirs(args.build, exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, args.build, args.timeout), rows))
+        outcomes = list(pool.map(lambda row: run_one(row, args.build, args.timeout, equivalent), rows))
     for row, outcome in zip(rows, outcomes):
-        good = outcome == "killed" or (outcome == "survived" and row["id"] in waived)
+        good = outcome in ("killed", "equivalent") or (outcome == "survived" and row["id"] in waived)
         label = "waived" if outcome == "survived" and good else outcome
         print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: {label}")
         if good:
