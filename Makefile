@@ -44,10 +44,26 @@ elab:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	yosys -q -l $(BUILD)/elab/yosys.log -p "read_liberty -lib $(MACRO_LIBS); script scripts/elab.ys"
 
+# SYNTHESIS AND LAYOUT
+# The OpenROAD flow takes the whole block or one unit (SYN_TOP) from one config and SDC.
+SYN_TOP ?= atl_top
+SYN_PARAMS ?=
+SYN_TAG ?=
+SYN_LIST ?= $(RTL_F)
+SYN_FILES = $(shell grep -v '^\s*$$' $(SYN_LIST) | sed 's|^|$(ROOT)/|')
+SYN_WORK = $(BUILD)/syn/$(SYN_TOP)$(SYN_TAG)
+ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+  WORK_HOME=$(SYN_WORK) SYN_ROOT=$(ROOT) SYN_TOP=$(SYN_TOP) SYN_TAG=$(SYN_TAG) \
+  SYN_PARAMS="$(SYN_PARAMS)" SYN_FILES="$(SYN_FILES)" NUM_CORES=4
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	TMPDIR=/tmp $(ORFS) synth
+
 # MUTANTS
 # Rows of dv/mutants.tsv for the units listed in dv/mutant_units.txt, each run on a copy
 mutants:
-	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --jobs 4
+	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --jobs 6
 
 clean:
 	rm -rf $(BUILD)

@@ -13,7 +13,7 @@ TB_MULTI_CASES := $(TB_BUILD)/multi_20_$(TB_SEED).txt
 TB_SIM := $(TB_BUILD)/obj/Vatl_tb
 TB_RUN_ARGS = +seed=$(TB_SEED) +latency_file=$(TB_BUILD)/latency.txt
 
-.PHONY: test-top latency test-latency-target $(TB_TARGETS)
+.PHONY: test-top build-top latency test-latency-target $(TB_TARGETS)
 
 $(TB_SIM): $(TB_SOURCES) dv/tb/atl_tb.f $(wildcard rtl/atl.f rtl/atl_chk.f)
 	@for list in rtl/atl.f rtl/atl_chk.f; do \
@@ -47,6 +47,9 @@ $(TB_TARGETS): test-top-%: $(TB_SIM) $(TB_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_
 	[ $$code -eq 0 ] && [ -n "$$summary" ]
 
 test-top: $(TB_TARGETS)
+
+# Simulator and case files alone, so the tests can run one by one afterwards
+build-top: $(TB_SIM) $(TB_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_CASES)
 
 # The single-candidate latency against its 1,400-cycle target
 test-latency-target: test-top-latency
