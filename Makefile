@@ -14,7 +14,7 @@ RTL_F := rtl/atl.f
 all: lint test elab
 
 TESTS :=
-include $(wildcard dv/model/unit.mk dv/unit/*/unit.mk dv/tb/unit.mk)
+include $(wildcard dv/model/unit.mk dv/unit/*/unit.mk dv/tb/unit.mk dv/formal/unit.mk)
 
 test: $(TESTS)
 

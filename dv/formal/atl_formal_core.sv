@@ -1,0 +1,441 @@
+// Formal harness of the SC controller and partial sums with a free survivor-map source.
+module atl_formal_core
+  import atl_pkg::*;
+#(
+    parameter int unsigned L_MAX = 4,
+    parameter int unsigned N_MAX = 32
+) (
+    input logic clk,
+
+    // Decode starts
+    input logic                    start_free,
+    input logic   [NLog2Width-1:0] n_log2_free,
+    input lsize_e                  lsize_free,
+    input logic                    et_enable_free,
+    input logic                    abort_free,
+
+    // Channel, frozen map and CRC unit
+    input llr_t [PeNum-1:0] chan_a_free,
+    input llr_t [PeNum-1:0] chan_b_free,
+    input logic [PeNum-1:0] frozen_free,
+    input logic             fail_all_free,
+    input logic             crc_idle_free,
+    input logic             final_valid_free,
+
+    // Survivor maps
+    input logic                          map_free,
+    input logic [LMax-1:0]               map_live_free,
+    input logic [LMax-1:0][LMaxLog2-1:0] map_parent_free,
+    input logic [LMax-1:0]               map_bits_free
+);
+
+  localparam int unsigned Stages = $clog2(N_MAX);
+  localparam int unsigned SlotWidth = $clog2(L_MAX);
+  localparam int unsigned MapGap = 3;
+
+  typedef logic [SlotWidth-1:0] slot_t;
+
+  // RESET
+  logic past_valid = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) past_valid <= 1'b1;
+  assign rst_n = past_valid;
+
+  // DESIGN UNDER PROOF
+  atl_dec_if dec ();
+  atl_chan_rd_if chan ();
+  atl_cons_rd_if cons_rd ();
+  atl_pwr_if pwr ();
+  atl_leaf_if leaf ();
+  atl_surv_if surv ();
+  atl_crc_ctl_if crc ();
+  atl_psum_if ps ();
+
+  atl_sc #(
+      .L_MAX(L_MAX),
+      .N_MAX(N_MAX)
+  ) u_sc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dec(dec),
+      .chan(chan),
+      .cons_frozen(cons_rd),
+      .pwr(pwr),
+      .leaf(leaf),
+      .surv(surv),
+      .crc(crc),
+      .ps(ps)
+  );
+
+  atl_psum #(
+      .L_MAX(L_MAX),
+      .N_MAX(N_MAX)
+  ) u_psum (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ps(ps),
+      .surv(surv)
+  );
+
+  // DECODE PORT
+  // Parameters are held from the start to the result, as the scheduler does.
+  logic [NLog2Width-1:0] n_log2_q;
+  lsize_e lsize_q;
+  logic et_enable_q;
+
+  always_ff @(posedge clk) begin
+    if (dec.start) begin
+      n_log2_q <= n_log2_free;
+      lsize_q <= lsize_free;
+      et_enable_q <= et_enable_free;
+    end
+  end
+
+  always_comb begin
+    if (start_free) begin
+      assume (n_log2_free >= NLog2Width'(NMinLog2));
+      assume (n_log2_free <= NLog2Width'(Stages));
+    end
+  end
+
+  assign dec.start = start_free && dec.ready && rst_n;
+  assign dec.n_log2 = dec.start ? n_log2_free : n_log2_q;
+  assign dec.lsize = dec.start ? lsize_free : lsize_q;
+  assign dec.et_enable = dec.start ? et_enable_free : et_enable_q;
+  assign dec.abort = abort_free;
+  assign dec.a = '0;
+  assign dec.k = '0;
+  assign dec.chan_half = 1'b0;
+  assign dec.cons_entry = '0;
+  assign dec.rnti = '0;
+  assign dec.rnti_mask = '0;
+
+  // Every path clock runs, so the gated flops see each edge.
+  assign pwr.path_en = '1;
+
+  assign chan.data_a = chan_a_free;
+  assign chan.data_b = chan_b_free;
+  assign cons_rd.frozen_data = frozen_free;
+
+  assign crc.fail_all = fail_all_free;
+  assign crc.idle = crc_idle_free;
+  assign crc.final_valid = final_valid_free;
+  assign crc.found = 1'b0;
+  assign crc.rnti_idx = '0;
+  assign crc.payload = '0;
+  assign crc.metric = '0;
+  assign crc.esc_valid = 1'b0;
+  assign crc.esc_metric = '0;
+
+  // SURVIVOR-MAP SOURCE
+  // A map answers each leaf. A frozen leaf keeps the list, and an information leaf gives any
+  // list of at most L slots whose parents were live.
+  logic [L_MAX-1:0] live_q;
+  logic in_flight_q;
+  logic flight_frozen_q;
+  logic [2:0] since_map_q;
+  logic [3:0] list_size;
+  logic [3:0] map_count;
+  logic [L_MAX-1:0] map_live;
+
+  always_comb begin
+    list_size = 4'(lsize_value(lsize_q));
+    if (list_size > 4'(L_MAX)) list_size = 4'(L_MAX);
+    map_count = '0;
+    for (int unsigned q = 0; q < L_MAX; q++) map_count += 4'(map_live_free[q]);
+  end
+
+  assign map_live = map_live_free[L_MAX-1:0];
+  assign surv.valid = map_free && in_flight_q && since_map_q >= 3'(MapGap - 1) && !leaf.start;
+  assign surv.info = !flight_frozen_q;
+  assign surv.live = map_live_free;
+  assign surv.parent = map_parent_free;
+  assign surv.bits = map_bits_free;
+
+  always_comb begin
+    if (surv.valid) begin
+      assume (map_live_free[LMax-1:L_MAX] == '0);
+      for (int unsigned q = 0; q < L_MAX; q++) begin
+        if (!map_live[q]) assume (map_parent_free[q] == LMaxLog2'(q) && !map_bits_free[q]);
+      end
+      if (surv.info) begin
+        assume (map_count != '0 && map_count <= list_size);
+        for (int unsigned q = 0; q < L_MAX; q++) begin
+          if (map_live[q]) begin
+            assume (map_parent_free[q] < LMaxLog2'(L_MAX));
+            assume (live_q[map_parent_free[q][SlotWidth-1:0]]);
+          end
+        end
+      end else begin
+        assume (map_live == live_q && map_bits_free == '0);
+        for (int unsigned q = 0; q < L_MAX; q++) assume (map_parent_free[q] == LMaxLog2'(q));
+      end
+    end
+  end
+
+  // The list restarts with the decode start, as the controller's own copy does.
+  always_ff @(posedge clk) begin
+    if (!rst_n) live_q <= '0;
+    else if (dec.start) live_q <= L_MAX'(1);
+    else if (surv.valid) live_q <= map_live;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || leaf.start) begin
+      in_flight_q <= 1'b0;
+      flight_frozen_q <= 1'b0;
+      since_map_q <= '0;
+    end else begin
+      if (since_map_q != '1) since_map_q <= since_map_q + 1'b1;
+      if (leaf.valid) begin
+        in_flight_q <= 1'b1;
+        flight_frozen_q <= leaf.frozen;
+      end else if (surv.valid) begin
+        in_flight_q <= 1'b0;
+        since_map_q <= '0;
+      end
+    end
+  end
+
+  // LLR ARRAY OWNERSHIP
+  // The harness keeps, for every live path and stage, the array that holds the path's data
+  // and whether that array is still intact. A write of an array that another live path still
+  // owns breaks exclusive ownership, and a read must go through the pointer to an intact owner.
+  logic [Stages-1:0][SlotWidth-1:0] llr_ptr[L_MAX];
+  logic [L_MAX-1:0] path_write;
+  logic [L_MAX-1:0] llr_writer;
+  logic [NLog2Width-1:0] write_stage;
+  logic [NLog2Width-1:0] read_stage;
+  logic llr_read;
+  logic info_map;
+  slot_t [L_MAX-1:0] parent;
+  slot_t llr_owner_q[L_MAX][Stages];
+  logic llr_intact_q[L_MAX][Stages];
+  slot_t llr_owner_next[L_MAX][Stages];
+  logic llr_intact_next[L_MAX][Stages];
+
+  assign llr_ptr = u_sc.llr_ptr;
+  assign path_write = u_sc.path_write;
+  assign llr_writer = u_sc.cmp_valid ? path_write : '0;
+  assign write_stage = u_sc.cmp_stage - NLog2Width'(1);
+  assign read_stage = u_sc.op_stage;
+  assign llr_read = (u_sc.start_direct || u_sc.rd_issue) && read_stage < u_sc.n_log2;
+  assign info_map = surv.valid && surv.info;
+
+  always_comb begin
+    for (int unsigned q = 0; q < L_MAX; q++) parent[q] = map_parent_free[q][SlotWidth-1:0];
+  end
+
+  // A map in the cycle of a write gives the new path its parent's data, so the write does
+  // not become the path's own data then.
+  always_comb begin
+    for (int unsigned q = 0; q < L_MAX; q++) begin
+      for (int unsigned s = 0; s < Stages; s++) begin
+        if (info_map && map_live[q]) begin
+          llr_owner_next[q][s]  = llr_owner_q[parent[q]][s];
+          llr_intact_next[q][s] = llr_intact_q[parent[q]][s];
+        end else begin
+          llr_owner_next[q][s]  = llr_owner_q[q][s];
+          llr_intact_next[q][s] = llr_intact_q[q][s];
+        end
+      end
+    end
+    for (int unsigned q = 0; q < L_MAX; q++) begin
+      for (int unsigned s = 0; s < Stages; s++) begin
+        if (llr_writer[q] && !info_map && write_stage == NLog2Width'(s)) begin
+          llr_owner_next[q][s]  = slot_t'(q);
+          llr_intact_next[q][s] = 1'b1;
+        end else if (write_stage == NLog2Width'(s) && llr_writer[llr_owner_next[q][s]]) begin
+          llr_intact_next[q][s] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || leaf.start) begin
+      for (int unsigned q = 0; q < L_MAX; q++) begin
+        for (int unsigned s = 0; s < Stages; s++) begin
+          llr_owner_q[q][s]  <= slot_t'(q);
+          llr_intact_q[q][s] <= 1'b0;
+        end
+      end
+    end else begin
+      llr_owner_q  <= llr_owner_next;
+      llr_intact_q <= llr_intact_next;
+    end
+  end
+
+  logic llr_write_exclusive;
+  logic llr_read_owned;
+  logic leaf_owned;
+
+  always_comb begin
+    llr_write_exclusive = 1'b1;
+    llr_read_owned = 1'b1;
+    leaf_owned = 1'b1;
+    for (int unsigned p = 0; p < L_MAX; p++) begin
+      if (llr_writer[p] && !live_q[p]) llr_write_exclusive = 1'b0;
+      if (live_q[p] && read_stage < NLog2Width'(Stages)) begin
+        if (llr_ptr[p][read_stage] != llr_owner_q[p][read_stage] ||
+            !llr_intact_q[p][read_stage]) begin
+          llr_read_owned = 1'b0;
+        end
+      end
+      if (live_q[p] && (llr_owner_q[p][0] != slot_t'(p) || !llr_intact_q[p][0])) begin
+        leaf_owned = 1'b0;
+      end
+      for (int unsigned s = 0; s < Stages; s++) begin
+        if (live_q[p] && !llr_writer[p] && write_stage == NLog2Width'(s) &&
+            llr_writer[llr_owner_q[p][s]] && llr_intact_q[p][s]) begin
+          llr_write_exclusive = 1'b0;
+        end
+      end
+    end
+  end
+
+  // PARTIAL-SUM OWNERSHIP
+  // A commit gives every path of the new list its source row, then its own array at the
+  // commit stage.
+  logic [Stages-1:0][SlotWidth-1:0] ps_ptr[L_MAX];
+  logic [Stages-1:0][SlotWidth-1:0] ps_src[L_MAX];
+  logic [L_MAX-1:0] commit_live;
+  logic [L_MAX-1:0] next_live;
+  logic [L_MAX-1:0] ps_writer;
+  logic [NLog2Width-1:0] commit_stage;
+  logic [NLog2Width-1:0] ps_read_stage;
+  slot_t [L_MAX-1:0] source;
+  slot_t ps_owner_q[L_MAX][Stages];
+  logic ps_intact_q[L_MAX][Stages];
+  slot_t ps_owner_next[L_MAX][Stages];
+  logic ps_intact_next[L_MAX][Stages];
+
+  assign ps_ptr = u_psum.ptr_row;
+  assign ps_src = u_psum.src_row;
+  assign commit_live = u_psum.commit_live;
+  assign next_live = ps.commit_info ? map_live : live_q;
+  assign ps_writer = ps.commit && ps.commit_write ? commit_live : '0;
+  assign commit_stage = ps.commit_stage;
+  assign ps_read_stage = ps.rd_stage;
+
+  always_comb begin
+    for (int unsigned q = 0; q < L_MAX; q++) begin
+      source[q] = ps.commit_info ? parent[q] : slot_t'(q);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned q = 0; q < L_MAX; q++) begin
+      for (int unsigned k = 0; k < Stages; k++) begin
+        if (ps.commit && next_live[q]) begin
+          ps_owner_next[q][k]  = ps_owner_q[source[q]][k];
+          ps_intact_next[q][k] = ps_intact_q[source[q]][k];
+        end else begin
+          ps_owner_next[q][k]  = ps_owner_q[q][k];
+          ps_intact_next[q][k] = ps_intact_q[q][k];
+        end
+      end
+    end
+    for (int unsigned q = 0; q < L_MAX; q++) begin
+      for (int unsigned k = 0; k < Stages; k++) begin
+        if (ps.commit && ps.commit_write && next_live[q] && commit_stage == NLog2Width'(k)) begin
+          ps_owner_next[q][k]  = slot_t'(q);
+          ps_intact_next[q][k] = ps_writer[q];
+        end else if (commit_stage == NLog2Width'(k) && ps_writer[ps_owner_next[q][k]]) begin
+          ps_intact_next[q][k] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ps.start) begin
+      for (int unsigned q = 0; q < L_MAX; q++) begin
+        for (int unsigned k = 0; k < Stages; k++) begin
+          ps_owner_q[q][k]  <= slot_t'(q);
+          ps_intact_q[q][k] <= 1'b0;
+        end
+      end
+    end else begin
+      ps_owner_q  <= ps_owner_next;
+      ps_intact_q <= ps_intact_next;
+    end
+  end
+
+  logic ps_write_exclusive;
+  logic ps_commit_owned;
+  logic ps_read_owned;
+
+  always_comb begin
+    slot_t owner;
+    ps_write_exclusive = 1'b1;
+    ps_commit_owned = 1'b1;
+    ps_read_owned = 1'b1;
+    if (ps.commit && ps.commit_write && commit_live != next_live) ps_write_exclusive = 1'b0;
+    for (int unsigned q = 0; q < L_MAX; q++) begin
+      for (int unsigned k = 0; k < Stages; k++) begin
+        owner = ps_owner_q[source[q]][k];
+        if (ps.commit_write && next_live[q] && k < commit_stage) begin
+          if (ps_src[q][k] != owner || !ps_intact_q[source[q]][k]) ps_commit_owned = 1'b0;
+        end
+      end
+      if (live_q[q] && ps_read_stage < NLog2Width'(Stages)) begin
+        if (ps_ptr[q][ps_read_stage] != ps_owner_q[q][ps_read_stage] ||
+            !ps_intact_q[q][ps_read_stage]) begin
+          ps_read_owned = 1'b0;
+        end
+      end
+    end
+  end
+
+  // EXCLUSIVE OWNERSHIP
+  always_comb begin
+    if (rst_n) begin
+      a_llr_write_exclusive : assert (llr_write_exclusive);
+      if (llr_read) a_llr_read_owned : assert (llr_read_owned);
+      if (leaf.valid) a_leaf_owned : assert (leaf_owned);
+      a_ps_write_exclusive : assert (ps_write_exclusive);
+      if (ps.commit && ps.commit_write)
+        a_ps_write_stage : assert (commit_stage < NLog2Width'(Stages));
+      if (ps.commit) a_ps_commit_owned : assert (ps_commit_owned);
+      if (ps.rd_en) a_ps_read_owned : assert (ps_read_owned);
+    end
+  end
+
+  // REACH
+  logic [3:0] forks_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) forks_q <= '0;
+    else if (surv.valid && surv.info && map_count > 4'd1 && forks_q != '1)
+      forks_q <= forks_q + 1'b1;
+  end
+
+  logic llr_shared_read;
+  logic ps_shared_chain;
+
+  always_comb begin
+    llr_shared_read = 1'b0;
+    ps_shared_chain = 1'b0;
+    for (int unsigned p = 0; p < L_MAX; p++) begin
+      if (llr_read && live_q[p] && llr_ptr[p][read_stage] != slot_t'(p)) llr_shared_read = 1'b1;
+      for (int unsigned k = 0; k < Stages; k++) begin
+        if (ps.commit && ps.commit_write && next_live[p] && k < commit_stage &&
+            ps_src[p][k] != slot_t'(p)) begin
+          ps_shared_chain = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_second_fork : cover (forks_q == 4'd2 && ps.rd_en);
+      c_llr_shared_read : cover (llr_shared_read && live_q[L_MAX-1]);
+      c_ps_shared_chain : cover (ps_shared_chain && live_q[L_MAX-1]);
+      c_done : cover (dec.done);
+    end
+  end
+
+endmodule

@@ -1,0 +1,13 @@
+atl_pkg.sv
+atl_slot_if.sv
+atl_axi_rd_if.sv
+atl_job_if.sv
+atl_dec_if.sv
+atl_res_if.sv
+atl_evt_if.sv
+atl_esc_if.sv
+atl_pwr_if.sv
+atl_sched_pkg.sv
+atl_sched_fetch.sv
+atl_sched.sv
+atl_formal_sched.sv

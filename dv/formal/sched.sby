@@ -1,0 +1,42 @@
+[tasks]
+safe
+safe_two
+live
+reach
+
+[options]
+safe: mode bmc
+safe: depth 20
+safe_two: mode bmc
+safe_two: depth 22
+live: mode bmc
+live: depth 32
+reach: mode cover
+reach: depth 24
+timeout 2400
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+safe: read_slang --top atl_formal_sched -G TableCountMax=4 -G Fair=0 -f atl_formal_sched.f
+live: read_slang --top atl_formal_sched -G TableCountMax=2 -G Fair=1 -G StallMax=0 -G GapCyclesMax=24 -f atl_formal_sched.f
+safe_two: read_slang --top atl_formal_sched -G TableCountMax=2 -G Fair=0 -f atl_formal_sched.f
+reach: read_slang --top atl_formal_sched -G TableCountMax=4 -G Fair=0 -f atl_formal_sched.f
+prep -top atl_formal_sched
+
+[files]
+atl_formal_sched.f
+../../rtl/pkg/atl_pkg.sv
+../../rtl/if/atl_slot_if.sv
+../../rtl/if/atl_axi_rd_if.sv
+../../rtl/if/atl_job_if.sv
+../../rtl/if/atl_dec_if.sv
+../../rtl/if/atl_res_if.sv
+../../rtl/if/atl_evt_if.sv
+../../rtl/if/atl_esc_if.sv
+../../rtl/if/atl_pwr_if.sv
+../../rtl/sched/atl_sched_pkg.sv
+../../rtl/sched/atl_sched_fetch.sv
+../../rtl/sched/atl_sched.sv
+atl_formal_sched.sv

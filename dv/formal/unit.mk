@@ -1,0 +1,23 @@
+# FORMAL
+# One sby task per proof, each in its own folder. Two proofs run at a time with make -j2.
+FORMAL_BUILD := $(abspath $(BUILD))/formal
+FORMAL_DIR := $(abspath dv/formal)
+FORMAL_PROOFS := sched-safe sched-safe_two sched-live sched-reach \
+  core-prove_l4_n32 core-prove_l2_n64 core-bmc_l4_n32 core-bmc_l2_n64 core-reach
+FORMAL_RUNS := $(addprefix formal-,$(FORMAL_PROOFS))
+SBY ?= sby
+
+.PHONY: formal $(FORMAL_RUNS)
+
+formal: $(FORMAL_RUNS)
+
+# Only a PASS status passes. FAIL, UNKNOWN, TIMEOUT and ERROR all fail the target.
+# TMPDIR is set short because abc can hang under a long one.
+$(FORMAL_RUNS): formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@proof=$*; file=$${proof%%-*}; task=$${proof#*-}; \
+	cd $(FORMAL_DIR) && TMPDIR=/tmp $(SBY) -f -d $(FORMAL_BUILD)/$$proof $$file.sby $$task \
+	  > $(FORMAL_BUILD)/$$proof.log 2>&1; \
+	status=$$(cut -d' ' -f1 $(FORMAL_BUILD)/$$proof/status 2>/dev/null); \
+	echo "$${status:-ERROR} $$proof ($$(cut -d' ' -f3 $(FORMAL_BUILD)/$$proof/status 2>/dev/null) s)"; \
+	test "$$status" = PASS
