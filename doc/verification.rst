@@ -91,8 +91,20 @@ Formal
 ------
 
 SymbiYosys proves at small sizes that the scheduler gives exactly one record per entry and
-that no live path writes a path memory another live path owns. Each property is also a
-concurrent assertion in the unit's bound checker. ``make formal`` runs the proofs.
+that no live path writes a path memory another live path owns. ``make formal`` runs the
+proofs:
+
+- Scheduler safety with at most four entries, bounded at depth 20, and with at most two
+  entries at depth 22. Liveness (a descriptor, record or release at least every 24 cycles
+  while a slot is busy) with two entries and prompt responders, bounded at depth 32.
+- Core ownership at L_MAX = 4, N_MAX = 32 and L_MAX = 2, N_MAX = 64. Exclusive writes of
+  LLR and partial-sum arrays and leaf ownership are proved unbounded with PDR. Reads of
+  intact data and partial-sum commits are bounded at depth 36 and 48.
+
+The harness tracks which array holds each path's data from the survivor maps and write
+strobes, not from the pointer rows. The unit checkers carry most properties as concurrent
+assertions. The twins of scheduler progress, core leaf ownership and partial-sum write
+exclusivity are in ``dv/formal`` and are not yet in the checkers.
 
 Not yet covered
 ---------------
@@ -101,4 +113,7 @@ Not yet covered
 - The energy figures and the escalation share need the fast nodes and the final
   early-termination accounting, and are not measured.
 - Merging, the found map and the early stop are checked in the model, but the design does
-  not build them yet.
+  not build them yet. The model's tests include the review case in which an AL 8 DCI also
+  decodes at AL 16: the AL 16 job marks only CCEs 0 to 7 found, and an AL 4 DCI on CCEs 12
+  to 15 is still decoded. ``test-top-multi`` runs such slots against the design and fails
+  until these features exist.

@@ -216,7 +216,11 @@ def run_one(row, build_root, timeout, equivalent):
         lines = handle.readlines()
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return "line-gone"
+        # Edits above a row move its line; the nearest copy of the old text is the row's line
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if not matches:
+            return "line-gone"
+        number = min(matches, key=lambda match: abs(match - number))
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:

@@ -79,7 +79,8 @@ metrics). sionna was not installed, to keep CI light.
 | Decode alone, N = 512, K = 164, L = 8 | | 2,559 to 2,563 cycles | `make test-core` |
 | Fork at L = 2, 4, 8 | at most 5 cycles at L = 8 | 3, 4, 5 cycles | `make test-path` |
 | Construction cache miss | about 100 cycles | 45 cycles | `make test-cons` |
-| Bit-exact against the model, single candidates | | 200 slots per CI run, every record equal | `make test-top-bitexact` |
+| Bit-exact against the model, single candidates | 2,000 codewords | 2,000 slots (every AL, A from 12 to 140) with every record equal; 200 per CI run | `make test-top-bitexact TB_COUNT=2000` |
+| Scheduler records and path-memory ownership | proved | 9 of 9 proofs pass, bounds in `dv/formal/*.sby` | `make formal` |
 | Core against the model | | 152 decodes per CI run, 548 in the full set, every fork equal | `make test-core` |
 | BLER at the float peer's 1e-2 SNR, A = 40, AL 1 | at most 1.5e-2 | 1.28e-2 | `make accuracy` |
 | Same, A = 40, AL 4 | at most 1.5e-2 | 1.18e-2 | `make accuracy` |
@@ -109,9 +110,13 @@ These runs used unit wrappers outside the repository and are not yet a make targ
   `pi_en` feedthrough of `atl_crc` misses by 68 ps. Both inputs come from flops in the block,
   so the figures do not carry over directly. The g loop through the partial-sum read at
   L_MAX = 8 is estimated near +200 ps but was not timed.
-- Coverage and the formal proofs are not part of CI yet.
+- Coverage is not measured. `make formal` (about 28 minutes) is not part of the per-landing
+  CI. Its scheduler proofs are bounded at depth 20 to 32 with at most four entries, and
+  three of its properties (write ownership and leaf ownership in the core, progress in the
+  scheduler) have simulation twins in `dv/formal` that the unit checkers have not absorbed.
+  The sc and partial-sum twins have not been run in simulation.
 - Two mutants are waived as unobservable reset values (rows 12 and 15 of
-  `dv/mutants.tsv`), and three are proved equivalent with eqy during `make mutants`.
+  `dv/mutants.tsv`), and four are proved equivalent with eqy during `make mutants`.
 - The slot start reaches the gated scheduler only because `atl_pwr` keeps its clock on for
   the cycle after an APB access. A change that delays the start by more than one cycle would
   lose it.
