@@ -200,7 +200,7 @@ def prove_equivalent(row, module, copy):
         handle.write("\n[gate]\n" + EQY_READ.format(macro_lib=macro_lib, file_list=gate_list, module=module))
         handle.write("\n[strategy simple]\nuse sat\ndepth 5\n")
     result = subprocess.run(
-        ["eqy", "-f", "-j", "4", "-d", os.path.join(copy, "eqy"), config],
+        ["eqy", "-f", "-j", "6", "-d", os.path.join(copy, "eqy"), config],
         capture_output=True,
         text=True,
         env=dict(os.environ, TMPDIR="/tmp"),
