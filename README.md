@@ -124,5 +124,6 @@ These runs used unit wrappers outside the repository and are not yet a make targ
 - The model's `sat4095` core mode does not reach a metric of 4095 with real PDCCH codes.
   `dv/unit/core/core_corners.py` reaches it with a non-standard frozen set, decoded by the
   model.
-- A full CI run takes longer than the ten minutes aimed at, mostly in the top-level
-  testbench build and the mutants.
+- A full `.ci/run` took 33 minutes on eight cores against the ten minutes aimed at, mostly
+  in the top-level testbench build (one generated C++ file of 10 MB) and the mutants (the
+  eqy proof of row 30 alone takes about 18 minutes).
