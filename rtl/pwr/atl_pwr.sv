@@ -59,6 +59,7 @@ module atl_pwr
 
   logic [UNIT_COUNT-1:0] wake_now;
   logic [UNIT_COUNT-1:0] wake_q;
+  logic [UNIT_COUNT-1:0] wake;
 
   assign wake_now[UNIT_LLRBUF] = !rst_n || pwr.llrbuf_busy || pwr.stream_valid || apb_wake
       || pwr.sched_busy || pwr.rrec_busy;
@@ -77,12 +78,13 @@ module atl_pwr
     else wake_q <= wake_now;
   end
 
-  assign pwr.llrbuf_en = wake_now[UNIT_LLRBUF] || wake_q[UNIT_LLRBUF];
-  assign pwr.sched_en = wake_now[UNIT_SCHED] || wake_q[UNIT_SCHED];
-  assign pwr.rrec_en = wake_now[UNIT_RREC] || wake_q[UNIT_RREC];
-  assign pwr.cons_en = wake_now[UNIT_CONS] || wake_q[UNIT_CONS];
-  assign pwr.core_en = wake_now[UNIT_CORE] || wake_q[UNIT_CORE];
-  assign pwr.out_en = wake_now[UNIT_OUT] || wake_q[UNIT_OUT];
+  assign wake = wake_now | wake_q;
+  assign pwr.llrbuf_en = wake[UNIT_LLRBUF];
+  assign pwr.sched_en = wake[UNIT_SCHED];
+  assign pwr.rrec_en = wake[UNIT_RREC];
+  assign pwr.cons_en = wake[UNIT_CONS];
+  assign pwr.core_en = wake[UNIT_CORE];
+  assign pwr.out_en = wake[UNIT_OUT];
 
   assign path_count = (LMaxLog2 + 1)'(lsize_value(pwr.core_lsize));
 
