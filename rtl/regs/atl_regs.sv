@@ -152,9 +152,9 @@ module atl_regs
   logic [31:0] ns_q[NsWords];
   logic [CounterWidth-1:0] counter_q[CounterNum];
   slot_ctx_t [CtxNum-1:0] ctx_q;
-  logic start_q;
-  logic start_ctx_q;
-  logic start_half_q;
+  logic [CtxNum-1:0] start_pending_q;
+  logic [CtxNum-1:0] start_shown;
+  logic start_older_q;  // context of the first of two waiting starts
   logic [SeqWidth-1:0] seq_q;
   logic [6:0] level_q;
   logic pop_q;
@@ -261,8 +261,8 @@ module atl_regs
   assign start_half = ns_q[NsSlotCfg][0];
   assign table_count = ns_q[NsTableCount][7:0];
 
-  // A release in this cycle frees its context and half for the start. The start of the last
-  // cycle is counted as taken in case the scheduler or store has not shown it yet.
+  // A release in this cycle frees its context and half for the start. A start still waiting
+  // for the scheduler holds its context and half.
   always_comb begin
     ctx_released = '0;
     half_released = '0;
@@ -272,12 +272,14 @@ module atl_regs
       ctx_released[slot.release_ctx] = 1'b1;
       half_released[ctx_q[slot.release_ctx].half] = 1'b1;
     end
-    if (start_q) begin
-      ctx_taken[start_ctx_q]   = 1'b1;
-      half_taken[start_half_q] = 1'b1;
-    end
     ctx_taken  = ctx_taken & ~ctx_released;
     half_taken = half_taken & ~half_released;
+    for (int c = 0; c < CtxNum; c++) begin
+      if (start_pending_q[c]) begin
+        ctx_taken[c] = 1'b1;
+        half_taken[ctx_q[c].half] = 1'b1;
+      end
+    end
   end
 
   assign half_refused = start_request && half_taken[start_half];
@@ -314,27 +316,40 @@ module atl_regs
     ctx_next.seq = seq_q + 1'b1;
   end
 
+  // The start is held until the scheduler shows its context busy, so it never depends on the
+  // scheduler clock running in any given cycle. The older of two waiting starts goes first.
+  logic [CtxNum-1:0] start_taken;
+  logic [CtxNum-1:0] start_pending_next;
+
+  always_comb begin
+    start_taken = '0;
+    for (int c = 0; c < CtxNum; c++) begin
+      start_taken[c] = slot.ctx_busy[c] && !(slot.release_valid && slot.release_ctx == 1'(c));
+    end
+    start_pending_next = start_pending_q & ~start_taken;
+    if (start_accept) start_pending_next[start_ctx] = 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ctx_q <= '0;
-      start_q <= 1'b0;
-      start_ctx_q <= 1'b0;
-      start_half_q <= 1'b0;
+      start_pending_q <= '0;
+      start_older_q <= 1'b0;
       seq_q <= '0;
     end else begin
-      start_q <= start_accept;
+      start_pending_q <= start_pending_next;
+      if (start_pending_next != '1) start_older_q <= start_pending_next[1];
       if (start_accept) begin
         ctx_q[start_ctx] <= ctx_next;
-        start_ctx_q <= start_ctx;
-        start_half_q <= start_half;
         seq_q <= seq_q + 1'b1;
       end
     end
   end
 
-  assign slot.start = start_q;
-  assign slot.start_ctx = start_ctx_q;
-  assign slot.start_half = start_half_q;
+  assign start_shown = start_pending_q & ~slot.ctx_busy;
+  assign slot.start = start_shown != '0;
+  assign slot.start_ctx = start_shown == '1 ? start_older_q : start_shown[1];
+  assign slot.start_half = ctx_q[slot.start_ctx].half;
   assign slot.ctx = ctx_q;
 
   // NEXT-SLOT REGISTERS

@@ -45,11 +45,25 @@ module atl_regs_chk
   a_start_free_context :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !ctx_busy[start_ctx]);
 
-  a_start_open_half :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> !half_sealed[start_half]);
+  // A start is shown until the scheduler takes it, and its half is sealed only then.
+  logic start_q;
+  logic start_ctx_q;
+  logic start_again;
 
-  a_start_single :
-  assert property (@(posedge clk) disable iff (!rst_n) start |=> !start);
+  always_ff @(posedge clk) begin
+    start_q <= start && rst_n;
+    start_ctx_q <= start_ctx;
+  end
+
+  assign start_again = start_q && start_ctx_q == start_ctx;
+
+  a_start_open_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start && !start_again |-> !half_sealed[start_half]);
+
+  a_start_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |=> start && start_ctx == $past(start_ctx) || ctx_busy[$past(start_ctx)]);
 
   a_start_count :
   assert property (@(posedge clk) disable iff (!rst_n)
