@@ -29,6 +29,9 @@ rtl/regs/atl_regs.sv
 rtl/llrbuf/atl_llrbuf.sv
 rtl/sched/atl_sched_pkg.sv
 rtl/sched/atl_sched_fetch.sv
+rtl/sched/atl_sched_table.sv
+rtl/sched/atl_sched_report.sv
+rtl/sched/atl_sched_dec.sv
 rtl/sched/atl_sched.sv
 rtl/rrec/atl_rrec_fill.sv
 rtl/rrec/atl_rrec.sv

@@ -16,4 +16,5 @@ interface atl_llr_rd_if;
 
   modport llrbuf(input req, half, addr, output rvalid, rdata, written);
   modport rrec(output req, half, addr, input rvalid, rdata, written);
+  modport sched(input written);
 endinterface

@@ -14,19 +14,10 @@ module atl_sched
     atl_evt_if.sched      evt,
     atl_esc_if.sched      esc,
     atl_pwr_if.sched      pwr,
+    atl_llr_rd_if.sched   llr,
 
     output logic drained  // nothing in flight, for the Q-channel drain
 );
-
-  localparam int unsigned CountWidth = 7;
-
-  typedef enum logic [2:0] {
-    DEC_START,
-    DEC_RUN,
-    DEC_WAIT,
-    DEC_DECIDE,
-    DEC_REPORT
-  } dec_state_e;
 
   // SLOT CONTEXTS
   logic [CtxNum-1:0] busy_q;
@@ -34,7 +25,7 @@ module atl_sched
   /* verilator lint_off UNUSEDSIGNAL */  // the table address and budget are used by the fetch unit
   slot_ctx_t head_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [CountWidth-1:0] record_count_q;
+  logic [EntryWidth:0] record_count;
   logic all_recorded;
   logic release_q;
   logic release_ctx_q;
@@ -44,17 +35,28 @@ module atl_sched
   logic release_fire;
 
   assign head_ctx = slot.ctx[head_q];
-  assign all_recorded = record_count_q == head_ctx.table_count;
+  assign all_recorded = record_count == head_ctx.table_count;
 
-  // FETCH
+  // FETCH AND MERGE
+  logic entry_valid;
+  logic entry_ctx;
+  entry_t entry;
+  cand_t entry_data;
   cand_t table_data;
+  job_sum_t table_job;
   entry_t table_next;
   logic [ListNum-1:0] list_filled;
   entry_t [ListNum-1:0] list_head;
   entry_t [ListNum-1:0] list_tail;
   logic [CtxNum-1:0] fetched;
+  logic [CtxNum-1:0] merging;
+  logic [CtxNum-1:0] merged;
   logic fetch_idle;
   entry_t dispatch_entry;
+  entry_t member;
+  entry_t member_next;
+  logic member_last;
+  rnti_mask_t member_mask;
 
   atl_sched_fetch u_fetch (
       .clk(clk),
@@ -66,18 +68,43 @@ module atl_sched
       .start(slot.start),
       .start_ctx(slot.start_ctx),
       .hold(pwr.hold),
-      .read_ctx(head_q),
-      .read_entry(dispatch_entry),
-      .read_data(table_data),
-      .read_next(table_next),
-      .list_filled(list_filled),
-      .list_head(list_head),
-      .list_tail(list_tail),
+      .entry_valid(entry_valid),
+      .entry_ctx(entry_ctx),
+      .entry(entry),
+      .entry_data(entry_data),
       .fetched(fetched),
       .idle(fetch_idle),
       .desc_err(evt.desc_err),
       .invalid(evt.invalid)
   );
+
+  atl_sched_table u_table (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx(slot.ctx),
+      .start(slot.start),
+      .start_ctx(slot.start_ctx),
+      .entry_valid(entry_valid),
+      .entry_ctx(entry_ctx),
+      .entry(entry),
+      .entry_data(entry_data),
+      .read_ctx(head_q),
+      .read_entry(dispatch_entry),
+      .read_data(table_data),
+      .read_job(table_job),
+      .read_next(table_next),
+      .list_filled(list_filled),
+      .list_head(list_head),
+      .list_tail(list_tail),
+      .member(member),
+      .member_next(member_next),
+      .member_last(member_last),
+      .member_mask(member_mask),
+      .merging(merging)
+  );
+
+  // A slot is merged once its last descriptor has left the link stage.
+  assign merged = fetched & ~merging;
 
   // BUDGET
   logic [CtxNum-1:0][BudgetWidth-1:0] elapsed_q;
@@ -92,7 +119,7 @@ module atl_sched
     logic settled;
 
     assign next_elapsed = elapsed_q[c] + 1'b1;
-    assign settled = head_q == 1'(c) && fetched[c] && all_recorded;
+    assign settled = head_q == 1'(c) && merged[c] && all_recorded;
     assign expire_now[c] = busy_q[c] && !expired_q[c] && !settled &&
         slot.ctx[c].budget != '0 && next_elapsed >= slot.ctx[c].budget;
 
@@ -110,38 +137,90 @@ module atl_sched
     end
   end
 
-  // DISPATCH
-  // The lists are walked once the whole table is in: bad entries, then AL 16 down to AL 1.
-  list_t  list_q;
-  entry_t list_entry_q;
-  logic   list_at_head_q;
-  logic   list_active;
-  list_t  list_index;
-  logic   list_last;
-  logic   dispatch_step;
-  logic   cand_valid_q;
-  cand_t  cand_q;
-  entry_t cand_entry_q;
-  logic   cand_good;
-  logic   cand_to_prep;
-  logic   cand_to_record;
-  logic   dispatch_load;
+  // REPORT
+  logic report_load;
+  logic report_ready;
+  logic report_done;
+  logic report_idle;
+  entry_t report_entry;
+  status_e report_status;
+  logic report_decoded;
+  a_t report_a;
+  lsize_e report_lsize;
+  logic report_escalated;
+  logic [CyclesWidth-1:0] report_cycles;
+  metric_t report_metric;
+  rnti_idx_t report_rnti_idx;
 
-  logic   prep_valid_q;
-  logic   hold;
+  // DISPATCH
+  // The lists are walked once the whole table is merged: bad entries, then AL 16 down to AL 1.
+  list_t list_q;
+  entry_t list_entry_q;
+  logic list_at_head_q;
+  logic list_active;
+  list_t list_index;
+  logic list_last;
+  logic dispatch_step;
+  logic cand_valid_q;
+  cand_t cand_q;
+  job_sum_t cand_job_q;
+  logic [StoreCces-1:0] cand_cces_q;
+  entry_t cand_entry_q;
+  logic cand_missing;
+  logic cand_blocked;
+  logic cand_fixed;
+  logic cand_to_prep;
+  logic cand_to_report;
+  logic dispatch_load;
+  logic earlier_open;
+  status_e cand_status;
+
+  logic prep_valid_q;
+  logic prep_dead;
+  logic dec_valid;
+  logic dec_open;
+  logic dec_chan_half;
+  logic [CacheIdxWidth-1:0] dec_cons_entry;
+  logic [StoreCces-1:0] found;
+  logic stopped;
+  logic hold;
 
   assign hold = pwr.hold;
-  assign cand_good = !cand_q.bad && !head_expired;
-  assign cand_to_prep = cand_valid_q && cand_good && !prep_valid_q && !hold;
 
   assign list_active = list_q < list_t'(ListNum);
   assign list_index = list_active ? list_q : '0;
   assign dispatch_entry = list_at_head_q ? list_head[list_index] : list_entry_q;
   assign list_last = dispatch_entry == list_tail[list_index];
 
-  assign dispatch_step = busy_q[head_q] && fetched[head_q] && !release_q && !hold &&
-      list_active && (!cand_valid_q || cand_to_prep || cand_to_record);
+  assign dispatch_step = busy_q[head_q] && merged[head_q] && !release_q && !hold && list_active &&
+      (!cand_valid_q || cand_to_prep || cand_to_report);
   assign dispatch_load = dispatch_step && list_filled[list_index];
+
+  // A job overlapping the found map, or meeting a stopped slot, is skipped only when every
+  // earlier job is decided, because an earlier job may still turn into a budget stop.
+  assign earlier_open = prep_valid_q && !prep_dead || dec_open;
+  assign cand_missing = (cand_cces_q & ~llr.written[head_ctx.half]) != '0;
+  assign cand_blocked = (cand_cces_q & found) != '0 || stopped;
+
+  always_comb begin
+    cand_fixed = 1'b1;
+    cand_status = ST_SKIPPED;
+    case (cand_state(
+        cand_q
+    ))
+      CAND_INVALID: cand_status = ST_INVALID;
+      CAND_DESC_ERROR: cand_status = ST_DESC_ERROR;
+      default: begin
+        if (cand_missing) cand_status = ST_LLR_MISSING;
+        else if (head_expired) cand_status = ST_BUDGET;
+        else if (cand_blocked) cand_fixed = !earlier_open;
+        else cand_fixed = 1'b0;
+      end
+    endcase
+  end
+
+  assign cand_to_prep = cand_valid_q && !cand_q.bad && !cand_missing && !head_expired &&
+      !cand_blocked && !prep_valid_q && !hold;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -154,7 +233,7 @@ module atl_sched
       if (dispatch_load) begin
         cand_valid_q <= 1'b1;
         cand_entry_q <= dispatch_entry;
-      end else if (cand_to_prep || cand_to_record) begin
+      end else if (cand_to_prep || cand_to_report) begin
         cand_valid_q <= 1'b0;
       end
 
@@ -176,50 +255,55 @@ module atl_sched
   end
 
   always_ff @(posedge clk) begin
-    if (dispatch_load) cand_q <= table_data;
+    if (dispatch_load) begin
+      cand_q <= table_data;
+      cand_job_q <= table_job;
+      cand_cces_q <= cce_window(head_ctx.coreset[table_data.coreset].store_base +
+                                table_data.first_cce, table_data.al);
+    end
   end
 
   // PREPARE
   job_t prep_job_q;
   logic prep_starts_2_q;
+  logic [StoreCces-1:0] prep_cces_q;
   logic rrec_req_q;
   logic rrec_wait_q;
   logic cons_req_q;
   logic cons_wait_q;
   logic prep_missing_q;
   logic prep_budget_q;
-  logic prep_recorded_q;
+  logic prep_skipped_q;
+  logic prep_reported_q;
   logic prep_cons_have_q;
   logic [CacheIdxWidth-1:0] prep_cons_entry_q;
   logic prep_running;
-  logic prep_dead;
+  logic prep_turn;
+  logic prep_blocked;
+  logic prep_skip;
   logic prep_kill;
   logic prep_to_dec;
-  logic prep_to_record;
+  logic prep_to_report;
   logic prep_free;
-  logic dec_valid_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // the decoder takes only part of the job
-  job_t dec_job_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   job_t cand_job;
-  lsize_e cand_lsize;
 
   assign prep_running = rrec_req_q || rrec_wait_q || cons_req_q || cons_wait_q;
-  assign prep_dead = prep_missing_q || prep_budget_q;
+  assign prep_dead = prep_missing_q || prep_budget_q || prep_skipped_q;
   assign prep_kill = prep_valid_q && !prep_dead && head_expired;
-  assign prep_to_dec = prep_valid_q && !prep_running && !prep_dead && !head_expired && !dec_valid_q;
+  assign prep_turn = prep_valid_q && !prep_running && !prep_dead && !head_expired && !dec_valid;
+  assign prep_blocked = (prep_cces_q & found) != '0 || stopped;
+  assign prep_skip = prep_turn && prep_blocked;
+  assign prep_to_dec = prep_turn && !prep_blocked;
   assign prep_free = prep_valid_q && !prep_running && prep_dead &&
-      (prep_recorded_q || prep_to_record);
+      (prep_reported_q || prep_to_report);
 
-  // Job fields from the table entry
+  // Job fields from the first entry and the job summary
   always_comb begin
-    cand_lsize = head_ctx.ss_lsize[cand_q.ss];
-    if (cand_lsize == LSIZE_8_RSVD) cand_lsize = LSIZE_8;
     cand_job.entry = cand_entry_q;
     cand_job.ctx = head_q;
     cand_job.half = head_ctx.half;
     // Preparation writes the channel half that the decoding job does not read.
-    cand_job.chan_half = dec_valid_q ? !dec_job_q.chan_half : 1'b0;
+    cand_job.chan_half = dec_valid ? !dec_chan_half : 1'b0;
     cand_job.coreset = cand_q.coreset;
     cand_job.first_cce = cand_q.first_cce;
     cand_job.al = al_e'(cand_q.al);
@@ -228,8 +312,8 @@ module atl_sched
     cand_job.e = al_to_e(al_e'(cand_q.al));
     cand_job.rm = rm_params(cand_job.k, cand_job.e);
     cand_job.c_init = cand_q.c_init;
-    cand_job.rnti_mask = cand_q.rnti_mask;
-    cand_job.lsize = cand_lsize;
+    cand_job.rnti_mask = cand_job_q.rnti_mask;
+    cand_job.lsize = cand_job_q.lsize;
   end
 
   always_ff @(posedge clk) begin
@@ -241,7 +325,8 @@ module atl_sched
       cons_wait_q <= 1'b0;
       prep_missing_q <= 1'b0;
       prep_budget_q <= 1'b0;
-      prep_recorded_q <= 1'b0;
+      prep_skipped_q <= 1'b0;
+      prep_reported_q <= 1'b0;
       prep_cons_have_q <= 1'b0;
       prep_cons_entry_q <= '0;
       prep_starts_2_q <= 1'b0;
@@ -251,9 +336,10 @@ module atl_sched
       cons_req_q <= 1'b1;
       prep_missing_q <= 1'b0;
       prep_budget_q <= 1'b0;
-      prep_recorded_q <= 1'b0;
+      prep_skipped_q <= 1'b0;
+      prep_reported_q <= 1'b0;
       prep_cons_have_q <= 1'b0;
-      prep_starts_2_q <= cand_lsize == LSIZE_2;
+      prep_starts_2_q <= cand_job_q.starts_at_2;
     end else if (prep_kill) begin
       // Budget ran out: drop the preparation, the done pulses of this cycle included.
       rrec_req_q <= 1'b0;
@@ -280,7 +366,8 @@ module atl_sched
         prep_cons_have_q <= 1'b1;
         prep_cons_entry_q <= job.cons_entry;
       end
-      if (prep_to_record) prep_recorded_q <= 1'b1;
+      if (prep_skip) prep_skipped_q <= 1'b1;
+      if (prep_to_report) prep_reported_q <= 1'b1;
       if (prep_to_dec || prep_free) begin
         prep_valid_q <= 1'b0;
         prep_cons_have_q <= 1'b0;
@@ -289,7 +376,10 @@ module atl_sched
   end
 
   always_ff @(posedge clk) begin
-    if (cand_to_prep) prep_job_q <= cand_job;
+    if (cand_to_prep) begin
+      prep_job_q  <= cand_job;
+      prep_cces_q <= cand_cces_q;
+    end
   end
 
   assign job.job = prep_job_q;
@@ -298,249 +388,138 @@ module atl_sched
   assign job.cancel = prep_kill && prep_running;
 
   // DECODE
-  dec_state_e dec_state_q;
-  logic dec_starts_2_q;
-  logic [CacheIdxWidth-1:0] dec_cons_entry_q;
-  logic dec_escalated_q;
-  logic dec_started_q;
-  logic [CyclesWidth-1:0] dec_cycles_q;
-  logic [CyclesWidth-1:0] res_cycles_q;
-  status_e dec_status_q;
-  logic res_found_q;
-  logic res_aborted_q;
-  rnti_idx_t res_rnti_idx_q;
-  payload_t res_payload_q;
-  metric_t res_metric_q;
-  logic res_esc_valid_q;
-  metric_t res_esc_metric_q;
-  logic dec_start;
-  logic dec_to_record;
-  logic escalate_now;
-  lsize_e job_lsize;
+  logic dec_report_req;
+  logic dec_to_report;
+  entry_t dec_entry;
+  status_e dec_status;
+  logic dec_decoded;
+  a_t dec_a;
+  lsize_e dec_lsize;
+  logic dec_escalated;
+  logic [CyclesWidth-1:0] dec_cycles;
+  metric_t dec_metric;
+  rnti_idx_t dec_rnti_idx;
+  payload_t dec_payload;
 
-  assign dec_start = dec_valid_q && dec_state_q == DEC_START && !head_expired && dec.ready;
-  assign escalate_now = dec_state_q == DEC_DECIDE && !res_found_q && !res_aborted_q &&
-      !dec_escalated_q && dec_job_q.lsize != LSIZE_8 && !head_expired && esc.escalate;
-
-  always_comb begin
-    job_lsize = esc.job_lsize;
-    if (job_lsize == LSIZE_8_RSVD) job_lsize = LSIZE_8;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      dec_valid_q <= 1'b0;
-      dec_state_q <= DEC_START;
-      dec_starts_2_q <= 1'b0;
-      dec_cons_entry_q <= '0;
-      dec_escalated_q <= 1'b0;
-      dec_started_q <= 1'b0;
-      dec_cycles_q <= '0;
-      res_cycles_q <= '0;
-      dec_status_q <= ST_NOT_FOUND;
-      res_found_q <= 1'b0;
-      res_aborted_q <= 1'b0;
-      res_rnti_idx_q <= '0;
-      res_metric_q <= '0;
-      res_esc_valid_q <= 1'b0;
-      res_esc_metric_q <= '0;
-    end else begin
-      if (dec_started_q && dec_cycles_q != '1) dec_cycles_q <= dec_cycles_q + 1'b1;
-
-      if (prep_to_dec) begin
-        dec_valid_q <= 1'b1;
-        dec_state_q <= DEC_START;
-        dec_starts_2_q <= prep_starts_2_q;
-        dec_cons_entry_q <= prep_cons_entry_q;
-        dec_escalated_q <= 1'b0;
-        dec_started_q <= 1'b0;
-        dec_cycles_q <= '0;
-        res_cycles_q <= '0;
-      end else if (dec_valid_q) begin
-        case (dec_state_q)
-          DEC_START: begin
-            if (head_expired) begin
-              dec_status_q <= ST_BUDGET;
-              dec_state_q  <= DEC_REPORT;
-            end else if (dec.ready) begin
-              dec_state_q <= DEC_RUN;
-              if (!dec_started_q) begin
-                dec_started_q <= 1'b1;
-                dec_cycles_q  <= CyclesWidth'(1);
-              end
-            end
-          end
-          DEC_RUN: begin
-            if (dec.done) begin
-              res_found_q <= dec.result.found;
-              res_aborted_q <= dec.result.aborted;
-              res_rnti_idx_q <= dec.result.rnti_idx;
-              res_metric_q <= dec.result.metric;
-              res_esc_valid_q <= dec.result.esc_valid;
-              res_esc_metric_q <= dec.result.esc_metric;
-              res_cycles_q <= dec_cycles_q;
-              dec_state_q <= DEC_WAIT;
-            end
-          end
-          // One spare cycle lets the power unit register its escalation decision.
-          DEC_WAIT: dec_state_q <= DEC_DECIDE;
-          DEC_DECIDE: begin
-            if (escalate_now) begin
-              dec_escalated_q <= 1'b1;
-              dec_state_q <= DEC_START;
-            end else begin
-              dec_state_q <= DEC_REPORT;
-              if (res_aborted_q) dec_status_q <= ST_BUDGET;
-              else if (res_found_q && dec_job_q.rnti_mask[res_rnti_idx_q]) dec_status_q <= ST_FOUND;
-              else dec_status_q <= ST_NOT_FOUND;
-            end
-          end
-          default: begin
-            if (dec_to_record) dec_valid_q <= 1'b0;
-          end
-        endcase
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (prep_to_dec) begin
-      dec_job_q <= prep_job_q;
-      dec_job_q.lsize <= job_lsize;
-    end else if (escalate_now) begin
-      dec_job_q.lsize <= LSIZE_8;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (dec_state_q == DEC_RUN && dec.done) res_payload_q <= dec.result.payload;
-  end
-
-  // Cycles are counted here from the first start, so an escalated job includes both decodes.
-  /* verilator lint_off UNUSEDSIGNAL */  // sink for the decoder cycle count
-  logic [CyclesWidth-1:0] unused_cycles;
-  assign unused_cycles = dec.result.cycles;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign dec.start = dec_start;
-  assign dec.n_log2 = dec_job_q.rm.n_log2;
-  assign dec.a = dec_job_q.a;
-  assign dec.k = dec_job_q.k;
-  assign dec.lsize = dec_job_q.lsize;
-  assign dec.chan_half = dec_job_q.chan_half;
-  assign dec.cons_entry = dec_cons_entry_q;
-  assign dec.rnti = head_ctx.rnti;
-  assign dec.rnti_mask = dec_job_q.rnti_mask;
-  assign dec.et_enable = head_ctx.et_enable;
-  assign dec.abort = dec_valid_q && dec_state_q == DEC_RUN && head_expired;
-
-  // Starting list size for the prepared job, escalation inputs for the decoding job
-  assign esc.ss_lsize = prep_job_q.lsize;
-  assign esc.starts_at_2 = dec_starts_2_q;
-  assign esc.dec_lsize = dec_job_q.lsize;
-  assign esc.esc_enable = head_ctx.esc_enable;
-  assign esc.esc_valid = res_esc_valid_q;
-  assign esc.esc_metric = res_esc_metric_q;
-  assign esc.esc_threshold = head_ctx.esc_threshold;
+  atl_sched_dec u_dec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dec(dec),
+      .esc(esc),
+      .rnti(head_ctx.rnti),
+      .expected(head_ctx.expected),
+      .et_enable(head_ctx.et_enable),
+      .esc_enable(head_ctx.esc_enable),
+      .esc_threshold(head_ctx.esc_threshold),
+      .expired(head_expired),
+      .release_slot(release_q),
+      .load(prep_to_dec),
+      .load_job(prep_job_q),
+      .load_starts_at_2(prep_starts_2_q),
+      .load_cons_entry(prep_cons_entry_q),
+      .load_cces(prep_cces_q),
+      .valid(dec_valid),
+      .open(dec_open),
+      .chan_half(dec_chan_half),
+      .cons_entry(dec_cons_entry),
+      .found(found),
+      .stopped(stopped),
+      .report_req(dec_report_req),
+      .report_take(dec_to_report),
+      .report_done(report_done),
+      .report_entry(dec_entry),
+      .report_status(dec_status),
+      .report_decoded(dec_decoded),
+      .report_a(dec_a),
+      .report_lsize(dec_lsize),
+      .report_escalated(dec_escalated),
+      .report_cycles(dec_cycles),
+      .report_metric(dec_metric),
+      .report_rnti_idx(dec_rnti_idx),
+      .report_payload(dec_payload),
+      .escalated(evt.escalated)
+  );
 
   // Construction entries of the prepared and the decoding job
   always_comb begin
     job.cons_lock = '0;
     if (prep_valid_q && prep_cons_have_q) job.cons_lock[prep_cons_entry_q] = 1'b1;
-    if (dec_valid_q) job.cons_lock[dec_cons_entry_q] = 1'b1;
+    if (dec_valid) job.cons_lock[dec_cons_entry] = 1'b1;
   end
 
   // RECORDS
-  // The decoder has the first claim on the record register, then preparation, then dispatch.
-  logic record_valid_q;
-  logic [AxiAddrWidth-1:0] record_addr_q;
-  payload_t record_payload_q;
-  record_tail_t record_tail_q;
-  logic record_free;
-  logic record_load;
-  entry_t record_entry;
-  payload_t record_payload;
-  record_tail_t record_tail;
-  logic [AxiAddrWidth-6:0] record_row;
-
-  assign record_free = !record_valid_q || res.ready;
-  assign dec_to_record = dec_valid_q && dec_state_q == DEC_REPORT && record_free;
-  assign prep_to_record = prep_valid_q && prep_dead && !prep_recorded_q && record_free &&
-      !dec_to_record;
-  assign cand_to_record = cand_valid_q && !cand_good && !hold && record_free && !dec_to_record &&
-      !(prep_valid_q && prep_dead && !prep_recorded_q);
-  assign record_load = dec_to_record || prep_to_record || cand_to_record;
+  // The decoder has the first claim on the record walk, then preparation, then dispatch.
+  assign dec_to_report = dec_report_req && report_ready;
+  assign prep_to_report = prep_valid_q && prep_dead && !prep_reported_q && report_ready &&
+      !dec_to_report;
+  assign cand_to_report = cand_valid_q && cand_fixed && !hold && report_ready && !dec_to_report &&
+      !(prep_valid_q && prep_dead && !prep_reported_q);
+  assign report_load = dec_to_report || prep_to_report || cand_to_report;
 
   always_comb begin
-    record_tail = '0;
-    record_payload = '0;
-    record_tail.seq = head_ctx.seq;
-    if (dec_to_record) begin
-      record_entry = dec_job_q.entry;
-      record_tail.status = dec_status_q;
-      record_tail.a = dec_job_q.a;
-      record_tail.escalated = dec_escalated_q;
-      if (dec_started_q) begin
-        record_tail.lsize  = dec_job_q.lsize;
-        record_tail.cycles = res_cycles_q;
-      end
-      if (dec_status_q == ST_FOUND) begin
-        record_payload = res_payload_q;
-        record_tail.rnti_idx = res_rnti_idx_q;
-        record_tail.rnti = head_ctx.rnti[res_rnti_idx_q];
-        record_tail.metric = res_metric_q;
-      end else if (dec_status_q == ST_NOT_FOUND) begin
-        record_tail.metric = res_esc_metric_q;
-      end
-    end else if (prep_to_record) begin
-      record_entry = prep_job_q.entry;
-      record_tail.status = prep_missing_q ? ST_LLR_MISSING : ST_BUDGET;
-      record_tail.a = prep_job_q.a;
+    report_decoded = 1'b0;
+    report_lsize = LSIZE_8_RSVD;
+    report_escalated = 1'b0;
+    report_cycles = '0;
+    report_metric = '0;
+    report_rnti_idx = '0;
+    if (dec_to_report) begin
+      report_entry = dec_entry;
+      report_status = dec_status;
+      report_a = dec_a;
+      report_decoded = dec_decoded;
+      report_lsize = dec_lsize;
+      report_escalated = dec_escalated;
+      report_cycles = dec_cycles;
+      report_metric = dec_metric;
+      report_rnti_idx = dec_rnti_idx;
+    end else if (prep_to_report) begin
+      report_entry = prep_job_q.entry;
+      report_a = prep_job_q.a;
+      if (prep_missing_q) report_status = ST_LLR_MISSING;
+      else if (prep_budget_q) report_status = ST_BUDGET;
+      else report_status = ST_SKIPPED;
     end else begin
-      record_entry  = cand_entry_q;
-      record_tail.a = cand_q.a;
-      case (cand_state(
-          cand_q
-      ))
-        CAND_INVALID: record_tail.status = ST_INVALID;
-        CAND_DESC_ERROR: record_tail.status = ST_DESC_ERROR;
-        default: record_tail.status = ST_BUDGET;
-      endcase
-    end
-    record_tail.entry = record_entry;
-  end
-
-  assign record_row = head_ctx.result_addr[AxiAddrWidth-1:5] + (AxiAddrWidth - 5)'(record_entry);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      record_valid_q <= 1'b0;
-      record_count_q <= '0;
-    end else begin
-      if (record_load) record_valid_q <= 1'b1;
-      else if (res.ready) record_valid_q <= 1'b0;
-      if (record_valid_q && res.ready) record_count_q <= record_count_q + 1'b1;
-      if (release_q) record_count_q <= '0;
+      report_entry  = cand_entry_q;
+      report_a      = cand_q.a;
+      report_status = cand_status;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (record_load) begin
-      record_addr_q <= {record_row, 5'b00000};
-      record_payload_q <= record_payload;
-      record_tail_q <= record_tail;
-    end
-  end
-
-  assign res.valid = record_valid_q;
-  assign res.addr = record_addr_q;
-  assign res.payload = record_payload_q;
-  assign res.tail = record_tail_q;
+  atl_sched_report u_report (
+      .clk(clk),
+      .rst_n(rst_n),
+      .res(res),
+      .result_row(head_ctx.result_addr[AxiAddrWidth-1:5]),
+      .seq(head_ctx.seq),
+      .rnti(head_ctx.rnti),
+      .release_slot(release_q),
+      .load(report_load),
+      .ready(report_ready),
+      .load_entry(report_entry),
+      .load_status(report_status),
+      .load_decoded(report_decoded),
+      .load_a(report_a),
+      .load_lsize(report_lsize),
+      .load_escalated(report_escalated),
+      .load_cycles(report_cycles),
+      .load_metric(report_metric),
+      .load_rnti_idx(report_rnti_idx),
+      .payload(dec_payload),
+      .member(member),
+      .member_next(member_next),
+      .member_last(member_last),
+      .member_mask(member_mask),
+      .done(report_done),
+      .idle(report_idle),
+      .record_count(record_count),
+      .llr_missing(evt.llr_missing)
+  );
 
   // RELEASE
   // The condition must hold for two cycles because res.idle may lag a record handshake by one.
-  assign release_ready = busy_q[head_q] && fetched[head_q] && all_recorded && !cand_valid_q &&
-      !prep_valid_q && !dec_valid_q && !record_valid_q && res.idle && !job.rrec_busy &&
+  assign release_ready = busy_q[head_q] && merged[head_q] && all_recorded && !cand_valid_q &&
+      !prep_valid_q && !dec_valid && report_idle && res.idle && !job.rrec_busy &&
       !job.cons_busy;
   assign release_fire = release_ready && release_ready_q && !release_q;
 
@@ -580,22 +559,18 @@ module atl_sched
   // EVENTS AND ACTIVITY
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      evt.llr_missing <= 1'b0;
       evt.budget <= 1'b0;
       evt.slot_done <= 1'b0;
-      evt.escalated <= 1'b0;
     end else begin
-      evt.llr_missing <= prep_valid_q && rrec_wait_q && job.rrec_done && job.rrec_llr_missing &&
-          !prep_kill;
       evt.budget <= |expire_now;
       evt.slot_done <= release_fire;
-      evt.escalated <= escalate_now;
     end
   end
 
-  assign pwr.sched_busy = |busy_q || !fetch_idle || cand_valid_q || prep_valid_q || dec_valid_q ||
-      record_valid_q;
-  assign drained = fetch_idle && !prep_valid_q && !dec_valid_q && !record_valid_q && res.idle &&
+  // A start waiting in the registers keeps the clock on until it is taken.
+  assign pwr.sched_busy = |busy_q || slot.start || !fetch_idle || cand_valid_q || prep_valid_q ||
+      dec_valid || !report_idle;
+  assign drained = fetch_idle && !prep_valid_q && !dec_valid && report_idle && res.idle &&
       !job.rrec_busy && !job.cons_busy;
 
 endmodule

@@ -1,4 +1,4 @@
-// Descriptor fetch, validation and the double-buffered candidate table.
+// Descriptor fetch and validation.
 module atl_sched_fetch
   import atl_pkg::*;
   import atl_sched_pkg::*;
@@ -16,18 +16,13 @@ module atl_sched_fetch
     input logic                   start_ctx,
     input logic                   hold,
 
-    // Table read, combinational
-    input  logic   read_ctx,
-    input  entry_t read_entry,
-    output cand_t  read_data,
-    output entry_t read_next,   // entry after read_entry in its list
+    // Validated entries in table order
+    output logic   entry_valid,
+    output logic   entry_ctx,
+    output entry_t entry,
+    output cand_t  entry_data,
 
-    // Dispatch lists of the read context
-    output logic   [ListNum-1:0] list_filled,
-    output entry_t [ListNum-1:0] list_head,
-    output entry_t [ListNum-1:0] list_tail,
-
-    output logic [CtxNum-1:0] fetched,   // every descriptor of the context is in the table
+    output logic [CtxNum-1:0] fetched,   // every descriptor of the context has left validation
     output logic              idle,      // no burst requested or outstanding
     output logic              desc_err,
     output logic              invalid
@@ -173,7 +168,6 @@ module atl_sched_fetch
   // VALIDATION
   logic  beat_invalid;
   cand_t checked;
-  logic  table_write;
 
   assign beat_invalid = desc_invalid(beat_desc_q, ctx[beat_ctx_q].coreset[beat_desc_q.coreset]);
 
@@ -188,65 +182,10 @@ module atl_sched_fetch
     checked.ss = beat_desc_q.ss;
   end
 
-  assign table_write = beat_valid_q;
-
-  // TABLE
-  // One array per context keeps each at 4,096 bits, the largest that may stay in flops.
-  cand_t [CtxNum-1:0] table_read;
-
-  for (genvar c = 0; c < CtxNum; c++) begin : g_table
-    cand_t entries_q[CandMax];
-
-    always_ff @(posedge clk) begin
-      if (table_write && beat_ctx_q == 1'(c)) entries_q[beat_entry_q] <= checked;
-    end
-
-    assign table_read[c] = entries_q[read_entry];
-  end
-
-  assign read_data = table_read[read_ctx];
-
-  // DISPATCH LISTS
-  // Entries arrive in table order, so appending keeps every list in table order.
-  entry_t [CtxNum-1:0] next_read;
-  logic [CtxNum-1:0][ListNum-1:0] filled;
-  entry_t [CtxNum-1:0][ListNum-1:0] heads;
-  entry_t [CtxNum-1:0][ListNum-1:0] tails;
-  list_t checked_list;
-
-  assign checked_list = cand_list(checked);
-
-  for (genvar c = 0; c < CtxNum; c++) begin : g_lists
-    entry_t next_q [CandMax];
-    logic   append;
-
-    assign append = table_write && beat_ctx_q == 1'(c);
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        filled[c] <= '0;
-        heads[c]  <= '0;
-        tails[c]  <= '0;
-      end else if (start && start_ctx == 1'(c)) begin
-        filled[c] <= '0;
-      end else if (append) begin
-        filled[c][checked_list] <= 1'b1;
-        tails[c][checked_list]  <= beat_entry_q;
-        if (!filled[c][checked_list]) heads[c][checked_list] <= beat_entry_q;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (append && filled[c][checked_list]) next_q[tails[c][checked_list]] <= beat_entry_q;
-    end
-
-    assign next_read[c] = next_q[read_entry];
-  end
-
-  assign read_next   = next_read[read_ctx];
-  assign list_filled = filled[read_ctx];
-  assign list_head   = heads[read_ctx];
-  assign list_tail   = tails[read_ctx];
+  assign entry_valid = beat_valid_q;
+  assign entry_ctx = beat_ctx_q;
+  assign entry = beat_entry_q;
+  assign entry_data = checked;
 
   // EVENTS
   always_ff @(posedge clk) begin
@@ -259,7 +198,6 @@ module atl_sched_fetch
     end
   end
 
-  // The last beat is in the table once it has left the beat register.
   for (genvar c = 0; c < CtxNum; c++) begin : g_fetched
     assign fetched[c] = received[c] == ctx[c].table_count && !(beat_valid_q && beat_ctx_q == 1'(c));
   end

@@ -33,6 +33,30 @@ package atl_sched_pkg;
     return list_t'(5) - list_t'(cand.al);
   endfunction
 
+  // Merge key: CORESET, first CCE, AL, A and c_init
+  function automatic logic same_key(cand_t x, cand_t y);
+    return x.coreset == y.coreset && x.first_cce == y.first_cce && x.al == y.al && x.a == y.a &&
+        x.c_init == y.c_init;
+  endfunction
+
+  // Job summary kept with the first entry of each job
+  typedef struct packed {
+    rnti_mask_t rnti_mask;  // union over the entries
+    lsize_e lsize;  // largest starting list size over the entries
+    logic starts_at_2;  // some entry starts at L = 2
+  } job_sum_t;
+
+  function automatic lsize_e lsize_of(lsize_e code);
+    return code == LSIZE_8_RSVD ? LSIZE_8 : code;
+  endfunction
+
+  // Store CCEs of a candidate, one bit per CCE
+  function automatic logic [StoreCces-1:0] cce_window(cce_t store_cce, logic [2:0] al);
+    logic [(1 << MaxAlLog2)-1:0] cces;
+    for (int i = 0; i < (1 << MaxAlLog2); i++) cces[i] = i < (1 << al);
+    return StoreCces'(cces) << store_cce;
+  endfunction
+
   function automatic cand_state_e cand_state(cand_t cand);
     if (!cand.bad) return CAND_OK;
     if (cand.al == 3'd1) return CAND_DESC_ERROR;

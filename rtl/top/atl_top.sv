@@ -251,6 +251,7 @@ module atl_top
       .evt(evt_bus),
       .esc(esc_bus),
       .pwr(pwr_bus),
+      .llr(llr_bus),
       .drained(sched_drained)
   );
 

@@ -165,7 +165,8 @@ def build_jobs(config, descriptors, store):
             continue
         geometry = config.coresets[descriptor.coreset]
         store_cce = geometry.store_base + descriptor.first_cce
-        key = (store_cce, descriptor.al, descriptor.a, descriptor.c_init)
+        key = (descriptor.coreset, descriptor.first_cce, descriptor.al, descriptor.a,
+               descriptor.c_init)
         lsize = lsize_from_code(config.ss_lsize[descriptor.ss])
         if key not in jobs:
             gathered = coreset_module.gather(

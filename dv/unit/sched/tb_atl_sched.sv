@@ -22,9 +22,58 @@ module tb_atl_sched;
   atl_evt_if evt ();
   atl_esc_if esc ();
   atl_pwr_if pwr ();
+  atl_llr_rd_if llr ();
+
+  // CLOCK ENABLE MODEL
+  // Like the power unit, but without the cycle after an APB access, and a stopped clock
+  // restarts up to four cycles late. A slot start must wait in the registers until taken.
+  logic sched_clk;
+  logic wake_now;
+  logic wake_q;
+  logic sleeping;
+  int wake_delay;
+  int starts_held;
+
+  assign wake_now = !rst_n || pwr.sched_busy || slot.ctx_busy != '0;
+
+  always @(posedge clk) begin
+    wake_q <= wake_now;
+    if (!rst_n) begin
+      sleeping <= 1'b0;
+    end else if (!wake_now && !wake_q) begin
+      sleeping   <= 1'b1;
+      wake_delay <= rnd_range(0, 4);
+    end else if (sleeping && wake_now) begin
+      if (wake_delay == 0) sleeping <= 1'b0;
+      else wake_delay <= wake_delay - 1;
+    end
+  end
+
+  // Registers model: a start is shown while its context is not busy
+  logic start_pending;
+  logic start_ctx;
+  int start_waits;
+  logic [1:0][StoreCces-1:0] written_map;
+
+  assign slot.start = start_pending && !slot.ctx_busy[start_ctx];
+  assign slot.start_ctx = start_ctx;
+  assign slot.start_half = slot.ctx[start_ctx].half;
+  assign llr.written = written_map;
+
+  always @(posedge clk) begin
+    if (!start_pending) start_waits <= 0;
+    else if (slot.start) start_waits <= start_waits + 1;
+  end
+
+  atl_clkgate u_gate (
+      .clk(clk),
+      .en((wake_now || wake_q) && !sleeping),
+      .test_en(1'b0),
+      .gclk(sched_clk)
+  );
 
   atl_sched u_dut (
-      .clk(clk),
+      .clk(sched_clk),
       .rst_n(rst_n),
       .slot(slot),
       .axi(axi),
@@ -34,6 +83,7 @@ module tb_atl_sched;
       .evt(evt),
       .esc(esc),
       .pwr(pwr),
+      .llr(llr),
       .drained(drained)
   );
 
@@ -108,12 +158,25 @@ module tb_atl_sched;
     return l == LSIZE_8_RSVD ? 3 : int'(l);
   endfunction
 
+  function automatic bit same_job(desc_t x, desc_t y);
+    return x.coreset == y.coreset && x.first_cce == y.first_cce && x.al == y.al && x.a == y.a &&
+        x.c_init == y.c_init;
+  endfunction
+
+  function automatic logic [StoreCces-1:0] ref_cces(desc_t d, coreset_t g, int count);
+    logic [StoreCces-1:0] cces;
+    cces = '0;
+    for (int i = 0; i < count; i++) cces[int'(g.store_base)+int'(d.first_cce)+i] = 1'b1;
+    return cces;
+  endfunction
+
   // SLOT DATA
   // Plan of one entry: how the stand-in decoder answers it
   typedef struct {
     desc_t desc;
     bit desc_error;
-    bit missing;
+    bit missing;  // a CCE is not in the written map
+    bit rrec_missing;  // rate recovery reports a CCE missing all the same
     int found_from;  // smallest list size code that finds it, 4 for never
     int rnti_idx;
     int metric;
@@ -133,6 +196,15 @@ module tb_atl_sched;
     bit allow_budget;
     bit missing_record_while_cons;  // a record was taken while cons was still busy
     int beats_seen;
+    logic [StoreCces-1:0] written;
+    // Reference outcome of every entry, cycles aside
+    int leader[CandMax];  // first entry of the job, -1 for bad entries
+    rnti_mask_t job_mask[CandMax];
+    int job_lsize[CandMax];
+    bit job_starts_2[CandMax];
+    record_tail_t x_tail[CandMax];
+    payload_t x_payload[CandMax];
+    bit x_decoded[CandMax];
   } slot_t;
 
   slot_t slots[$];
@@ -145,6 +217,118 @@ module tb_atl_sched;
   int decode_count[CandMax];
   int prep_half_of[CandMax];
   int cons_entry_of[CandMax];
+
+  // REFERENCE SLOT OUTCOME
+  // Merging, decode order, found map and early stop, from the plans of the stand-in decoder
+  function automatic void build_reference(ref slot_t s);
+    int jobs[$];
+    logic [StoreCces-1:0] found_map;
+    int found_count[RntiNum];
+    bit stopped;
+    int count;
+    count = int'(s.cfg.table_count);
+    found_map = '0;
+    stopped = 0;
+    foreach (found_count[k]) found_count[k] = 0;
+
+    for (int e = 0; e < count; e++) begin
+      plan_t p;
+      record_tail_t x;
+      p = s.plan[e];
+      x = '0;
+      x.entry = 6'(e);
+      x.seq = s.cfg.seq;
+      x.a = p.desc.a;
+      s.leader[e] = -1;
+      s.x_payload[e] = '0;
+      s.x_decoded[e] = 0;
+      if (p.desc_error) begin
+        x.status = ST_DESC_ERROR;
+        x.a = '0;
+      end else if (ref_invalid(p.desc, s.cfg.coreset[p.desc.coreset])) begin
+        x.status = ST_INVALID;
+      end else begin
+        int lead;
+        int l;
+        lead = -1;
+        foreach (jobs[j]) if (same_job(s.plan[jobs[j]].desc, p.desc)) lead = jobs[j];
+        if (lead < 0) begin
+          lead = e;
+          s.job_mask[e] = '0;
+          s.job_lsize[e] = 0;
+          s.job_starts_2[e] = 0;
+          // Descending AL, table order within an AL
+          begin
+            int at;
+            at = jobs.size();
+            for (int j = jobs.size() - 1; j >= 0; j--)
+            if (s.plan[jobs[j]].desc.al < p.desc.al) at = j;
+            jobs.insert(at, e);
+          end
+        end
+        s.leader[e] = lead;
+        s.job_mask[lead] |= p.desc.rnti_mask;
+        l = lsize_code(s.cfg.ss_lsize[p.desc.ss]);
+        if (l > s.job_lsize[lead]) s.job_lsize[lead] = l;
+        if (l == 1) s.job_starts_2[lead] = 1;
+      end
+      s.x_tail[e] = x;
+    end
+
+    foreach (jobs[j]) begin
+      int lead;
+      plan_t p;
+      logic [StoreCces-1:0] cces;
+      status_e fixed;
+      bit found;
+      int l;
+      bit escalated;
+      lead = jobs[j];
+      p = s.plan[lead];
+      cces = ref_cces(p.desc, s.cfg.coreset[p.desc.coreset], 1 << p.desc.al);
+      fixed = ST_NOT_FOUND;
+      if ((cces & ~s.written) != '0) fixed = ST_LLR_MISSING;
+      else if (stopped || (cces & found_map) != '0) fixed = ST_SKIPPED;
+      else if (p.rrec_missing) fixed = ST_LLR_MISSING;
+      l = s.job_lsize[lead];
+      found = l >= p.found_from;
+      escalated = 0;
+      if (fixed == ST_NOT_FOUND && !found && s.cfg.esc_enable && s.job_starts_2[lead] && l < 3 &&
+          p.esc_metric < int'(s.cfg.esc_threshold)) begin
+        l = 3;
+        escalated = 1;
+        found = l >= p.found_from;
+      end
+      for (int e = 0; e < count; e++) begin
+        if (s.leader[e] != lead) continue;
+        if (fixed != ST_NOT_FOUND) begin
+          s.x_tail[e].status = fixed;
+          continue;
+        end
+        s.x_decoded[e] = 1;
+        s.x_tail[e].lsize = lsize_e'(l);
+        s.x_tail[e].escalated = escalated;
+        s.x_tail[e].metric = 16'(found ? p.metric : p.esc_metric);
+        if (found && s.plan[e].desc.rnti_mask[p.rnti_idx]) begin
+          s.x_tail[e].status = ST_FOUND;
+          s.x_tail[e].rnti_idx = 3'(p.rnti_idx);
+          s.x_tail[e].rnti = s.cfg.rnti[p.rnti_idx];
+          s.x_payload[e] = p.payload;
+        end else begin
+          s.x_tail[e].status = ST_NOT_FOUND;
+        end
+      end
+      if (fixed == ST_NOT_FOUND && found) begin
+        found_map |= ref_cces(p.desc, s.cfg.coreset[p.desc.coreset], p.desc.al == 4 ? 8 :
+                                                                       1 << p.desc.al);
+        if (found_count[p.rnti_idx] < 15) found_count[p.rnti_idx]++;
+        stopped = 1;
+        for (int k = 0; k < RntiNum; k++)
+        if (found_count[k] < int'(s.cfg.expected[k])) stopped = 0;
+        if (s.cfg.expected == '0) stopped = 0;
+      end
+    end
+  endfunction
 
   // AXI MEMORY MODEL
   logic [127:0] memory[logic [AxiAddrWidth-1:0]];
@@ -261,8 +445,11 @@ module tb_atl_sched;
     if (int'(j.entry) >= int'(s.cfg.table_count)) fail($sformatf("%s job entry %0d", who, j.entry));
     if (j.ctx != 1'(s.ctx) || j.half != s.cfg.half) fail($sformatf("%s job ctx or half", who));
     if (j.coreset != p.desc.coreset || j.first_cce != p.desc.first_cce || j.al != al_e'(p.desc.al)
-        || j.a != p.desc.a || j.c_init != p.desc.c_init || j.rnti_mask != p.desc.rnti_mask)
+        || j.a != p.desc.a || j.c_init != p.desc.c_init || j.rnti_mask != s.job_mask[j.entry])
       fail($sformatf("%s job fields of entry %0d", who, j.entry));
+    if (s.leader[j.entry] != int'(j.entry))
+      fail($sformatf("%s job for entry %0d, which belongs to the job of entry %0d", who, j.entry,
+                     s.leader[j.entry]));
     if (int'(j.k) != int'(p.desc.a) + 24 || int'(j.e) != e || j.rm != ref_rm(int'(j.k), e))
       fail($sformatf("%s job K, E or rate matching of entry %0d", who, j.entry));
     if (p.desc_error || ref_invalid(p.desc, s.cfg.coreset[p.desc.coreset]))
@@ -287,7 +474,7 @@ module tb_atl_sched;
           rrec_active = 0;
           job.rrec_busy <= 1'b0;
           job.rrec_done <= 1'b1;
-          job.rrec_llr_missing <= slots[head_slot].plan[rrec_job.entry].missing;
+          job.rrec_llr_missing <= slots[head_slot].plan[rrec_job.entry].rrec_missing;
           rrec_finished = int'(rrec_job.entry);
         end else begin
           rrec_timer--;
@@ -447,10 +634,13 @@ module tb_atl_sched;
                 int'(p.desc.a) + 24, 108 << p.desc.al
             ).n_log2)
           fail($sformatf("decode parameters of entry %0d", dec_entry));
-        if (dec.rnti != s.cfg.rnti || dec.rnti_mask != p.desc.rnti_mask ||
+        if (dec.rnti != s.cfg.rnti || dec.rnti_mask != s.job_mask[dec_entry] ||
             dec.et_enable != s.cfg.et_enable)
           fail("decode RNTIs or early termination");
-        expect_l = decode_count[dec_entry] == 0 ? lsize_code(s.cfg.ss_lsize[p.desc.ss]) : 3;
+        expect_l = decode_count[dec_entry] == 0 ? s.job_lsize[dec_entry] : 3;
+        if (decode_count[dec_entry] > (s.x_tail[dec_entry].escalated ? 1 : 0))
+          fail($sformatf("job of entry %0d decoded %0d times", dec_entry,
+                         decode_count[dec_entry] + 1));
         if (lsize_code(dec.lsize) != expect_l)
           fail($sformatf(
                "entry %0d decode %0d list size %0d, expected %0d",
@@ -497,8 +687,6 @@ module tb_atl_sched;
     int e;
     record_tail_t x;
     payload_t x_payload;
-    int l0;
-    bit escalate;
     bit budget_ok;
 
     s = slots[head_slot];
@@ -516,46 +704,19 @@ module tb_atl_sched;
     if (addr != {s.cfg.result_addr[AxiAddrWidth-1:5], 5'b0} + AxiAddrWidth'(32 * e))
       fail($sformatf("record address %h for entry %0d", addr, e));
 
-    // Expected record
-    x = '0;
-    x_payload = '0;
-    x.entry = 6'(e);
-    x.seq = s.cfg.seq;
-    x.a = p.desc.a;
-    if (p.desc_error) begin
-      x.status = ST_DESC_ERROR;
-      x.a = '0;
-    end else if (ref_invalid(p.desc, s.cfg.coreset[p.desc.coreset])) begin
-      x.status = ST_INVALID;
-    end else if (p.missing) begin
-      x.status = ST_LLR_MISSING;
-    end else begin
-      l0 = lsize_code(s.cfg.ss_lsize[p.desc.ss]);
-      x.lsize = lsize_e'(l0);
-      if (l0 < p.found_from) begin
-        escalate = s.cfg.esc_enable && l0 == 1 && p.esc_metric < int'(s.cfg.esc_threshold);
-        if (escalate) begin
-          x.escalated = 1'b1;
-          x.lsize = LSIZE_8;
-        end
-      end
-      if (lsize_code(x.lsize) >= p.found_from) begin
-        x.status = ST_FOUND;
-        x_payload = p.payload;
-        x.rnti_idx = 3'(p.rnti_idx);
-        x.rnti = s.cfg.rnti[p.rnti_idx];
-        x.metric = 16'(p.metric);
-      end else begin
-        x.status = ST_NOT_FOUND;
-        x.metric = 16'(p.esc_metric);
-      end
-      x.cycles = (last_done[e] - first_start[e] > 65535) ? 16'hffff :
-          16'(last_done[e] - first_start[e]);
+    // Expected record, with the cycles of the job's decodes
+    x = s.x_tail[e];
+    x_payload = s.x_payload[e];
+    if (s.x_decoded[e]) begin
+      int lead;
+      lead = s.leader[e];
+      x.cycles = (last_done[lead] - first_start[lead] > 65535) ? 16'hffff :
+          16'(last_done[lead] - first_start[lead]);
     end
 
     // A budget record may stand for any entry not yet settled when the budget ran out.
-    budget_ok = s.allow_budget && t.status == ST_BUDGET && x.status != ST_INVALID &&
-        x.status != ST_DESC_ERROR;
+    budget_ok = s.allow_budget && t.status == ST_BUDGET && !(x.status inside {ST_INVALID,
+        ST_DESC_ERROR, ST_LLR_MISSING});
     if (budget_ok) begin
       if (payload != '0 || t.rnti != 0 || t.rnti_idx != 0 || t.metric != 0 || t.a != x.a ||
           t.seq != x.seq)
@@ -724,7 +885,8 @@ module tb_atl_sched;
     plan_t p;
     p.desc = d;
     p.desc_error = 0;
-    p.missing = (rnd() % 10) == 0;
+    p.missing = 0;
+    p.rrec_missing = 0;
     p.found_from = rnd_range(1, 4);
     p.rnti_idx = rnd_range(0, 7);
     while (d.rnti_mask != 0 && !d.rnti_mask[p.rnti_idx]) p.rnti_idx = (p.rnti_idx + 1) % 8;
@@ -736,8 +898,24 @@ module tb_atl_sched;
     return p;
   endfunction
 
+  // Copies of good entries under other search spaces and masks, at random places
+  function automatic void add_copies(input slot_ctx_t cfg, ref plan_t plan[CandMax],
+                                    input int count);
+    for (int i = 0; i < count; i++) begin
+      int from;
+      if (rnd() % 4 != 0) continue;
+      from = rnd_range(0, count - 1);
+      if (from == i || plan[from].desc_error || ref_invalid(plan[from].desc,
+                                                            cfg.coreset[plan[from].desc.coreset]))
+        continue;
+      plan[i] = make_plan(plan[from].desc);
+      plan[i].desc.rnti_mask = 8'(rnd_range(1, 255));
+      plan[i].desc.ss = 4'(rnd_range(0, 15));
+    end
+  endfunction
+
   // Place the table in memory and queue the slot
-  task automatic add_slot(slot_ctx_t cfg, plan_t plan[CandMax], bit allow_budget);
+  task automatic add_slot(slot_ctx_t cfg, plan_t plan[CandMax], bit allow_budget, int holes = 0);
     slot_t s;
     s.cfg = cfg;
     s.plan = plan;
@@ -747,6 +925,15 @@ module tb_atl_sched;
     s.missing_record_while_cons = 0;
     s.beats_seen = 0;
     for (int i = 0; i < CandMax; i++) s.recorded[i] = 0;
+    s.written = '1;
+    for (int i = 0; i < holes; i++) s.written[rnd_range(0, StoreCces - 1)] = 1'b0;
+    for (int i = 0; i < int'(cfg.table_count); i++) begin
+      coreset_t g;
+      g = cfg.coreset[plan[i].desc.coreset];
+      s.plan[i].missing = !plan[i].desc_error && !ref_invalid(plan[i].desc, g) &&
+          (ref_cces(plan[i].desc, g, 1 << plan[i].desc.al) & ~s.written) != '0;
+    end
+    build_reference(s);
     for (int i = 0; i < int'(cfg.table_count); i++) begin
       logic [AxiAddrWidth-1:0] addr;
       addr = {cfg.table_addr[AxiAddrWidth-1:4], 4'b0} + AxiAddrWidth'(16 * i);
@@ -754,18 +941,21 @@ module tb_atl_sched;
       if (plan[i].desc_error) err_beats.push_back(addr);
     end
 
-    // Regs model: wait for a free context, then a one-cycle start
+    // Regs model: wait for a free context and half, then show the start until it is taken
     @(posedge clk);
-    while (&slot.ctx_busy) @(posedge clk);
+    while (&slot.ctx_busy || head_slot < slots.size() && slots[slots.size()-1].cfg.half == cfg.half)
+      @(posedge clk);
     s.ctx = slot.ctx_busy[0] ? 1 : 0;
     s.start_cycle = cycle;
     slots.push_back(s);
+    written_map[cfg.half] <= s.written;
     slot.ctx[s.ctx] <= cfg;
-    slot.start <= 1'b1;
-    slot.start_ctx <= 1'(s.ctx);
-    slot.start_half <= cfg.half;
+    start_ctx <= 1'(s.ctx);
+    start_pending <= 1'b1;
     @(posedge clk);
-    slot.start <= 1'b0;
+    while (!slot.ctx_busy[s.ctx]) @(posedge clk);
+    start_pending <= 1'b0;
+    if (start_waits > 1) starts_held++;
   endtask
 
   task automatic wait_slots_done(string name);
@@ -822,7 +1012,7 @@ module tb_atl_sched;
       plan[i] = make_plan(rnd() % 2 ? make_bad_desc(cfg) : make_good_desc(cfg));
       plan[i].desc_error = (rnd() % 8) == 0;
     end
-    add_slot(cfg, plan, 0);
+    add_slot(cfg, plan, 0, 6);
     wait_slots_done("validation");
     finish_case("validation, descriptor errors, LLR_MISSING");
   endtask
@@ -866,7 +1056,8 @@ module tb_atl_sched;
       plan[i] = make_plan(make_good_desc(cfg));
       plan[i].missing = 0;
     end
-    plan[4].missing = 1;
+    for (int i = 0; i < 5; i++) plan[i].found_from = 4;
+    plan[4].rrec_missing = 1;
     plan[4].cons_delay = 400;  // rrec reports the CCE missing long before cons is done
     add_slot(cfg, plan, 0);
     wait_slots_done("late preparation");
@@ -892,7 +1083,8 @@ module tb_atl_sched;
           seq_next++
       );
       for (int i = 0; i < count; i++) plan[i] = make_plan(make_good_desc(cfg));
-      add_slot(cfg, plan, 0);
+      add_copies(cfg, plan, count);
+      add_slot(cfg, plan, 0, 3);
     end
     wait_slots_done("two slots");
     finish_case("back-to-back slots, empty table");
@@ -981,6 +1173,100 @@ module tb_atl_sched;
     finish_case("reset in mid-slot");
   endtask
 
+  // One candidate in three entries, spread over the table, with the L = 2 search space last.
+  // The job starts at L = 4 and escalates for the last entry. That copy arrives long after the
+  // first job could have left.
+  task automatic case_merge();
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    desc_t shared;
+    cfg = make_cfg(48, next_table(200), 40'h80_0050_0000, 1, seq_next++);
+    cfg.ss_lsize[0] = LSIZE_8_RSVD;
+    cfg.ss_lsize[1] = LSIZE_4;
+    cfg.ss_lsize[2] = LSIZE_2;
+    cfg.esc_threshold = 16'd1000;
+    for (int i = 0; i < 48; i++) begin
+      plan[i] = make_plan(make_good_desc(cfg));
+      plan[i].found_from = 4;
+    end
+    shared = make_good_desc(cfg);
+    shared.al = 3'd3;
+    shared.coreset = 2'd0;
+    shared.first_cce = 7'd16;
+    shared.a = 8'd60;
+    foreach (plan[i]) begin
+      if (!(i inside {2, 17, 41})) continue;
+      plan[i] = make_plan(shared);
+      plan[i].desc.ss = 4'(i == 41 ? 2 : 1);
+      plan[i].desc.rnti_mask = i == 2 ? 8'h01 : (i == 17 ? 8'h06 : 8'h40);
+    end
+    // Found only at L = 8 with RNTI 6, so the job must escalate for entry 41 alone
+    plan[2].found_from = 3;
+    plan[2].rnti_idx = 6;
+    plan[2].esc_metric = 200;
+    add_slot(cfg, plan, 0);
+    wait_slots_done("merge");
+    if (slots[slots.size()-1].x_tail[41].status != ST_FOUND ||
+        !slots[slots.size()-1].x_tail[41].escalated)
+      fail("merge case does not escalate the merged job");
+    finish_case("merging across search spaces, union mask, escalation of a merged job");
+  endtask
+
+  // An AL 16 DCI marks CCEs 0 to 7 only: the AL 8 candidate on CCEs 8 to 15 and the AL 4 one
+  // on CCEs 12 to 15 are decoded, the AL 8 one on CCEs 0 to 7 is skipped.
+  task automatic case_found_map();
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    int first[5] = '{0, 8, 0, 12, 4};
+    int al[5] = '{4, 3, 3, 2, 1};
+    cfg = make_cfg(5, next_table(7), 40'h80_0060_0000, 0, seq_next++);
+    for (int i = 0; i < 5; i++) begin
+      desc_t d;
+      d = make_good_desc(cfg);
+      d.coreset = 2'd0;
+      d.al = 3'(al[i]);
+      d.first_cce = 7'(first[i]);
+      d.a = 8'd40;
+      plan[i] = make_plan(d);
+      plan[i].found_from = i == 3 ? 4 : 1;
+    end
+    add_slot(cfg, plan, 0);
+    wait_slots_done("found map");
+    if (slots[slots.size()-1].x_tail[2].status != ST_SKIPPED ||
+        slots[slots.size()-1].x_tail[1].status != ST_FOUND)
+      fail("found map case does not exercise the AL 16 rule");
+    finish_case("found map, AL 16 marks eight CCEs");
+  endtask
+
+  // Two DCIs expected for RNTI 3 and one for RNTI 5. A job found twice by merging or by the
+  // AL 8 copy of an AL 16 DCI counts once, and all-zero counts never stop a slot.
+  task automatic case_early_stop();
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    for (int round = 0; round < 2; round++) begin
+      cfg = make_cfg(30, next_table(31), 40'h80_0070_0000 + 40'(round) * 40'h1000, round,
+                     seq_next++);
+      if (round == 0) begin
+        cfg.expected[3] = 4'd2;
+        cfg.expected[5] = 4'd1;
+      end
+      for (int i = 0; i < 30; i++) begin
+        plan[i] = make_plan(make_good_desc(cfg));
+        plan[i].found_from = 4;
+        plan[i].desc.rnti_mask = 8'hff;
+      end
+      foreach (plan[i]) begin
+        if (i >= 30 || i % 7 != 3) continue;
+        plan[i].found_from = 1;
+        plan[i].rnti_idx = i < 15 ? 3 : 5;
+      end
+      add_copies(cfg, plan, 30);
+      add_slot(cfg, plan, 0);
+      wait_slots_done("early stop");
+    end
+    finish_case("early stop on expected counts, none with zero counts");
+  endtask
+
   task automatic case_random(int n);
     slot_ctx_t cfg;
     plan_t plan[CandMax];
@@ -994,7 +1280,9 @@ module tb_atl_sched;
         plan[i] = make_plan(rnd() % 4 == 0 ? make_bad_desc(cfg) : make_good_desc(cfg));
         plan[i].desc_error = (rnd() % 16) == 0;
       end
-      add_slot(cfg, plan, cfg.budget != 0);
+      add_copies(cfg, plan, count);
+      if (rnd() % 2 == 0) for (int r = 0; r < RntiNum; r++) cfg.expected[r] = 4'(rnd_range(0, 2));
+      add_slot(cfg, plan, cfg.budget != 0, rnd_range(0, 6));
     end
     wait_slots_done("random");
     finish_case($sformatf("%0d random slots", n));
@@ -1002,9 +1290,10 @@ module tb_atl_sched;
 
   // MAIN
   initial begin
-    slot.start = 1'b0;
-    slot.start_ctx = 1'b0;
-    slot.start_half = 1'b0;
+    start_pending = 1'b0;
+    start_ctx = 1'b0;
+    starts_held = 0;
+    written_map = '0;
     slot.ctx = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1018,11 +1307,20 @@ module tb_atl_sched;
     case_budget();
     case_hold();
     case_reset();
+    case_merge();
+    case_found_map();
+    case_early_stop();
     case_random(12);
+    if (starts_held == 0) begin
+      fail("no slot start had to wait for the scheduler clock");
+      cases_failed++;
+    end
 
     $display("records: %0d not found, %0d found, %0d budget, %0d invalid, %0d missing",
              status_seen[0], status_seen[1], status_seen[3], status_seen[4], status_seen[5]);
-    $display("records: %0d descriptor error, %0d escalated", status_seen[6], escalated_seen);
+    $display("records: %0d descriptor error, %0d skipped, %0d escalated", status_seen[6],
+             status_seen[2], escalated_seen);
+    $display("starts held for the scheduler clock: %0d", starts_held);
     $display("%0d passed, %0d failed", cases_passed, cases_failed);
     if (cases_failed != 0 || errors != 0) $fatal(1, "scheduler unit test failed");
     $finish;

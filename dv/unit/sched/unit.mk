@@ -1,8 +1,9 @@
 SCHED_BUILD := $(BUILD)/sched
 UNIT_FILES_sched := rtl/pkg/atl_pkg.sv rtl/if/atl_slot_if.sv rtl/if/atl_axi_rd_if.sv \
   rtl/if/atl_job_if.sv rtl/if/atl_dec_if.sv rtl/if/atl_res_if.sv rtl/if/atl_evt_if.sv \
-  rtl/if/atl_esc_if.sv rtl/if/atl_pwr_if.sv rtl/sched/atl_sched_pkg.sv \
-  rtl/sched/atl_sched_fetch.sv rtl/sched/atl_sched.sv
+  rtl/if/atl_esc_if.sv rtl/if/atl_pwr_if.sv rtl/if/atl_llr_rd_if.sv rtl/lib/atl_clkgate.sv \
+  rtl/sched/atl_sched_pkg.sv rtl/sched/atl_sched_fetch.sv rtl/sched/atl_sched_table.sv \
+  rtl/sched/atl_sched_report.sv rtl/sched/atl_sched_dec.sv rtl/sched/atl_sched.sv
 CHK_FILES_sched := rtl/sched/atl_sched_chk.sv rtl/sched/atl_sched_bind.sv
 TB_FILES_sched := dv/unit/sched/tb_atl_sched.sv
 
