@@ -39,5 +39,13 @@ bind atl_sched atl_sched_chk u_atl_sched_chk (
     .release_ctx(slot.release_ctx),
     .head(head_q),
     .head_count(head_ctx.table_count),
-    .head_result_row(head_ctx.result_addr[AxiAddrWidth-1:5])
+    .head_result_row(head_ctx.result_addr[AxiAddrWidth-1:5]),
+    .head_merged(merged[head_q]),
+    .dispatch_load(dispatch_load),
+    .prep_to_dec(prep_to_dec),
+    .prep_cces(prep_cces_q),
+    .found(found),
+    .stopped(stopped),
+    .found_mark(u_dec.found_mark),
+    .mark_cces(u_dec.mark_cces)
 );

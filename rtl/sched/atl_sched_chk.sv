@@ -51,7 +51,17 @@ module atl_sched_chk
     input logic                    release_ctx,
     input logic                    head,
     input logic [             6:0] head_count,
-    input logic [AxiAddrWidth-1:5] head_result_row  // result address without its low bits
+    input logic [AxiAddrWidth-1:5] head_result_row,  // result address without its low bits
+
+    // Merging, found map and early stop of the head slot
+    input logic                 head_merged,
+    input logic                 dispatch_load,
+    input logic                 prep_to_dec,
+    input logic [StoreCces-1:0] prep_cces,
+    input logic [StoreCces-1:0] found,
+    input logic                 stopped,
+    input logic                 found_mark,
+    input logic [StoreCces-1:0] mark_cces
 );
 
   // AXI READ RULES
@@ -184,6 +194,35 @@ module atl_sched_chk
   a_release_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
       release_valid |-> written == expected && res_idle && !res_valid && !rrec_busy);
+
+  // MERGING
+  // No entry leaves the table before the last descriptor of the slot has passed the merge.
+  a_dispatch_merged :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_load |-> head_merged);
+
+  a_prepare_merged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrec_valid || cons_valid || dec_start |-> head_merged);
+
+  // FOUND MAP AND EARLY STOP
+  a_decode_clear_of_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prep_to_dec |-> (prep_cces & found) == '0 && !stopped);
+
+  a_mark_eight_at_most :
+  assert property (@(posedge clk) disable iff (!rst_n) found_mark |-> $countones(mark_cces) <= 8);
+
+  a_found_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !release_valid |=> (found & $past(found)) == $past(found));
+
+  a_found_only_marked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !found_mark |=> found == $past(found) || $past(release_valid) && found == '0);
+
+  a_stop_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stopped && !release_valid && !start |=> stopped);
 
   a_release_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |=> !release_valid);
