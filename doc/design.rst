@@ -18,24 +18,57 @@ synchronous reset needs the clock. The only asynchronous input is ``qreq_n``, wh
 Job pipeline
 ------------
 
-``atl_sched`` owns the pipeline. A job is one candidate and passes three stages, each holding
-at most one job:
+``atl_sched`` owns the pipeline. A job is one unique candidate of the slot and passes three
+stages, each holding at most one job:
 
 - Prepare. ``atl_rrec`` and ``atl_cons`` take the job through separate handshakes and work in
   parallel. Rate recovery fills the channel half that the decoding job does not read, and
   construction returns a cache entry.
 - Decode. ``atl_core`` decodes from the channel half and the cache entry. A job that fails at
   L = 2 and meets the escalation rule is decoded again at L = 8 from the same inputs.
-- Report. ``atl_out`` writes one record per table entry and pushes a status word on each
-  write response.
+- Report. The scheduler walks the job's entries, one record per cycle, and ``atl_out`` writes
+  each record and pushes a status word on its write response.
 
 The scheduler derives the channel-half owner and the cache locks from its stage
 registers, so a prepared job's entry is never replaced. A slot is released only when every
 entry has its record, every write response is back and no preparation for the slot is
 running.
 
-We dispatch in descending AL, table order within an AL. Merging of identical candidates,
-the found map and the early stop are not built yet.
+Slot starts wait in ``atl_regs`` until the scheduler shows the context busy. A waiting start
+also counts as scheduler activity, so the scheduler clock comes on for it and the start no
+longer depends on the power unit keeping that clock on after an APB access.
+
+Scheduling
+~~~~~~~~~~
+
+Each validated descriptor is compared in one cycle with the first entry of every job of its
+slot, on CORESET, first CCE, AL, A and ``c_init``. The table is in flops, so the compare is a
+64-way key match on the stored entries (a CAM without a separate key store). In the next
+cycle the entry either joins the job it matched, right behind the job's first entry in a
+member chain, or starts a new job and is appended to the list of its AL. The job summary next
+to the first entry holds the union of the RNTI masks, the largest starting list size and
+whether any entry starts at L = 2. Invalid and descriptor-error entries go to a list of their
+own and never match. The compare forwards the entry in the link stage, so copies in
+consecutive beats merge too. The second context's table is fetched and merged while the
+first slot decodes.
+
+Dispatch begins only when the slot's last descriptor has left the link stage. It walks the
+bad list, then the AL lists from AL 16 down, so jobs leave in descending AL and table order
+of their first entry. At dispatch a job whose CCEs are not all in the written map reports
+``LLR_MISSING``. A job that overlaps the found map, or meets a stopped slot, reports
+``SKIPPED``, but only once every earlier job is decided, because an earlier job can still end
+in a budget stop. The same check is repeated when a prepared job would enter the decoder,
+which is the moment its turn comes.
+
+A found job marks its store CCEs in the slot's 128-bit found map, an AL 16 job only its first
+eight, and adds one to the 4-bit saturating count of its winning RNTI. The slot is stopped
+when some expected count is nonzero and every nonzero one is met. The map and the counts
+belong to the head slot and are cleared at its release.
+
+Records are written by one walker that takes a job from the decoder, the preparation stage
+or dispatch, in that priority, and writes one record per member per cycle. A decoded entry
+reports ``FOUND`` only when the winning RNTI is in its own mask. The walker counts the
+records of the head slot for the release.
 
 Units
 -----
@@ -53,8 +86,10 @@ Units
      - Stream input, 6-bit saturation, REG word assembly, sealing and written maps
      - Three ``fakeram_256x128`` macros per half
    * - ``atl_sched``
-     - Slot contexts, descriptor fetch and validation, job pipeline, records, budget
-     - Two 64 x 64-bit candidate tables in flops
+     - Slot contexts, descriptor fetch and validation, merging, job pipeline, found map and
+       early stop, records, budget
+     - Per context a 64 x 64-bit candidate table, job summaries, member chains and list
+       links in flops
    * - ``atl_rrec``
      - REG order rebuild, descrambling, rate recovery, sub-block deinterleaving
      - Two 512 x 8-bit channel halves in flops

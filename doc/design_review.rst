@@ -30,15 +30,19 @@ First review
    * - R2
      - A job dispatched before a later descriptor merges into it misses that entry's RNTI.
      - high
-     - The slot's first job leaves only after the last descriptor beat has passed.
-     - Not yet built (merging)
+     - The slot's first job leaves only after the last descriptor beat has passed the merge
+       stage.
+     - ``make test-sched`` (copy behind entry 40 of 48), ``make test-top-multi`` (a copy in
+       entry 63 holds the only matching RNTI), ``a_dispatch_merged`` in the scheduler checker
    * - R3
      - One DCI counted twice toward the early stop (AL 8 copy of an AL 16 DCI, or a merged
        candidate), and a slot with all expected counts zero stopped at once.
      - high
      - One count per job for the winning RNTI, a found map, no stop unless some expected
        count is nonzero.
-     - Not yet built (early stop)
+     - ``make test-sched`` (early stop with merged copies, zero counts),
+       ``make test-top-multi`` (AL 8 copy of an AL 16 DCI and a merged candidate with two and
+       three expected, and with none)
    * - R4
      - A Q-channel accept invalidates the construction entry of the prepared job.
      - high
@@ -61,7 +65,8 @@ First review
      - Merging to the largest list size removed the escalation of an L = 2 entry.
      - medium
      - A failed job escalates when any of its entries starts at L = 2.
-     - Not yet built (merging)
+     - ``make test-sched`` (L = 4 job escalated for its L = 2 entry), ``make test-top-multi``
+       (merged L = 4 and L = 2 entries, found only at L = 8)
    * - R8
      - A fork with seven compare-exchange stages takes nine cycles and breaks the latency
        budget.
@@ -116,8 +121,9 @@ Second review
        in the upper eight.
      - high
      - A found AL 16 job marks only its first eight CCEs.
-     - Not yet built (found map). The rule is in the specification and the case in the test
-       plan.
+     - ``make test-sched`` (AL 8 on CCEs 8 to 15 decoded, on CCEs 0 to 7 skipped),
+       ``make test-top-multi`` (AL 4 DCI on CCEs 12 to 15 found after the AL 16 job),
+       ``a_mark_eight_at_most``
    * - S2
      - At AL 16 with strong LLRs every metric saturates at 4095 and the list degenerates.
      - high

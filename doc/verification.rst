@@ -66,14 +66,21 @@ Tests
      - Model core vectors
    * - ``test-regs``, ``test-out``, ``test-pwr``, ``test-sched``
      - Registers and refusals, record layout and write errors, escalation table and
-       Q-channel at random phases, fetch bursts, validation, escalation re-decode and slot
-       release
+       Q-channel at random phases, fetch bursts, validation, merging, decode order, found
+       map, early stop, escalation re-decode and slot release. The scheduler runs on a gated
+       clock that restarts up to four cycles late, so slot starts must wait for it.
      - Independent testbench code
    * - ``test-top-*``
      - Top level through the ports: bit-exact single candidates, latency, reset in
-       mid-traffic, error handling, registers, Q-channel, merge, budget and multi-candidate
-       slots
+       mid-traffic, error handling, registers, Q-channel, merge (one decode for four copies,
+       from the record cycles and write responses), budget, and multi-candidate slots
+       (review cases R2, R3, R7 and S1, random slots, slots on both contexts and a budget
+       stop in mid-slot checked against the decode order)
      - Model case files
+
+``make test-top-slot64`` decodes a table of 64 AL 8 candidates at N = 512 and L = 8 without
+early termination and fails above 95,000 cycles from the first descriptor read to the last
+write response.
 
 ``make test-core CORE_COUNT=56`` runs the full 548-decode set and ``make test-top-bitexact
 TB_COUNT=2000`` the full 2,000-codeword set. CI runs the smaller default sets.
@@ -112,8 +119,3 @@ Not yet covered
 - Line and branch coverage, and the cover points of this plan, are not measured yet.
 - The energy figures and the escalation share need the fast nodes and the final
   early-termination accounting, and are not measured.
-- Merging, the found map and the early stop are checked in the model, but the design does
-  not build them yet. The model's tests include the review case in which an AL 8 DCI also
-  decodes at AL 16: the AL 16 job marks only CCEs 0 to 7 found, and an AL 4 DCI on CCEs 12
-  to 15 is still decoded. ``test-top-multi`` runs such slots against the design and fails
-  until these features exist.
