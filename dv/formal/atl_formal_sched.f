@@ -7,7 +7,11 @@ atl_res_if.sv
 atl_evt_if.sv
 atl_esc_if.sv
 atl_pwr_if.sv
+atl_llr_rd_if.sv
 atl_sched_pkg.sv
 atl_sched_fetch.sv
+atl_sched_table.sv
+atl_sched_report.sv
+atl_sched_dec.sv
 atl_sched.sv
 atl_formal_sched.sv

@@ -33,7 +33,8 @@ module atl_formal_sched
     input logic                            out_finish,
     input lsize_e                          job_lsize_free,
     input logic                            escalate_free,
-    input logic                            hold_free
+    input logic                            hold_free,
+    input logic [1:0][StoreCces-1:0]       written_free
 );
 
   localparam int unsigned ArQueueDepth = 4;
@@ -58,6 +59,7 @@ module atl_formal_sched
   atl_evt_if evt ();
   atl_esc_if esc ();
   atl_pwr_if pwr ();
+  atl_llr_rd_if llr ();
   logic drained;
 
   atl_sched u_sched (
@@ -71,23 +73,34 @@ module atl_formal_sched
       .evt(evt),
       .esc(esc),
       .pwr(pwr),
+      .llr(llr),
       .drained(drained)
   );
 
   // SLOT STARTS
-  // The register file rules: a start takes the lower free context, counting the start of the
-  // last cycle as taken and a release of this cycle as free, and loads the context with it.
+  // The register file rules: a start takes the lower free context, counting a waiting start as
+  // taken and a release of this cycle as free, and loads the context with it. A start is shown
+  // until its context is busy, the older of two first.
   slot_ctx_t [CtxNum-1:0] ctx_q;
-  logic start_q;
-  logic start_ctx_q;
+  logic [CtxNum-1:0] pending_q;
+  logic older_q;
+  logic [CtxNum-1:0] pending_next;
+  logic [CtxNum-1:0] shown;
   logic [CtxNum-1:0] ctx_taken;
   logic start_accept;
   logic start_ctx;
 
   always_comb begin
     ctx_taken = slot.ctx_busy;
-    if (start_q) ctx_taken[start_ctx_q] = 1'b1;
     if (slot.release_valid) ctx_taken[slot.release_ctx] = 1'b0;
+    ctx_taken |= pending_q;
+    pending_next = pending_q;
+    for (int c = 0; c < CtxNum; c++) begin
+      if (slot.ctx_busy[c] && !(slot.release_valid && slot.release_ctx == 1'(c))) begin
+        pending_next[c] = 1'b0;
+      end
+    end
+    if (start_accept) pending_next[start_ctx] = 1'b1;
   end
 
   assign start_accept = start_request && !(&ctx_taken);
@@ -96,25 +109,26 @@ module atl_formal_sched
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ctx_q <= '0;
-      start_q <= 1'b0;
-      start_ctx_q <= 1'b0;
+      pending_q <= '0;
+      older_q <= 1'b0;
     end else begin
-      start_q <= start_accept;
-      if (start_accept) begin
-        ctx_q[start_ctx] <= ctx_next;
-        start_ctx_q <= start_ctx;
-      end
+      pending_q <= pending_next;
+      if (pending_next != '1) older_q <= pending_next[1];
+      if (start_accept) ctx_q[start_ctx] <= ctx_next;
     end
   end
+
+  assign shown = pending_q & ~slot.ctx_busy;
 
   always_comb begin
     if (start_request) assume (ctx_next.table_count <= 7'(TableCountMax));
   end
 
-  assign slot.start = start_q;
-  assign slot.start_ctx = start_ctx_q;
-  assign slot.start_half = ctx_q[start_ctx_q].half;
+  assign slot.start = shown != '0;
+  assign slot.start_ctx = shown == '1 ? older_q : shown[1];
+  assign slot.start_half = ctx_q[slot.start_ctx].half;
   assign slot.ctx = ctx_q;
+  assign llr.written = written_free;
 
   // AXI READ SUBORDINATE
   // Bursts are answered in order with ID 0, any data and any response.

@@ -36,7 +36,11 @@ atl_formal_sched.f
 ../../rtl/if/atl_evt_if.sv
 ../../rtl/if/atl_esc_if.sv
 ../../rtl/if/atl_pwr_if.sv
+../../rtl/if/atl_llr_rd_if.sv
 ../../rtl/sched/atl_sched_pkg.sv
 ../../rtl/sched/atl_sched_fetch.sv
+../../rtl/sched/atl_sched_table.sv
+../../rtl/sched/atl_sched_report.sv
+../../rtl/sched/atl_sched_dec.sv
 ../../rtl/sched/atl_sched.sv
 atl_formal_sched.sv
