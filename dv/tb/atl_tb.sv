@@ -707,6 +707,8 @@ module atl_tb;
       "qchannel": test_qchannel();
       "merge": test_merge();
       "budget": test_budget();
+      "multi": test_multi();
+      "slot64": test_slot64();
       default: note(0, $sformatf("unknown test %s", test_name));
     endcase
     repeat (10) @(posedge clk);

@@ -739,7 +739,246 @@ task automatic test_merge();
   end
   slot.expects = copies;
   slot.id = {slot.id, " copied to entries 0, 5, 9 and 33"};
-  run_slot(slot);
+  mem.clear();
+  load_tables(slot);
+  send_packets(slot);
+  program_slot(slot);
+  slots_done++;
+  wait_slots_done(slots_done, slot.id);
+  check_decoded_once(slot, entries);
+  sb.check_slot(slot.id, slot.result_addr(), slot.expects, seq);
+  sb.check_leftover(slot.id);
+  reg_write(RegIrqStatus, IrqMask);
+endtask
+
+// Copies decoded as one job report the same decode cycles, and their write responses lie
+// closer together than one decode. Copies decoded one by one would be a decode apart.
+task automatic check_decoded_once(input slot_case slot, input int entries[$]);
+  longint first;
+  longint last;
+  logic [15:0] cycles;
+  int seen;
+  logic [39:0] base;
+  base  = {slot.result_addr() [39:5], 5'd0};
+  first = -1;
+  last  = -1;
+  seen  = 0;
+  foreach (sb.writes[w]) begin
+    if (!(int'((sb.writes[w].addr - base) >> 5) inside {entries}) ||
+        sb.writes[w].addr[4:0] != 0 || sb.writes[w].addr - base >= 40'(64 * 32))
+      continue;
+    if (seen == 0) cycles = sb.writes[w].record[RecCyclesLsb+:16];
+    note(sb.writes[w].record[RecCyclesLsb+:16] == cycles, $sformatf(
+         "merge: entry %0d reports %0d decode cycles, another copy %0d",
+         (sb.writes[w].addr - base) >> 5,
+         sb.writes[w].record[RecCyclesLsb+:16],
+         cycles
+         ));
+    if (first < 0 || sb.writes[w].response_cycle < first) first = sb.writes[w].response_cycle;
+    if (sb.writes[w].response_cycle > last) last = sb.writes[w].response_cycle;
+    seen++;
+  end
+  note(seen == entries.size() && cycles != 0, $sformatf(
+       "merge: %0d copy records, decode cycles %0d", seen, cycles));
+  note(last - first < longint'(cycles), $sformatf(
+       "merge: copy records answered over %0d cycles, one decode takes %0d", last - first, cycles));
+endtask
+
+// MULTI-CANDIDATE SLOTS
+// Every slot alone, then pairs on both contexts, then the busiest slot stopped by its budget
+// half way. Expected records come from the model, except where the budget cuts the slot.
+task automatic test_multi();
+  longint slot_cycles[$];
+  longint started;
+  int busiest;
+  read_cases(4);
+  axis.gap_percent = 30;
+  apb.max_gap = 2;
+  foreach (cases[i]) begin
+    mem.set_profile(0, 20, 70, 20);
+    $display("cycle %0d: slot %s", cycle, cases[i].id);
+    mem.clear();
+    load_tables(cases[i]);
+    send_packets(cases[i]);
+    program_slot(cases[i]);
+    started = cycle;
+    finish_slot(cases[i], seq);
+    slot_cycles.push_back(cycle - started);
+  end
+
+  // Pairs whose status words fit the 64-entry FIFO together
+  for (int i = 0; i + 1 < cases.size(); i += 2) begin
+    slot_case first;
+    slot_case second;
+    logic [7:0] seq_first;
+    word_expect_t words[$];
+    first  = cases[i];
+    second = cases[i+1];
+    if (first.expects.size() + second.expects.size() > 64) continue;
+    first.relocate(1'b0, 40'd0);
+    second.relocate(1'b1, RelocateStep);
+    mem.clear();
+    load_tables(first);
+    load_tables(second);
+    send_packets(first);
+    send_packets(second);
+    program_slot(first);
+    seq_first = seq;
+    program_slot(second);
+    slots_done += 2;
+    wait_slots_done(slots_done, "slots on both contexts");
+    sb.check_slot(first.id, first.result_addr(), first.expects, seq_first);
+    sb.check_slot(second.id, second.result_addr(), second.expects, seq);
+    sb.check_leftover("slots on both contexts");
+    expect_words(first.expects, seq_first, words);
+    expect_words(second.expects, seq, words);
+    check_status_words("slots on both contexts", words);
+    reg_write(RegIrqStatus, IrqMask);
+  end
+
+  busiest = 0;
+  foreach (slot_cycles[i]) if (slot_cycles[i] > slot_cycles[busiest]) busiest = i;
+  budget_cut(cases[busiest], 32'(slot_cycles[busiest] / 2));
+endtask
+
+function automatic bit fixed_status(logic [3:0] status);
+  return status inside {StInvalid, StLlrMissing, StDescError};
+endfunction
+
+// The budget ends the slot at one point of the decode order: every job before it reports as
+// the model says, and every entry of the jobs from there on reports BUDGET.
+task automatic budget_cut(input slot_case slot, input logic [31:0] budget);
+  int baseline[CounterNum];
+  int changes[int];
+  int job_of[int];
+  int order[$];
+  desc_fields_t descs[int];
+  bit cut[int];
+  case_expect_t expects[$];
+  logic [39:0] base;
+  int cut_seen;
+  slot.regs.insert(slot.regs.size() - 1, '{RegBudget, budget});
+  slot.id = $sformatf("%s with a budget of %0d cycles", slot.id, budget);
+  counters_read(baseline);
+  mem.clear();
+  load_tables(slot);
+  send_packets(slot);
+  program_slot(slot);
+  slots_done++;
+  wait_slots_done(slots_done, slot.id);
+
+  // Jobs of the slot in decode order, by the specification's key
+  foreach (slot.expects[e]) begin
+    logic [127:0] beat;
+    int entry;
+    entry = slot.expects[e].entry;
+    void'(slot.find_mem({slot.table_addr() [39:4], 4'd0} + 40'(16 * entry), beat));
+    descs[entry] = unpack_desc(beat);
+    if (fixed_status(rec_status(slot.expects[e].record))) continue;
+    job_of[entry] = entry;
+    foreach (order[j]) begin
+      desc_fields_t other;
+      other = descs[order[j]];
+      if (other.coreset == descs[entry].coreset && other.first_cce == descs[entry].first_cce &&
+          other.al == descs[entry].al && other.a == descs[entry].a &&
+          other.c_init == descs[entry].c_init)
+        job_of[entry] = order[j];
+    end
+    if (job_of[entry] == entry) begin
+      int at;
+      at = order.size();
+      for (int j = order.size() - 1; j >= 0; j--) if (descs[order[j]].al < descs[entry].al) at = j;
+      order.insert(at, entry);
+    end
+  end
+
+  // Which jobs the budget cut, from the records seen
+  base = {slot.result_addr() [39:5], 5'd0};
+  foreach (sb.writes[w]) begin
+    int entry;
+    if (sb.writes[w].addr - base >= 40'(64 * 32)) continue;
+    entry = int'((sb.writes[w].addr - base) >> 5);
+    if (job_of.exists(entry) && rec_status(sb.writes[w].record) == StBudget) cut[job_of[entry]] = 1;
+  end
+  cut_seen = -1;
+  foreach (order[j]) begin
+    if (cut.exists(order[j]) && cut_seen < 0) cut_seen = j;
+    if (cut_seen >= 0) cut[order[j]] = 1;
+  end
+  note(cut_seen >= 0, $sformatf("slot %s: no job was cut by the budget", slot.id));
+
+  foreach (slot.expects[e]) begin
+    case_expect_t expected;
+    int entry;
+    expected = slot.expects[e];
+    entry = expected.entry;
+    if (job_of.exists(entry) && cut.exists(job_of[entry])) begin
+      expected.record = plain_record(StBudget, entry, descs[entry].a, 8'd0);
+      expected.mask = ~(RecLsizeMask | RecEscalatedMask);
+    end
+    expects.push_back(expected);
+  end
+  sb.check_slot(slot.id, slot.result_addr(), expects, seq);
+  sb.check_leftover(slot.id);
+  begin
+    word_expect_t words[$];
+    expect_words(expects, seq, words);
+    check_status_words(slot.id, words);
+  end
+  changes[CNT_BUDGET] = 1;
+  foreach (expects[e]) begin
+    counter_e counter;
+    case (rec_status(expects[e].record))
+      StInvalid: counter = CNT_INVALID;
+      StLlrMissing: counter = CNT_LLR_MISSING;
+      StDescError: counter = CNT_DESC_ERR;
+      default: continue;
+    endcase
+    changes[counter] = changes.exists(counter) ? changes[counter] + 1 : 1;
+  end
+  counters_expect(baseline, changes, slot.id);
+  reg_write(RegIrqStatus, IrqMask);
+endtask
+
+// 64 CANDIDATES AT N = 512
+longint slot64_start;
+longint slot64_end;
+bit slot64_armed;
+
+always @(posedge clk) begin
+  if (slot64_armed && m_axi_arvalid && slot64_start < 0) slot64_start = cycle;
+  if (slot64_armed && m_axi_bvalid && m_axi_bready) slot64_end = cycle;
+end
+
+task automatic test_slot64();
+  int fd;
+  string path;
+  read_cases(1);
+  note(cases[0].reg_value(RegTableCount, 0) == 64, "slot64: the first slot is not a 64-entry table");
+  mem.set_profile(20, 20, 100, 0);
+  axis.gap_percent = 0;
+  apb.max_gap = 0;
+  mem.clear();
+  load_tables(cases[0]);
+  send_packets(cases[0]);
+  slot64_start = -1;
+  slot64_end   = -1;
+  slot64_armed = 1'b1;
+  program_slot(cases[0]);
+  finish_slot(cases[0], seq);
+  slot64_armed = 1'b0;
+  note(slot64_start >= 0 && slot64_end >= 0, "slot64: no record arrived");
+  if (slot64_start < 0 || slot64_end < 0) return;
+  $display("slot64: %0d cycles from the first descriptor read request to the last write response (target 95000)",
+           slot64_end - slot64_start);
+  if (!$value$plusargs("slot64_file=%s", path)) path = "slot64.txt";
+  fd = $fopen(path, "w");
+  if (fd == 0) begin
+    note(0, $sformatf("slot64: cannot write %s", path));
+    return;
+  end
+  $fdisplay(fd, "%0d", slot64_end - slot64_start);
+  $fclose(fd);
 endtask
 
 // A budget of one cycle ends the slot before any decode

@@ -10,10 +10,12 @@ TB_CASES := $(TB_BUILD)/cases_$(TB_COUNT)_$(TB_SEED).txt
 TB_LATENCY_CASES := $(TB_BUILD)/cases_600_1.txt
 # Slots of up to 64 candidates, for merging, the found map, the early stop and escalation
 TB_MULTI_CASES := $(TB_BUILD)/multi_20_$(TB_SEED).txt
+# One table of 64 candidates, each decoded at N = 512 and L = 8 without early termination
+TB_SLOT64_CASES := $(TB_BUILD)/slot64_1_$(TB_SEED).txt
 TB_SIM := $(TB_BUILD)/obj/Vatl_tb
 TB_RUN_ARGS = +seed=$(TB_SEED) +latency_file=$(TB_BUILD)/latency.txt
 
-.PHONY: test-top build-top latency test-latency-target $(TB_TARGETS)
+.PHONY: test-top build-top latency test-latency-target test-top-slot64 $(TB_TARGETS)
 
 $(TB_SIM): $(TB_SOURCES) dv/tb/atl_tb.f $(wildcard rtl/atl.f rtl/atl_chk.f)
 	@for list in rtl/atl.f rtl/atl_chk.f; do \
@@ -33,9 +35,14 @@ $(TB_BUILD)/multi_%.txt: $(wildcard dv/model/atl_model/*.py)
 	PYTHONPATH=dv/model $(PYTHON) -m atl_model.vectors top --kind multi --out $@ \
 	  --count $(word 1,$(subst _, ,$*)) --seed $(word 2,$(subst _, ,$*))
 
+$(TB_BUILD)/slot64_%.txt: $(wildcard dv/model/atl_model/*.py)
+	mkdir -p $(TB_BUILD)
+	PYTHONPATH=dv/model $(PYTHON) -m atl_model.vectors top --kind slot64 --out $@ \
+	  --count $(word 1,$(subst _, ,$*)) --seed $(word 2,$(subst _, ,$*))
+
 # One make target per test, so each passes or fails on its own
 TB_CASES_FOR = $(if $(filter latency,$1),$(TB_LATENCY_CASES),$(if $(filter multi,$1),$(TB_MULTI_CASES),$(TB_CASES)))
-TB_RUN_FOR = $(if $(filter multi,$1),bitexact,$1)
+TB_RUN_FOR = $1
 TB_TARGETS := $(addprefix test-top-,$(TB_TOP_TESTS))
 
 $(TB_TARGETS): test-top-%: $(TB_SIM) $(TB_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_CASES)
@@ -49,7 +56,17 @@ $(TB_TARGETS): test-top-%: $(TB_SIM) $(TB_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_
 test-top: $(TB_TARGETS)
 
 # Simulator and case files alone, so the tests can run one by one afterwards
-build-top: $(TB_SIM) $(TB_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_CASES)
+build-top: $(TB_SIM) $(TB_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_CASES) $(TB_SLOT64_CASES)
+
+# A 64-candidate table from the first descriptor read to the last record, against 95,000 cycles
+test-top-slot64: $(TB_SIM) $(TB_SLOT64_CASES)
+	@$(TB_SIM) +test=slot64 +cases=$(TB_SLOT64_CASES) $(TB_RUN_ARGS) \
+	  +slot64_file=$(TB_BUILD)/slot64.txt > $(TB_BUILD)/slot64.log 2>&1; \
+	code=$$?; \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TB_BUILD)/slot64.log | tail -n 1); \
+	echo "top slot64: $${summary:-no summary} (exit $$code, log $(TB_BUILD)/slot64.log)"; \
+	[ $$code -eq 0 ] && [ -n "$$summary" ] && figure=$$(cat $(TB_BUILD)/slot64.txt) && \
+	echo "64-candidate slot $$figure cycles, target 95000" && [ "$$figure" -le 95000 ]
 
 # The single-candidate latency against its 1,400-cycle target
 test-latency-target: test-top-latency
@@ -61,4 +78,4 @@ latency: $(TB_SIM) $(TB_LATENCY_CASES)
 	  code=$$?; grep -E '^latency|passed' $(TB_BUILD)/latency.log || \
 	  echo "latency: no figure, see $(TB_BUILD)/latency.log"; exit $$code
 
-TESTS += $(TB_TARGETS) test-latency-target
+TESTS += $(TB_TARGETS) test-latency-target test-top-slot64

@@ -419,6 +419,103 @@ def multi_slot(rng, args):
     return case
 
 
+def directed_slot(rng, geometry, dcis, descriptors, expected=None, ss_lsize=None, esc=0,
+                  threshold=0, snr=None):
+    """One CORESET at store CCE 0 carrying (first CCE, AL code, A, c_init, RNTI index) DCIs."""
+    config = slot.SlotConfig()
+    config.half = int(rng.integers(0, 2))
+    config.rnti = stimulus.random_rntis(rng)
+    config.coresets = [geometry] + [coreset.Coreset()] * 3
+    config.table_count = len(descriptors)
+    config.expected = list(expected or [0] * 8)
+    config.ss_lsize = list(ss_lsize or [0] * 16)
+    config.esc, config.esc_threshold = esc, threshold
+    grid = coreset.ResourceGrid(geometry, rng, noise=2.0)
+    sent = []
+    for first, al_code, a, c_init, rnti_index in dcis:
+        code = polar.construct(a, 108 << al_code)
+        payload = stimulus.random_payload(rng, a)
+        kind = "noiseless" if snr is None else "awgn"
+        llrs = transmit(rng, code, payload, config.rnti[rnti_index], c_init, kind, snr)
+        grid.place(first, 1 << al_code, llrs)
+        sent.append((config.rnti[rnti_index], payload))
+    packets = [(config.half, geometry.store_base + cce, grid.packet(cce))
+               for cce in range(geometry.cce_count)]
+    case = finish_case(rng, config, descriptors, packets)
+    case.sent = sent
+    return case
+
+
+def records_of(case):
+    store = slot.LlrStore()
+    for half, cce, llrs in case.packets:
+        store.write(half, cce, llrs)
+    return slot.run_slots([(case.config, case.descriptors, store)])[0]
+
+
+def directed_slots(rng):
+    """The review cases: late copies (R2), one count per job (R3), escalation of a merged job
+    (R7) and the AL 16 found map (S1)."""
+    cases = []
+    plain = coreset.Coreset(0, 32, 1, 6, False, 2, 0)
+    invalid = slot.Descriptor(0, 0, 5, 40, 1, 0x01)
+
+    # S1 and R3: the AL 16 job decodes the repeated AL 8 DCI, marks CCEs 0 to 7 and counts
+    # once. The AL 4 DCI on CCEs 12 to 15 is still decoded. RNTI 1 expects two DCIs, then
+    # three with the AL 4 candidate also listed under a second search space, then none.
+    for expected, copy in ((2, False), (3, True), (0, False)):
+        descriptors = [
+            slot.Descriptor(0, 12, 2, 50, 99, 0x02, 1),
+            slot.Descriptor(0, 0, 3, 50, 77, 0x02, 2),
+            slot.Descriptor(0, 0, 4, 50, 77, 0x02, 3),
+            slot.Descriptor(0, 4, 2, 50, 77, 0x02, 4),
+            slot.Descriptor(0, 24, 0, 30, 5, 0x02, 5),
+        ]
+        if copy:
+            descriptors.append(slot.Descriptor(0, 12, 2, 50, 99, 0x06, 6))
+        counts = [0, expected, 0, 0, 0, 0, 0, 0]
+        cases.append(directed_slot(rng, plain, [(12, 2, 50, 99, 1), (0, 3, 50, 77, 1)],
+                                   descriptors, expected=counts))
+
+    # R2: the only entry listing the DCI's RNTI is the last of 64
+    descriptors = [slot.Descriptor(0, 8, 3, 60, 4242, 0x01, 0)]
+    descriptors += [invalid] * 62
+    descriptors.append(slot.Descriptor(0, 8, 3, 60, 4242, 0x20, 1))
+    cases.append(directed_slot(rng, plain, [(8, 3, 60, 4242, 5)], descriptors))
+
+    # R7: one candidate under an L = 4 and an L = 2 search space, failing at L = 4
+    code = polar.construct(40, 216)
+    for _ in range(400):
+        descriptors = [slot.Descriptor(0, 16, 1, 40, 31337, 0x08, 0),
+                       slot.Descriptor(0, 16, 1, 40, 31337, 0x08, 1)]
+        snr = stimulus.reference_snr(code) + float(rng.uniform(-2.0, 0.5))
+        case = directed_slot(rng, plain, [(16, 1, 40, 31337, 3)], descriptors,
+                             ss_lsize=[2, 1] + [0] * 14, esc=1, threshold=65535, snr=snr)
+        records = records_of(case)
+        if records[0].escalated and records[0].status == slot.FOUND:
+            cases.append(case)
+            break
+    else:
+        raise ValueError("no escalated DCI found for the merged escalation case")
+    return cases
+
+
+def slot64_slot(rng):
+    """64 AL 8 candidates at A = 140 over 128 CCEs of noise, every one decoded at N = 512
+    and L = 8 without early termination."""
+    geometry = coreset.Coreset(0, 128, 1, 6, False, 2, 0)
+    config = slot.SlotConfig()
+    config.rnti = stimulus.random_rntis(rng)
+    config.coresets = [geometry] + [coreset.Coreset()] * 3
+    config.ss_lsize = [slot.LSIZE_CODES[8]] * 16
+    config.table_count = 64
+    descriptors = [slot.Descriptor(0, 8 * (entry % 16), 3, 140, 1000 + entry // 16, 0xFF,
+                                   entry % 16) for entry in range(64)]
+    grid = coreset.ResourceGrid(geometry, rng, noise=background_noise(0.0))
+    packets = [(config.half, cce, grid.packet(cce)) for cce in range(geometry.cce_count)]
+    return finish_case(rng, config, descriptors, packets)
+
+
 def finish_case(rng, config, descriptors, packets):
     table = (int(rng.integers(1, 1 << 23)) << 16) + 16 * int(rng.integers(0, 256))
     result = (table & ~0xFFFF) + (1 << 14) + (int(rng.integers(0, 64)) << 16)
@@ -484,6 +581,10 @@ def generate_top(args):
         count = args.count if args.kind == "single" else args.count // 2
         for al_code, a in single_combinations(count, rng):
             cases.append(single_slot(rng, al_code, a, args))
+    if args.kind == "multi":
+        cases += directed_slots(rng)
+    if args.kind == "slot64":
+        cases = [slot64_slot(rng) for _ in range(args.count)]
     if args.kind in ("multi", "mixed"):
         while len(cases) < args.count:
             cases.append(multi_slot(rng, args))
@@ -538,7 +639,7 @@ def main(argv=None):
     top.add_argument("--out", required=True)
     top.add_argument("--count", type=int, default=100)
     top.add_argument("--seed", type=int, default=1)
-    top.add_argument("--kind", choices=["single", "multi", "mixed"], default="single")
+    top.add_argument("--kind", choices=["single", "multi", "mixed", "slot64"], default="single")
     top.add_argument("--lsize", choices=["2", "4", "8", "random"], default="8")
     top.add_argument("--et", choices=["0", "1", "random"], default="0")
     top.add_argument("--esc", type=int, choices=[0, 1], default=0)
