@@ -9,7 +9,7 @@ interface atl_pwr_if;
   logic cons_busy;
   logic core_busy;
   logic out_busy;
-  lsize_e core_lsize;  // list size of the decode under way
+  logic [LMax-1:0] core_live;  // slots holding a list member
 
   // Clock enables, high in reset
   logic llrbuf_en;
@@ -32,14 +32,14 @@ interface atl_pwr_if;
   logic cache_invalidate;  // one cycle, on acceptance
 
   modport pwr(
-      input llrbuf_busy, sched_busy, rrec_busy, cons_busy, core_busy, out_busy, core_lsize,
+      input llrbuf_busy, sched_busy, rrec_busy, cons_busy, core_busy, out_busy, core_live,
       input stream_valid, apb_sel, slot_pending, drained, policy_deny,
       output llrbuf_en, sched_en, rrec_en, cons_en, core_en, out_en, path_en, hold, cache_invalidate
   );
 
   modport llrbuf(output llrbuf_busy, input hold);
   modport sched(output sched_busy, input hold);
-  modport core(output core_busy, core_lsize, input path_en);
+  modport core(output core_busy, core_live, input path_en);
   modport out(output out_busy);
   modport top(
       input llrbuf_en, sched_en, rrec_en, cons_en, core_en, out_en, cache_invalidate,

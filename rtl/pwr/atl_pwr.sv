@@ -38,7 +38,6 @@ module atl_pwr
   // stopped clock.
   logic apb_sel_q;
   logic apb_wake;
-  logic [LMaxLog2:0] path_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) apb_sel_q <= 1'b0;
@@ -86,11 +85,23 @@ module atl_pwr
   assign pwr.core_en = wake[UNIT_CORE];
   assign pwr.out_en = wake[UNIT_OUT];
 
-  assign path_count = (LMaxLog2 + 1)'(lsize_value(pwr.core_lsize));
+  // PATH ENABLES
+  // A path is clocked while its slot holds a list member. The enable is combinational from
+  // the path manager's live register, because a new clone's partial sums are written in the
+  // survivor-map cycle in which the register first shows it. Slot 0 always holds a member.
+  // In the first busy cycle the live register still shows the previous decode, so only
+  // slot 0 is enabled there.
+  logic core_busy_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) core_busy_q <= 1'b0;
+    else core_busy_q <= pwr.core_busy;
+  end
 
   always_comb begin
-    for (int p = 0; p < LMax; p++) begin
-      pwr.path_en[p] = !rst_n || (pwr.core_busy && (LMaxLog2 + 1)'(p) < path_count);
+    pwr.path_en[0] = !rst_n || pwr.core_busy;
+    for (int p = 1; p < LMax; p++) begin
+      pwr.path_en[p] = !rst_n || (pwr.core_busy && core_busy_q && pwr.core_live[p]);
     end
   end
 

@@ -15,6 +15,7 @@ bind atl_pwr atl_pwr_chk u_atl_pwr_chk (
     .cons_busy(pwr.cons_busy),
     .core_busy(pwr.core_busy),
     .out_busy(pwr.out_busy),
+    .core_live(pwr.core_live),
     .request(request),
     .drained(pwr.drained),
     .policy_deny(pwr.policy_deny),

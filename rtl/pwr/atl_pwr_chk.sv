@@ -18,6 +18,7 @@ module atl_pwr_chk
     input logic cons_busy,
     input logic core_busy,
     input logic out_busy,
+    input logic [LMax-1:0] core_live,
 
     input logic request,
     input logic drained,
@@ -50,6 +51,17 @@ module atl_pwr_chk
 
   a_paths_need_core :
   assert property (@(posedge clk) disable iff (!rst_n) path_en != '0 |-> core_busy && core_en);
+
+  a_first_slot_with_core :
+  assert property (@(posedge clk) disable iff (!rst_n) core_busy |-> path_en[0]);
+
+  a_members_clocked :
+  assert property (@(posedge clk) disable iff (!rst_n) core_busy && $past(
+      core_busy
+  ) |-> (core_live & ~path_en) == '0);
+
+  a_no_path_without_member :
+  assert property (@(posedge clk) disable iff (!rst_n) (path_en & ~core_live & ~LMax'(1)) == '0);
 
   a_invalidate_reaches_cache :
   assert property (@(posedge clk) disable iff (!rst_n) cache_invalidate |-> cons_en);

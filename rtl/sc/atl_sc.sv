@@ -63,7 +63,6 @@ module atl_sc
   lsize_e lsize;
   logic et_enable;
   logic abort_seen;
-  logic [L_MAX-1:0] lsize_mask;
   logic [L_MAX-1:0] live;
   logic start_pulse;
 
@@ -172,7 +171,6 @@ module atl_sc
       lsize <= LSIZE_8_RSVD;
       et_enable <= 1'b0;
       abort_seen <= 1'b0;
-      lsize_mask <= '0;
       live <= '0;
       start_pulse <= 1'b0;
       walk_leaf <= '0;
@@ -269,7 +267,6 @@ module atl_sc
             lsize <= dec.lsize;
             et_enable <= dec.et_enable;
             abort_seen <= dec.abort;
-            lsize_mask <= L_MAX'((1 << lsize_value(dec.lsize)) - 1);
             live <= L_MAX'(1);
             start_pulse <= 1'b1;
             walk_leaf <= '0;
@@ -283,11 +280,9 @@ module atl_sc
           end
         end
 
-        // Hold the walk until every datapath of the list has its clock
+        // Hold the walk until slot 0, the first list member, has its clock
         ST_ENABLE: begin
-          if (!start_pulse && (pwr.path_en[L_MAX-1:0] & lsize_mask) == lsize_mask) begin
-            state <= ST_RUN;
-          end
+          if (!start_pulse && pwr.path_en[0]) state <= ST_RUN;
         end
 
         ST_RUN: begin
@@ -481,6 +476,6 @@ module atl_sc
 
   // ACTIVITY
   assign pwr.core_busy = state != ST_IDLE;
-  assign pwr.core_lsize = lsize;
+  assign pwr.core_live = surv.live;
 
 endmodule

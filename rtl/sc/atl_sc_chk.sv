@@ -165,6 +165,8 @@ module atl_sc_chk
   a_write_own_live :
   assert property (@(posedge clk) disable iff (!rst_n)
       (path_write & ~live) == '0 && (path_write & ~path_en) == '0);
+  a_issue_paths_clocked :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_issue |-> (live & ~path_en) == '0);
   a_lockstep :
   assert property (@(posedge clk) disable iff (!rst_n) cmp_valid |-> path_write == live);
   a_stages_apart :

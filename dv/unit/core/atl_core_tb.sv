@@ -117,18 +117,16 @@ module atl_core_tb
   end
 
   // POWER MODEL
-  // Path enables follow the list size two cycles late, so the core must wait for them.
-  logic [LMax-1:0] enable_delay;
+  // Slot 0 gets its clock two cycles late, so the core must wait for it. The other slots
+  // follow the live register in the same cycle, as in the power unit.
+  logic [1:0] enable_delay;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      enable_delay <= '0;
-      pwr.path_en  <= '0;
-    end else begin
-      enable_delay <= pwr.core_busy ? LMax'((1 << lsize_value(pwr.core_lsize)) - 1) : '0;
-      pwr.path_en  <= enable_delay;
-    end
+    if (!rst_n) enable_delay <= '0;
+    else enable_delay <= {enable_delay[0], pwr.core_busy};
   end
+
+  assign pwr.path_en = pwr.core_busy && enable_delay[1] ? pwr.core_live | LMax'(1) : '0;
 
   // SURVIVOR MAP MONITOR
   int map_count;

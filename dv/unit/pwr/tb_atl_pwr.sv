@@ -138,7 +138,7 @@ module tb_atl_pwr;
       pwr.cons_busy = $urandom_range(99) < 20;
       pwr.core_busy = $urandom_range(99) < 30;
       pwr.out_busy = $urandom_range(99) < 20;
-      pwr.core_lsize = lsize_e'($urandom);
+      pwr.core_live = LMax'((1 << $urandom_range(LMax, 0)) - 1);
       pwr.stream_valid = $urandom_range(99) < 15;
       pwr.apb_sel = $urandom_range(99) < 15;
     end
@@ -146,6 +146,7 @@ module tb_atl_pwr;
 
   // ENABLE CHECKS
   logic apb_sel_before;
+  logic core_busy_before;
   logic qactive_expected;
   logic reset_before;
 
@@ -179,9 +180,13 @@ module tb_atl_pwr;
   always @(negedge clk) begin
     #2;
     if (rst_n) begin
+      // Slot 0 from the first busy cycle, other slots while they hold a member
       for (int p = 0; p < LMax; p++) begin
-        check(pwr.path_en[p] == (pwr.core_busy && p < list_size(pwr.core_lsize)), $sformatf(
-              "path_en[%0d] with core_busy %0b lsize %0d", p, pwr.core_busy, pwr.core_lsize));
+        bit member;
+        member = p == 0 || (core_busy_before && pwr.core_live[p]);
+        check(pwr.path_en[p] == (pwr.core_busy && member), $sformatf(
+              "path_en[%0d] with core_busy %0b, before %0b, live %b", p, pwr.core_busy,
+              core_busy_before, pwr.core_live));
       end
       check(!pwr.llrbuf_busy || pwr.llrbuf_en, "busy store is clocked");
       check(!pwr.sched_busy || pwr.sched_en, "busy scheduler is clocked");
@@ -215,6 +220,7 @@ module tb_atl_pwr;
       check(qactive == qactive_expected, "qactive follows pending work, stream and APB");
     end
     apb_sel_before <= rst_n && pwr.apb_sel;
+    core_busy_before <= rst_n && pwr.core_busy;
     qactive_expected <= pwr.slot_pending || pwr.stream_valid || pwr.apb_sel;
     reset_before <= rst_n;
   end
@@ -329,7 +335,7 @@ module tb_atl_pwr;
     pwr.cons_busy = 1'b0;
     pwr.core_busy = 1'b0;
     pwr.out_busy = 1'b0;
-    pwr.core_lsize = LSIZE_8;
+    pwr.core_live = '0;
     pwr.stream_valid = 1'b0;
     pwr.apb_sel = 1'b0;
     pwr.slot_pending = 1'b0;
