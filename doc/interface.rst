@@ -150,10 +150,12 @@ The store CCE of CORESET CCE ``j`` is the CORESET's store base plus ``j``.
 For example, a one-symbol CORESET of 48 REGs with ``B = 2``, ``R = 2`` and shift 0 has
 ``f(0) = 0``, ``f(1) = 12`` and ``f(2) = 1``. CCE 0 is sent as REGs 0, 1, 24, 25, 2 and 3.
 
-Each LLR is saturated to 6 bits (symmetric, -31 to +31) and stored. A beat is taken only
-when the named half is filling. Beats for a sealed half wait with ``s_axis_tready`` low until
-that half is released. A CCE may be written again while its half fills, and the last
-packet wins.
+Each LLR is saturated to 6 bits (symmetric, -31 to +31) and stored. ``s_axis_tready`` comes
+from flops and never depends on the beat presented. A steady stream to a filling half is
+taken at one beat per cycle. The block holds up to two beats that it cannot store yet, so a
+beat for a sealed half and the beat after it are taken and held, and later beats wait with
+``s_axis_tready`` low. The held beats are stored in order once the half is released. A CCE
+may be written again while its half fills, and the last packet wins.
 
 A packet is malformed when ``tlast`` comes on a beat other than beat 6, ``tlast`` is missing on
 beat 6, ``tkeep`` differs from the value above, or ``tuser`` changes inside the packet. A
@@ -680,7 +682,7 @@ Requests that meet
   freed in that cycle is available to the start.
 - Stream beat for a half and ``SLOT_START`` sealing that half in one cycle: the beat is
   written and the half is sealed after it. A packet in progress when its half is sealed
-  completes its remaining beats only after the half is released, so a packet never straddles
+  stores its remaining beats only after the half is released, so a packet never straddles
   a start. Software must not start a slot before its LLRs are sent.
 - Two records of one slot: the order of record writes and of status words is free.
 - A cause event and a W1C write to its bit: the bit stays set.

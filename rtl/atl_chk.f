@@ -1,5 +1,7 @@
 rtl/lib/atl_fifo_chk.sv
 rtl/lib/atl_fifo_bind.sv
+rtl/lib/atl_ram_1p_chk.sv
+rtl/lib/atl_ram_1p_bind.sv
 rtl/regs/atl_regs_chk.sv
 rtl/regs/atl_regs_bind.sv
 rtl/llrbuf/atl_llrbuf_chk.sv

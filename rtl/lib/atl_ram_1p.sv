@@ -26,6 +26,7 @@ module atl_ram_1p #(
   logic [RowWidth-1:0] row;
   logic [RowWidth-1:0] row_read;  // row of the last read, selects rdata
   logic [MacroAddrWidth-1:0] macro_addr;
+  logic [Rows-1:0] row_cs;
 
   assign wdata_pad = PadWidth'(wdata);
 
@@ -38,10 +39,12 @@ module atl_ram_1p #(
   assign macro_addr = MacroAddrWidth'(addr);
 
   for (genvar r = 0; r < Rows; r++) begin : g_row
+    assign row_cs[r] = cs && (row == RowWidth'(r));
+
     for (genvar c = 0; c < Cols; c++) begin : g_col
       fakeram_256x128 u_macro (
           .clk(clk),
-          .ce_in(cs && (row == RowWidth'(r))),
+          .ce_in(row_cs[r]),
           .we_in(we),
           .addr_in(macro_addr),
           .wd_in(wdata_pad[c*MacroWidth+:MacroWidth]),

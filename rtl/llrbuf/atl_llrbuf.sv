@@ -41,13 +41,77 @@ module atl_llrbuf
 
   assign slot.half_sealed = sealed;
 
+  // INPUT REGISTERS
+  // The ready comes from flops only, so the port takes a beat before it knows the named half.
+  // Beats go through a head register, and a skid register takes the one beat that can
+  // arrive while the head waits. A beat remembers whether its half was filling when it was
+  // taken, so a packet taken before a seal still belongs to that fill.
+  typedef struct packed {
+    logic [AxiDataWidth-1:0] data;
+    logic [AxiStrbWidth-1:0] keep;
+    logic last;
+    logic [AxisUserWidth-1:0] user;
+    logic filling;  // the named half was filling when the port took the beat
+    logic released;  // that fill has since been released
+  } beat_t;
+
+  beat_t port_beat;
+  beat_t head;
+  beat_t skid;
+  logic  head_valid;
+  logic  skid_valid;
+  logic  head_load;
+  logic  port_fire;
+  logic  beat_fire;  // the head beat is processed
+
+  assign axis.tready = rst_n && armed && !pwr.hold && !skid_valid;
+  assign port_fire   = axis.tvalid && axis.tready;
+  assign head_load   = !head_valid || beat_fire;
+
+  always_comb begin
+    port_beat.data = axis.tdata;
+    port_beat.keep = axis.tkeep;
+    port_beat.last = axis.tlast;
+    port_beat.user = axis.tuser;
+    port_beat.filling = !sealed[axis.tuser[AxisUserWidth-1]];
+    port_beat.released = 1'b0;
+  end
+
+  // A release ends the fill of every held beat taken before it
+  function automatic beat_t age(beat_t beat);
+    beat_t aged;
+    aged = beat;
+    if (slot.release_valid && beat.filling && beat.user[AxisUserWidth-1] == slot.release_half) begin
+      aged.released = 1'b1;
+    end
+    return aged;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid <= 1'b0;
+      skid_valid <= 1'b0;
+    end else if (head_load) begin
+      head_valid <= skid_valid || port_fire;
+      skid_valid <= 1'b0;
+    end else if (port_fire) begin
+      skid_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) head <= age(skid_valid ? skid : port_beat);
+    else head <= age(head);
+    if (!head_load && port_fire) skid <= port_beat;
+    else skid <= age(skid);
+  end
+
   // PACKET ASSEMBLY
   logic [BeatWidth-1:0] beat;  // beat index inside the packet
   logic [AxisUserWidth-1:0] packet_user;
   logic packet_bad;
   ch_llr_t [LlrsPerCce-1:0] assembly;
 
-  logic beat_fire;
   logic beat_safe;
   logic beat_bad;
   logic beat_end;
@@ -77,16 +141,15 @@ module atl_llrbuf
       : (WordWidth + 1)'(beat) + 1'b1;
   assign beat_safe = !writer_active || (words_done >= words_needed);
 
-  assign beat_user_half = axis.tuser[AxisUserWidth-1];
-  assign axis.tready = rst_n && armed && !pwr.hold && !sealed[beat_user_half] && beat_safe;
-  assign beat_fire = axis.tvalid && axis.tready;
+  assign beat_user_half = head.user[AxisUserWidth-1];
+  assign beat_fire = head_valid && (head.filling || !sealed[beat_user_half]) && beat_safe;
 
   // Malformed beat checks
   assign keep_expected = (beat == LastBeat) ? AxisLastKeep : '1;
-  assign beat_end = axis.tlast || (beat == LastBeat);
-  assign beat_bad = (axis.tkeep != keep_expected)
-      || ((beat != '0) && (axis.tuser != packet_user))
-      || (axis.tlast != (beat == LastBeat));
+  assign beat_end = head.last || (beat == LastBeat);
+  assign beat_bad = (head.keep != keep_expected)
+      || ((beat != '0) && (head.user != packet_user))
+      || (head.last != (beat == LastBeat));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -94,7 +157,7 @@ module atl_llrbuf
       packet_user <= '0;
       packet_bad <= 1'b0;
     end else if (beat_fire) begin
-      if (beat == '0) packet_user <= axis.tuser;
+      if (beat == '0) packet_user <= head.user;
       if (beat_end) begin
         beat <= '0;
         packet_bad <= 1'b0;
@@ -111,7 +174,7 @@ module atl_llrbuf
 
     always_ff @(posedge clk) begin
       if (beat_fire && (beat == BeatOf)) begin
-        assembly[i] <= saturate(axis.tdata[Lane*LlrWidth+:LlrWidth]);
+        assembly[i] <= saturate(head.data[Lane*LlrWidth+:LlrWidth]);
       end
     end
   end
@@ -177,7 +240,7 @@ module atl_llrbuf
         writer_word <= '0;
         writer_half <= packet_user[AxisUserWidth-1];
         writer_cce <= cce_t'(packet_user);
-        writer_keep <= 1'b1;
+        writer_keep <= !age(head).released;
       end
     end
   end
@@ -228,6 +291,6 @@ module atl_llrbuf
   assign rd.rdata = ram_rdata[read_half];
 
   // ACTIVITY
-  assign pwr.llrbuf_busy = (beat != '0) || writer_active;
+  assign pwr.llrbuf_busy = head_valid || skid_valid || (beat != '0) || writer_active;
 
 endmodule

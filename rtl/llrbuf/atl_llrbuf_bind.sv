@@ -15,6 +15,14 @@ bind atl_llrbuf atl_llrbuf_chk u_atl_llrbuf_chk (
     .rd_half(rd.half),
     .rd_rvalid(rd.rvalid),
     .written(written),
+    .head_valid(head_valid),
+    .skid_valid(skid_valid),
+    .head_fire(beat_fire),
+    .head_last(head.last),
+    .head_half(head.user[AxisUserWidth-1]),
+    .head_filling(head.filling),
+    .writer_fire(writer_fire),
+    .writer_half(writer_half),
     .ram_cs(ram_cs),
     .ram_we(ram_we)
 );

@@ -21,6 +21,15 @@ module atl_llrbuf_chk
     input logic rd_rvalid,
     input logic [1:0][StoreCces-1:0] written,
 
+    input logic head_valid,
+    input logic skid_valid,
+    input logic head_fire,
+    input logic head_last,
+    input logic head_half,
+    input logic head_filling,
+    input logic writer_fire,
+    input logic writer_half,
+
     input logic [1:0] ram_cs,
     input logic [1:0] ram_we
 );
@@ -47,8 +56,19 @@ module atl_llrbuf_chk
       {tdata, tkeep, tlast, tuser}
   ));
 
+  // INPUT REGISTERS
+  a_ready_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) tready |-> !skid_valid);
+
+  a_skid_behind_head :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> head_valid);
+
+  a_full_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_fire && head_fire |=> !skid_valid);
+
   a_no_beat_for_sealed_half :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_fire |-> !half_sealed[tuser[7]]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_fire |-> head_filling || !half_sealed[head_half]);
 
   // READ PORT
   a_read_sealed_half_only :
@@ -71,7 +91,7 @@ module atl_llrbuf_chk
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         words_since_last <= CountWidth'(6);
-      end else if (beat_fire && tlast && (tuser[7] == 1'(h))) begin
+      end else if (head_fire && head_last && (head_half == 1'(h))) begin
         words_since_last <= '0;
       end else if (ram_cs[h] && ram_we[h] && (words_since_last != '1)) begin
         words_since_last <= words_since_last + 1'b1;
@@ -81,6 +101,10 @@ module atl_llrbuf_chk
     a_no_read_and_write :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(rd_req && (rd_half == 1'(h)) && ram_cs[h] && ram_we[h]));
+
+    a_select_only_to_access :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ram_cs[h] == ((rd_req && (rd_half == 1'(h))) || (writer_fire && (writer_half == 1'(h)))));
 
     a_no_write_to_sealed_half :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -469,13 +469,13 @@ module tb_atl_llrbuf;
     wait_idle();
     check(rd.written[0] == '0, "release during the last writes leaves the map clear");
 
-    // Start in the middle of a packet; the rest waits for the release
+    // Start in the middle of a packet; two more beats are taken, the rest waits for the release
     random_llrs(llrs, 0);
     queue_packet(0, 100, llrs, PKT_GOOD);
     while (!(axis.tvalid && axis.tready && (ref_beat == 2))) settle();
     start_half(0);
     for (int n = 0; n < 50; n++) @(negedge clk);
-    check(ref_beat == 3 && axis.tvalid && !axis.tready, "rest of a packet held by the seal");
+    check(ref_beat == 5 && axis.tvalid && !axis.tready, "rest of a packet held by the seal");
     check(pwr.llrbuf_busy, "busy with a packet in progress");
     release_half(0);
     wait_idle();
