@@ -684,6 +684,7 @@ module atl_tb;
 
   // TESTS
   `include "atl_tb_tests.svh"
+  `include "atl_tb_energy.svh"
 
   initial begin
     int seed;
@@ -707,6 +708,7 @@ module atl_tb;
       "qchannel": test_qchannel();
       "merge": test_merge();
       "budget": test_budget();
+      "energy": test_energy();
       default: note(0, $sformatf("unknown test %s", test_name));
     endcase
     repeat (10) @(posedge clk);

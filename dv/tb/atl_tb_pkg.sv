@@ -213,6 +213,9 @@ package atl_tb_pkg;
     case_mem_t mems[$];
     case_reg_t regs[$];
     case_expect_t expects[$];
+    string energy_set;  // measurement set of an energy slot, empty otherwise
+    int energy_candidate;
+    int energy_escalate;  // escalation predicted by the model
 
     // Last value written to a register offset, or the default
     function automatic logic [31:0] reg_value(logic [11:0] offset, logic [31:0] default_value);
@@ -314,6 +317,12 @@ package atl_tb_pkg;
         "expect": begin
           code = $fscanf(fd, "%d %h %h", expected.entry, expected.record, expected.mask);
           if (current != null) current.expects.push_back(expected);
+        end
+        "energy": begin
+          if (current != null) begin
+            code = $fscanf(fd, "%s %d %d", current.energy_set, current.energy_candidate,
+                           current.energy_escalate);
+          end
         end
         "end": begin
           if (current != null) cases.push_back(current);

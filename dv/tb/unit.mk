@@ -1,11 +1,13 @@
 # Top-level testbench
 TB_BUILD := $(BUILD)/tb
-TB_SOURCES := $(shell cat dv/tb/atl_tb.f) dv/tb/atl_tb_tests.svh
+TB_SOURCES := $(shell cat dv/tb/atl_tb.f) dv/tb/atl_tb_tests.svh dv/tb/atl_tb_energy.svh
 TB_SEED ?= 1
 # Single-candidate slots; CI runs 200 and the full bit-exact set is TB_COUNT=2000
 TB_COUNT ?= 200
 TB_TOP_TESTS := bitexact latency reset errors registers qchannel merge budget multi
 TB_CASES := $(TB_BUILD)/cases_$(TB_COUNT)_$(TB_SEED).txt
+# Bit-exact slots draw list size, early termination and escalation per slot
+TB_BITEXACT_CASES := $(TB_BUILD)/bitexact_$(TB_COUNT)_$(TB_SEED).txt
 # The latency test looks for its AL 8, A = 140 slot in a set that holds every (AL, A) pair
 TB_LATENCY_CASES := $(TB_BUILD)/cases_600_1.txt
 # Slots of up to 64 candidates, for merging, the found map, the early stop and escalation
@@ -28,17 +30,23 @@ $(TB_BUILD)/cases_%.txt: $(wildcard dv/model/atl_model/*.py)
 	PYTHONPATH=dv/model $(PYTHON) -m atl_model.vectors top --out $@ \
 	  --count $(word 1,$(subst _, ,$*)) --seed $(word 2,$(subst _, ,$*))
 
+$(TB_BUILD)/bitexact_%.txt: $(wildcard dv/model/atl_model/*.py)
+	mkdir -p $(TB_BUILD)
+	PYTHONPATH=dv/model $(PYTHON) -m atl_model.vectors top --out $@ \
+	  --count $(word 1,$(subst _, ,$*)) --seed $(word 2,$(subst _, ,$*)) \
+	  --lsize random --et random --esc random
+
 $(TB_BUILD)/multi_%.txt: $(wildcard dv/model/atl_model/*.py)
 	mkdir -p $(TB_BUILD)
 	PYTHONPATH=dv/model $(PYTHON) -m atl_model.vectors top --kind multi --out $@ \
 	  --count $(word 1,$(subst _, ,$*)) --seed $(word 2,$(subst _, ,$*))
 
 # One make target per test, so each passes or fails on its own
-TB_CASES_FOR = $(if $(filter latency,$1),$(TB_LATENCY_CASES),$(if $(filter multi,$1),$(TB_MULTI_CASES),$(TB_CASES)))
+TB_CASES_FOR = $(if $(filter latency,$1),$(TB_LATENCY_CASES),$(if $(filter multi,$1),$(TB_MULTI_CASES),$(if $(filter bitexact,$1),$(TB_BITEXACT_CASES),$(TB_CASES))))
 TB_RUN_FOR = $(if $(filter multi,$1),bitexact,$1)
 TB_TARGETS := $(addprefix test-top-,$(TB_TOP_TESTS))
 
-$(TB_TARGETS): test-top-%: $(TB_SIM) $(TB_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_CASES)
+$(TB_TARGETS): test-top-%: $(TB_SIM) $(TB_CASES) $(TB_BITEXACT_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_CASES)
 	@$(TB_SIM) +test=$(call TB_RUN_FOR,$*) +cases=$(call TB_CASES_FOR,$*) $(TB_RUN_ARGS) \
 	  > $(TB_BUILD)/$*.log 2>&1; \
 	code=$$?; \
@@ -49,7 +57,7 @@ $(TB_TARGETS): test-top-%: $(TB_SIM) $(TB_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_
 test-top: $(TB_TARGETS)
 
 # Simulator and case files alone, so the tests can run one by one afterwards
-build-top: $(TB_SIM) $(TB_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_CASES)
+build-top: $(TB_SIM) $(TB_CASES) $(TB_BITEXACT_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_CASES)
 
 # The single-candidate latency against its 1,400-cycle target
 test-latency-target: test-top-latency
@@ -62,3 +70,42 @@ latency: $(TB_SIM) $(TB_LATENCY_CASES)
 	  echo "latency: no figure, see $(TB_BUILD)/latency.log"; exit $$code
 
 TESTS += $(TB_TARGETS) test-latency-target
+
+# ENERGY
+# The threshold and the BLER 1e-3 operating points come from the model (make energy-threshold),
+# then the top level decodes the energy slots and the model gives the batched figures. CI runs
+# the reduced set of test-energy, which derives its own threshold from smaller counts.
+ENERGY_BUILD := $(BUILD)/energy
+ENERGY_MODEL := PYTHONPATH=dv/model $(PYTHON) -m atl_model.energy
+ENERGY_DERIVED := $(ENERGY_BUILD)/derived.txt
+ENERGY_CI := $(ENERGY_BUILD)/ci
+
+.PHONY: energy-threshold energy test-energy
+
+$(ENERGY_DERIVED): $(wildcard dv/model/atl_model/*.py)
+	mkdir -p $(ENERGY_BUILD)
+	$(ENERGY_MODEL) derive --out $@
+
+energy-threshold: $(ENERGY_DERIVED)
+	@cat $(ENERGY_DERIVED)
+
+energy: $(TB_SIM) $(ENERGY_DERIVED)
+	$(ENERGY_MODEL) cases --derived $(ENERGY_DERIVED) --out $(ENERGY_BUILD)/cases.txt
+	$(ENERGY_MODEL) figures --derived $(ENERGY_DERIVED) --out $(ENERGY_BUILD)/model.txt
+	@$(TB_SIM) +test=energy +cases=$(ENERGY_BUILD)/cases.txt +energy_min=1000 \
+	  +energy_file=$(ENERGY_BUILD)/top.txt $(TB_RUN_ARGS) +max_cycles=200000000 \
+	  > $(ENERGY_BUILD)/top.log 2>&1; code=$$?; cat $(ENERGY_BUILD)/top.txt; \
+	  grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(ENERGY_BUILD)/top.log | tail -n 1; exit $$code
+
+test-energy: $(TB_SIM)
+	mkdir -p $(ENERGY_CI)
+	$(ENERGY_MODEL) derive --out $(ENERGY_CI)/derived.txt --noise 500 --bler-count 2000
+	$(ENERGY_MODEL) cases --derived $(ENERGY_CI)/derived.txt --out $(ENERGY_CI)/cases.txt \
+	  --noise 20 --codewords 12
+	@$(TB_SIM) +test=energy +cases=$(ENERGY_CI)/cases.txt +energy_file=$(ENERGY_CI)/top.txt \
+	  $(TB_RUN_ARGS) > $(ENERGY_CI)/top.log 2>&1; code=$$?; \
+	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(ENERGY_CI)/top.log | tail -n 1); \
+	  echo "top energy: $${summary:-no summary} (exit $$code, log $(ENERGY_CI)/top.log)"; \
+	  [ $$code -eq 0 ] && [ -n "$$summary" ]
+
+TESTS += test-energy

@@ -260,8 +260,12 @@ def single_slot(rng, al_code, a, args):
     config = slot.SlotConfig()
     config.half = int(rng.integers(0, 2))
     config.et = int(rng.integers(0, 2)) if args.et == "random" else int(args.et)
-    config.esc = int(args.esc)
-    config.esc_threshold = int(rng.integers(0, 2000)) if config.esc else 0
+    if args.esc == "random":
+        config.esc = int(rng.integers(0, 2))
+        config.esc_threshold = int(rng.choice([0, int(rng.integers(1, 2000)), 0xFFFF]))
+    else:
+        config.esc = int(args.esc)
+        config.esc_threshold = int(rng.integers(0, 2000)) if config.esc else 0
     config.ss_lsize = list_size_codes(rng, args.lsize)
     config.rnti = stimulus.random_rntis(rng)
     config.coresets = [random_geometry(rng, 1) for _ in range(4)]
@@ -541,7 +545,7 @@ def main(argv=None):
     top.add_argument("--kind", choices=["single", "multi", "mixed"], default="single")
     top.add_argument("--lsize", choices=["2", "4", "8", "random"], default="8")
     top.add_argument("--et", choices=["0", "1", "random"], default="0")
-    top.add_argument("--esc", type=int, choices=[0, 1], default=0)
+    top.add_argument("--esc", choices=["0", "1", "random"], default="0")
     top.add_argument("--first-seq", type=int, default=1)
     top.set_defaults(handler=generate_top)
 

@@ -1,0 +1,342 @@
+"""Escalation threshold, energy figures and the top-level energy cases.
+
+Noise-only candidates carry Gaussian noise at the stream scaling of Es/N0 =
+stimulus.reference_snr(code), the level at which a codeword of that code is near its decoding
+threshold. The threshold rule: the 5th percentile of the L = 2 metrics of the noise-only
+candidates, so about 5% of them escalate. The model has no cycle timing, so its energy figure
+counts path-leaves (live paths summed over the leaves decoded) instead of enabled cycles.
+"""
+
+import argparse
+import io
+import sys
+
+import numpy as np
+
+from . import accuracy, channel, coreset, decoder, polar, receiver, slot, stimulus, tables, vectors
+
+POINTS = ((40, 1), (40, 4), (100, 8))
+TARGET_BLER = 1e-3
+NOISE_PERCENTILE = 5.0
+RATIO_TARGET = 0.50
+SHARE_TARGET = 0.10
+SNR_STEP = 0.25
+CHUNK = 1000
+
+
+def point_name(a, al):
+    return f"a{a}_al{al}"
+
+
+def noise_sigma(code):
+    return np.sqrt(0.5 * 10.0 ** (-stimulus.reference_snr(code) / 10.0))
+
+
+def noise_codes(rng, count):
+    """(AL, A) of noise-only candidates: every AL in turn, A uniform over its range."""
+    codes = []
+    for index in range(count):
+        al_code = index % 5
+        a_max = min(tables.A_MAX, (108 << al_code) - tables.CRC_WIDTH)
+        a = int(rng.integers(tables.A_MIN, a_max + 1))
+        codes.append((al_code, a))
+    return codes
+
+
+# BATCHED DECODES
+
+def decode_batch(chans, codes, lsize, rntis, masks, early, trace=False):
+    """One decode per codeword through the model's decoder, grouped by code size."""
+    count = len(codes)
+    lsize = np.broadcast_to(np.asarray(lsize), (count,))
+    early = np.broadcast_to(np.asarray(early), (count,))
+    if not trace:
+        return decoder.decode_grouped(chans, codes, lsize, rntis, masks, early_termination=early)
+    found = np.zeros(count, dtype=bool)
+    metric = np.zeros(count, dtype=np.int64)
+    path_leaves = np.zeros(count, dtype=np.int64)
+    sizes = np.array([code.size for code in codes])
+    for size in np.unique(sizes):
+        members = np.flatnonzero(sizes == size)
+        for start in range(0, members.size, CHUNK):
+            part = members[start : start + CHUNK]
+            result = decoder.decode(np.stack([chans[i] for i in part]), [codes[i] for i in part],
+                                    lsize[part], np.asarray(rntis)[part], np.asarray(masks)[part],
+                                    trace=True, early_termination=early[part])
+            live = result.trace["live"].sum(axis=2)  # leaves x codewords
+            last = np.where(early[part] & result.esc_valid, result.stop_leaf, size - 1)
+            decoded = np.arange(size)[:, None] <= last[None, :]
+            path_leaves[part] = (live * decoded).sum(axis=0)
+            found[part] = result.found
+            metric[part] = result.metric
+    return found, metric, path_leaves
+
+
+def escalates(found, metric, threshold):
+    """Escalation of a job that starts at L = 2 with escalation enabled."""
+    return ~found & (metric < threshold)
+
+
+def noise_batch(rng, count):
+    codes = [polar.construct(a, 108 << al_code) for al_code, a in noise_codes(rng, count)]
+    chans = []
+    for code in codes:
+        stream = channel.quantize(noise_sigma(code) * rng.standard_normal(code.e))
+        chans.append(receiver.rate_recover(code, receiver.saturate_store(stream)))
+    rntis = np.stack([stimulus.random_rntis(rng) for _ in codes])
+    masks = rng.integers(1, 256, len(codes))
+    return codes, chans, rntis, masks
+
+
+def noise_figure(rng, count, threshold):
+    """Mean path-leaf ratio of noise-only candidates against the full decode."""
+    codes, chans, rntis, masks = noise_batch(rng, count)
+    found, metric, start_leaves = decode_batch(chans, codes, 2, rntis, masks, True, trace=True)
+    escalated = escalates(found, metric, threshold)
+    up = np.flatnonzero(escalated)
+    extra = np.zeros(len(codes), dtype=np.int64)
+    if up.size:
+        _, _, leaves = decode_batch([chans[i] for i in up], [codes[i] for i in up], 8, rntis[up],
+                                    masks[up], True, trace=True)
+        extra[up] = leaves
+    _, _, full_leaves = decode_batch(chans, codes, 8, rntis, masks, False, trace=True)
+    ratio = (start_leaves + extra) / full_leaves
+    return float(ratio.mean()), float(escalated.mean())
+
+
+def noise_metrics(rng, count):
+    codes, chans, rntis, masks = noise_batch(rng, count)
+    result = decode_batch(chans, codes, 2, rntis, masks, True)
+    return result.metric[~result.found]
+
+
+def codeword_batch(code, count, snr, rng, threshold):
+    """Block errors and escalations at L = 2 start with escalation, on fresh codewords."""
+    payloads, rntis, fixed, _ = accuracy.transmit_batch(code, count, snr, rng)
+    table = np.zeros((count, decoder.SLOTS), dtype=np.int64)
+    table[:, 0] = rntis
+    masks = np.ones(count, dtype=np.int64)
+    codes = [code] * count
+    first = decode_batch(list(fixed), codes, 2, table, masks, True)
+    escalated = escalates(first.found, first.metric, threshold)
+    found = first.found.copy()
+    payload = first.payload.copy()
+    up = np.flatnonzero(escalated)
+    if up.size:
+        second = decode_batch([fixed[i] for i in up], [code] * up.size, 8, table[up], masks[up],
+                              True)
+        found[up] = second.found
+        payload[up] = second.payload
+    good = found & (payload[:, : code.a] == payloads).all(axis=1)
+    return int((~good).sum()), int(escalated.sum())
+
+
+def bler_snr(code, count, seed, threshold, log):
+    """Es/N0 at which L = 2 start with escalation gives BLER 1e-3, log-linear between steps."""
+    cache = {}
+
+    def bler(snr):
+        key = round(snr, 3)
+        if key not in cache:
+            rng = np.random.default_rng(seed + int(round(snr * 100)))
+            errors = escalated = 0
+            for start in range(0, count, CHUNK):
+                part = min(CHUNK, count - start)
+                more_errors, more_escalated = codeword_batch(code, part, snr, rng, threshold)
+                errors += more_errors
+                escalated += more_escalated
+            cache[key] = errors / count
+            log(f"  A={code.a:3d} E={code.e:4d} Es/N0 {snr:6.2f} dB  BLER {cache[key]:.5f}  "
+                f"escalated {escalated / count:.5f}")
+        return cache[key]
+
+    snr = round((stimulus.reference_snr(code) + 1.0) / SNR_STEP) * SNR_STEP
+    while bler(snr) < TARGET_BLER:
+        snr -= SNR_STEP
+    while bler(snr + SNR_STEP) >= TARGET_BLER:
+        snr += SNR_STEP
+    floor = 0.5 / count
+    low, high = np.log10(bler(snr)), np.log10(max(bler(snr + SNR_STEP), floor))
+    return snr + SNR_STEP * (low - np.log10(TARGET_BLER)) / (low - high)
+
+
+# DERIVATION
+
+def derive(args):
+    log = lambda line: print(line, flush=True)
+    rng = np.random.default_rng(args.seed)
+    metrics = noise_metrics(rng, args.noise)
+    threshold = int(np.floor(np.percentile(metrics, NOISE_PERCENTILE)))
+    log(f"threshold {threshold}: {NOISE_PERCENTILE:g}th percentile of {metrics.size} noise-only "
+        f"L = 2 metrics")
+    lines = [f"threshold {threshold}"]
+    for number, (a, al) in enumerate(POINTS):
+        code = polar.construct(a, 108 * al)
+        snr = bler_snr(code, args.bler_count, args.seed + 1000 * (number + 1), threshold, log)
+        log(f"{point_name(a, al)}: BLER 1e-3 at Es/N0 {snr:.3f} dB")
+        lines.append(f"snr {point_name(a, al)} {snr:.3f}")
+    with open(args.out, "w") as out:
+        out.write("\n".join(lines) + "\n")
+
+
+def read_derived(path):
+    threshold = None
+    snrs = {}
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if words and words[0] == "threshold":
+                threshold = int(words[1])
+            elif words and words[0] == "snr":
+                snrs[words[1]] = float(words[2])
+    if threshold is None or len(snrs) != len(POINTS):
+        raise ValueError(f"{path} does not hold a threshold and {len(POINTS)} operating points")
+    return threshold, snrs
+
+
+# MODEL FIGURES
+
+def figures(args):
+    threshold, snrs = read_derived(args.derived)
+    rng = np.random.default_rng(args.seed)
+    lines = []
+    ratio, share = noise_figure(rng, args.noise, threshold)
+    lines.append(f"noise: {args.noise} candidates, mean path-leaf ratio {ratio:.4f} "
+                 f"(target {RATIO_TARGET:.2f}), escalated {share:.4f}")
+    failed = ratio > RATIO_TARGET
+    for a, al in POINTS:
+        code = polar.construct(a, 108 * al)
+        name = point_name(a, al)
+        errors = escalated = 0
+        for start in range(0, args.codewords, CHUNK):
+            part = min(CHUNK, args.codewords - start)
+            more_errors, more_escalated = codeword_batch(code, part, snrs[name], rng, threshold)
+            errors += more_errors
+            escalated += more_escalated
+        share = escalated / args.codewords
+        failed |= share > SHARE_TARGET
+        lines.append(f"{name}: {args.codewords} codewords at Es/N0 {snrs[name]:.3f} dB, "
+                     f"BLER {errors / args.codewords:.5f}, escalated {share:.4f} "
+                     f"(target {SHARE_TARGET:.2f})")
+    lines.append(f"threshold {threshold}")
+    lines.append(f"{0 if failed else 1} passed, {1 if failed else 0} failed")
+    print("\n".join(lines))
+    if args.out:
+        with open(args.out, "w") as out:
+            out.write("\n".join(lines) + "\n")
+    return not failed
+
+
+# TOP-LEVEL CASES
+
+def candidate_slot(rng, al_code, a, lsize, et, esc, threshold, snr, codeword):
+    """One candidate alone in a CORESET of its own size, every search space at one list size."""
+    al = 1 << al_code
+    geometry = vectors.random_geometry(rng, al, max_cces=al, store_base=0)
+    config = slot.SlotConfig()
+    config.half = int(rng.integers(0, 2))
+    config.et = et
+    config.esc = esc
+    config.esc_threshold = threshold
+    config.ss_lsize = [slot.LSIZE_CODES[lsize]] * 16
+    config.rnti = stimulus.random_rntis(rng)
+    config.coresets = [geometry] + [vectors.random_geometry(rng, 1) for _ in range(3)]
+    config.table_count = 1
+    mask = int(rng.integers(1, 256))
+    code = polar.construct(a, 108 * al)
+    c_init = int(rng.integers(0, 1 << 31))
+    grid = coreset.ResourceGrid(geometry, rng, noise=vectors.background_noise(snr))
+    if codeword:
+        members = [k for k in range(8) if (mask >> k) & 1]
+        rnti = config.rnti[int(rng.choice(members))]
+        payload = stimulus.random_payload(rng, a)
+        grid.place(0, al, vectors.transmit(rng, code, payload, rnti, c_init, "awgn", snr))
+    packets = [(config.half, geometry.store_base + cce, grid.packet(cce))
+               for cce in range(geometry.cce_count)]
+    descriptor = slot.Descriptor(0, 0, al_code, a, c_init, mask, int(rng.integers(0, 16)))
+    return vectors.finish_case(rng, config, [descriptor], packets)
+
+
+def cases(args):
+    threshold, snrs = read_derived(args.derived)
+    rng = np.random.default_rng(args.seed)
+    entries = []  # (case, set, candidate)
+    for candidate, (al_code, a) in enumerate(noise_codes(rng, args.noise)):
+        code = polar.construct(a, 108 << al_code)
+        snr = stimulus.reference_snr(code)
+        state = rng.bit_generator.state
+        start = candidate_slot(rng, al_code, a, 2, 1, 1, threshold, snr, False)
+        rng.bit_generator.state = state
+        full = candidate_slot(rng, al_code, a, 8, 0, 0, threshold, snr, False)
+        entries.append((start, "noise", candidate))
+        entries.append((full, "full", candidate))
+    for a, al in POINTS:
+        name = point_name(a, al)
+        for candidate in range(args.codewords):
+            case = candidate_slot(rng, al.bit_length() - 1, a, 2, 1, 1, threshold, snrs[name],
+                                  True)
+            entries.append((case, name, candidate))
+
+    for number, (case, _, _) in enumerate(entries):
+        case.config.seq = (number + 1) & 0xFF
+    stores = []
+    for case, _, _ in entries:
+        store = slot.LlrStore()
+        for half, cce, llrs in case.packets:
+            store.write(half, cce, llrs)
+        stores.append((case.config, case.descriptors, store))
+    records = slot.run_slots(stores)
+
+    predicted = [int(slot_records[0].escalated) for slot_records in records]
+    counts = {}
+    with open(args.out, "w") as out:
+        out.write(f"# Generated by python3 -m atl_model.energy cases, threshold {threshold}\n")
+        for number, ((case, name, candidate), slot_records) in enumerate(zip(entries, records)):
+            text = io.StringIO()
+            vectors.write_slot(text, number, case, slot_records)
+            body = text.getvalue()
+            assert body.endswith("end\n")
+            out.write(body[: -len("end\n")])
+            out.write(f"energy {name} {candidate} {predicted[number]}\nend\n")
+            total, escalated = counts.get(name, (0, 0))
+            counts[name] = (total + 1, escalated + predicted[number])
+    summary = ", ".join(f"{name} {escalated}/{total} escalated"
+                        for name, (total, escalated) in counts.items())
+    print(f"wrote {len(entries)} slots to {args.out}, threshold {threshold}: {summary}")
+
+
+# COMMAND LINE
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="atl_model.energy")
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    command = commands.add_parser("derive", help="threshold and BLER 1e-3 operating points")
+    command.add_argument("--out", required=True)
+    command.add_argument("--noise", type=int, default=5000)
+    command.add_argument("--bler-count", type=int, default=20000)
+    command.add_argument("--seed", type=int, default=7)
+    command.set_defaults(handler=derive)
+
+    command = commands.add_parser("figures", help="both energy figures from the model")
+    command.add_argument("--derived", required=True)
+    command.add_argument("--out")
+    command.add_argument("--noise", type=int, default=5000)
+    command.add_argument("--codewords", type=int, default=20000)
+    command.add_argument("--seed", type=int, default=11)
+    command.set_defaults(handler=figures)
+
+    command = commands.add_parser("cases", help="top-level energy slots")
+    command.add_argument("--derived", required=True)
+    command.add_argument("--out", required=True)
+    command.add_argument("--noise", type=int, default=1000)
+    command.add_argument("--codewords", type=int, default=1000)
+    command.add_argument("--seed", type=int, default=3)
+    command.set_defaults(handler=cases)
+
+    args = parser.parse_args(argv)
+    return 0 if args.handler(args) is not False else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,121 @@
+// ENERGY HOOK
+// SC-datapath enabled cycles are the sum of the power unit's path enables over the cycles of
+// a slot. A decode starts on each rise of the slot 0 enable.
+longint energy_path_cycles;
+int energy_decodes;
+logic energy_first_before;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    energy_first_before <= 1'b0;
+  end else begin
+    energy_path_cycles += longint'($countones(dut.pwr_bus.path_en));
+    if (dut.pwr_bus.path_en[0] && !energy_first_before) energy_decodes++;
+    energy_first_before <= dut.pwr_bus.path_en[0];
+  end
+end
+
+// ENERGY FIGURES
+// Noise-only candidates come in pairs: the "noise" slot starts at L = 2 with early
+// termination and escalation, the "full" slot decodes the same LLRs at L = 8 without early
+// termination. Every other set is counted for its escalation share.
+localparam real EnergyRatioTarget = 0.50;
+localparam real EscalationShareTarget = 0.10;
+
+task automatic test_energy();
+  longint noise_cycles[int];
+  longint full_cycles[int];
+  int noise_escalated;
+  int set_count[string];
+  int set_escalated[string];
+  int minimum;
+  int fd;
+  string path;
+  string line;
+  real ratio_sum;
+  real noise_sum;
+  real full_sum;
+  int pairs;
+
+  read_cases(1);
+  if (!$value$plusargs("energy_min=%d", minimum)) minimum = 1;
+  mem.set_profile(0, 2, 100, 0);
+  axis.gap_percent = 0;
+  apb.max_gap = 0;
+  noise_escalated = 0;
+
+  foreach (cases[i]) begin
+    slot_case slot;
+    bit escalated;
+    slot = cases[i];
+    if (slot.energy_set == "") begin
+      note(0, $sformatf("slot %s: no energy line", slot.id));
+      continue;
+    end
+    energy_path_cycles = 0;
+    energy_decodes = 0;
+    run_slot(slot);
+    escalated = energy_decodes > 1;
+    note(energy_decodes == 1 + slot.energy_escalate, $sformatf(
+         "slot %s (%s): %0d decodes, the model escalates %0d", slot.id, slot.energy_set,
+         energy_decodes, slot.energy_escalate));
+    case (slot.energy_set)
+      "noise": begin
+        noise_cycles[slot.energy_candidate] = energy_path_cycles;
+        noise_escalated += int'(escalated);
+      end
+      "full": full_cycles[slot.energy_candidate] = energy_path_cycles;
+      default: begin
+        if (!set_count.exists(slot.energy_set)) begin
+          set_count[slot.energy_set] = 0;
+          set_escalated[slot.energy_set] = 0;
+        end
+        set_count[slot.energy_set]++;
+        set_escalated[slot.energy_set] += int'(escalated);
+      end
+    endcase
+  end
+
+  // Noise-only candidates against their full decodes
+  ratio_sum = 0.0;
+  noise_sum = 0.0;
+  full_sum = 0.0;
+  pairs = 0;
+  foreach (noise_cycles[c]) begin
+    if (!full_cycles.exists(c) || full_cycles[c] == 0) continue;
+    ratio_sum += real'(noise_cycles[c]) / real'(full_cycles[c]);
+    noise_sum += real'(noise_cycles[c]);
+    full_sum += real'(full_cycles[c]);
+    pairs++;
+  end
+  note(pairs == noise_cycles.size() && pairs == full_cycles.size(),
+       $sformatf("energy: %0d noise slots and %0d full slots form %0d pairs", noise_cycles.size(),
+                 full_cycles.size(), pairs));
+  if (!$value$plusargs("energy_file=%s", path)) path = "energy.txt";
+  fd = $fopen(path, "w");
+  require(fd != 0, $sformatf("energy: cannot write %s", path));
+  if (pairs > 0) begin
+    line = $sformatf(
+        "noise: %0d candidates, mean ratio %.4f (target %.2f), mean path cycles %.1f against %.1f, escalated %0d",
+        pairs, ratio_sum / pairs, EnergyRatioTarget, noise_sum / pairs, full_sum / pairs,
+        noise_escalated);
+    $display("energy %s", line);
+    if (fd != 0) $fdisplay(fd, "%s", line);
+    note(ratio_sum / pairs <= EnergyRatioTarget, {"energy ", line});
+    note(pairs >= minimum, $sformatf("energy: %0d noise candidates, %0d needed", pairs, minimum));
+  end
+
+  // Escalation share per codeword set
+  foreach (set_count[name]) begin
+    real share;
+    share = real'(set_escalated[name]) / real'(set_count[name]);
+    line = $sformatf("%s: %0d candidates, escalated %0d, share %.4f (target %.2f)", name,
+                     set_count[name], set_escalated[name], share, EscalationShareTarget);
+    $display("energy %s", line);
+    if (fd != 0) $fdisplay(fd, "%s", line);
+    note(share <= EscalationShareTarget, {"energy ", line});
+    note(set_count[name] >= minimum, $sformatf("energy: %0d candidates in %s, %0d needed",
+                                               set_count[name], name, minimum));
+  end
+  if (fd != 0) $fclose(fd);
+endtask
