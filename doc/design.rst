@@ -140,8 +140,24 @@ nodes of the architecture will remove most of both.
 Power
 ~~~~~
 
-Unit enables follow the activity of the unit and of the units that feed it. Path enables
-are high for the first L slots while the core is busy. The Q-channel drain holds new
-fetches, preparations and stream beats, waits for the scheduler's drained signal for two
-cycles, accepts and invalidates the construction cache. The deny policy refuses a request
-while a slot is pending.
+Unit enables follow the activity of the unit and of the units that feed it. A path enable
+clocks one slot's SC datapath and partial sums. It is high while the slot holds a list
+member, so a slot is not clocked before the forks reach it, after it is killed or between
+decodes. Slot 0 is enabled for the whole decode, and the core starts its walk once slot 0
+has its clock. The other enables come combinationally from the path manager's live
+register, because a new clone's partial sums are written in the survivor-map cycle in which
+the register first shows the clone. In the first cycle of a decode the register still holds
+the previous decode's list, so only slot 0 is enabled there.
+
+After the last leaf, or after an early stop, the live slots stay enabled until the result is
+out. This is the CRC unit's final check, a few cycles per decode, because the power unit sees
+no end-of-walk signal from the core.
+
+The LLR store macros are selected only in cycles that read or write them, one macro row per
+access. The stream ready comes from flops. A head register and a skid register take the
+beats, and a beat keeps the filling state of its half from the cycle it was taken, so the
+sealing rules are those of a sink that checks the half at the port.
+
+The Q-channel drain holds new fetches, preparations and stream beats, waits for the
+scheduler's drained signal for two cycles, accepts and invalidates the construction cache.
+The deny policy refuses a request while a slot is pending.

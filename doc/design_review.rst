@@ -81,8 +81,12 @@ First review
      - The energy target depends on the starting list size.
      - medium
      - The energy conditions are fixed (empty candidates start at L = 2, a full decode is L = 8
-       without early termination, one threshold for both figures).
-     - Not yet built (energy measurement)
+       without early termination, one threshold for both figures). Path enables follow the
+       live list members. The threshold is the 5th percentile of the model's noise-only L = 2
+       metrics, which is 1, because noise-only metrics lie below those of failed codewords
+       and grow with N, so no one value separates them.
+     - ``make energy`` at threshold 1: noise-only mean ratio 0.222 (target 0.50), escalation
+       share 0 of 1,000 at each point (target 0.10). Without fast nodes.
    * - R11
      - The decoder core exceeds the layout size even unit by unit.
      - medium

@@ -74,9 +74,74 @@ Tests
        mid-traffic, error handling, registers, Q-channel, merge, budget and multi-candidate
        slots
      - Model case files
+   * - ``test-energy``
+     - Enabled path cycles of noise-only candidates against full decodes, escalation share at
+       the BLER 1e-3 operating points, every escalation against the model
+     - Model case files and threshold
 
 ``make test-core CORE_COUNT=56`` runs the full 548-decode set and ``make test-top-bitexact
-TB_COUNT=2000`` the full 2,000-codeword set. CI runs the smaller default sets.
+TB_COUNT=2000`` the full 2,000-codeword set. CI runs the smaller default sets. The bit-exact
+slots draw per slot the list size (2, 4 or 8 in every search space, or a random mix), early
+termination and escalation, with a threshold of 0 (never met), 65535 (met by every failed
+decode) or a random value.
+
+Energy
+------
+
+The top-level testbench counts SC-datapath enabled cycles as the sum of the power unit's
+path enables over a slot, and a decode on every rise of the slot 0 enable. Each energy slot
+holds one candidate, so a slot with two decodes escalated. The model predicts every
+escalation, and the testbench fails on any slot whose decode count differs.
+
+We measure two figures with one threshold:
+
+- Noise-only candidates of every AL, with A drawn over its range, carry Gaussian noise at the
+  stream scaling of the code's reference Es/N0 (``stimulus.reference_snr``). Each is decoded
+  starting at L = 2 with early termination and escalation, and again at L = 8 without early
+  termination. The figure is the mean of the per-candidate ratio of enabled cycles, and must
+  be at most 0.50.
+- Codewords at the Es/N0 where the model, starting at L = 2 with escalation, gives BLER 1e-3,
+  for A = 40 at AL 1 and 4 and A = 100 at AL 8. The share of escalated candidates must be at
+  most 0.10 at each point.
+
+The threshold is the 5th percentile of the model's L = 2 metrics of 5,000 noise-only
+candidates, so about 5% of them escalate. ``make energy-threshold`` computes it and the three
+operating points (20,000 codewords per Es/N0 step of 0.25 dB, log-linear between steps).
+``make energy`` then runs 1,000 noise-only candidates and 1,000 codewords per point through
+the top level, and the model gives both figures on 5,000 noise-only candidates and 20,000
+codewords per point. The model has no cycle timing, so its noise figure counts live paths
+summed over the decoded leaves. ``make test-energy`` in CI derives its own threshold from
+smaller sets and runs 20 noise-only candidates and 12 codewords per point.
+
+Results of ``make energy`` at threshold 1, on the decoder without fast nodes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Top level
+     - Model
+   * - Noise-only, mean ratio to a full decode
+     - at most 0.50
+     - 0.222 (1,000 candidates, 25 escalated)
+     - 0.284 in path-leaves (5,000 candidates)
+   * - Escalation share, A = 40, AL 1, Es/N0 4.64 dB
+     - at most 0.10
+     - 0 of 1,000
+     - 0 of 20,000
+   * - Same, A = 40, AL 4, Es/N0 -2.68 dB
+     - at most 0.10
+     - 0 of 1,000
+     - 0 of 20,000
+   * - Same, A = 100, AL 8, Es/N0 -2.98 dB
+     - at most 0.10
+     - 0 of 1,000
+     - 0 of 20,000
+
+Every escalation of the 5,000 top-level slots matched the model. The threshold lets almost
+no failed codeword escalate, because noise-only metrics lie below those of failed codewords
+at the same Es/N0 and grow with N, so escalation does not lower the BLER at these points.
 
 Mutants
 -------
@@ -110,8 +175,8 @@ Not yet covered
 ---------------
 
 - Line and branch coverage, and the cover points of this plan, are not measured yet.
-- The energy figures and the escalation share need the fast nodes and the final
-  early-termination accounting, and are not measured.
+- The energy figures were measured on the decoder without fast nodes, and must be measured
+  again when the fast nodes are built.
 - Merging, the found map and the early stop are checked in the model, but the design does
   not build them yet. The model's tests include the review case in which an AL 8 DCI also
   decodes at AL 16: the AL 16 job marks only CCEs 0 to 7 found, and an AL 4 DCI on CCEs 12
