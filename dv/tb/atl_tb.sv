@@ -684,6 +684,7 @@ module atl_tb;
 
   // TESTS
   `include "atl_tb_tests.svh"
+  `include "atl_tb_energy.svh"
 
   initial begin
     int seed;
@@ -709,6 +710,7 @@ module atl_tb;
       "budget": test_budget();
       "multi": test_multi();
       "slot64": test_slot64();
+      "energy": test_energy();
       default: note(0, $sformatf("unknown test %s", test_name));
     endcase
     repeat (10) @(posedge clk);
