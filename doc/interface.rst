@@ -323,25 +323,90 @@ partial sums ``beta_l`` are known, the right child gets
 
 Each path has a slot from 0 to ``L - 1`` and a relative metric ``pm`` of 12 bits. The decoder
 also holds one offset of 16 bits that saturates at 65535. A decode starts with only slot 0
-live, ``pm = 0`` and offset 0. At a leaf with LLR ``lambda`` on each live path:
+live, ``pm = 0`` and offset 0.
 
-- Frozen leaf. Every path takes bit 0 with penalty ``|lambda|`` when ``lambda < 0`` and 0
-  otherwise. With ``dmin`` the smallest penalty over the live paths, each path's metric
-  becomes ``min(pm + penalty - dmin, 4095)`` and ``dmin`` is added to the offset.
-- Information leaf. Every live path ``p`` offers two children. Child ``c = 0`` takes the hard
-  decision (1 when ``lambda < 0``, else 0) with metric ``pm``. Child ``c = 1`` takes the other
-  bit with metric ``min(pm + |lambda|, 4095)``. Every child gets the key
-  ``{dead, metric, p, c}``, where ``dead`` is 1 for the children of slots that are not live.
-  The ``L`` children with the smallest keys, compared as unsigned numbers in that field
-  order, survive if they are not dead. So ``min(L, 2 x live)`` paths survive.
+The tree is decoded in steps, and every step acts on all live paths at once. There are two
+kinds:
+
+- Metric step. Each live path gets a penalty ``d``. With ``dmin`` the smallest penalty over
+  the live paths, each path's metric becomes ``min(pm + d - dmin, 4095)`` and ``dmin`` is
+  added to the offset. Slots, bits and path states do not change.
+- Fork step. Each live path ``p`` gets a cost ``d`` and a bit ``b``. It offers two children.
+  Child ``c = 0`` takes ``b`` with metric ``pm``. Child ``c = 1`` takes the other bit with
+  metric ``min(pm + d, 4095)``. Every child gets the key ``{dead, metric, p, c}``, where
+  ``dead`` is 1 for the children of slots that are not live. The ``L`` children with the
+  smallest keys, compared as unsigned numbers in that field order, survive if they are not
+  dead. So ``min(L, 2 x live)`` paths survive.
 - Slots after a fork. A parent with one surviving child keeps it in its own slot. A parent
   with two keeps child 0 in its slot, and the child 1 clones take the lowest free slots in
   increasing order of parent slot. A free slot is one whose parent has no surviving child or
-  which was not live.
+  which was not live. A child starts from a copy of its parent's state.
 - Normalization after a fork. The smallest surviving metric is subtracted from every
   surviving metric and added to the offset.
 
 A path's absolute metric is ``min(offset + pm, 65535)``.
+
+A frozen leaf with LLR ``lambda`` is a metric step with ``d = |lambda|`` when ``lambda < 0``
+and 0 otherwise, and decides bit 0. An information leaf is a fork step with ``d = |lambda|``
+and ``b = 1`` when ``lambda < 0``, else 0.
+
+Fast nodes
+~~~~~~~~~~
+
+The walk does not descend into a node of 2 to 16 leaves whose frozen leaves form one of the
+patterns below. It decodes such a node in a few steps from its input LLRs ``alpha(0)`` to
+``alpha(Nv - 1)``, where ``Nv = 2^s`` is the node size. At every node root of at most 16
+leaves the walk checks the pattern before it computes the children, so the largest such
+node is taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Frozen leaves of the node
+     - Sizes
+   * - Rate-0
+     - All
+     - 2 to 16
+   * - Rate-1
+     - None
+     - 2 to 16
+   * - Repetition
+     - All but the last
+     - 2 to 16
+   * - Single parity check (SPC)
+     - Only the first
+     - 4 to 16
+
+A node decides its partial sums ``beta(0)`` to ``beta(Nv - 1)`` directly, in the codeword
+domain. For each live path, ``h(i)`` is 1 when ``alpha(i) < 0`` and 0 otherwise, and
+``|alpha(i)|`` is the magnitude. The reliability order of a path lists the positions
+``0`` to ``Nv - 1`` by increasing ``|alpha(i)|``, ties to the lower position, and ``m(t)`` is
+its entry ``t``. A clone takes its parent's ``beta``, order and magnitudes, because it shares
+its parent's node input. ``L`` is the list size of the decode.
+
+- Rate-0. ``beta`` is all zero. One metric step with ``d`` the sum of ``|alpha(i)|`` over
+  ``alpha(i) < 0``.
+- Rate-1. ``beta`` starts at ``h``. Then ``T = min(L - 1, Nv)`` fork steps, ``t = 0`` to
+  ``T - 1``, on position ``m(t)`` with ``d = |alpha(m(t))|`` and ``b = h(m(t))``. Each child
+  sets ``beta(m(t))`` to its bit.
+- Repetition. With ``z`` the sum of ``|alpha(i)|`` over ``alpha(i) < 0`` and ``o`` the sum
+  over ``alpha(i) > 0``, one metric step with ``d = min(z, o)``, then one fork step with
+  ``b = 1`` when ``o < z``, else 0, and ``d = |z - o|``. Each child sets all of ``beta`` to its
+  bit.
+- SPC. ``beta`` starts at ``h``. With ``q`` the XOR of all ``h(i)``, one metric step with
+  ``d = q x |alpha(m(0))|``, which also inverts ``beta(m(0))`` when ``q = 1``. Then
+  ``T = min(L, Nv) - 1`` fork steps, ``t = 1`` to ``T``, on position ``m(t)`` with
+  ``b = h(m(t))`` and ``d = |alpha(m(t))| + |alpha(m(0))|`` while ``beta(m(0)) = h(m(0))``,
+  else ``d = |alpha(m(t))| - |alpha(m(0))|``. Child 1 inverts both ``beta(m(t))`` and
+  ``beta(m(0))``.
+
+The node's leaf bits are ``u = beta x G_Nv``, which is the same transform as the one from
+``u`` to ``beta`` (for ``Nv = 2``, ``u(0) = beta(0) XOR beta(1)`` and ``u(1) = beta(1)``).
+Rate-0, repetition and SPC nodes give 0 on their frozen leaves by construction.
+
+Node sizes are at most 16 because every classified node then fits one read of the path
+memories. A single leaf that is no part of a classified node is decoded as above.
 
 CRC checks
 ~~~~~~~~~~
@@ -349,17 +414,22 @@ CRC checks
 Each path keeps its decoded payload bits, a 24-bit remainder, a pass flag and an RNTI mask.
 The remainder starts at the contribution of the 24 leading ones for this ``A``, and each
 payload bit ``a(i) = 1`` adds (XOR) the remainder of ``x^(A + 23 - i)``. The flag starts at 1
-and the mask at the descriptor's ``rnti_mask`` (after merging, the union). When an
-information leaf carries CRC bit ``r`` (``Pi(j) = A + r``), every surviving path compares its
-decided bit with remainder bit ``r`` (bit ``r`` is the coefficient of ``x^(23 - r)``). For
-``r < 8`` a mismatch clears the flag. For ``r >= 8`` each RNTI ``k`` stays in the mask only if
-the bit equals remainder bit ``r`` XOR bit ``r - 8`` of RNTI ``k`` counted from its MSB. The
-state of a clone is a copy of its parent's. A path passes while its flag is 1 and its mask
-is not zero.
+and the mask at the descriptor's ``rnti_mask`` (after merging, the union).
 
-The first time a check leaves no live path passing, the escalation metric is captured as
-the smallest absolute metric over the live paths. When early termination is enabled for
-the slot, the decode stops there. Otherwise it goes on to the last leaf.
+The information bits of a leaf or node reach the CRC state together, after its last step.
+First every payload bit among them updates the payload and the remainder. Then every CRC
+bit ``r`` among them (``Pi(j) = A + r``) is compared with remainder bit ``r`` (bit ``r`` is the
+coefficient of ``x^(23 - r)``). For ``r < 8`` a mismatch clears the flag. For ``r >= 8`` each
+RNTI ``k`` stays in the mask only if the bit equals remainder bit ``r`` XOR bit ``r - 8`` of
+RNTI ``k`` counted from its MSB. The interleaver of 3GPP TS 38.212 section 5.3.1.1 places
+every CRC bit after all payload bits that it depends on, so this gives the same state as a
+bit-by-bit update in decoding order. A path passes while its flag is 1 and its mask is not
+zero.
+
+The first time a leaf or node with a CRC bit leaves no live path passing, the escalation
+metric is captured as the smallest absolute metric over the live paths after that leaf or
+node. When early termination is enabled for the slot, the decode stops there. Otherwise it
+goes on to the last leaf.
 
 After the last leaf the passing paths are the candidates. The winner is the passing path
 with the smallest ``pm``, ties to the lower slot, and its RNTI is the lowest index in its

@@ -4,10 +4,12 @@ interface atl_cons_rd_if;
 
   logic [CacheIdxWidth-1:0] entry;  // held for the whole decode
 
-  // Frozen map, sixteen leaves per read, one cycle latency; bit i is leaf 16 x addr + i
+  // Frozen map, sixteen leaves per read, one cycle latency; bit i is leaf 16 x addr + i.
+  // node_data holds the classes of the tree nodes over the same sixteen leaves.
   logic frozen_en;
   logic [NMaxLog2-PeNumLog2-1:0] frozen_addr;
   logic [PeNum-1:0] frozen_data;
+  node_word_t node_data;
 
   // Interleaver sequence, one cycle latency: information bit j in decoding order
   // carries bit pi_data of the CRC-coded block (payload when below A, else CRC bit pi_data - A)
@@ -15,7 +17,10 @@ interface atl_cons_rd_if;
   k_t pi_addr;
   k_t pi_data;
 
-  modport cons(input entry, frozen_en, frozen_addr, pi_en, pi_addr, output frozen_data, pi_data);
-  modport frozen_rd(output entry, frozen_en, frozen_addr, input frozen_data);
+  modport cons(
+      input entry, frozen_en, frozen_addr, pi_en, pi_addr,
+      output frozen_data, node_data, pi_data
+  );
+  modport frozen_rd(output entry, frozen_en, frozen_addr, input frozen_data, node_data);
   modport pi_rd(output pi_en, pi_addr, input pi_data);
 endinterface

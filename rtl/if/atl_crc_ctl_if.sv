@@ -9,13 +9,21 @@ interface atl_crc_ctl_if;
   rnti_t [RntiNum-1:0] rnti;
   rnti_mask_t rnti_mask;
 
+  // The per-slot state follows every information survivor map by itself. A node with
+  // information bits commits them once, at least one cycle after its last map and only while
+  // ready is high: bit w of a slot is the w-th information bit of the node in decoding order.
+  logic ready;  // the interleaver entries of the next sixteen information bits are at hand
+  logic commit;
+  logic [NodeCountWidth-1:0] commit_count;  // 1 to 16
+  logic [LMax-1:0][NodeMax-1:0] commit_bits;
+
   // A CRC check has failed on every live path; held until the next start
   logic fail_all;
 
-  // CRC state has absorbed every survivor map so far
+  // CRC state has absorbed every map and commit so far and its checks are done
   logic idle;
 
-  // Last leaf done; final_valid follows with the result
+  // Last node done; final_valid follows with the result
   logic final_req;
   logic final_valid;
   logic found;
@@ -26,12 +34,14 @@ interface atl_crc_ctl_if;
   metric_t esc_metric;
 
   modport sc(
-      output start, a, k, rnti, rnti_mask, final_req,
-      input fail_all, idle, final_valid, found, rnti_idx, payload, metric, esc_valid, esc_metric
+      output start, a, k, rnti, rnti_mask, commit, commit_count, commit_bits, final_req,
+      input ready, fail_all, idle, final_valid, found, rnti_idx, payload, metric, esc_valid,
+      input esc_metric
   );
 
   modport crc(
-      input start, a, k, rnti, rnti_mask, final_req,
-      output fail_all, idle, final_valid, found, rnti_idx, payload, metric, esc_valid, esc_metric
+      input start, a, k, rnti, rnti_mask, commit, commit_count, commit_bits, final_req,
+      output ready, fail_all, idle, final_valid, found, rnti_idx, payload, metric, esc_valid,
+      output esc_metric
   );
 endinterface

@@ -9,12 +9,16 @@ interface atl_psum_if;
   logic [LMax-1:0] path_en;  // clock enable of each slot's partial sums
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Leaf commit. An information leaf commits in its survivor-map cycle with the parents and
-  // bits of the map. A frozen leaf commits zero bits on the identity map.
+  // Pointer rows follow every information survivor map on the survivor bus by themselves.
+  // A node commit comes at least one cycle after the node's last map, never in a map cycle,
+  // and writes the node's partial sums beta of every live slot combined up to commit_stage.
   logic commit;
-  logic commit_info;
-  logic commit_write;  // low for the last leaf, whose partial sums are never read
-  logic [NLog2Width-1:0] commit_stage;  // stage of the left node that the leaf completes
+  logic commit_write;  // low for the last node, whose partial sums are never read
+  logic [NLog2Width-1:0] commit_size;  // stage of the node, 0 for a leaf, at most 4
+  logic [NLog2Width-1:0] commit_stage;  // stage of the left node that the commit completes
+  /* verilator lint_off UNUSEDSIGNAL */  // slots from L_MAX up are idle in a reduced build
+  logic [LMax-1:0][NodeMax-1:0] commit_beta;  // bit i is beta(i) of the node
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Left-child partial sums for g, sixteen per read, through each slot's pointer row
   logic rd_en;
@@ -25,13 +29,13 @@ interface atl_psum_if;
   /* verilator lint_on UNUSEDSIGNAL */
 
   modport sc(
-      output start, live, path_en, commit, commit_info, commit_write, commit_stage,
+      output start, live, path_en, commit, commit_write, commit_size, commit_stage, commit_beta,
       output rd_en, rd_stage, rd_chunk,
       input rd_bits
   );
 
   modport psum(
-      input start, live, path_en, commit, commit_info, commit_write, commit_stage,
+      input start, live, path_en, commit, commit_write, commit_size, commit_stage, commit_beta,
       input rd_en, rd_stage, rd_chunk,
       output rd_bits
   );

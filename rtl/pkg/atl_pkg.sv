@@ -25,6 +25,31 @@ package atl_pkg;
   typedef logic [PmWidth-1:0] pm_t;
   typedef logic [MetricWidth-1:0] metric_t;
 
+  // FAST NODES
+  localparam int unsigned NodeMaxLog2 = 4;  // nodes of 2 to 16 leaves
+  localparam int unsigned NodeMax = 1 << NodeMaxLog2;
+  localparam int unsigned NodeCountWidth = NodeMaxLog2 + 1;  // 0 to 16 information bits
+  localparam int unsigned CostWidth = 12;  // step penalty or fork cost, at most 2,048
+
+  typedef logic [CostWidth-1:0] cost_t;
+
+  typedef enum logic [2:0] {
+    NODE_SPLIT = 3'd0,  // not a fast node, the walk descends
+    NODE_RATE0 = 3'd1,
+    NODE_RATE1 = 3'd2,
+    NODE_REP   = 3'd3,
+    NODE_SPC   = 3'd4
+  } node_e;
+
+  // Classes of the tree nodes over one group of sixteen leaves; entry j of a stage covers
+  // leaves j x 2^stage to (j + 1) x 2^stage - 1 of the group
+  typedef struct packed {
+    node_e stage4;
+    node_e [1:0] stage3;
+    node_e [3:0] stage2;
+    node_e [7:0] stage1;
+  } node_word_t;
+
   // PAYLOAD, CRC AND CODE SIZES
   localparam int unsigned AMin = 12;
   localparam int unsigned AMax = 140;
