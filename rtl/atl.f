@@ -36,6 +36,7 @@ rtl/cons/atl_cons_entry.sv
 rtl/cons/atl_cons.sv
 rtl/sc/atl_sc_pe.sv
 rtl/sc/atl_sc_mem.sv
+rtl/sc/atl_sc_node.sv
 rtl/sc/atl_sc.sv
 rtl/psum/atl_psum.sv
 rtl/path/atl_path_sort.sv

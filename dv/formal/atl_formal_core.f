@@ -10,6 +10,7 @@ atl_psum_if.sv
 atl_clkgate.sv
 atl_sc_pe.sv
 atl_sc_mem.sv
+atl_sc_node.sv
 atl_sc.sv
 atl_psum.sv
 atl_formal_core.sv

@@ -47,6 +47,7 @@ atl_formal_core.f
 ../../rtl/lib/atl_clkgate.sv
 ../../rtl/sc/atl_sc_pe.sv
 ../../rtl/sc/atl_sc_mem.sv
+../../rtl/sc/atl_sc_node.sv
 ../../rtl/sc/atl_sc.sv
 ../../rtl/psum/atl_psum.sv
 atl_formal_core.sv

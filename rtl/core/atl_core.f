@@ -12,6 +12,7 @@ rtl/if/atl_psum_if.sv
 rtl/lib/atl_clkgate.sv
 rtl/sc/atl_sc_pe.sv
 rtl/sc/atl_sc_mem.sv
+rtl/sc/atl_sc_node.sv
 rtl/sc/atl_sc.sv
 rtl/psum/atl_psum.sv
 rtl/path/atl_path_sort.sv

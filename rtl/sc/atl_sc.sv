@@ -1,4 +1,4 @@
-// SC list controller: lockstep tree walk, per-path datapaths and the LLR crossbar.
+// SC list controller: lockstep tree walk, fast nodes, per-path datapaths and the LLR crossbar.
 module atl_sc
   import atl_pkg::*;
 #(
@@ -28,6 +28,7 @@ module atl_sc
   typedef logic [NMaxLog2-1:0] leaf_t;
   typedef logic [SlotWidth-1:0] slot_t;
   typedef slot_t [Stages-1:0] row_t;
+  typedef logic [LMaxLog2:0] count_t;
 
   // Operation types of the walk
   typedef enum logic [1:0] {
@@ -57,11 +58,26 @@ module atl_sc
     return count;
   endfunction
 
+  // Class of the node of a stage that starts at a leaf; a single leaf is rate-0 when frozen
+  function automatic node_e node_class(node_word_t nodes, logic [PeNum-1:0] frozen, stage_t stage,
+                                       logic [PeNumLog2-1:0] index);
+    unique case (stage)
+      stage_t'(0): return frozen[index] ? NODE_RATE0 : NODE_RATE1;
+      stage_t'(1): return nodes.stage1[index[3:1]];
+      stage_t'(2): return nodes.stage2[index[3:2]];
+      stage_t'(3): return nodes.stage3[index[3]];
+      stage_t'(4): return nodes.stage4;
+      default: return NODE_SPLIT;
+    endcase
+  endfunction
+
   // DECODE PARAMETERS
   state_e state;
   stage_t n_log2;
   lsize_e lsize;
+  count_t list_size;
   logic et_enable;
+  logic abort_q;  // registered at the port, taken at the next boundary
   logic abort_seen;
   logic [L_MAX-1:0] lsize_mask;
   logic [L_MAX-1:0] live;
@@ -72,7 +88,9 @@ module atl_sc
   stage_t op_stage;
   op_e op_type;
   logic walk_done;
-  logic info_wait;  // an information leaf is computed, its survivor map is not yet in
+  stage_t node_stage;  // node the walk stands on
+  logic node_wait;  // an information node runs, its partial sums are not yet committed
+  logic zero_pending;  // a rate-0 node or frozen leaf waits for a cycle without a map
 
   // PIPELINED OPERATION
   logic rd_active;
@@ -83,15 +101,21 @@ module atl_sc
   chunk_t pipe_chunk;
   logic pipe_chan;
   logic pipe_last;
+  logic pipe_node;
+  node_e pipe_class;
 
-  // LEAVES AND FROZEN FLAGS
+  // GROUP OF SIXTEEN LEAVES
   logic [PeNum-1:0] frozen_word;
+  node_word_t node_word;
   logic frozen_valid;
   logic frozen_capture;
-  logic leaf_pending;  // stage 0 holds a leaf LLR not yet sent
-  logic pending_frozen;
+  logic [PeNum-1:0] group_frozen;
+  node_word_t group_nodes;
+  logic group_valid;
+
+  // STEPS AND COMMITS
   logic in_flight;
-  logic flight_info;
+  logic crc_pending;
 
   // POINTER ROWS
   row_t llr_ptr[L_MAX];
@@ -101,15 +125,29 @@ module atl_sc
   logic done;
   dec_result_t result;
 
+  // NODE DATAPATH
+  llr_t [L_MAX-1:0][PeNum-1:0] pe_out;
+  logic node_in_ready;
+  logic step_valid;
+  logic step_frozen;
+  cost_t [L_MAX-1:0] step_cost;
+  logic [L_MAX-1:0] step_hard;
+  logic node_done;
+  logic [L_MAX-1:0][NodeMax-1:0] node_beta;
+  logic [NodeCountWidth-1:0] info_count;
+  logic [L_MAX-1:0][NodeMax-1:0] info_bits;
+  logic node_active_info;
+  logic node_idle;
+
   // CONTROL DECODE
   leaf_t last_leaf;
-  stage_t leaf_stage;
-  logic leaf_last;
-  logic leaf_frozen;
+  stage_t child_stage;
+  node_e child_class;
+  logic child_node;
   logic stop_now;
   logic at_boundary;
   logic et_ok;
-  logic leaf_fire;
+  logic step_fire;
   logic op_direct;
   chunk_t op_chunks;
   logic op_ready;
@@ -124,26 +162,40 @@ module atl_sc
   op_e cmp_type;
   chunk_t cmp_chunk;
   logic op_done;
-  logic leaf_done;
-  logic info_map;
+  logic capture;
+  node_e capture_class;
+  logic zero_commit;
+  logic node_commit;
+  logic commit;
+  stage_t commit_size;
+  leaf_t node_last;
+  logic node_is_last;
   logic advance;
   leaf_t next_leaf;
 
   assign last_leaf = leaf_t'((1 << n_log2) - 1);
-  assign leaf_stage = trailing_ones(walk_leaf);
-  assign leaf_last = walk_leaf == last_leaf;
-  assign leaf_frozen = frozen_word[walk_leaf[PeNumLog2-1:0]];
 
-  assign stop_now = abort_seen || dec.abort || (et_enable && crc.fail_all);
+  assign group_frozen = frozen_capture ? cons_frozen.frozen_data : frozen_word;
+  assign group_nodes = frozen_capture ? cons_frozen.node_data : node_word;
+  assign group_valid = frozen_valid || frozen_capture;
+
+  // The child that the next operation computes stops the walk when it is a leaf or a fast node
+  assign child_stage = op_stage - stage_t'(1);
+  assign child_class = node_class(group_nodes, group_frozen, child_stage, walk_leaf[PeNumLog2-1:0]);
+  assign child_node = child_stage <= stage_t'(NodeMaxLog2) &&
+      (child_stage == '0 || child_class != NODE_SPLIT);
+
+  assign stop_now = abort_seen || abort_q || (et_enable && crc.fail_all);
   assign at_boundary = !rd_active && !pipe_valid;
   assign et_ok = !et_enable || (crc.idle && !crc.fail_all);
-  assign leaf_fire = state == ST_RUN && leaf_pending && !in_flight && !stop_now && et_ok;
+  assign step_fire = state == ST_RUN && step_valid && !in_flight && !crc_pending && !stop_now &&
+      et_ok;
 
   assign op_direct = op_stage <= stage_t'(DirectStage) && op_stage != n_log2;
   assign op_chunks = op_stage > stage_t'(DirectStage) ?
       chunk_t'((1 << (op_stage - stage_t'(DirectStage))) - 1) : '0;  // chunks minus one
-  assign op_ready = !walk_done && !info_wait && at_boundary &&
-      (op_stage != stage_t'(1) || ((!leaf_pending || leaf_fire) && frozen_valid));
+  assign op_ready = !walk_done && !node_wait && !zero_pending && at_boundary &&
+      (child_stage > stage_t'(NodeMaxLog2) || group_valid) && (!child_node || node_in_ready);
   assign start_op = state == ST_RUN && op_ready && !stop_now;
   assign start_direct = start_op && op_direct;
   assign start_pipe = start_op && !op_direct;
@@ -158,11 +210,18 @@ module atl_sc
   assign cmp_chunk = start_direct ? '0 : pipe_chunk;
   assign op_done = start_direct || (pipe_valid && pipe_last);
 
-  // Stage-1 operations are always direct, so a leaf completes with its operation
-  assign leaf_done = start_direct && op_stage == stage_t'(1);
-  assign info_map = surv.valid && flight_info;
-  assign advance = (leaf_done && leaf_frozen && !leaf_last) || (info_map && !leaf_last);
-  assign next_leaf = walk_leaf + leaf_t'(1);
+  // Node hand-off. A rate-0 node or frozen leaf commits zero partial sums at once, outside map
+  // cycles; an information node commits after its last map.
+  assign capture = op_done && (start_direct ? child_node : pipe_node);
+  assign capture_class = start_direct ? child_class : pipe_class;
+  assign zero_commit = ((capture && capture_class == NODE_RATE0) || zero_pending) && !surv.valid;
+  assign node_commit = node_done;
+  assign commit = zero_commit || node_commit;
+  assign commit_size = capture ? cmp_stage - stage_t'(1) : node_stage;
+  assign node_last = walk_leaf | leaf_t'((1 << commit_size) - 1);
+  assign node_is_last = node_last == last_leaf;
+  assign advance = commit && !node_is_last;
+  assign next_leaf = node_last + leaf_t'(1);
 
   // CONTROLLER
   always_ff @(posedge clk) begin
@@ -170,7 +229,9 @@ module atl_sc
       state <= ST_IDLE;
       n_log2 <= '0;
       lsize <= LSIZE_8_RSVD;
+      list_size <= '0;
       et_enable <= 1'b0;
+      abort_q <= 1'b0;
       abort_seen <= 1'b0;
       lsize_mask <= '0;
       live <= '0;
@@ -179,7 +240,9 @@ module atl_sc
       op_stage <= '0;
       op_type <= OP_F;
       walk_done <= 1'b0;
-      info_wait <= 1'b0;
+      node_stage <= '0;
+      node_wait <= 1'b0;
+      zero_pending <= 1'b0;
       rd_active <= 1'b0;
       rd_chunk <= '0;
       pipe_valid <= 1'b0;
@@ -188,28 +251,31 @@ module atl_sc
       pipe_chunk <= '0;
       pipe_chan <= 1'b0;
       pipe_last <= 1'b0;
+      pipe_node <= 1'b0;
+      pipe_class <= NODE_SPLIT;
       frozen_word <= '0;
+      node_word <= '0;
       frozen_valid <= 1'b0;
       frozen_capture <= 1'b0;
-      leaf_pending <= 1'b0;
-      pending_frozen <= 1'b0;
       in_flight <= 1'b0;
-      flight_info <= 1'b0;
+      crc_pending <= 1'b0;
       done <= 1'b0;
       result <= '0;
     end else begin
       start_pulse <= 1'b0;
       done <= 1'b0;
+      abort_q <= dec.abort;
 
-      // Frozen map, one cycle after the read
+      // Frozen map and node classes, one cycle after the read
       frozen_capture <= cons_frozen.frozen_en;
       if (frozen_capture) begin
         frozen_word  <= cons_frozen.frozen_data;
+        node_word    <= cons_frozen.node_data;
         frozen_valid <= 1'b1;
       end
       if (cons_frozen.frozen_en) frozen_valid <= 1'b0;
 
-      if (state != ST_IDLE && dec.abort) abort_seen <= 1'b1;
+      if (state != ST_IDLE && abort_q) abort_seen <= 1'b1;
 
       // Pipelined reads and computes
       pipe_valid <= rd_issue;
@@ -219,46 +285,43 @@ module atl_sc
         pipe_chunk <= issue_chunk;
         pipe_chan  <= op_stage == n_log2;
         pipe_last  <= issue_last;
+        pipe_node  <= child_node;
+        pipe_class <= child_class;
         rd_active  <= !issue_last;
         rd_chunk   <= issue_chunk + chunk_t'(1);
       end
 
-      // Walk, one level down per operation
+      // Walk, one level down per operation until a node or leaf
       if (op_done && cmp_stage != stage_t'(1)) begin
         op_stage <= cmp_stage - stage_t'(1);
         op_type  <= OP_F;
       end
 
-      if (leaf_done) begin
-        if (!leaf_frozen) info_wait <= 1'b1;
-        else if (leaf_last) walk_done <= 1'b1;
+      if (capture) begin
+        node_stage <= cmp_stage - stage_t'(1);
+        if (capture_class != NODE_RATE0) node_wait <= 1'b1;
+        else if (surv.valid) zero_pending <= 1'b1;
       end
 
-      if (info_map) begin
-        info_wait <= 1'b0;
-        if (leaf_last) walk_done <= 1'b1;
+      if (commit) begin
+        node_wait <= 1'b0;
+        zero_pending <= 1'b0;
+        if (node_is_last) walk_done <= 1'b1;
       end
 
       if (advance) begin
         walk_leaf <= next_leaf;
-        op_stage  <= leaf_stage + stage_t'(1);
+        op_stage  <= trailing_ones(node_last) + stage_t'(1);
         op_type   <= OP_G;
       end
 
-      // Leaf hand-off
-      if (leaf_fire) begin
-        leaf_pending <= 1'b0;
-        in_flight <= 1'b1;
-        flight_info <= !pending_frozen;
-      end
-      if (leaf_done) begin
-        leaf_pending   <= 1'b1;
-        pending_frozen <= leaf_frozen;
-      end
-      if (surv.valid) begin
-        in_flight <= 1'b0;
-        live <= surv.live[L_MAX-1:0];
-      end
+      // Steps and information bits
+      if (step_fire) in_flight <= 1'b1;
+      else if (surv.valid) in_flight <= 1'b0;
+      if (surv.valid) live <= surv.live[L_MAX-1:0];
+
+      if (node_done) crc_pending <= 1'b1;
+      else if (crc.commit) crc_pending <= 1'b0;
 
       // Decode sequence
       case (state)
@@ -267,8 +330,10 @@ module atl_sc
             state <= ST_ENABLE;
             n_log2 <= dec.n_log2;
             lsize <= dec.lsize;
+            list_size <= lsize_value(dec.lsize) > L_MAX ? count_t'(L_MAX) :
+                count_t'(lsize_value(dec.lsize));
             et_enable <= dec.et_enable;
-            abort_seen <= dec.abort;
+            abort_seen <= 1'b0;
             lsize_mask <= L_MAX'((1 << lsize_value(dec.lsize)) - 1);
             live <= L_MAX'(1);
             start_pulse <= 1'b1;
@@ -276,9 +341,10 @@ module atl_sc
             op_stage <= dec.n_log2;
             op_type <= OP_F;
             walk_done <= 1'b0;
-            info_wait <= 1'b0;
-            leaf_pending <= 1'b0;
+            node_wait <= 1'b0;
+            zero_pending <= 1'b0;
             in_flight <= 1'b0;
+            crc_pending <= 1'b0;
             result <= '0;
           end
         end
@@ -292,7 +358,7 @@ module atl_sc
 
         ST_RUN: begin
           if (stop_now && at_boundary) state <= ST_STOP;
-          else if (walk_done && !leaf_pending && !in_flight) state <= ST_FINAL;
+          else if (walk_done && node_idle && !in_flight && !crc_pending) state <= ST_FINAL;
         end
 
         ST_STOP: begin
@@ -300,11 +366,11 @@ module atl_sc
         end
 
         ST_FINAL: begin
-          if (crc.idle) state <= ST_RESULT;
+          if (crc.idle && !crc_pending) state <= ST_RESULT;
         end
 
         ST_RESULT: begin
-          if (abort_seen || dec.abort) begin
+          if (abort_seen || abort_q) begin
             state <= ST_IDLE;
             done <= 1'b1;
             result <= '0;
@@ -328,8 +394,8 @@ module atl_sc
   end
 
   // FROZEN MAP READS
-  // A new group of sixteen leaves is read when the walk enters it, at least five operations
-  // before its first stage-1 operation needs the flag.
+  // A new group of sixteen leaves is read when the walk enters it. Its first node is computed
+  // one cycle later at the earliest, from the read data itself.
   assign cons_frozen.entry = dec.cons_entry;
   assign cons_frozen.frozen_en = start_pulse || (advance && next_leaf[PeNumLog2-1:0] == '0);
   assign cons_frozen.frozen_addr = start_pulse ? '0 : next_leaf[NMaxLog2-1:PeNumLog2];
@@ -349,8 +415,6 @@ module atl_sc
   llr_t [PeNum-1:0] alpha_b[L_MAX];
   llr_t [PeNum-1:0] pe_a[L_MAX];
   llr_t [PeNum-1:0] pe_b[L_MAX];
-  llr_t [PeNum-1:0] pe_out[L_MAX];
-  llr_t [L_MAX-1:0] leaf_llr;
   logic [L_MAX-1:0] gclk;
   logic [L_MAX-1:0] path_write;
 
@@ -379,8 +443,7 @@ module atl_sc
         .rd_stage (op_stage),
         .rd_chunk (issue_chunk),
         .rd_a     (owner_a[p]),
-        .rd_b     (owner_b[p]),
-        .leaf_llr (leaf_llr[p])
+        .rd_b     (owner_b[p])
     );
 
     // Crossbar, through the pointer row
@@ -421,7 +484,7 @@ module atl_sc
 
   // POINTER ROWS
   // A survivor map copies the parent's row and a write points the stage back at the own array.
-  // The two never meet, because the walk waits for every information map.
+  // The two never meet, because the walk waits for every information node.
   always_comb begin
     for (int unsigned p = 0; p < L_MAX; p++) parent[p] = surv.parent[p][SlotWidth-1:0];
   end
@@ -431,7 +494,7 @@ module atl_sc
       for (int unsigned p = 0; p < L_MAX; p++) begin
         for (int unsigned s = 0; s < Stages; s++) llr_ptr[p][s] <= slot_t'(p);
       end
-    end else if (info_map) begin
+    end else if (surv.valid && surv.info) begin
       for (int unsigned p = 0; p < L_MAX; p++) begin
         if (surv.live[p]) llr_ptr[p] <= llr_ptr[parent[p]];
       end
@@ -442,27 +505,70 @@ module atl_sc
     end
   end
 
+  // FAST NODES AND LEAVES
+  atl_sc_node #(
+      .L_MAX(L_MAX)
+  ) u_node (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (start_pulse),
+      .list_size  (list_size),
+      .live       (live),
+      .in_valid   (capture),
+      .in_ready   (node_in_ready),
+      .in_class   (capture_class),
+      .in_stage   (cmp_stage - stage_t'(1)),
+      .in_alpha   (pe_out),
+      .step_valid (step_valid),
+      .step_fire  (step_fire),
+      .step_frozen(step_frozen),
+      .step_cost  (step_cost),
+      .step_hard  (step_hard),
+      .surv_valid (surv.valid),
+      .surv_info  (surv.info),
+      .surv_live  (surv.live[L_MAX-1:0]),
+      .surv_parent(parent),
+      .surv_bits  (surv.bits[L_MAX-1:0]),
+      .done       (node_done),
+      .beta       (node_beta),
+      .info_count (info_count),
+      .info_bits  (info_bits),
+      .active_info(node_active_info),
+      .idle       (node_idle)
+  );
+
   // PARTIAL SUMS
   assign ps.start = start_pulse;
   assign ps.live = LMax'(live);
   assign ps.path_en = pwr.path_en;
-  assign ps.commit = (leaf_done && leaf_frozen) || info_map;
-  assign ps.commit_info = info_map;
-  assign ps.commit_write = !leaf_last;
-  assign ps.commit_stage = leaf_stage;
+  assign ps.commit = commit;
+  assign ps.commit_write = !node_is_last;
+  assign ps.commit_size = commit_size;
+  assign ps.commit_stage = trailing_ones(node_last);
   assign ps.rd_en = cmp_valid && cmp_type == OP_G;
   assign ps.rd_stage = cmp_stage - stage_t'(1);
   assign ps.rd_chunk = cmp_chunk;
 
-  // LEAVES
+  always_comb begin
+    ps.commit_beta = '0;
+    for (int unsigned p = 0; p < L_MAX; p++) begin
+      if (node_commit) ps.commit_beta[p] = node_beta[p];
+    end
+  end
+
+  // STEPS
   assign leaf.start = start_pulse;
   assign leaf.lsize = lsize;
-  assign leaf.valid = leaf_fire;
-  assign leaf.frozen = pending_frozen;
+  assign leaf.valid = step_fire;
+  assign leaf.frozen = step_frozen;
   always_comb begin
-    leaf.llr = '0;
+    leaf.cost = '0;
+    leaf.hard = '0;
     for (int unsigned p = 0; p < L_MAX; p++) begin
-      if (live[p]) leaf.llr[p] = leaf_llr[p];
+      if (live[p]) begin
+        leaf.cost[p] = step_cost[p];
+        leaf.hard[p] = step_hard[p];
+      end
     end
   end
 
@@ -472,7 +578,13 @@ module atl_sc
   assign crc.k = dec.k;
   assign crc.rnti = dec.rnti;
   assign crc.rnti_mask = dec.rnti_mask;
-  assign crc.final_req = state == ST_FINAL && crc.idle;
+  assign crc.commit = crc_pending && crc.ready && !surv.valid;
+  assign crc.commit_count = info_count;
+  always_comb begin
+    crc.commit_bits = '0;
+    for (int unsigned p = 0; p < L_MAX; p++) crc.commit_bits[p] = info_bits[p];
+  end
+  assign crc.final_req = state == ST_FINAL && crc.idle && !crc_pending;
 
   // DECODE PORT
   assign dec.ready = state == ST_IDLE;

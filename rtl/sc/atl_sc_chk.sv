@@ -1,4 +1,4 @@
-// Assertions on the SC controller: handshakes, read ranges and LLR array ownership.
+// Assertions on the SC controller: steps, commits, node state, read ranges and array ownership.
 module atl_sc_chk
   import atl_pkg::*;
 #(
@@ -25,8 +25,14 @@ module atl_sc_chk
     input logic [NMaxLog2-PeNumLog2-1:0] chan_addr_b,
     input logic frozen_en,
     input logic [NMaxLog2-PeNumLog2-1:0] frozen_addr,
+    input logic crc_ready,
+    input logic crc_commit,
+    input logic [NodeCountWidth-1:0] crc_commit_count,
     input logic crc_fail_all,
     input logic crc_final_req,
+    input logic ps_commit,
+    input logic [NLog2Width-1:0] ps_commit_size,
+    input logic [NLog2Width-1:0] ps_commit_stage,
     input logic [L_MAX-1:0] path_en,
 
     // Controller state
@@ -41,7 +47,20 @@ module atl_sc_chk
     input logic start_direct,
     input logic rd_issue,
     input logic [NLog2Width-1:0] op_stage,
-    input logic [Stages-1:0][SlotWidth-1:0] llr_ptr[L_MAX]
+    input logic [Stages-1:0][SlotWidth-1:0] llr_ptr[L_MAX],
+
+    // Node hand-off and node state
+    input logic node_wait,
+    input logic node_commit,
+    input logic zero_commit,
+    input logic capture,
+    input logic node_in_ready,
+    input logic node_active_info,
+    input logic [L_MAX-1:0][SlotWidth-1:0] node_origin,
+    input logic [LMaxLog2-1:0] node_step_index,
+    input logic [LMaxLog2-1:0] node_step_last,
+    input node_e node_act_class,
+    input logic node_transfer
 );
 
   typedef logic [7:0] generation_t;
@@ -50,12 +69,16 @@ module atl_sc_chk
   logic busy;
   logic in_flight;
   logic flight_frozen;
+  logic crc_owed;  // an information node has committed its partial sums but not its bits
+  logic [L_MAX-1:0] node_live;  // live slots when the node took its first step
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy <= 1'b0;
       in_flight <= 1'b0;
       flight_frozen <= 1'b0;
+      crc_owed <= 1'b0;
+      node_live <= '0;
     end else begin
       if (dec_start && dec_ready) busy <= 1'b1;
       else if (dec_done) busy <= 1'b0;
@@ -68,6 +91,12 @@ module atl_sc_chk
       end else if (surv_valid) begin
         in_flight <= 1'b0;
       end
+
+      if (leaf_start) crc_owed <= 1'b0;
+      else if (node_commit) crc_owed <= 1'b1;
+      else if (crc_commit) crc_owed <= 1'b0;
+
+      if (node_transfer) node_live <= live;
     end
   end
 
@@ -129,6 +158,15 @@ module atl_sc_chk
     end
   end
 
+  logic origins_live;
+
+  always_comb begin
+    origins_live = 1'b1;
+    for (int unsigned p = 0; p < L_MAX; p++) begin
+      if (live[p] && !node_live[node_origin[p]]) origins_live = 1'b0;
+    end
+  end
+
   // DECODE PORT
   a_start_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n) dec_start |-> dec_ready);
@@ -137,18 +175,50 @@ module atl_sc_chk
   a_busy_not_ready :
   assert property (@(posedge clk) disable iff (!rst_n) busy && !dec_done |-> !dec_ready);
 
-  // LEAF AND SURVIVOR MAP
-  a_one_leaf :
-  assert property (@(posedge clk) disable iff (!rst_n) leaf_valid |-> !in_flight);
-  a_map_answers_leaf :
+  // STEPS AND SURVIVOR MAPS
+  a_no_step_while_map_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) leaf_valid |-> !in_flight && !surv_valid);
+  a_map_answers_step :
   assert property (@(posedge clk) disable iff (!rst_n) surv_valid |-> in_flight);
   a_map_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
       surv_valid && in_flight |-> surv_info == !flight_frozen);
-  a_no_leaf_after_fail :
+  a_no_step_after_fail :
   assert property (@(posedge clk) disable iff (!rst_n) leaf_valid |-> !(et_enable && crc_fail_all));
-  a_final_after_leaves :
-  assert property (@(posedge clk) disable iff (!rst_n) crc_final_req |-> !in_flight);
+  a_no_step_before_crc :
+  assert property (@(posedge clk) disable iff (!rst_n) leaf_valid |-> !crc_owed);
+  a_final_after_steps :
+  assert property (@(posedge clk) disable iff (!rst_n) crc_final_req |-> !in_flight && !crc_owed);
+
+  // COMMITS
+  a_psum_commit_no_map :
+  assert property (@(posedge clk) disable iff (!rst_n) ps_commit |-> !surv_valid);
+  a_psum_commit_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(node_commit && zero_commit));
+  a_psum_commit_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ps_commit |-> ps_commit_size <= NLog2Width'(NodeMaxLog2) &&
+                    ps_commit_stage >= ps_commit_size && ps_commit_stage <= n_log2);
+  a_crc_commit_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) crc_commit |-> crc_ready && !surv_valid);
+  a_crc_commit_once :
+  assert property (@(posedge clk) disable iff (!rst_n) crc_commit |-> crc_owed);
+  a_crc_commit_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      crc_commit |-> crc_commit_count != '0 && crc_commit_count <= NodeCountWidth'(NodeMax));
+  a_crc_before_next_map :
+  assert property (@(posedge clk) disable iff (!rst_n) surv_valid |-> !crc_owed);
+
+  // NODE STATE
+  a_walk_waits_for_node :
+  assert property (@(posedge clk) disable iff (!rst_n) node_active_info |-> node_wait && !capture);
+  a_capture_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) capture |-> node_in_ready);
+  a_step_index_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      node_active_info |-> node_step_index <= node_step_last && node_act_class != NODE_SPLIT);
+  a_origins_live :
+  assert property (@(posedge clk) disable iff (!rst_n) node_active_info |-> origins_live);
 
   // READ RANGES
   a_chan_range :

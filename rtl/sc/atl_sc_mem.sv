@@ -17,9 +17,7 @@ module atl_sc_mem
     input logic [NLog2Width-1:0] rd_stage,
     input logic [NMaxLog2-PeNumLog2-1:0] rd_chunk,
     output llr_t [PeNum-1:0] rd_a,
-    output llr_t [PeNum-1:0] rd_b,
-
-    output llr_t leaf_llr
+    output llr_t [PeNum-1:0] rd_b
 );
 
   localparam int unsigned Stages = $clog2(N_MAX);
@@ -73,7 +71,5 @@ module atl_sc_mem
 
   assign rd_a = rd_direct ? near_a : far_a;
   assign rd_b = rd_direct ? near_b : far_b;
-
-  assign leaf_llr = mem[0];
 
 endmodule

@@ -4,8 +4,8 @@ CORE_COUNT ?= 12
 CORE_SEED ?= 1
 CORE_MODEL := PYTHONPATH=$(ROOT)/dv/model $(PYTHON) -m atl_model.vectors core
 
-UNIT_FILES_core := rtl/if/atl_psum_if.sv rtl/sc/atl_sc_pe.sv rtl/sc/atl_sc_mem.sv rtl/sc/atl_sc.sv \
-  rtl/psum/atl_psum.sv rtl/core/atl_core.sv
+UNIT_FILES_core := rtl/if/atl_psum_if.sv rtl/sc/atl_sc_pe.sv rtl/sc/atl_sc_mem.sv \
+  rtl/sc/atl_sc_node.sv rtl/sc/atl_sc.sv rtl/psum/atl_psum.sv rtl/core/atl_core.sv
 CHK_FILES_core := rtl/sc/atl_sc_chk.sv rtl/sc/atl_sc_bind.sv rtl/psum/atl_psum_chk.sv \
   rtl/psum/atl_psum_bind.sv
 TB_FILES_core := dv/unit/core/atl_core_tb.sv

@@ -1,0 +1,483 @@
+// Fast-node and leaf datapath of every slot: node inputs, reliability order, steps and node state.
+module atl_sc_node
+  import atl_pkg::*;
+#(
+    parameter int unsigned L_MAX = 8,
+    localparam int unsigned SlotWidth = $clog2(L_MAX)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic start,  // new decode, drops every node
+    input logic [LMaxLog2:0] list_size,  // L, at most L_MAX
+    input logic [L_MAX-1:0] live,
+
+    // Node input, the f or g outputs of the operation that computed it
+    input logic in_valid,
+    output logic in_ready,
+    input node_e in_class,  // rate-0 or rate-1 for a leaf
+    input logic [NLog2Width-1:0] in_stage,  // 0 for a leaf
+    input llr_t [L_MAX-1:0][PeNum-1:0] in_alpha,
+
+    // Steps to the path manager
+    output logic step_valid,
+    input logic step_fire,
+    output logic step_frozen,
+    output cost_t [L_MAX-1:0] step_cost,
+    output logic [L_MAX-1:0] step_hard,
+
+    // Survivor maps
+    input logic surv_valid,
+    input logic surv_info,
+    input logic [L_MAX-1:0] surv_live,
+    input logic [L_MAX-1:0][SlotWidth-1:0] surv_parent,
+    input logic [L_MAX-1:0] surv_bits,
+
+    // End of an information node: partial sums with done, information bits one cycle later
+    output logic done,
+    output logic [L_MAX-1:0][NodeMax-1:0] beta,
+    output logic [NodeCountWidth-1:0] info_count,
+    output logic [L_MAX-1:0][NodeMax-1:0] info_bits,
+
+    output logic active_info,  // an information node is between its first step and its end
+    output logic idle
+);
+
+  localparam int unsigned GroupSumWidth = LlrWidth + 2;  // four magnitudes
+  localparam int unsigned RankWidth = NodeMaxLog2;
+  localparam int unsigned StepWidth = LMaxLog2;
+
+  typedef logic [LlrWidth-1:0] mag_t;  // up to 128
+  typedef logic [GroupSumWidth-1:0] group_sum_t;
+  typedef logic [RankWidth-1:0] rank_t;
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [StepWidth-1:0] step_t;
+  typedef logic [NLog2Width-1:0] stage_t;
+  typedef logic [NodeMax-1:0] word_t;  // one bit per node position
+
+  function automatic word_t size_mask(stage_t stage);
+    return word_t'((32'd1 << (32'd1 << stage)) - 32'd1);
+  endfunction
+
+  function automatic mag_t magnitude(llr_t value);
+    return value[LlrWidth-1] ? mag_t'(-value) : mag_t'(value);
+  endfunction
+
+  // u = beta x G of the node, the butterflies of the stages below its own
+  function automatic word_t node_transform(word_t value, stage_t stage);
+    word_t result;
+    result = value;
+    for (int unsigned k = 0; k < NodeMaxLog2; k++) begin
+      if (stage_t'(k) < stage) begin
+        for (int unsigned i = 0; i < NodeMax; i++) begin
+          if (((i >> k) & 1) == 0) result[i] = result[i] ^ result[i+(1<<k)];
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // INPUT STAGE
+  logic a_valid;
+  node_e a_class;
+  stage_t a_stage;
+  llr_t [L_MAX-1:0][PeNum-1:0] a_alpha;
+
+  // MAGNITUDE STAGE
+  // While an information node runs, this stage keeps its magnitudes for the order lookups.
+  // The walk waits for every information node, so nothing new arrives meanwhile.
+  logic b_valid;
+  node_e b_class;
+  stage_t b_stage;
+  mag_t [L_MAX-1:0][NodeMax-1:0] b_mag;
+  word_t [L_MAX-1:0] b_hard;
+  group_sum_t [L_MAX-1:0][3:0] b_neg_sum;
+  group_sum_t [L_MAX-1:0][3:0] b_pos_sum;
+
+  // ACTIVE NODE
+  logic active;
+  node_e act_class;
+  stage_t act_stage;
+  step_t step_index;
+  step_t step_last;
+  logic wait_map;
+  logic done_q;
+
+  logic transfer;
+  logic b_take;
+  logic b_free;
+
+  assign b_free = !active || act_class == NODE_RATE0;
+  assign transfer = b_valid && !active;
+  assign b_take = a_valid && (transfer || (!b_valid && b_free));
+  assign in_ready = !a_valid || b_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      a_valid <= 1'b0;
+      b_valid <= 1'b0;
+    end else begin
+      if (in_valid && in_ready) a_valid <= 1'b1;
+      else if (b_take) a_valid <= 1'b0;
+
+      if (b_take) b_valid <= 1'b1;
+      else if (transfer) b_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_ready) begin
+      a_class <= in_class;
+      a_stage <= in_stage;
+      a_alpha <= in_alpha;
+    end
+  end
+
+  // MAGNITUDES, SIGNS AND PARTIAL SUMS
+  word_t a_mask;
+
+  assign a_mask = size_mask(a_stage);
+
+  always_ff @(posedge clk) begin
+    if (b_take) begin
+      b_class <= a_class;
+      b_stage <= a_stage;
+      for (int unsigned p = 0; p < L_MAX; p++) begin
+        for (int unsigned g = 0; g < 4; g++) begin
+          group_sum_t neg_sum;
+          group_sum_t pos_sum;
+          neg_sum = '0;
+          pos_sum = '0;
+          for (int unsigned i = 4 * g; i < 4 * g + 4; i++) begin
+            if (a_mask[i] && a_alpha[p][i][LlrWidth-1]) begin
+              neg_sum = neg_sum + group_sum_t'(magnitude(a_alpha[p][i]));
+            end
+            if (a_mask[i] && !a_alpha[p][i][LlrWidth-1]) begin
+              pos_sum = pos_sum + group_sum_t'(magnitude(a_alpha[p][i]));
+            end
+          end
+          b_neg_sum[p][g] <= neg_sum;
+          b_pos_sum[p][g] <= pos_sum;
+        end
+        for (int unsigned i = 0; i < NodeMax; i++) begin
+          b_mag[p][i]  <= magnitude(a_alpha[p][i]);
+          b_hard[p][i] <= a_mask[i] && a_alpha[p][i][LlrWidth-1];
+        end
+      end
+    end
+  end
+
+  // RELIABILITY ORDER
+  // Rank matrix: position j goes before position i when its magnitude is smaller, or equal at
+  // a lower position. The rank of i counts the positions before it.
+  word_t b_mask;
+  word_t [L_MAX-1:0][NodeMax-1:0] ahead;  // ahead[p][i][j]: j goes before i
+  rank_t [L_MAX-1:0][NodeMax-1:0] rank;
+  word_t [L_MAX-1:0] first_hot;  // m(0)
+  mag_t [L_MAX-1:0] first_mag;
+  logic [L_MAX-1:0] first_hard;
+  cost_t [L_MAX-1:0] neg_total;  // z
+  cost_t [L_MAX-1:0] pos_total;  // o
+  logic [L_MAX-1:0] parity;  // q
+
+  assign b_mask = size_mask(b_stage);
+
+  always_comb begin
+    for (int unsigned p = 0; p < L_MAX; p++) begin
+      for (int unsigned i = 0; i < NodeMax; i++) ahead[p][i] = '0;
+      for (int unsigned i = 0; i < NodeMax; i++) begin
+        for (int unsigned j = i + 1; j < NodeMax; j++) begin
+          logic lower_first;
+          lower_first = b_mag[p][i] <= b_mag[p][j];
+          ahead[p][j][i] = b_mask[i] && lower_first;
+          ahead[p][i][j] = b_mask[j] && !lower_first;
+        end
+      end
+
+      first_hot[p] = '0;
+      for (int unsigned i = 0; i < NodeMax; i++) begin
+        rank[p][i] = '0;
+        for (int unsigned j = 0; j < NodeMax; j++) rank[p][i] = rank[p][i] + rank_t'(ahead[p][i][j]);
+        first_hot[p][i] = b_mask[i] && !(|ahead[p][i]);
+      end
+
+      first_mag[p] = '0;
+      for (int unsigned i = 0; i < NodeMax; i++) begin
+        if (first_hot[p][i]) first_mag[p] = first_mag[p] | b_mag[p][i];
+      end
+      first_hard[p] = |(first_hot[p] & b_hard[p]);
+
+      neg_total[p] = '0;
+      pos_total[p] = '0;
+      for (int unsigned g = 0; g < 4; g++) begin
+        neg_total[p] = neg_total[p] + cost_t'(b_neg_sum[p][g]);
+        pos_total[p] = pos_total[p] + cost_t'(b_pos_sum[p][g]);
+      end
+      parity[p] = ^b_hard[p];
+    end
+  end
+
+  // STEP COUNT
+  // Rate-1 takes min(L - 1, Nv) forks, SPC one parity step and min(L, Nv) - 1 forks.
+  logic [NodeCountWidth-1:0] b_size;
+  logic [NodeCountWidth-1:0] b_list;
+  logic [NodeCountWidth-1:0] b_steps;
+
+  always_comb begin
+    b_size = NodeCountWidth'(1) << b_stage;
+    b_list = NodeCountWidth'(list_size);
+    unique case (b_class)
+      NODE_RATE1: b_steps = b_list - NodeCountWidth'(1) < b_size ? b_list - NodeCountWidth'(1) : b_size;
+      NODE_REP: b_steps = NodeCountWidth'(2);
+      NODE_SPC: b_steps = b_list < b_size ? b_list : b_size;
+      default: b_steps = NodeCountWidth'(1);
+    endcase
+  end
+
+  // PER-ORIGIN ORDER AND NODE STATE
+  // A clone shares its parent's node input, so every slot keeps the slot whose input it
+  // descends from (its origin) and looks up order and magnitudes there.
+  rank_t [L_MAX-1:0][NodeMax-1:0] origin_rank;
+  logic [L_MAX-1:0] origin_parity;
+  cost_t [L_MAX-1:0] rep_cost;
+  logic [L_MAX-1:0] rep_hard;
+
+  word_t [L_MAX-1:0] beta_q;
+  slot_t [L_MAX-1:0] origin;
+  logic [L_MAX-1:0] flip;  // SPC: beta(m(0)) differs from h(m(0))
+
+  logic step_valid_q;
+  logic step_frozen_q;
+  cost_t [L_MAX-1:0] step_cost_q;
+  logic [L_MAX-1:0] step_hard_q;
+
+  // ORDER LOOKUPS FOR THE STEP UNDER WAY AND THE NEXT
+  // Registered from the rank each cycle. A map comes at least one cycle after its step, and
+  // the step index moves only on a map, so the lookups have settled when the map arrives.
+  word_t [L_MAX-1:0] act_hot;  // m(t) of the step under way
+  word_t [L_MAX-1:0] zero_hot;  // m(0)
+  logic [L_MAX-1:0] act_hard;
+  mag_t [L_MAX-1:0] zero_mag;
+  mag_t [L_MAX-1:0] next_mag;  // |alpha(m(t + 1))|
+  logic [L_MAX-1:0] next_hard;
+  word_t act_mask;
+
+  assign act_mask = size_mask(act_stage);
+
+  always_ff @(posedge clk) begin
+    for (int unsigned o = 0; o < L_MAX; o++) begin
+      word_t current;
+      word_t following;
+      word_t first;
+      mag_t  following_mag;
+      mag_t  first_value;
+      following_mag = '0;
+      first_value = '0;
+      for (int unsigned i = 0; i < NodeMax; i++) begin
+        current[i]   = act_mask[i] && origin_rank[o][i] == rank_t'(step_index);
+        following[i] = act_mask[i] && origin_rank[o][i] == rank_t'(step_index) + rank_t'(1);
+        first[i]     = act_mask[i] && origin_rank[o][i] == '0;
+        if (following[i]) following_mag = following_mag | b_mag[o][i];
+        if (first[i]) first_value = first_value | b_mag[o][i];
+      end
+      act_hot[o]   <= current;
+      zero_hot[o]  <= first;
+      act_hard[o]  <= |(current & b_hard[o]);
+      zero_mag[o]  <= first_value;
+      next_mag[o]  <= following_mag;
+      next_hard[o] <= |(following & b_hard[o]);
+    end
+  end
+
+  // MAP APPLICATION AND NEXT STEP
+  logic map_take;
+  logic more_steps;
+  word_t [L_MAX-1:0] map_beta;
+  slot_t [L_MAX-1:0] map_origin;
+  logic [L_MAX-1:0] map_flip;
+  cost_t [L_MAX-1:0] map_cost;
+  logic [L_MAX-1:0] map_hard;
+
+  assign map_take = wait_map && surv_valid;
+  assign more_steps = step_index != step_last;
+
+  always_comb begin
+    for (int unsigned s = 0; s < L_MAX; s++) begin
+      slot_t p;
+      slot_t o;
+      logic  child;
+      cost_t plus;
+      cost_t minus;
+
+      p = surv_info ? surv_parent[s] : slot_t'(s);
+      o = origin[p];
+      child = surv_bits[s] ^ act_hard[o];
+      map_origin[s] = o;
+      map_beta[s] = beta_q[p];
+      map_flip[s] = flip[p];
+
+      if (surv_info) begin
+        unique case (act_class)
+          NODE_REP: map_beta[s] = {NodeMax{surv_bits[s]}} & act_mask;
+          NODE_SPC: begin
+            map_beta[s] = (beta_q[p] & ~act_hot[o]) | (act_hot[o] & {NodeMax{surv_bits[s]}});
+            if (child) map_beta[s] = map_beta[s] ^ zero_hot[o];
+            map_flip[s] = flip[p] ^ child;
+          end
+          default: begin
+            map_beta[s] = (beta_q[p] & ~act_hot[o]) | (act_hot[o] & {NodeMax{surv_bits[s]}});
+          end
+        endcase
+      end else if (act_class == NODE_SPC && origin_parity[o]) begin
+        map_beta[s] = beta_q[p] ^ zero_hot[o];
+        map_flip[s] = 1'b1;
+      end
+
+      // Every step after the first is a fork
+      plus  = cost_t'(next_mag[o]) + cost_t'(zero_mag[o]);
+      minus = cost_t'(next_mag[o]) - cost_t'(zero_mag[o]);
+      unique case (act_class)
+        NODE_REP: begin
+          map_cost[s] = rep_cost[o];
+          map_hard[s] = rep_hard[o];
+        end
+        NODE_SPC: begin
+          map_cost[s] = map_flip[s] ? minus : plus;
+          map_hard[s] = next_hard[o];
+        end
+        default: begin
+          map_cost[s] = cost_t'(next_mag[o]);
+          map_hard[s] = next_hard[o];
+        end
+      endcase
+      if (!surv_live[s]) begin
+        map_cost[s] = '0;
+        map_hard[s] = 1'b0;
+      end
+    end
+  end
+
+  // SEQUENCE
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      active <= 1'b0;
+      wait_map <= 1'b0;
+      done_q <= 1'b0;
+      step_valid_q <= 1'b0;
+      act_class <= NODE_SPLIT;
+      act_stage <= '0;
+      step_index <= '0;
+      step_last <= '0;
+    end else begin
+      done_q <= 1'b0;
+
+      if (transfer) begin
+        active <= 1'b1;
+        step_valid_q <= 1'b1;
+        act_class <= b_class;
+        act_stage <= b_stage;
+        step_index <= '0;
+        step_last <= step_t'(b_steps - NodeCountWidth'(1));
+      end
+
+      if (step_fire) begin
+        step_valid_q <= 1'b0;
+        if (act_class == NODE_RATE0) active <= 1'b0;
+        else wait_map <= 1'b1;
+      end
+
+      if (map_take) begin
+        wait_map <= 1'b0;
+        if (more_steps) begin
+          step_valid_q <= 1'b1;
+          step_index <= step_index + step_t'(1);
+        end else begin
+          active <= 1'b0;
+          done_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Node state, order and step costs
+  always_ff @(posedge clk) begin
+    if (transfer) begin
+      for (int unsigned p = 0; p < L_MAX; p++) begin
+        origin_rank[p] <= rank[p];
+        origin_parity[p] <= parity[p];
+        rep_cost[p] <= neg_total[p] > pos_total[p] ?
+            neg_total[p] - pos_total[p] : pos_total[p] - neg_total[p];
+        rep_hard[p] <= pos_total[p] < neg_total[p];
+        origin[p] <= slot_t'(p);
+        flip[p] <= 1'b0;
+        beta_q[p] <= b_class == NODE_RATE1 || b_class == NODE_SPC ? b_hard[p] : '0;
+
+        step_hard_q[p] <= 1'b0;
+        unique case (b_class)
+          NODE_RATE1: begin
+            step_cost_q[p] <= cost_t'(first_mag[p]);
+            step_hard_q[p] <= first_hard[p];
+          end
+          NODE_REP: begin
+            step_cost_q[p] <= neg_total[p] < pos_total[p] ? neg_total[p] : pos_total[p];
+          end
+          NODE_SPC: step_cost_q[p] <= parity[p] ? cost_t'(first_mag[p]) : '0;
+          default: step_cost_q[p] <= neg_total[p];
+        endcase
+        if (!live[p]) begin
+          step_cost_q[p] <= '0;
+          step_hard_q[p] <= 1'b0;
+        end
+      end
+      step_frozen_q <= b_class != NODE_RATE1;
+    end else if (map_take) begin
+      beta_q <= map_beta;
+      origin <= map_origin;
+      flip <= map_flip;
+      step_cost_q <= map_cost;
+      step_hard_q <= map_hard;
+      step_frozen_q <= 1'b0;
+    end
+  end
+
+  assign step_valid  = step_valid_q;
+  assign step_frozen = step_frozen_q;
+  assign step_cost   = step_cost_q;
+  assign step_hard   = step_hard_q;
+
+  // INFORMATION BITS
+  // Compacted to the information leaves: all of rate-1, all but the first of SPC and the last
+  // of a repetition node.
+  logic [NodeCountWidth-1:0] info_count_q;
+  word_t [L_MAX-1:0] info_bits_q;
+  logic [NodeCountWidth-1:0] act_size;
+
+  assign act_size = NodeCountWidth'(1) << act_stage;
+
+  always_ff @(posedge clk) begin
+    if (done_q) begin
+      for (int unsigned s = 0; s < L_MAX; s++) begin
+        word_t u;
+        u = node_transform(beta_q[s], act_stage);
+        unique case (act_class)
+          NODE_SPC: info_bits_q[s] <= u >> 1;
+          NODE_REP: info_bits_q[s] <= u >> (act_size - NodeCountWidth'(1));
+          default: info_bits_q[s] <= u;
+        endcase
+      end
+      unique case (act_class)
+        NODE_SPC: info_count_q <= act_size - NodeCountWidth'(1);
+        NODE_REP: info_count_q <= NodeCountWidth'(1);
+        default: info_count_q <= act_size;
+      endcase
+    end
+  end
+
+  assign done = done_q;
+  assign beta = beta_q;
+  assign info_count = info_count_q;
+  assign info_bits = info_bits_q;
+
+  assign active_info = active && act_class != NODE_RATE0;
+  assign idle = !a_valid && !b_valid && !active && !done_q;
+
+endmodule
