@@ -65,7 +65,7 @@ Units
      - Tree-walk controller, sixteen f/g elements per path, stage memories, crossbar
      - Per path 511 x 8 bits in flops
    * - ``atl_path``
-     - Leaf penalties, metric normalization, 2L-to-L selection, slot map
+     - Step metrics, normalization, 2L-to-L selection, slot map
      - Flops
    * - ``atl_psum``
      - Partial sums per path and stage with pointer rows
@@ -122,8 +122,10 @@ flop stage memories. Wider stages are split into sixteen-output beats. Each path
 through its row of stage pointers and the path crossbar and writes only its own arrays. A
 clone copies its parent's pointer row and no data.
 
-``atl_path`` answers a frozen leaf in two cycles and a fork in 3, 4 and 5 cycles at L = 2, 4
-and 8. The bitonic network needs no comparator in its first stage, because child 0 never
+``atl_path`` answers a metric step in two cycles and a fork in 3, 4 and 5 cycles at L = 2, 4
+and 8. Both take the per-slot costs and hard bits of the step, so the controller forms every
+penalty. The smallest live cost of a metric step comes from a min tree, two levels in the step
+cycle and one in the next, ahead of the subtraction. The bitonic network needs no comparator in its first stage, because child 0 never
 loses to child 1 of the same parent. The following stages are evaluated two at a time on
 groups of four keys from their six pairwise compares. Normalization takes the smallest live
 parent metric, which equals the smallest survivor metric because that survivor is some

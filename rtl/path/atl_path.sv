@@ -29,7 +29,7 @@ module atl_path
 
   typedef enum logic [2:0] {
     PH_IDLE,
-    PH_FROZEN,
+    PH_METRIC,
     PH_SORT_ONE,
     PH_SORT_TWO,
     PH_SORT_THREE,
@@ -51,72 +51,64 @@ module atl_path
     if (start_size > count_t'(L_MAX)) start_size = count_t'(L_MAX);
   end
 
-  // LEAF MAGNITUDES
-  logic [LMax-1:0] negative;
-  sum_t [LMax-1:0] child_sum;  // pm + |llr|
-  sum_t [LMax-1:0] frozen_sum;  // pm + penalty
-  llr_t [LMax-1:0] live_llr;
+  // STEP SUMS
+  sum_t  [LMax-1:0] cost_sum;  // pm + cost
+  cost_t [LMax-1:0] live_cost;
 
   always_comb begin
     for (int unsigned s = 0; s < LMax; s++) begin
-      logic [LlrWidth-1:0] folded;
-      negative[s] = leaf.llr[s][LlrWidth-1];
-      folded = negative[s] ? ~leaf.llr[s] : leaf.llr[s];
-      child_sum[s] = sum_t'(pm[s]) + sum_t'(folded) + sum_t'(negative[s]);
-      frozen_sum[s] = negative[s] ? child_sum[s] : sum_t'(pm[s]);
-      live_llr[s] = live[s] ? leaf.llr[s] : llr_t'(-LlrMax - 1);
+      cost_sum[s]  = sum_t'(pm[s]) + sum_t'(leaf.cost[s]);
+      live_cost[s] = live[s] ? leaf.cost[s] : '1;
     end
   end
 
-  // FROZEN LEAF, LARGEST LIVE LLR
-  // The smallest penalty is max(0, -llr) of the largest live LLR, so a max tree on the raw
-  // LLRs replaces the penalty min tree. Two levels go in the leaf cycle, one in the next.
-  llr_t [3:0] llr_pair_max;
-  llr_t [1:0] llr_quad_max;
+  // METRIC STEP, SMALLEST LIVE COST
+  // Two levels of the min tree go in the step cycle, the last one in the next.
+  cost_t [3:0] cost_pair_min;
+  cost_t [1:0] cost_quad_min;
+
+  function automatic cost_t min_cost(cost_t left, cost_t right);
+    return right < left ? right : left;
+  endfunction
 
   always_comb begin
     for (int unsigned k = 0; k < 4; k++) begin
-      llr_pair_max[k] = live_llr[2*k] > live_llr[2*k+1] ? live_llr[2*k] : live_llr[2*k+1];
+      cost_pair_min[k] = min_cost(live_cost[2*k], live_cost[2*k+1]);
     end
     for (int unsigned k = 0; k < 2; k++) begin
-      llr_quad_max[k] = llr_pair_max[2*k] > llr_pair_max[2*k+1] ?
-          llr_pair_max[2*k] : llr_pair_max[2*k+1];
+      cost_quad_min[k] = min_cost(cost_pair_min[2*k], cost_pair_min[2*k+1]);
     end
   end
 
-  sum_t [LMax-1:0] frozen_sum_q;
-  llr_t [1:0] frozen_max_q;
+  sum_t [LMax-1:0] step_sum_q;
+  cost_t [1:0] step_min_q;
 
   always_ff @(posedge clk) begin
     if (leaf.valid && phase == PH_IDLE && leaf.frozen) begin
-      frozen_sum_q <= frozen_sum;
-      frozen_max_q <= llr_quad_max;
+      step_sum_q <= cost_sum;
+      step_min_q <= cost_quad_min;
     end
   end
 
-  llr_t frozen_best;
-  logic [MetricWidth-1:0] frozen_dmin;
-  pm_t [LMax-1:0] frozen_pm;
-  metric_t frozen_offset;
+  cost_t step_dmin;
+  pm_t [LMax-1:0] step_pm;
+  metric_t step_offset;
 
   always_comb begin
     logic [OffsetSumWidth-1:0] offset_sum;
-    frozen_best = frozen_max_q[0] > frozen_max_q[1] ? frozen_max_q[0] : frozen_max_q[1];
-    frozen_dmin = frozen_best[LlrWidth-1] ? MetricWidth'(-int'(frozen_best)) : '0;
+    step_dmin = min_cost(step_min_q[0], step_min_q[1]);
 
+    // A live slot's cost is never below the minimum, so the difference stays positive
     for (int unsigned s = 0; s < LMax; s++) begin
       sum_t reduced;
-      reduced = frozen_sum_q[s];
-      if (frozen_best[LlrWidth-1]) begin
-        reduced = reduced + {{(SumWidth - LlrWidth) {1'b1}}, frozen_best};
-      end
-      if (!live[s]) frozen_pm[s] = '0;
-      else if (reduced[SumWidth-1]) frozen_pm[s] = pm_t'(PmMax);
-      else frozen_pm[s] = reduced[PmWidth-1:0];
+      reduced = step_sum_q[s] - sum_t'(step_dmin);
+      if (!live[s]) step_pm[s] = '0;
+      else if (reduced[SumWidth-1]) step_pm[s] = pm_t'(PmMax);
+      else step_pm[s] = reduced[PmWidth-1:0];
     end
 
-    offset_sum = OffsetSumWidth'(offset) + OffsetSumWidth'(frozen_dmin);
-    frozen_offset = offset_sum[MetricWidth] ? metric_t'(MetricMax) : offset_sum[MetricWidth-1:0];
+    offset_sum  = OffsetSumWidth'(offset) + OffsetSumWidth'(step_dmin);
+    step_offset = offset_sum[MetricWidth] ? metric_t'(MetricMax) : offset_sum[MetricWidth-1:0];
   end
 
   // SMALLEST LIVE METRIC
@@ -157,7 +149,7 @@ module atl_path
       child_key[2*p].child = 1'b0;
 
       child_key[2*p+1].dead = !live[p];
-      child_key[2*p+1].metric = child_sum[p][PmWidth] ? pm_t'(PmMax) : child_sum[p][PmWidth-1:0];
+      child_key[2*p+1].metric = cost_sum[p][PmWidth] ? pm_t'(PmMax) : cost_sum[p][PmWidth-1:0];
       child_key[2*p+1].parent = slot_t'(p);
       child_key[2*p+1].child = 1'b1;
     end
@@ -198,7 +190,7 @@ module atl_path
   always_ff @(posedge clk) begin
     if (fork_load) begin
       for (int unsigned p = 0; p < L_MAX; p++) begin
-        hard_q[p] <= negative[p];
+        hard_q[p] <= leaf.hard[p];
         child_pm_q[p][0] <= child_key[2*p].metric;
         child_pm_q[p][1] <= child_key[2*p+1].metric;
       end
@@ -309,7 +301,7 @@ module atl_path
     else begin
       unique case (phase)
         PH_IDLE: begin
-          if (leaf.valid) phase <= leaf.frozen ? PH_FROZEN : PH_SORT_ONE;
+          if (leaf.valid) phase <= leaf.frozen ? PH_METRIC : PH_SORT_ONE;
         end
         PH_SORT_ONE: phase <= list_size == count_t'(2) ? PH_MAP : PH_SORT_TWO;
         PH_SORT_TWO: phase <= list_size == count_t'(4) ? PH_MAP : PH_SORT_THREE;
@@ -346,11 +338,11 @@ module atl_path
       offset <= '0;
       surv_bits <= '0;
       for (int unsigned s = 0; s < LMax; s++) surv_parent[s] <= slot_t'(s);
-    end else if (phase == PH_FROZEN) begin
+    end else if (phase == PH_METRIC) begin
       surv_valid <= 1'b1;
       surv_info <= 1'b0;
-      pm <= frozen_pm;
-      offset <= frozen_offset;
+      pm <= step_pm;
+      offset <= step_offset;
       surv_bits <= '0;
       for (int unsigned s = 0; s < LMax; s++) surv_parent[s] <= slot_t'(s);
     end else if (phase == PH_MAP) begin

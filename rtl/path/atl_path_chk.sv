@@ -10,7 +10,8 @@ module atl_path_chk
     input lsize_e leaf_lsize,
     input logic leaf_valid,
     input logic leaf_frozen,
-    input llr_t [LMax-1:0] leaf_llr,
+    input cost_t [LMax-1:0] leaf_cost,
+    input logic [LMax-1:0] leaf_hard,
     input logic surv_valid,
     input logic surv_info,
     input logic [LMax-1:0] surv_live,
@@ -21,7 +22,7 @@ module atl_path_chk
     input metric_t metric_offset
 );
 
-  localparam int unsigned FrozenLatency = 2;
+  localparam int unsigned MetricLatency = 2;
   localparam int unsigned KeyWidth = 1 + PmWidth + LMaxLog2 + 1;
 
   typedef logic [KeyWidth-1:0] key_t;
@@ -31,7 +32,8 @@ module atl_path_chk
   int unsigned busy_cycles;
   int unsigned list_size;
   logic leaf_frozen_q;
-  llr_t [LMax-1:0] leaf_llr_q;
+  cost_t [LMax-1:0] leaf_cost_q;
+  logic [LMax-1:0] leaf_hard_q;
   logic [LMax-1:0] live_q;
   pm_t [LMax-1:0] pm_q;
   metric_t offset_q;
@@ -49,7 +51,8 @@ module atl_path_chk
       busy <= 1'b1;
       busy_cycles <= 1;
       leaf_frozen_q <= leaf_frozen;
-      leaf_llr_q <= leaf_llr;
+      leaf_cost_q <= leaf_cost;
+      leaf_hard_q <= leaf_hard;
       live_q <= metric_live;
       pm_q <= metric_pm;
       offset_q <= metric_offset;
@@ -60,48 +63,43 @@ module atl_path_chk
     end
   end
 
-  // REFERENCE ARITHMETIC FROM THE CAPTURED LEAF
-  int unsigned penalty[LMax];
+  // REFERENCE ARITHMETIC FROM THE CAPTURED STEP
   int unsigned child_metric[LMax][2];
-  logic [LMax-1:0] hard;
   int unsigned live_count;
   int unsigned dmin;
 
   always_comb begin
     live_count = 0;
-    dmin = 256;
+    dmin = 1 << CostWidth;
     for (int unsigned s = 0; s < LMax; s++) begin
-      int magnitude;
-      magnitude = leaf_llr_q[s] < 0 ? -int'(leaf_llr_q[s]) : int'(leaf_llr_q[s]);
-      hard[s] = leaf_llr_q[s] < 0;
-      penalty[s] = leaf_llr_q[s] < 0 ? magnitude : 0;
       child_metric[s][0] = int'(pm_q[s]);
-      child_metric[s][1] = int'(pm_q[s]) + magnitude > PmMax ? PmMax : int'(pm_q[s]) + magnitude;
+      child_metric[s][1] = int'(pm_q[s]) + int'(leaf_cost_q[s]);
+      if (child_metric[s][1] > PmMax) child_metric[s][1] = PmMax;
       if (live_q[s]) begin
         live_count++;
-        if (penalty[s] < dmin) dmin = penalty[s];
+        if (int'(leaf_cost_q[s]) < dmin) dmin = int'(leaf_cost_q[s]);
       end
     end
   end
 
-  // FROZEN MAP
-  logic frozen_map_ok;
-  logic frozen_metric_ok;
+  // METRIC STEP MAP
+  logic metric_map_ok;
+  logic metric_step_ok;
 
   always_comb begin
     int unsigned expected_offset;
-    frozen_map_ok = surv_live == live_q && surv_bits == '0;
-    frozen_metric_ok = 1'b1;
+    metric_map_ok  = surv_live == live_q && surv_bits == '0;
+    metric_step_ok = 1'b1;
     for (int unsigned s = 0; s < LMax; s++) begin
       int unsigned expected;
-      if (surv_parent[s] != LMaxLog2'(s)) frozen_map_ok = 1'b0;
-      expected = int'(pm_q[s]) + penalty[s] - dmin;
+      if (surv_parent[s] != LMaxLog2'(s)) metric_map_ok = 1'b0;
+      expected = int'(pm_q[s]) + int'(leaf_cost_q[s]) - dmin;
       if (expected > PmMax) expected = PmMax;
-      if (live_q[s] && metric_pm[s] != pm_t'(expected)) frozen_metric_ok = 1'b0;
+      if (live_q[s] && metric_pm[s] != pm_t'(expected)) metric_step_ok = 1'b0;
     end
     expected_offset = int'(offset_q) + dmin;
     if (expected_offset > MetricMax) expected_offset = MetricMax;
-    if (metric_offset != metric_t'(expected_offset)) frozen_metric_ok = 1'b0;
+    if (metric_offset != metric_t'(expected_offset)) metric_step_ok = 1'b0;
   end
 
   // FORK MAP
@@ -136,7 +134,7 @@ module atl_path_chk
         parent = int'(surv_parent[s]);
         if (!live_q[parent] || s >= list_size) fork_parent_ok = 1'b0;
         children[parent]++;
-        survived[parent][surv_bits[s]^hard[parent]] = 1'b1;
+        survived[parent][surv_bits[s]^leaf_hard_q[parent]] = 1'b1;
       end
     end
 
@@ -148,7 +146,7 @@ module atl_path_chk
     for (int unsigned p = 0; p < LMax; p++) begin
       if (children[p] > 2) fork_own_slot_ok = 1'b0;
       if (children[p] > 0) begin
-        if (!surv_live[p] || surv_parent[p] != LMaxLog2'(p) || surv_bits[p] != hard[p]) begin
+        if (!surv_live[p] || surv_parent[p] != LMaxLog2'(p) || surv_bits[p] != leaf_hard_q[p]) begin
           fork_own_slot_ok = 1'b0;
         end
       end
@@ -193,7 +191,7 @@ module atl_path_chk
     for (int unsigned s = 0; s < LMax; s++) begin
       if (surv_live[s]) begin
         parent = int'(surv_parent[s]);
-        child  = surv_bits[s] ^ hard[parent];
+        child  = surv_bits[s] ^ leaf_hard_q[parent];
         if (metric_pm[s] != pm_t'(child_metric[parent][child] - smallest)) fork_metric_ok = 1'b0;
       end
     end
@@ -203,13 +201,17 @@ module atl_path_chk
   end
 
   // HANDSHAKE
-  a_leaf_one_in_flight :
+  int unsigned fork_latency;
+
+  assign fork_latency = $clog2(list_size) + 2;
+
+  a_step_one_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) leaf_valid |-> !busy);
 
-  a_leaf_not_with_start :
+  a_step_not_with_start :
   assert property (@(posedge clk) disable iff (!rst_n) leaf_valid |-> !leaf_start);
 
-  a_surv_after_leaf :
+  a_surv_after_step :
   assert property (@(posedge clk) disable iff (!rst_n) surv_valid |-> busy);
 
   a_surv_kind :
@@ -220,15 +222,19 @@ module atl_path_chk
       leaf_lsize
   ) <= L_MAX);
 
-  a_frozen_latency :
+  a_metric_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      busy && leaf_frozen_q |-> busy_cycles <= FrozenLatency);
+      busy && leaf_frozen_q |-> busy_cycles <= MetricLatency);
 
   a_fork_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
       busy && !leaf_frozen_q |-> busy_cycles <= $clog2(
       list_size
   ) + 2);
+
+  a_map_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      surv_valid |-> busy_cycles == (surv_info ? fork_latency : MetricLatency));
 
   // MAPS
   a_live_in_list :
@@ -237,12 +243,11 @@ module atl_path_chk
   a_metric_live :
   assert property (@(posedge clk) disable iff (!rst_n) metric_live == surv_live);
 
-  a_frozen_map :
-  assert property (@(posedge clk) disable iff (!rst_n) surv_valid && !surv_info |-> frozen_map_ok);
+  a_metric_map :
+  assert property (@(posedge clk) disable iff (!rst_n) surv_valid && !surv_info |-> metric_map_ok);
 
-  a_frozen_metric :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      surv_valid && !surv_info |-> frozen_metric_ok);
+  a_metric_step :
+  assert property (@(posedge clk) disable iff (!rst_n) surv_valid && !surv_info |-> metric_step_ok);
 
   a_fork_count :
   assert property (@(posedge clk) disable iff (!rst_n) surv_valid && surv_info |-> fork_count_ok);

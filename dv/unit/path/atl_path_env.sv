@@ -4,21 +4,26 @@ module atl_path_env
 #(
     parameter int unsigned L_MAX = 8,
     parameter int unsigned SEED = 1,
-    parameter int unsigned LEAVES_PER_SIZE = 20000
+    parameter int unsigned STEPS_PER_SIZE = 20000
 ) (
     input  logic clk,
     output logic done
 );
 
   localparam int unsigned SurvTimeout = 50;
+  localparam int unsigned MetricLatency = 2;
+
+  localparam int unsigned CostTop = (1 << CostWidth) - 1;
+  localparam int unsigned NodeCostMax = 2048;  // sixteen LLRs of magnitude 128
 
   typedef enum int {
     MODE_RANDOM,
     MODE_ZERO,
-    MODE_SATURATED,
+    MODE_TOP,
+    MODE_NODE,
     MODE_SMALL,
+    MODE_TIED,
     MODE_DIVERGE,
-    MODE_NEGATIVE,
     MODE_COUNT
   } mode_e;
 
@@ -41,14 +46,17 @@ module atl_path_env
   // RESULTS
   int unsigned passed;
   int unsigned failed;
-  int unsigned leaves[9];
+  int unsigned steps[9];
   int unsigned forks[9];
   int unsigned fork_latency_min[9];
   int unsigned fork_latency_max[9];
-  int unsigned frozen_latency_min;
-  int unsigned frozen_latency_max;
+  int unsigned metric_latency_min;
+  int unsigned metric_latency_max;
   int unsigned saturated_pm_seen;
   int unsigned saturated_offset_seen;
+  int unsigned node_cost_seen;
+  int unsigned top_cost_seen;
+  int unsigned tied_keys_seen;
 
   // REFERENCE STATE
   int unsigned ref_size;
@@ -63,10 +71,6 @@ module atl_path_env
   int unsigned exp_pm[LMax];
   int unsigned exp_offset;
 
-  function automatic int unsigned magnitude(int value);
-    return value < 0 ? -value : value;
-  endfunction
-
   task automatic ref_start(int unsigned size);
     ref_size = size;
     for (int s = 0; s < LMax; s++) begin
@@ -76,19 +80,17 @@ module atl_path_env
     ref_offset = 0;
   endtask
 
-  task automatic ref_frozen(int llr[LMax]);
-    int unsigned penalty[LMax];
+  task automatic ref_metric(int unsigned cost[LMax]);
     int unsigned dmin;
     dmin = 1 << 20;
     for (int s = 0; s < LMax; s++) begin
-      penalty[s] = llr[s] < 0 ? magnitude(llr[s]) : 0;
-      if (ref_live[s] && penalty[s] < dmin) dmin = penalty[s];
+      if (ref_live[s] && cost[s] < dmin) dmin = cost[s];
     end
     for (int s = 0; s < LMax; s++) begin
       exp_live[s] = ref_live[s];
       exp_parent[s] = s;
       exp_bit[s] = 1'b0;
-      exp_pm[s] = ref_pm[s] + penalty[s] - dmin;
+      exp_pm[s] = ref_pm[s] + cost[s] - dmin;
       if (exp_pm[s] > PmMax) exp_pm[s] = PmMax;
     end
     exp_offset = ref_offset + dmin;
@@ -96,7 +98,7 @@ module atl_path_env
   endtask
 
   // Plain insertion sort of the 2L keys, then the slot rule
-  task automatic ref_fork(int llr[LMax]);
+  task automatic ref_fork(int unsigned cost[LMax], bit hard[LMax]);
     longint unsigned key[2*LMax];
     int unsigned count;
     bit keep[LMax];
@@ -108,10 +110,15 @@ module atl_path_env
     count = 2 * ref_size;
     for (int p = 0; p < ref_size; p++) begin
       int unsigned m1;
-      m1 = ref_pm[p] + magnitude(llr[p]);
+      m1 = ref_pm[p] + cost[p];
       if (m1 > PmMax) m1 = PmMax;
       key[2*p]   = {!ref_live[p], 12'(ref_pm[p]), 3'(p), 1'b0};
       key[2*p+1] = {!ref_live[p], 12'(m1), 3'(p), 1'b1};
+    end
+    for (int i = 0; i < count; i++) begin
+      for (int j = i + 1; j < count; j++) begin
+        if (!key[i][16] && !key[j][16] && key[i][15:4] == key[j][15:4]) tied_keys_seen++;
+      end
     end
     for (int i = 1; i < count; i++) begin
       longint unsigned held;
@@ -148,7 +155,7 @@ module atl_path_env
     for (int s = 0; s < LMax; s++) begin
       exp_live[s] = keep[s];
       exp_parent[s] = s;
-      exp_bit[s] = llr[s] < 0;
+      exp_bit[s] = hard[s];
       exp_pm[s] = ref_pm[s] - smallest;
     end
     next_free = 0;
@@ -157,7 +164,7 @@ module atl_path_env
       while (keep[next_free]) next_free++;
       exp_live[next_free] = 1'b1;
       exp_parent[next_free] = p;
-      exp_bit[next_free] = !(llr[p] < 0);
+      exp_bit[next_free] = !hard[p];
       exp_pm[next_free] = clone_metric[p] - smallest;
       next_free++;
     end
@@ -175,14 +182,16 @@ module atl_path_env
   endtask
 
   // STIMULUS
-  function automatic int draw_llr(mode_e mode, int unsigned slot, logic [LMax-1:0] pattern);
+  function automatic int unsigned draw_cost(mode_e mode, int unsigned slot,
+                                            logic [LMax-1:0] pattern, int unsigned tied);
     case (mode)
       MODE_ZERO: return 0;
-      MODE_SATURATED: return $urandom_range(1) ? 127 : -127;
-      MODE_SMALL: return int'($urandom_range(6)) - 3;
-      MODE_DIVERGE: return pattern[slot] ? -127 + int'($urandom_range(3)) : 127;
-      MODE_NEGATIVE: return -127;
-      default: return int'($urandom_range(254)) - 127;
+      MODE_TOP: return $urandom_range(3) == 0 ? $urandom_range(CostTop) : CostTop;
+      MODE_NODE: return $urandom_range(1) ? NodeCostMax : $urandom_range(NodeCostMax);
+      MODE_SMALL: return $urandom_range(3);
+      MODE_TIED: return tied;
+      MODE_DIVERGE: return pattern[slot] ? CostTop - $urandom_range(3) : $urandom_range(3);
+      default: return $urandom_range(CostTop);
     endcase
   endfunction
 
@@ -200,6 +209,7 @@ module atl_path_env
   endtask
 
   task automatic check_map(bit frozen, int unsigned latency);
+    int unsigned expected_latency;
     bit ok;
     ok = surv.info == !frozen && metric.offset == metric_t'(exp_offset);
     for (int s = 0; s < LMax; s++) begin
@@ -216,8 +226,8 @@ module atl_path_env
     else begin
       failed++;
       if (failed <= 10) begin
-        $display("L_MAX %0d L %0d %s leaf: live %b parent %h bits %b offset %0d", L_MAX, ref_size,
-                 frozen ? "frozen" : "fork", surv.live, surv.parent, surv.bits, metric.offset);
+        $display("L_MAX %0d L %0d %s step: live %b parent %h bits %b offset %0d", L_MAX, ref_size,
+                 frozen ? "metric" : "fork", surv.live, surv.parent, surv.bits, metric.offset);
         for (int s = 0; s < LMax; s++) begin
           $display("  slot %0d: expected live %0d parent %0d bit %0d pm %0d, seen pm %0d", s,
                    exp_live[s], exp_parent[s], exp_bit[s], exp_pm[s], metric.pm[s]);
@@ -225,9 +235,17 @@ module atl_path_env
         $display("  expected offset %0d", exp_offset);
       end
     end
+    expected_latency = frozen ? MetricLatency : $clog2(ref_size) + 2;
+    if (latency != expected_latency) begin
+      failed++;
+      if (failed <= 10) begin
+        $display("L_MAX %0d L %0d %s step: map after %0d cycles, expected %0d", L_MAX, ref_size,
+                 frozen ? "metric" : "fork", latency, expected_latency);
+      end
+    end
     if (frozen) begin
-      if (latency < frozen_latency_min) frozen_latency_min = latency;
-      if (latency > frozen_latency_max) frozen_latency_max = latency;
+      if (latency < metric_latency_min) metric_latency_min = latency;
+      if (latency > metric_latency_max) metric_latency_max = latency;
     end else begin
       forks[ref_size]++;
       if (latency < fork_latency_min[ref_size]) fork_latency_min[ref_size] = latency;
@@ -235,16 +253,22 @@ module atl_path_env
     end
   endtask
 
-  // One leaf: drive it, wait for the map, compare with the reference
-  task automatic do_leaf(bit frozen, int llr[LMax], bit abort);
+  // One step: drive it, wait for the map, compare with the reference
+  task automatic do_step(bit frozen, int unsigned cost[LMax], bit hard[LMax], bit abort);
     int unsigned latency;
     @(negedge clk);
     leaf.valid  <= 1'b1;
     leaf.frozen <= frozen;
-    for (int s = 0; s < LMax; s++) leaf.llr[s] <= llr_t'(llr[s]);
+    for (int s = 0; s < LMax; s++) begin
+      leaf.cost[s] <= cost_t'(cost[s]);
+      leaf.hard[s] <= hard[s];
+      if (ref_live[s] && cost[s] == NodeCostMax) node_cost_seen++;
+      if (ref_live[s] && cost[s] == CostTop) top_cost_seen++;
+    end
     @(negedge clk);
     leaf.valid <= 1'b0;
-    for (int s = 0; s < LMax; s++) leaf.llr[s] <= llr_t'($urandom);
+    for (int s = 0; s < LMax; s++) leaf.cost[s] <= cost_t'($urandom);
+    leaf.hard <= LMax'($urandom);
 
     if (abort) begin
       leaf.start <= 1'b1;
@@ -262,39 +286,47 @@ module atl_path_env
       return;
     end
 
-    if (frozen) ref_frozen(llr);
-    else ref_fork(llr);
+    if (frozen) ref_metric(cost);
+    else ref_fork(cost, hard);
 
     latency = 1;
     while (!surv.valid) begin
       @(negedge clk);
       latency++;
-      if (latency > SurvTimeout) $fatal(1, "L_MAX %0d: no survivor map after a leaf", L_MAX);
+      if (latency > SurvTimeout) $fatal(1, "L_MAX %0d: no survivor map after a step", L_MAX);
     end
     check_map(frozen, latency);
     ref_commit();
-    leaves[ref_size]++;
+    steps[ref_size]++;
   endtask
 
   task automatic run_decode(int unsigned size, int unsigned length);
     mode_e mode;
     logic [LMax-1:0] pattern;
     int unsigned info_weight;
+    bit hard_fixed;
     mode = mode_e'($urandom_range(MODE_COUNT - 1));
     pattern = LMax'($urandom);
+    hard_fixed = $urandom_range(3) == 0;
     case (mode)
-      MODE_NEGATIVE: info_weight = 0;
+      MODE_TOP: info_weight = $urandom_range(1) ? 0 : $urandom_range(10, 60);
       MODE_DIVERGE: info_weight = $urandom_range(5);
       default: info_weight = $urandom_range(10, 60);
     endcase
     do_start(size);
     idle_cycles($urandom_range(2));
     for (int unsigned n = 0; n < length; n++) begin
-      int llr[LMax];
+      int unsigned cost[LMax];
+      bit hard[LMax];
       bit frozen;
+      int unsigned tied;
       frozen = $urandom_range(99) >= info_weight;
-      for (int s = 0; s < LMax; s++) llr[s] = draw_llr(mode, s, pattern);
-      do_leaf(frozen, llr, $urandom_range(999) == 0);
+      tied   = $urandom_range(2) == 0 ? NodeCostMax : $urandom_range(CostTop);
+      for (int s = 0; s < LMax; s++) begin
+        cost[s] = draw_cost(mode, s, pattern, tied);
+        hard[s] = hard_fixed ? pattern[0] : 1'($urandom);
+      end
+      do_step(frozen, cost, hard, $urandom_range(999) == 0);
       idle_cycles($urandom_range(2));
     end
   endtask
@@ -304,25 +336,28 @@ module atl_path_env
     int unsigned sizes[3];
     int unsigned size_count;
     bit reset_done;
-    int unsigned leaf_target;
+    int unsigned step_target;
     bit reset_clean;
     process::self().srandom(SEED);
     done = 1'b0;
     passed = 0;
     failed = 0;
-    frozen_latency_min = 1000;
-    frozen_latency_max = 0;
+    metric_latency_min = 1000;
+    metric_latency_max = 0;
     saturated_pm_seen = 0;
     saturated_offset_seen = 0;
+    node_cost_seen = 0;
+    top_cost_seen = 0;
+    tied_keys_seen = 0;
     for (int n = 0; n < 9; n++) begin
-      leaves[n] = 0;
+      steps[n] = 0;
       forks[n] = 0;
       fork_latency_min[n] = 1000;
       fork_latency_max[n] = 0;
     end
     size_count  = 0;
-    leaf_target = LEAVES_PER_SIZE;
-    void'($value$plusargs("leaves=%d", leaf_target));
+    step_target = STEPS_PER_SIZE;
+    void'($value$plusargs("steps=%d", step_target));
     reset_done  = 1'b0;
     reset_clean = 1'b1;
     for (int unsigned size = 2; size <= L_MAX; size *= 2) sizes[size_count++] = size;
@@ -331,17 +366,18 @@ module atl_path_env
     leaf.lsize = LSIZE_8;
     leaf.valid = 1'b0;
     leaf.frozen = 1'b0;
-    leaf.llr = '0;
+    leaf.cost = '0;
+    leaf.hard = '0;
     rst_n = 1'b0;
     idle_cycles(4);
     rst_n = 1'b1;
 
     for (int unsigned k = 0; k < size_count; k++) begin
-      while (leaves[sizes[k]] < leaf_target) begin
+      while (steps[sizes[k]] < step_target) begin
         run_decode(sizes[k], $urandom_range(40, 700));
 
         // Reset once with a fork in flight
-        if (k == 0 && !reset_done && leaves[sizes[k]] > leaf_target / 2) begin
+        if (k == 0 && !reset_done && steps[sizes[k]] > step_target / 2) begin
           reset_done = 1'b1;
           do_start(sizes[k]);
           @(negedge clk);
@@ -366,16 +402,22 @@ module atl_path_env
     end
 
     for (int unsigned k = 0; k < size_count; k++) begin
-      $display("L_MAX %0d L %0d: %0d leaves, %0d forks, fork latency %0d to %0d cycles", L_MAX,
-               sizes[k], leaves[sizes[k]], forks[sizes[k]], fork_latency_min[sizes[k]],
+      $display("L_MAX %0d L %0d: %0d steps, %0d forks, fork latency %0d to %0d cycles", L_MAX,
+               sizes[k], steps[sizes[k]], forks[sizes[k]], fork_latency_min[sizes[k]],
                fork_latency_max[sizes[k]]);
     end
     $display(
-        "L_MAX %0d: frozen latency %0d to %0d cycles, %0d saturated metrics, %0d saturated offsets",
-        L_MAX, frozen_latency_min, frozen_latency_max, saturated_pm_seen, saturated_offset_seen);
+        "L_MAX %0d: metric latency %0d to %0d cycles, %0d saturated metrics, %0d saturated offsets",
+        L_MAX, metric_latency_min, metric_latency_max, saturated_pm_seen, saturated_offset_seen);
+    $display("L_MAX %0d: %0d live costs of %0d, %0d of %0d, %0d tied child metrics", L_MAX,
+             node_cost_seen, NodeCostMax, top_cost_seen, CostTop, tied_keys_seen);
     if (saturated_pm_seen == 0 || saturated_offset_seen == 0) begin
       failed++;
       $display("L_MAX %0d: saturation never reached", L_MAX);
+    end
+    if (node_cost_seen == 0 || top_cost_seen == 0 || tied_keys_seen == 0) begin
+      failed++;
+      $display("L_MAX %0d: a cost corner was never driven", L_MAX);
     end
     done = 1'b1;
   end
