@@ -1,4 +1,4 @@
-// Per-path CRC state, distributed CRC checks and the final RNTI check.
+// Per-path CRC state, node commits with distributed CRC checks, and the final RNTI check.
 module atl_crc
   import atl_pkg::*;
 #(
@@ -15,15 +15,27 @@ module atl_crc
   localparam int unsigned SlotWidth = L_MAX > 2 ? $clog2(L_MAX) : 1;
   localparam int unsigned SelectWidth = $clog2(CrcWidth);
   localparam int unsigned OffsetSumWidth = MetricWidth + 1;
+  localparam int unsigned WindowIndexWidth = NodeMaxLog2;
 
   typedef logic [CrcWidth-1:0] rem_t;
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [SelectWidth-1:0] select_t;
+  typedef logic [NodeCountWidth-1:0] count_t;
 
   typedef struct packed {
     logic fail;
     pm_t  pm;
   } rank_t;
+
+  // Interleaver entry of one information bit, decoded for the commit
+  typedef struct packed {
+    logic payload;  // payload bit, else CRC bit
+    a_t place;  // payload position
+    rem_t column;  // remainder of the payload bit, zero for a CRC bit
+    select_t select;  // remainder bit compared by a CRC bit
+    logic flag;  // CRC bit 0 to 7
+    rnti_mask_t rnti;  // that bit of every RNTI
+  } info_entry_t;
 
   function automatic pm_t min_pm(pm_t left, pm_t right);
     return right < left ? right : left;
@@ -35,6 +47,115 @@ module atl_crc
     return sum[MetricWidth] ? metric_t'(MetricMax) : sum[MetricWidth-1:0];
   endfunction
 
+  // INTERLEAVER FETCH
+  // The fetch credit uses the base before this cycle's commit, so a read can start one cycle
+  // late but the window never holds more than sixteen entries, counting those in flight.
+  k_t   k_q;
+  k_t   fetch_index;  // next entry to read
+  k_t   fetch_next;
+  logic fetch_en;
+  logic read_valid;  // pi_data holds an entry of this decode
+  k_t   commit_base;  // information bits committed so far
+
+  assign fetch_next = fetch_index + k_t'(fetch_en);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      k_q <= '0;
+      fetch_index <= '0;
+      fetch_en <= 1'b0;
+      read_valid <= 1'b0;
+    end else if (ctl.start) begin
+      k_q <= ctl.k;
+      fetch_index <= '0;
+      fetch_en <= ctl.k != '0;
+      read_valid <= 1'b0;
+    end else begin
+      fetch_index <= fetch_next;
+      fetch_en <= fetch_next < k_q && fetch_next - commit_base < k_t'(NodeMax);
+      read_valid <= fetch_en;
+    end
+  end
+
+  assign pi.pi_en   = fetch_en;
+  assign pi.pi_addr = fetch_index;
+
+  // PREDECODE
+  logic signed [KWidth:0] column_index;  // A - 1 - Pi(j)
+  select_t select_index;
+  info_entry_t read_entry;
+  info_entry_t stage_entry;
+  logic stage_valid;
+
+  always_comb begin
+    column_index = $signed({1'b0, ctl.a}) - $signed(KWidth'(1)) - $signed({1'b0, pi.pi_data});
+    select_index = select_t'(column_index + (KWidth + 1)'(CrcWidth));
+
+    read_entry.payload = !column_index[KWidth];
+    read_entry.place = a_t'(pi.pi_data);
+    read_entry.column = '0;
+    if (read_entry.payload) read_entry.column = atl_tables_pkg::CRC_COL[column_index[KWidth-1:0]];
+    read_entry.select = select_index;
+    read_entry.flag   = select_index >= select_t'(CrcMasked);
+    for (int unsigned k = 0; k < RntiNum; k++) begin
+      read_entry.rnti[k] = ctl.rnti[k][select_index[SelectWidth-2:0]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctl.start) stage_valid <= 1'b0;
+    else stage_valid <= read_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid) stage_entry <= read_entry;
+  end
+
+  // WINDOW
+  // Entry w holds information bit commit_base + w. A commit shifts the taken entries out and
+  // the staged entry is appended behind those kept.
+  info_entry_t [NodeMax-1:0] window_q;
+  info_entry_t [NodeMax-1:0] window_shift;
+  info_entry_t [NodeMax-1:0] window_next;
+  count_t window_count;
+  count_t take;
+  count_t kept;
+  count_t count_next;
+  k_t base_next;
+  logic ready_q;
+
+  assign take = ctl.commit ? ctl.commit_count : '0;
+  assign kept = window_count - take;
+  assign count_next = kept + count_t'(stage_valid);
+  assign base_next = commit_base + k_t'(take);
+
+  always_comb begin
+    window_shift = window_q;
+    for (int unsigned b = 0; b < NodeCountWidth; b++) begin
+      if (take[b]) window_shift = window_shift >> ((1 << b) * $bits(info_entry_t));
+    end
+    window_next = window_shift;
+    if (stage_valid) window_next[kept[WindowIndexWidth-1:0]] = stage_entry;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctl.start) begin
+      window_count <= '0;
+      commit_base <= '0;
+      ready_q <= 1'b0;
+    end else begin
+      window_count <= count_next;
+      commit_base <= base_next;
+      ready_q <= count_next == count_t'(NodeMax) || k_t'(count_next) == k_q - base_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctl.commit || stage_valid) window_q <= window_next;
+  end
+
+  assign ctl.ready = ready_q;
+
   // PER-SLOT STATE
   payload_t [L_MAX-1:0] payload_q;
   rem_t [L_MAX-1:0] rem_q;
@@ -42,85 +163,21 @@ module atl_crc
   rnti_mask_t [L_MAX-1:0] mask_q;
   logic [L_MAX-1:0] live_q;
 
-  // INTERLEAVER PREFETCH
-  // Pi(j) for the next information bit is read right after the previous bit's map and
-  // decoded into masks, so a map finds it ready three cycles later.
-  k_t info_count;
-  logic fetch_req;
-  logic fetch_wait;
-  logic bit_ready;
-  logic bit_payload;  // payload bit, else CRC bit
-  logic bit_flag;  // CRC bit 0 to 7
-  payload_t bit_place;  // payload position, one-hot
-  rem_t bit_column;  // remainder of the payload bit
-  rem_t bit_select;  // remainder bit compared by a CRC bit, one-hot
-  rnti_mask_t bit_rnti;  // that bit of every RNTI
+  // state after a commit
+  payload_t [L_MAX-1:0] commit_payload;
+  rem_t [L_MAX-1:0] commit_rem;
+  logic [L_MAX-1:0] commit_flag;
+  rnti_mask_t [L_MAX-1:0] commit_mask;
 
-  assign pi.pi_en   = fetch_req && info_count < ctl.k;
-  assign pi.pi_addr = info_count;
+  // STATE UPDATE
+  // An information map copies each live slot from its parent. A frozen map keeps every slot.
+  logic info_map;
+  slot_t [L_MAX-1:0] parent;
 
-  logic signed [KWidth:0] column_index;  // A - 1 - Pi(j)
-  select_t select_index;
+  assign info_map = surv.valid && surv.info;
 
   always_comb begin
-    column_index = $signed({1'b0, ctl.a}) - $signed(KWidth'(1)) - $signed({1'b0, pi.pi_data});
-    select_index = select_t'(column_index + (KWidth + 1)'(CrcWidth));
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctl.start) begin
-      fetch_req  <= ctl.start;
-      fetch_wait <= 1'b0;
-      bit_ready  <= 1'b0;
-    end else begin
-      fetch_req  <= surv.valid && surv.info;
-      fetch_wait <= pi.pi_en;
-      if (surv.valid && surv.info) bit_ready <= 1'b0;
-      else if (fetch_wait) bit_ready <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fetch_wait) begin
-      bit_payload <= !column_index[KWidth];
-      bit_flag <= select_index >= select_t'(CrcMasked);
-      bit_place <= column_index[KWidth] ? '0 : payload_t'(1) << pi.pi_data;
-      bit_column <= column_index[KWidth] ? '0 : atl_tables_pkg::CRC_COL[column_index[KWidth-1:0]];
-      bit_select <= rem_t'(1) << select_index;
-      for (int unsigned k = 0; k < RntiNum; k++) begin
-        bit_rnti[k] <= ctl.rnti[k][select_index[SelectWidth-2:0]];
-      end
-    end
-  end
-
-  // MAP UPDATE
-  payload_t [L_MAX-1:0] next_payload;
-  rem_t [L_MAX-1:0] next_rem;
-  logic [L_MAX-1:0] next_flag;
-  rnti_mask_t [L_MAX-1:0] next_mask;
-
-  always_comb begin
-    for (int unsigned s = 0; s < L_MAX; s++) begin
-      slot_t parent;
-      logic  bit_value;
-      logic  rem_bit;
-      parent = surv.parent[s][SlotWidth-1:0];
-      bit_value = surv.bits[s];
-      next_payload[s] = payload_q[parent];
-      next_rem[s] = rem_q[parent];
-      next_flag[s] = flag_q[parent];
-      next_mask[s] = mask_q[parent];
-      rem_bit = |(rem_q[parent] & bit_select);
-
-      if (surv.info && bit_payload && bit_value) begin
-        next_payload[s] = next_payload[s] | bit_place;
-        next_rem[s] = next_rem[s] ^ bit_column;
-      end
-      if (surv.info && !bit_payload && bit_flag && bit_value != rem_bit) next_flag[s] = 1'b0;
-      if (surv.info && !bit_payload && !bit_flag) begin
-        next_mask[s] = next_mask[s] & ~({RntiNum{bit_value ^ rem_bit}} ^ bit_rnti);
-      end
-    end
+    for (int unsigned s = 0; s < L_MAX; s++) parent[s] = surv.parent[s][SlotWidth-1:0];
   end
 
   always_ff @(posedge clk) begin
@@ -130,22 +187,74 @@ module atl_crc
         rem_q[s] <= atl_tables_pkg::CRC_INIT[ctl.a];
         flag_q[s] <= 1'b1;
         mask_q[s] <= ctl.rnti_mask;
-      end else if (surv.valid && surv.live[s]) begin
-        payload_q[s] <= next_payload[s];
-        rem_q[s] <= next_rem[s];
-        flag_q[s] <= next_flag[s];
-        mask_q[s] <= next_mask[s];
+      end else if (info_map && surv.live[s]) begin
+        payload_q[s] <= payload_q[parent[s]];
+        rem_q[s] <= rem_q[parent[s]];
+        flag_q[s] <= flag_q[parent[s]];
+        mask_q[s] <= mask_q[parent[s]];
+      end else if (ctl.commit && live_q[s]) begin
+        payload_q[s] <= commit_payload[s];
+        rem_q[s] <= commit_rem[s];
+        flag_q[s] <= commit_flag[s];
+        mask_q[s] <= commit_mask[s];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || ctl.start) begin
-      live_q <= L_MAX'(1);
-      info_count <= '0;
-    end else if (surv.valid) begin
-      live_q <= surv.live[L_MAX-1:0];
-      if (surv.info) info_count <= info_count + 1'b1;
+    if (!rst_n || ctl.start) live_q <= L_MAX'(1);
+    else if (surv.valid) live_q <= surv.live[L_MAX-1:0];
+  end
+
+  // COMMIT UPDATE
+  // Payload bits go first, then every CRC bit of the commit is compared with the updated
+  // remainder. The interleaver places each CRC bit behind every payload bit it depends on,
+  // so this equals the bit-serial update.
+  logic [NodeMax-1:0] commit_valid;
+  logic [NodeMax-1:0] commit_crc;
+  payload_t [NodeMax-1:0] place_bits;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NodeMax; w++) begin
+      commit_valid[w] = count_t'(w) < ctl.commit_count;
+      commit_crc[w]   = commit_valid[w] && !window_q[w].payload;
+      place_bits[w]   = window_q[w].payload ? payload_t'(1) << window_q[w].place : '0;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < L_MAX; s++) begin
+      payload_t   set_bits;
+      rem_t       flip;
+      rem_t       rem_after;
+      logic       flag_clear;
+      rnti_mask_t keep;
+
+      set_bits = '0;
+      flip = '0;
+      for (int unsigned w = 0; w < NodeMax; w++) begin
+        if (commit_valid[w] && window_q[w].payload && ctl.commit_bits[s][w]) begin
+          set_bits = set_bits | place_bits[w];
+          flip = flip ^ window_q[w].column;
+        end
+      end
+      rem_after = rem_q[s] ^ flip;
+
+      flag_clear = 1'b0;
+      keep = '1;
+      for (int unsigned w = 0; w < NodeMax; w++) begin
+        logic mismatch;
+        mismatch = ctl.commit_bits[s][w] ^ rem_after[window_q[w].select];
+        if (commit_crc[w] && window_q[w].flag) flag_clear = flag_clear | mismatch;
+        if (commit_crc[w] && !window_q[w].flag) begin
+          keep = keep & (mismatch ? window_q[w].rnti : ~window_q[w].rnti);
+        end
+      end
+
+      commit_payload[s] = payload_q[s] | set_bits;
+      commit_rem[s] = rem_after;
+      commit_flag[s] = flag_q[s] && !flag_clear;
+      commit_mask[s] = mask_q[s] & keep;
     end
   end
 
@@ -157,8 +266,9 @@ module atl_crc
   end
 
   // FIRST FAILING CHECK
-  // The live metrics are taken with the map. Maps come at least three cycles apart, so the
-  // copy holds until the minimum is known even when the next map changes the metrics.
+  // The metrics are stable at a commit because no map is pending, so they are taken there and
+  // reduced while later maps change them.
+  logic commit_checks;
   logic check_q;
   logic take_one_q;
   logic take_two_q;
@@ -171,6 +281,7 @@ module atl_crc
   metric_t esc_metric;
   logic first_fail;
 
+  assign commit_checks = ctl.commit && |commit_crc;
   assign first_fail = check_q && !(|slot_pass) && !fail_all;
 
   always_ff @(posedge clk) begin
@@ -182,7 +293,7 @@ module atl_crc
       esc_valid <= 1'b0;
       esc_metric <= '0;
     end else begin
-      check_q <= surv.valid && surv.info && !bit_payload;
+      check_q <= commit_checks;
       take_one_q <= first_fail;
       take_two_q <= take_one_q;
       if (first_fail) fail_all <= 1'b1;
@@ -194,7 +305,7 @@ module atl_crc
   end
 
   always_ff @(posedge clk) begin
-    if (surv.valid) begin
+    if (commit_checks) begin
       for (int unsigned s = 0; s < LMax; s++) begin
         check_pm_q[s] <= s < L_MAX && metric.live[s] ? metric.pm[s] : pm_t'(PmMax);
       end
@@ -212,10 +323,12 @@ module atl_crc
   assign ctl.esc_metric = esc_metric;
 
   // IDLE
-  logic map_busy;
+  logic check_busy;
+  logic busy;
 
-  assign map_busy = surv.valid || check_q || take_one_q || take_two_q;
-  assign ctl.idle = !map_busy;
+  assign check_busy = check_q || take_one_q || take_two_q;
+  assign busy = surv.valid || ctl.commit || check_busy;
+  assign ctl.idle = !busy;
 
   // WINNER
   // Lower slots win ties at every node of the tree, which gives the lowest slot overall.
@@ -231,7 +344,7 @@ module atl_crc
   slot_t best_slot_q;
   metric_t final_offset_q;
 
-  assign final_go = final_pending && !map_busy;
+  assign final_go = final_pending && !busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n || ctl.start) begin

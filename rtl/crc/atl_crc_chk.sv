@@ -9,6 +9,9 @@ module atl_crc_chk
     input logic rst_n,
     input logic start,
     input k_t k,
+    input logic commit,
+    input logic [NodeCountWidth-1:0] commit_count,
+    input logic ready,
     input logic final_req,
     input logic final_valid,
     input logic found,
@@ -17,8 +20,16 @@ module atl_crc_chk
     input logic esc_valid,
     input logic surv_valid,
     input logic surv_info,
-    input logic bit_ready,
-    input k_t info_count,
+    input logic [LMax-1:0] surv_live,
+    input logic [LMax-1:0][LMaxLog2-1:0] surv_parent,
+    input logic pi_en,
+    input k_t pi_addr,
+    input logic read_valid,
+    input logic stage_valid,
+    input k_t fetch_index,
+    input k_t commit_base,
+    input logic [NodeCountWidth-1:0] window_count,
+    input logic [L_MAX-1:0] live_q,
     input logic [L_MAX-1:0] slot_pass,
     input logic [SlotWidth-1:0] winner_slot,
     input payload_t [L_MAX-1:0] payload_q,
@@ -26,6 +37,8 @@ module atl_crc_chk
     input logic [L_MAX-1:0] flag_q,
     input rnti_mask_t [L_MAX-1:0] mask_q
 );
+
+  typedef logic [NodeCountWidth-1:0] count_t;
 
   // OPEN FINAL REQUEST
   logic request_open;
@@ -61,17 +74,104 @@ module atl_crc_chk
   a_map_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) surv_valid |=> !surv_valid ##1 !surv_valid);
 
-  a_interleaver_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) surv_valid && surv_info |-> bit_ready);
+  // COMMITS
+  a_commit_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> ready);
 
-  a_info_within_block :
-  assert property (@(posedge clk) disable iff (!rst_n) surv_valid && surv_info |-> info_count < k);
+  a_commit_not_map :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !surv_valid);
+
+  a_commit_not_start :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !start);
+
+  a_commit_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit |-> commit_count != '0 && commit_count <= count_t'(NodeMax));
+
+  a_commit_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit |-> commit_count <= window_count && 9'(commit_base) + 9'(commit_count) <= 9'(k));
+
+  // INTERLEAVER WINDOW
+  // Every entry read since the base is in pi_data, in the predecode stage or in the window.
+  a_window_accounting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_index - commit_base == k_t'(window_count) + k_t'(read_valid) + k_t'(stage_valid));
+
+  a_window_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_index - commit_base <= k_t'(NodeMax) && fetch_index <= k);
+
+  a_append_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid |-> window_count < count_t'(NodeMax));
+
+  a_read_within_block :
+  assert property (@(posedge clk) disable iff (!rst_n) pi_en |-> pi_addr < k);
+
+  a_ready_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ready |-> window_count == count_t'(NodeMax) || commit_base + k_t'(window_count) == k);
+
+  a_ready_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !start && !commit && window_count == count_t'(NodeMax) |=> ready);
+
+  // PER-SLOT STATE
+  logic copy_check;
+  logic [L_MAX-1:0] copy_live;
+  payload_t [L_MAX-1:0] copy_payload;
+  logic [L_MAX-1:0][CrcWidth-1:0] copy_rem;
+  logic [L_MAX-1:0] copy_flag;
+  rnti_mask_t [L_MAX-1:0] copy_mask;
+
+  logic commit_check;
+  payload_t [L_MAX-1:0] prior_payload;
+  logic [L_MAX-1:0] prior_flag;
+  rnti_mask_t [L_MAX-1:0] prior_mask;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_check   <= 1'b0;
+      commit_check <= 1'b0;
+    end else begin
+      copy_check   <= surv_valid && surv_info && !start;
+      commit_check <= commit && !start;
+    end
+    prior_payload <= payload_q;
+    prior_flag <= flag_q;
+    prior_mask <= mask_q;
+    for (int unsigned s = 0; s < L_MAX; s++) begin
+      copy_live[s] <= surv_live[s];
+      copy_payload[s] <= payload_q[surv_parent[s][SlotWidth-1:0]];
+      copy_rem[s] <= rem_q[surv_parent[s][SlotWidth-1:0]];
+      copy_flag[s] <= flag_q[surv_parent[s][SlotWidth-1:0]];
+      copy_mask[s] <= mask_q[surv_parent[s][SlotWidth-1:0]];
+    end
+  end
 
   for (genvar s = 0; s < L_MAX; s++) begin : g_slot
+    a_live_parent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        surv_valid && surv_info && surv_live[s] |-> 32'(surv_parent[s]) < L_MAX
+        && live_q[surv_parent[s][SlotWidth-1:0]]);
+
+    a_state_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        copy_check && copy_live[s] |-> payload_q[s] == copy_payload[s] && rem_q[s] == copy_rem[s]
+        && flag_q[s] == copy_flag[s] && mask_q[s] == copy_mask[s]);
+
     a_state_held :
-    assert property (@(posedge clk) disable iff (!rst_n) !surv_valid && !start |=> $stable(
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(surv_valid && surv_info) && !(commit && live_q[s]) && !start |=> $stable(
         {payload_q[s], rem_q[s], flag_q[s], mask_q[s]}
     ));
+
+    // A commit only adds payload bits and only takes away the flag and RNTIs
+    a_commit_monotonic :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_check |-> (prior_payload[s] & ~payload_q[s]) == '0
+        && (mask_q[s] & ~prior_mask[s]) == '0 && flag_q[s] <= prior_flag[s]);
   end
 
 endmodule
