@@ -2,7 +2,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import tables
+from . import fastnode, tables
 
 SLOTS = 8
 SLOT_INDEX = np.arange(SLOTS)
@@ -18,7 +18,9 @@ class DecodeResult:
     metric: np.ndarray
     esc_valid: np.ndarray
     esc_metric: np.ndarray
-    stop_leaf: np.ndarray  # leaf of the first check with no passing path, else N - 1
+    stop_leaf: np.ndarray  # last leaf of the first check with no passing path, else N - 1
+    steps: np.ndarray = None  # steps taken, fewer after an early stop
+    stop_step: np.ndarray = None  # last step of that check, else the last step
     trace: dict = field(default_factory=dict)
 
 
@@ -55,6 +57,18 @@ def assign_slots(survive, hard, metric0, metric1):
     return parent, bits.astype(np.uint8), metric, kept | cloned
 
 
+def polar_transform(bits):
+    """bits G over the last axis, the same transform in both directions."""
+    out = np.array(bits, dtype=np.uint8, copy=True)
+    size = out.shape[-1]
+    half = 1
+    while half < size:
+        view = out.reshape(out.shape[:-1] + (size // (2 * half), 2, half))
+        view[..., 0, :] ^= view[..., 1, :]
+        half *= 2
+    return out
+
+
 def leaf_codes(codes):
     """Per-leaf CRC-coded index c(Pi(j)) for information leaves, -1 for frozen leaves."""
     size = codes[0].size
@@ -64,15 +78,26 @@ def leaf_codes(codes):
     return table
 
 
+METRIC_STEP = 0
+FORK_STEP = 1
+FAR = 1 << 30
+
+
 class ListDecoder:
-    """Bit-exact SC list decoder over a batch of codewords with one mother code size."""
+    """Bit-exact SC list decoder with fast nodes over a batch with one mother code size."""
 
     f_node = staticmethod(f_node)
     g_node = staticmethod(g_node)
     channel_type = np.int16
+    fast_nodes = True
+    node_end_crc = True  # False updates the CRC state bit by bit in decoding order
 
     def __init__(self, channel, frozen, coded_index, a, lsize, rnti, rnti_mask, trace=False,
-                 early_termination=None):
+                 early_termination=None, fast_nodes=None, node_end_crc=None):
+        if fast_nodes is not None:
+            self.fast_nodes = fast_nodes
+        if node_end_crc is not None:
+            self.node_end_crc = node_end_crc
         self.channel = np.asarray(channel, dtype=self.channel_type)
         self.batch, self.size = self.channel.shape
         self.n_log2 = self.size.bit_length() - 1
@@ -87,6 +112,10 @@ class ListDecoder:
             early_termination = np.zeros(self.batch, dtype=bool)
         self.early_termination = np.broadcast_to(np.asarray(early_termination, dtype=bool),
                                                  (self.batch,))
+        self.classes = {}
+        if self.fast_nodes:
+            for level in range(1, min(fastnode.NODE_MAX_LOG2, self.n_log2) + 1):
+                self.classes[level] = fastnode.node_classes(self.frozen, level)
 
     # PATH STATE
 
@@ -103,12 +132,8 @@ class ListDecoder:
         self.pm = np.zeros((batch, SLOTS), dtype=np.int64)
         self.offset = np.zeros(batch, dtype=np.int64)
         self.remainder = np.zeros((batch, SLOTS), dtype=np.int64)
-        remainders = tables.monomial_remainders()
-        for row in range(batch):
-            constant = 0
-            for exponent in range(self.a[row] + 24, self.a[row] + 48):
-                constant ^= int(remainders[exponent])
-            self.remainder[row, :] = constant
+        for a in np.unique(self.a):
+            self.remainder[self.a == a] = tables.crc_generator(int(a))[3]
         self.flag = np.ones((batch, SLOTS), dtype=bool)
         self.mask = np.broadcast_to(self.rnti_mask[:, None], (batch, SLOTS)).copy()
         self.payload = np.zeros((batch, SLOTS, tables.A_MAX), dtype=np.uint8)
@@ -116,25 +141,35 @@ class ListDecoder:
         self.esc_metric = np.zeros(batch, dtype=np.int64)
         self.stop_leaf = np.full(batch, self.size - 1, dtype=np.int64)
         self.stopped = np.zeros(batch, dtype=bool)
-        self.pending_stop = np.zeros(0, dtype=np.int64)
+        self.steps = np.zeros(batch, dtype=np.int64)
+        self.stop_step = np.full(batch, -1, dtype=np.int64)
         self.rnti_bits = (self.rnti[:, :, None] >> (15 - np.arange(16))[None, None, :]) & 1
         if self.trace:
             shape = (self.size, batch, SLOTS)
             self.trace_data = {
+                "kind": np.zeros((self.size, batch), dtype=np.int64),
+                "leaf": np.zeros((self.size, batch), dtype=np.int64),  # first leaf of the node
+                "level": np.zeros((self.size, batch), dtype=np.int64),  # log2 of the node size
+                "end": np.zeros((self.size, batch), dtype=bool),  # last step of the node
                 "live": np.zeros(shape, dtype=bool),
                 "parent": np.zeros(shape, dtype=np.int64),
                 "bits": np.zeros(shape, dtype=np.uint8),
                 "pm": np.zeros(shape, dtype=np.int64),
                 "offset": np.zeros((self.size, batch), dtype=np.int64),
                 "passing": np.zeros((self.size, batch), dtype=bool),
+                "flag": np.zeros(shape, dtype=bool),
+                "mask": np.zeros(shape, dtype=np.int64),
+                "beta": np.zeros(shape, dtype=np.int64),  # node partial sums, bit i = beta(i)
+                "u": np.zeros(shape, dtype=np.int64),  # node leaf bits, bit i = leaf + i
             }
 
-    def _permute(self, parent, leaf):
+    def _permute(self, parent, level, first_leaf, extra=()):
+        """Copy every path state that a node at level and first_leaf still needs."""
         own = np.arange(self.batch * SLOTS)
         source = (np.arange(self.batch)[:, None] * SLOTS + parent).reshape(-1)
         moved = source != own
         if not moved.any():
-            return
+            return list(extra)
         target = own[moved]
         source = source[moved]
 
@@ -145,57 +180,33 @@ class ListDecoder:
             rows[target] = rows[source]
             return array
 
-        for level in range(1, self.n_log2 + 1):
-            if (leaf >> (level - 1)) & 1:
-                self.left_sums[level - 1] = copy_rows(self.left_sums[level - 1])
+        for above in range(level + 1, self.n_log2 + 1):
+            if (first_leaf >> (above - 1)) & 1:
+                self.left_sums[above - 1] = copy_rows(self.left_sums[above - 1])
             else:
-                self.llr[level] = copy_rows(self.llr[level])
+                self.llr[above] = copy_rows(self.llr[above])
         self.remainder = copy_rows(self.remainder)
         self.flag = copy_rows(self.flag)
         self.mask = copy_rows(self.mask)
         self.payload = copy_rows(self.payload)
+        return [copy_rows(array) for array in extra]
 
-    # LEAF
+    # STEPS
 
-    def _leaf(self, leaf):
-        if not self.stopped.any():
-            self._decide(leaf)
-            return
-
-        # A terminated decode keeps its path list as it was at the failing check
-        rows = self.stopped.copy()
-        saved = [self.live, self.pm, self.offset, self.flag.copy(), self.mask.copy()]
-        self._decide(leaf)
-        self.live = np.where(rows[:, None], saved[0], self.live)
-        self.pm = np.where(rows[:, None], saved[1], self.pm)
-        self.offset = np.where(rows, saved[2], self.offset)
-        self.flag = np.where(rows[:, None], saved[3], self.flag)
-        self.mask = np.where(rows[:, None], saved[4], self.mask)
-
-    def _decide(self, leaf):
-        lam = self.llr[0][:, :, 0].astype(np.int64)
+    def _metric_step(self, rows, penalty):
         live = self.live
-        frozen = self.frozen[:, leaf]
-        magnitude = np.abs(lam)
-        hard = (lam < 0).astype(np.uint8)
+        dmin = np.where(live, penalty, FAR).min(axis=1)
+        pm = np.where(live, np.minimum(self.pm + penalty - dmin[:, None], tables.PM_MAX), 0)
+        offset = np.minimum(self.offset + dmin, tables.METRIC_MAX)
+        self.pm = np.where(rows[:, None], pm, self.pm)
+        self.offset = np.where(rows, offset, self.offset)
 
-        # Frozen leaf
-        penalty = np.where(lam < 0, magnitude, 0)
-        dmin = np.where(live, penalty, 1 << 30).min(axis=1)
-        pm_frozen = np.where(live, np.minimum(self.pm + penalty - dmin[:, None], tables.PM_MAX), 0)
-        offset_frozen = np.minimum(self.offset + dmin, tables.METRIC_MAX)
-
-        if frozen.all():
-            self.pm = pm_frozen
-            self.offset = offset_frozen
-            bits = np.zeros_like(hard)
-            parent = np.broadcast_to(SLOT_INDEX, live.shape)
-            self._finish_leaf(leaf, parent, bits)
-            return
-
-        # Information leaf, children 2p + c
+    def _fork_step(self, rows, cost, hard, level, first_leaf, extra=()):
+        """Returns parent, bit and child index of every slot, and the permuted extra arrays."""
+        live = self.live
+        hard = hard.astype(np.uint8)
         metric0 = self.pm
-        metric1 = np.minimum(self.pm + magnitude, tables.PM_MAX)
+        metric1 = np.minimum(self.pm + cost, tables.PM_MAX)
         metrics = np.stack([metric0, metric1], axis=2).reshape(self.batch, 2 * SLOTS)
         dead = np.repeat(~live, 2, axis=1)
         children = np.arange(2 * SLOTS)
@@ -204,97 +215,269 @@ class ListDecoder:
         rank = np.empty_like(order)
         np.put_along_axis(rank, order, np.broadcast_to(children, order.shape), axis=1)
         survive = (rank < self.lsize[:, None]) & ~dead
-        parent_info, bits_info, pm_info, live_info = assign_slots(
-            survive, hard, metric0, metric1
-        )
+        parent, bits, pm, live_after = assign_slots(survive, hard, metric0, metric1)
+        child = (bits ^ np.take_along_axis(hard, parent, axis=1)) & live_after
 
         # Normalization
-        smallest = np.where(live_info, pm_info, 1 << 30).min(axis=1)
-        pm_info = np.where(live_info, pm_info - smallest[:, None], 0)
-        offset_info = np.minimum(self.offset + smallest, tables.METRIC_MAX)
+        smallest = np.where(live_after, pm, FAR).min(axis=1)
+        pm = np.where(live_after, pm - smallest[:, None], 0)
+        offset = np.minimum(self.offset + smallest, tables.METRIC_MAX)
 
-        frozen_column = frozen[:, None]
-        self.live = np.where(frozen_column, live, live_info)
-        self.pm = np.where(frozen_column, pm_frozen, pm_info)
-        self.offset = np.where(frozen, offset_frozen, offset_info)
-        parent = np.where(frozen_column, SLOT_INDEX, parent_info)
-        bits = np.where(frozen_column, 0, bits_info).astype(np.uint8)
-        self._permute(parent, leaf)
-        self._crc(leaf, bits, frozen)
-        self._finish_leaf(leaf, parent, bits)
+        column = rows[:, None]
+        self.live = np.where(column, live_after, live)
+        self.pm = np.where(column, pm, self.pm)
+        self.offset = np.where(rows, offset, self.offset)
+        parent = np.where(column, parent, SLOT_INDEX)
+        bits = np.where(column, bits, 0).astype(np.uint8)
+        child = np.where(column, child, 0).astype(np.uint8)
+        extra = self._permute(parent, level, first_leaf, extra)
+        return parent, bits, child, extra
 
-    def _crc(self, leaf, bits, frozen):
-        coded = self.coded_index[:, leaf]
-        payload_leaf = ~frozen & (coded < self.a)
-        crc_leaf = ~frozen & (coded >= self.a)
-        rows = np.flatnonzero(payload_leaf)
-        if rows.size:
-            remainders = tables.monomial_remainders()
-            contribution = remainders[self.a[rows] + 23 - coded[rows]]
-            self.remainder[rows] ^= np.where(bits[rows] != 0, contribution[:, None], 0)
-            self.payload[rows, :, coded[rows]] = bits[rows]
-        rows = np.flatnonzero(crc_leaf)
+    def _record(self, rows, kind, level, first_leaf, parent, bits, end, beta=None, u=None):
+        index = np.flatnonzero(rows)
+        if self.trace and index.size:
+            step = self.steps[index]
+            data = self.trace_data
+            live = self.live[index]
+            data["kind"][step, index] = kind
+            data["leaf"][step, index] = first_leaf
+            data["level"][step, index] = level
+            data["end"][step, index] = end if np.isscalar(end) else end[index]
+            data["live"][step, index] = live
+            data["parent"][step, index] = np.where(live, parent[index], 0)
+            data["bits"][step, index] = np.where(live, bits[index], 0)
+            data["pm"][step, index] = np.where(live, self.pm[index], 0)
+            data["offset"][step, index] = self.offset[index]
+            data["flag"][step, index] = self.flag[index] & live
+            data["mask"][step, index] = np.where(live, self.mask[index], 0)
+            passing = self.flag[index] & (self.mask[index] != 0) & live
+            data["passing"][step, index] = passing.any(axis=1)
+            if beta is not None:
+                weights = 1 << np.arange(beta.shape[2])
+                ending = (end if np.isscalar(end) else end[index])
+                ending = np.broadcast_to(ending, index.shape)[:, None]
+                packed_beta = (beta[index].astype(np.int64) * weights).sum(axis=2)
+                packed_u = (u[index].astype(np.int64) * weights).sum(axis=2)
+                data["beta"][step, index] = np.where(ending & live, packed_beta, 0)
+                data["u"][step, index] = np.where(ending & live, packed_u, 0)
+        self.steps[index] += 1
+
+    # CRC STATE
+
+    def _commit(self, rows, first_leaf, u):
+        """Information bits of a leaf or node to the CRC state of the rows that end it."""
+        size = u.shape[2]
+        leaves = range(first_leaf, first_leaf + size)
+        frozen = self.frozen[:, first_leaf : first_leaf + size]
+        coded = self.coded_index[:, first_leaf : first_leaf + size]
+        info = rows[:, None] & ~frozen
+        if not info.any():
+            return
+        if self.node_end_crc:
+            for offset, _ in enumerate(leaves):
+                self._payload_bit(info[:, offset], coded[:, offset], u[:, :, offset])
+            for offset, _ in enumerate(leaves):
+                self._crc_bit(info[:, offset], coded[:, offset], u[:, :, offset])
+        else:
+            for offset, _ in enumerate(leaves):
+                self._payload_bit(info[:, offset], coded[:, offset], u[:, :, offset])
+                self._crc_bit(info[:, offset], coded[:, offset], u[:, :, offset])
+
+        # Escalation and early termination
+        checked = (info & (coded >= self.a[:, None])).any(axis=1)
+        passing = self.flag & (self.mask != 0) & self.live
+        newly = checked & ~passing.any(axis=1) & ~self.esc_valid
+        if newly.any():
+            hit = np.flatnonzero(newly)
+            absolute = np.minimum(self.offset[hit, None] + self.pm[hit], tables.METRIC_MAX)
+            self.esc_metric[hit] = np.where(self.live[hit], absolute, FAR).min(axis=1)
+            self.esc_valid[hit] = True
+            self.stop_leaf[hit] = first_leaf + size - 1
+            self.stop_step[hit] = self.steps[hit]
+            self.stopped[hit[self.early_termination[hit]]] = True
+
+    def _payload_bit(self, rows, coded, bits):
+        rows = np.flatnonzero(rows & (coded < self.a))
+        if rows.size == 0:
+            return
+        remainders = tables.monomial_remainders()
+        contribution = remainders[self.a[rows] + 23 - coded[rows]]
+        self.remainder[rows] ^= np.where(bits[rows] != 0, contribution[:, None], 0)
+        self.payload[rows, :, coded[rows]] = bits[rows]
+
+    def _crc_bit(self, rows, coded, bits):
+        rows = np.flatnonzero(rows & (coded >= self.a))
         if rows.size == 0:
             return
         crc_bit = coded[rows] - self.a[rows]
         decided = bits[rows].astype(np.int64)
         expected = (self.remainder[rows] >> (23 - crc_bit)[:, None]) & 1
         low = crc_bit < 8
-        flag_ok = decided == expected
-        self.flag[rows] &= np.where(low[:, None], flag_ok, True)
+        self.flag[rows] &= np.where(low[:, None], decided == expected, True)
         rnti_position = np.clip(crc_bit - 8, 0, 15)
         rnti_bit = self.rnti_bits[rows, :, rnti_position]  # rows x 8 RNTIs
         match = decided[:, :, None] == (expected[:, :, None] ^ rnti_bit[:, None, :])
         keep_mask = (match.astype(np.int64) << np.arange(SLOTS)).sum(axis=2)
         self.mask[rows] &= np.where(low[:, None], 0xFF, keep_mask)
 
-        passing = self.flag[rows] & (self.mask[rows] != 0) & self.live[rows]
-        newly = ~passing.any(axis=1) & ~self.esc_valid[rows]
-        if newly.any():
-            hit = rows[newly]
-            absolute = np.minimum(self.offset[hit, None] + self.pm[hit], tables.METRIC_MAX)
-            self.esc_metric[hit] = np.where(self.live[hit], absolute, 1 << 30).min(axis=1)
-            self.esc_valid[hit] = True
-            self.stop_leaf[hit] = leaf
-            self.pending_stop = hit[self.early_termination[hit]]
+    # LEAF
 
-    def _finish_leaf(self, leaf, parent, bits):
+    def _leaf(self, leaf, rows):
+        lam = self.llr[0][:, :, 0].astype(np.int64)
+        frozen = rows & self.frozen[:, leaf]
+        info = rows & ~self.frozen[:, leaf]
+        identity = np.broadcast_to(SLOT_INDEX, self.live.shape)
+        zero = np.zeros((self.batch, SLOTS), dtype=np.uint8)
+        if frozen.any():
+            self._metric_step(frozen, np.where(lam < 0, -lam, 0))
+            self._record(frozen, METRIC_STEP, 0, leaf, identity, zero, True)
+        bits = zero
+        if info.any():
+            parent, bits, _, _ = self._fork_step(info, np.abs(lam), lam < 0, 0, leaf)
+            self._commit(info, leaf, bits[:, :, None])
+            self._record(info, FORK_STEP, 0, leaf, parent, bits, True)
         self.sums[0] = bits[:, :, None]
-        if self.pending_stop.size:
-            self.stopped[self.pending_stop] = True
-            self.pending_stop = self.pending_stop[:0]
-        if self.trace:
-            live = self.live
-            self.trace_data["live"][leaf] = live
-            self.trace_data["parent"][leaf] = np.where(live, parent, 0)
-            self.trace_data["bits"][leaf] = np.where(live, bits, 0)
-            self.trace_data["pm"][leaf] = np.where(live, self.pm, 0)
-            self.trace_data["offset"][leaf] = self.offset
-            self.trace_data["passing"][leaf] = (self.flag & (self.mask != 0) & live).any(axis=1)
+
+    # FAST NODES
+
+    def _fast(self, level, first_leaf, rows, classes):
+        """Decode the rows' classified nodes as units and return their partial sums."""
+        size = 1 << level
+        alpha = self.llr[level].astype(np.int64)
+        hard = (alpha < 0).astype(np.uint8)
+        magnitude = np.abs(alpha)
+        order = np.argsort(magnitude, axis=2, kind="stable")
+        beta = np.zeros_like(hard)
+        identity = np.broadcast_to(SLOT_INDEX, self.live.shape)
+        zero = np.zeros((self.batch, SLOTS), dtype=np.uint8)
+        negative = (magnitude * hard).sum(axis=2)
+        positive = (magnitude * (alpha > 0)).sum(axis=2)
+        lsize = self.lsize
+
+        def ending(last_rows, beta):
+            u = polar_transform(beta)
+            self._commit(last_rows, first_leaf, u)
+            return u
+
+        # Rate-0
+        group = rows & (classes == fastnode.RATE0)
+        if group.any():
+            self._metric_step(group, negative)
+            self._record(group, METRIC_STEP, level, first_leaf, identity, zero, True,
+                         beta, beta)
+
+        # Repetition
+        group = rows & (classes == fastnode.REP)
+        if group.any():
+            self._metric_step(group, np.minimum(negative, positive))
+            self._record(group, METRIC_STEP, level, first_leaf, identity, zero, False)
+            state = [hard, magnitude, order, beta]
+            parent, bits, _, state = self._fork_step(
+                group, np.abs(negative - positive), positive < negative, level, first_leaf,
+                state)
+            hard, magnitude, order, beta = state
+            beta = np.where(group[:, None, None], bits[:, :, None], beta).astype(np.uint8)
+            u = ending(group, beta)
+            self._record(group, FORK_STEP, level, first_leaf, parent, bits, True, beta, u)
+
+        # Rate-1 and SPC share the flips along the reliability order
+        rate1 = rows & (classes == fastnode.RATE1)
+        spc = rows & (classes == fastnode.SPC)
+        group = rate1 | spc
+        if group.any():
+            beta = np.where(group[:, None, None], hard, beta).astype(np.uint8)
+            first = order[:, :, 0]
+            parity = np.bitwise_xor.reduce(hard, axis=2)
+            if spc.any():
+                weakest = np.take_along_axis(magnitude, first[:, :, None], axis=2)[:, :, 0]
+                self._metric_step(spc, parity * weakest)
+                flip = (spc[:, None] & (parity != 0)).astype(np.uint8)
+                np.put_along_axis(
+                    beta, first[:, :, None],
+                    np.take_along_axis(beta, first[:, :, None], axis=2) ^ flip[:, :, None],
+                    axis=2)
+                self._record(spc, METRIC_STEP, level, first_leaf, identity, zero, False)
+            forks = np.where(rate1, np.minimum(lsize - 1, size), np.minimum(lsize, size) - 1)
+            steps = np.where(group, forks, 0)
+            for t in range(int(steps.max())):
+                active = group & (t < steps)
+                position = np.where(rate1[:, None], order[:, :, min(t, size - 1)],
+                                    order[:, :, min(t + 1, size - 1)])
+                first = order[:, :, 0]
+                mag_t = np.take_along_axis(magnitude, position[:, :, None], axis=2)[:, :, 0]
+                mag_0 = np.take_along_axis(magnitude, first[:, :, None], axis=2)[:, :, 0]
+                hard_t = np.take_along_axis(hard, position[:, :, None], axis=2)[:, :, 0]
+                hard_0 = np.take_along_axis(hard, first[:, :, None], axis=2)[:, :, 0]
+                beta_0 = np.take_along_axis(beta, first[:, :, None], axis=2)[:, :, 0]
+                spc_cost = np.where(beta_0 == hard_0, mag_t + mag_0, mag_t - mag_0)
+                cost = np.where(rate1[:, None], mag_t, spc_cost)
+                state = [hard, magnitude, order, beta]
+                parent, bits, child, state = self._fork_step(
+                    active, cost, hard_t, level, first_leaf, state)
+                hard, magnitude, order, beta = state
+
+                # Child 1 flips its position, and for SPC also the weakest position
+                position = np.where(rate1[:, None], order[:, :, min(t, size - 1)],
+                                    order[:, :, min(t + 1, size - 1)])
+                first = order[:, :, 0]
+                flip = child & active[:, None]
+                np.put_along_axis(
+                    beta, position[:, :, None],
+                    np.take_along_axis(beta, position[:, :, None], axis=2) ^ flip[:, :, None],
+                    axis=2)
+                flip0 = flip & spc[:, None]
+                np.put_along_axis(
+                    beta, first[:, :, None],
+                    np.take_along_axis(beta, first[:, :, None], axis=2) ^ flip0[:, :, None],
+                    axis=2)
+                last_rows = active & (t == steps - 1)
+                u = ending(last_rows, beta)
+                self._record(active, FORK_STEP, level, first_leaf, parent, bits, last_rows,
+                             beta, u)
+        return beta
 
     # TREE WALK
 
-    def _node(self, level, first_leaf):
-        if level == 0:
-            self._leaf(first_leaf)
+    def _node(self, level, first_leaf, todo):
+        todo = todo & ~self.stopped
+        size = 1 << level
+        if not todo.any():
+            self.sums[level] = np.zeros((self.batch, SLOTS, size), dtype=np.uint8)
             return
-        half = 1 << (level - 1)
+        if level == 0:
+            self._leaf(first_leaf, todo)
+            return
+        here = np.zeros(self.batch, dtype=bool)
+        if level in self.classes:
+            classes = self.classes[level][:, first_leaf >> level]
+            here = todo & (classes != fastnode.SPLIT)
+            if here.any():
+                beta = self._fast(level, first_leaf, here, classes)
+        rest = todo & ~here
+        if not rest.any():
+            self.sums[level] = beta
+            return
+
+        half = size // 2
         alpha = self.llr[level]
         self.llr[level - 1] = self.f_node(alpha[..., :half], alpha[..., half:])
-        self._node(level - 1, first_leaf)
+        self._node(level - 1, first_leaf, rest)
         self.left_sums[level - 1] = self.sums[level - 1]
 
         alpha = self.llr[level]
         self.llr[level - 1] = self.g_node(
             alpha[..., :half], alpha[..., half:], self.left_sums[level - 1]
         )
-        self._node(level - 1, first_leaf + half)
+        self._node(level - 1, first_leaf + half, rest)
         right = self.sums[level - 1]
-        self.sums[level] = np.concatenate([self.left_sums[level - 1] ^ right, right], axis=2)
+        sums = np.concatenate([self.left_sums[level - 1] ^ right, right], axis=2)
+        if here.any():
+            sums = np.where(here[:, None, None], beta, sums)
+        self.sums[level] = sums
 
     def run(self):
         self._reset()
-        self._node(self.n_log2, 0)
+        self._node(self.n_log2, 0, np.ones(self.batch, dtype=bool))
 
         # Final check
         passing = self.flag & (self.mask != 0) & self.live
@@ -316,19 +499,22 @@ class ListDecoder:
             esc_valid=self.esc_valid.copy(),
             esc_metric=np.where(self.esc_valid, self.esc_metric, 0),
             stop_leaf=self.stop_leaf.copy(),
+            steps=self.steps.copy(),
+            stop_step=np.where(self.esc_valid, self.stop_step, self.steps - 1),
         )
         if self.trace:
             result.trace = self.trace_data
         return result
 
 
-def decode(channel, codes, lsize, rnti, rnti_mask, trace=False, early_termination=None):
+def decode(channel, codes, lsize, rnti, rnti_mask, trace=False, early_termination=None,
+           fast_nodes=None, node_end_crc=None):
     """Decode a batch with one mother code size, one Code per codeword."""
     frozen = np.stack([code.frozen for code in codes])
     a_values = np.array([code.a for code in codes])
     coded = leaf_codes(codes)
     decoder = ListDecoder(channel, frozen, coded, a_values, lsize, rnti, rnti_mask, trace,
-                          early_termination)
+                          early_termination, fast_nodes, node_end_crc)
     return decoder.run()
 
 

@@ -15,18 +15,19 @@ def g_float(left, right, beta):
 
 
 class FloatListDecoder(decoder.ListDecoder):
-    """Floating-point CA-SCL with exact f and log-likelihood path metrics."""
+    """Floating-point CA-SCL with exact f and log-likelihood path metrics, leaf by leaf."""
 
     f_node = staticmethod(boxplus)
     g_node = staticmethod(g_float)
     channel_type = np.float64
+    fast_nodes = False
 
     def _reset(self):
         super()._reset()
         self.pm = np.zeros((self.batch, decoder.SLOTS))
         self.payload = np.zeros((self.batch, decoder.SLOTS, tables.K_MAX), dtype=np.uint8)
 
-    def _decide(self, leaf):
+    def _leaf(self, leaf, rows):
         lam = self.llr[0][:, :, 0]
         live = self.live
         frozen = self.frozen[:, leaf]
@@ -35,7 +36,7 @@ class FloatListDecoder(decoder.ListDecoder):
         pm_frozen = np.where(live, self.pm + np.logaddexp(0.0, -lam), 0.0)
         if frozen.all():
             self.pm = pm_frozen
-            self._finish_leaf(leaf, np.broadcast_to(decoder.SLOT_INDEX, live.shape), hard * 0)
+            self.sums[0] = np.zeros_like(hard)[:, :, None]
             return
 
         # Fork
@@ -56,14 +57,14 @@ class FloatListDecoder(decoder.ListDecoder):
         self.pm = np.where(frozen_column, pm_frozen, pm_info)
         parent = np.where(frozen_column, decoder.SLOT_INDEX, parent)
         bits = np.where(frozen_column, 0, bits).astype(np.uint8)
-        self._permute(parent, leaf)
+        self._permute(parent, 0, leaf)
         rows = np.flatnonzero(~frozen)
         self.payload[rows, :, self.coded_index[rows, leaf]] = bits[rows]
-        self._finish_leaf(leaf, parent, bits)
+        self.sums[0] = bits[:, :, None]
 
     def run(self):
         self._reset()
-        self._node(self.n_log2, 0)
+        self._node(self.n_log2, 0, np.ones(self.batch, dtype=bool))
 
         # CRC-aided choice among the final list
         passing = np.zeros((self.batch, decoder.SLOTS), dtype=bool)

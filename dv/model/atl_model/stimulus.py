@@ -88,3 +88,65 @@ def pick_code(rng, n_log2=None, a=None, al=None):
         except ValueError:
             continue
     raise ValueError(f"no code with n_log2={n_log2} a={a}")
+
+
+# CODES WITH PLANTED NODES
+
+SMALL_A = (4, 8)  # N = 32 holds at most 32 information bits, so A stays below A_MIN there
+
+
+def payload_range(size):
+    if size < 64:
+        return SMALL_A
+    return tables.A_MIN, min(tables.A_MAX, size - tables.CRC_WIDTH)
+
+
+def planted_frozen(rng, size, k):
+    """A frozen map with K information leaves, built from nodes of random class and size."""
+    share = k / size
+    frozen = np.ones(size, dtype=np.uint8)
+    weights = np.array([1.0 - share, share, 0.25, 0.25])
+
+    def fill(first, span):
+        if 2 <= span <= 16 and rng.random() < 0.5:
+            choices = 4 if span >= 4 else 3
+            pattern = int(rng.choice(choices, p=weights[:choices] / weights[:choices].sum()))
+            block = [np.ones(span), np.zeros(span), np.r_[np.ones(span - 1), 0],
+                     np.r_[1, np.zeros(span - 1)]][pattern]
+            frozen[first : first + span] = block
+            return
+        if span == 1:
+            frozen[first] = rng.random() >= share
+            return
+        fill(first, span // 2)
+        fill(first + span // 2, span // 2)
+
+    fill(0, size)
+
+    # Exactly K information leaves
+    info = np.flatnonzero(frozen == 0)
+    if info.size > k:
+        frozen[rng.choice(info, info.size - k, replace=False)] = 1
+    elif info.size < k:
+        spare = np.flatnonzero(frozen == 1)
+        frozen[rng.choice(spare, k - info.size, replace=False)] = 0
+    return frozen
+
+
+def planted_code(rng, n_log2, a=None):
+    """A code of 2^n_log2 leaves outside the 3GPP construction, with nodes of every class."""
+    size = 1 << n_log2
+    low, high = payload_range(size)
+    if a == "min":
+        a = low
+    elif a == "max":
+        a = high
+    elif a is None:
+        a = int(rng.integers(low, high + 1))
+    k = a + tables.CRC_WIDTH
+    frozen = planted_frozen(rng, size, k)
+    info = np.flatnonzero(frozen == 0)
+    pi = tables.crc_interleaver(k)
+    for array in (frozen, info):
+        array.setflags(write=False)
+    return polar.Code(a, k, size, n_log2, polar.REPEAT, frozen, info, pi)

@@ -2,7 +2,7 @@ import numpy as np
 import pytest
 from scalar_reference import decode_scalar
 
-from atl_model import channel, decoder, polar, receiver, vectors
+from atl_model import channel, decoder, fastnode, polar, receiver, vectors
 
 
 def noiseless_channel(code, payload, rnti, c_init):
@@ -47,37 +47,127 @@ def test_rnti_outside_mask_is_not_found():
     assert missed.esc_valid[0]
 
 
-def compare_with_scalar(count, seed, sizes):
+SCALAR_MODES = ["random", "random", "saturated", "zero", "kmin", "kmax", "chan127", "chanzero"]
+SIZES = {1: "rate0", 2: "rate1", 3: "rep", 4: "spc"}
+
+
+def batched_steps(result, column):
+    """Trace of one codeword in the scalar reference's form."""
+    trace = result.trace
+    steps = []
+    for step in range(int(result.steps[column])):
+        live = [slot for slot in range(8) if trace["live"][step, column, slot]]
+        steps.append(dict(
+            kind="fork" if trace["kind"][step, column] else "metric",
+            leaf=int(trace["leaf"][step, column]),
+            size=1 << int(trace["level"][step, column]),
+            live=live,
+            parent={slot: int(trace["parent"][step, column, slot]) for slot in live},
+            bits={slot: int(trace["bits"][step, column, slot]) for slot in live},
+            pm={slot: int(trace["pm"][step, column, slot]) for slot in live},
+            offset=int(trace["offset"][step, column]),
+            passing=bool(trace["passing"][step, column]),
+        ))
+    return steps
+
+
+def scalar_cases(count, seed, sizes, planted_share=0.5):
     rng = np.random.default_rng(seed)
+    cases = []
     for _ in range(count):
-        mode = str(rng.choice(["random", "random", "saturated", "zero", "kmin", "kmax"]))
-        code, chan, rntis, mask = vectors.core_case(rng, int(rng.choice(sizes)), mode)
-        lsize = int(rng.choice([2, 4, 8]))
-        batched = decoder.decode(chan[None], [code], [lsize], [rntis], [mask], trace=True)
-        scalar = decode_scalar([int(v) for v in chan], code, lsize, rntis, mask)
-        trace = batched.trace
-        for leaf, state in enumerate(scalar["trace"]):
-            live = [slot for slot in range(8) if trace["live"][leaf, 0, slot]]
-            assert live == state["live"], leaf
-            assert trace["offset"][leaf, 0] == state["offset"], leaf
-            for slot in live:
-                assert trace["pm"][leaf, 0, slot] == state["pm"][slot], leaf
-                assert trace["parent"][leaf, 0, slot] == state["parent"][slot], leaf
-                assert trace["bits"][leaf, 0, slot] == state["bits"][slot], leaf
-        assert bool(batched.found[0]) == scalar["found"]
-        assert int(batched.metric[0]) == scalar["metric"]
-        assert int(batched.rnti_idx[0]) == scalar["rnti_idx"]
-        assert list(batched.payload[0]) == scalar["payload"]
-        assert bool(batched.esc_valid[0]) == (scalar["esc"] is not None)
+        mode = str(rng.choice(SCALAR_MODES))
+        n_log2 = int(rng.choice(sizes))
+        planted = bool(rng.random() < planted_share)
+        code, chan, rntis, mask = vectors.core_case(rng, n_log2, mode, planted=planted)
+        cases.append((code, chan, rntis, mask, int(rng.choice([2, 4, 8])),
+                      bool(rng.integers(0, 2))))
+    return cases
+
+
+def compare_with_scalar(cases, fast=True):
+    """Every step of the batched decoder against the scalar one; returns the nodes taken."""
+    batch = decoder.decode(
+        np.stack([case[1] for case in cases]),
+        [case[0] for case in cases], [case[4] for case in cases], [case[2] for case in cases],
+        [case[3] for case in cases], trace=True, early_termination=[case[5] for case in cases],
+        fast_nodes=fast,
+    )
+    taken = set()
+    for column, (code, chan, rntis, mask, lsize, et) in enumerate(cases):
+        scalar = decode_scalar(chan, code, lsize, rntis, mask, et=et, fast=fast)
+        steps = batched_steps(batch, column)
+        assert len(steps) == len(scalar["trace"])
+        for step, (seen, expected) in enumerate(zip(steps, scalar["trace"])):
+            assert seen == expected, (column, step)
+        assert bool(batch.found[column]) == scalar["found"]
+        assert int(batch.metric[column]) == scalar["metric"]
+        assert int(batch.rnti_idx[column]) == scalar["rnti_idx"]
+        assert list(batch.payload[column]) == scalar["payload"]
+        assert bool(batch.esc_valid[column]) == (scalar["esc"] is not None)
+        if scalar["esc"] is not None:
+            assert int(batch.esc_metric[column]) == scalar["esc"][2]
+            assert int(batch.stop_step[column]) == scalar["esc"][1]
+            assert int(batch.stop_leaf[column]) == scalar["esc"][0]
+        if et and scalar["esc"] is not None:
+            assert int(batch.steps[column]) == scalar["esc"][1] + 1
+        for step in steps:
+            taken.add((step["size"], step["kind"]))
+        trace = batch.trace
+        for step in range(int(batch.steps[column])):
+            level = int(trace["level"][step, column])
+            leaf = int(trace["leaf"][step, column])
+            if level:
+                kind = fastnode.classify(code.frozen[leaf : leaf + (1 << level)])
+                taken.add((1 << level, SIZES[int(kind)]))
+    return taken
+
+
+def decode_cases(cases, **options):
+    sizes = {case[0].size for case in cases}
+    taken = set()
+    for size in sizes:
+        group = [case for case in cases if case[0].size == size]
+        taken |= compare_with_scalar(group, **options)
+    return taken
+
+
+def expected_nodes():
+    nodes = {(size, kind) for size in (2, 4, 8, 16) for kind in ("rate0", "rate1", "rep")}
+    return nodes | {(size, "spc") for size in (4, 8, 16)}
 
 
 def test_batched_matches_scalar_small():
-    compare_with_scalar(8, 23, [6, 7])
+    cases = scalar_cases(48, 23, [5, 6, 7], planted_share=0.6)
+    taken = decode_cases(cases)
+    assert expected_nodes() <= taken, expected_nodes() - taken
+
+
+def test_batched_matches_scalar_corners():
+    # Every list size with early termination on and off, smallest and largest K,
+    # saturated and all-zero channel LLRs, on standard and planted codes
+    rng = np.random.default_rng(28)
+    cases = []
+    for n_log2 in (5, 6, 8):
+        for mode in ("kmin", "kmax", "chan127", "chanzero", "saturated", "zero"):
+            for lsize in (2, 4, 8):
+                et = bool(rng.integers(0, 2))
+                planted = n_log2 == 5 or bool(rng.integers(0, 2))
+                code, chan, rntis, mask = vectors.core_case(rng, n_log2, mode, planted=planted)
+                cases.append((code, chan, rntis, mask, lsize, et))
+                cases.append((code, chan, rntis, mask, lsize, not et))
+    decode_cases(cases)
+
+
+def test_leaf_decoder_matches_scalar():
+    cases = scalar_cases(16, 29, [6, 7], planted_share=0.3)
+    decode_cases(cases, fast=False)
 
 
 @pytest.mark.slow
 def test_batched_matches_scalar_large():
-    compare_with_scalar(30, 24, [7, 8, 9])
+    cases = scalar_cases(120, 24, [7, 8, 9], planted_share=0.5)
+    taken = decode_cases(cases)
+    assert expected_nodes() <= taken, expected_nodes() - taken
 
 
 def test_batch_equals_single():
@@ -116,10 +206,17 @@ def test_early_termination_keeps_results():
     for field in ("found", "rnti_idx", "metric", "esc_valid", "esc_metric", "payload"):
         assert np.array_equal(getattr(full, field), getattr(early, field)), field
 
-    # No path passes again once a check has failed every live path
+    # No path passes again once a check has failed every live path, and an early stop
+    # ends the decode right after that check
+    early = decoder.decode(*arguments, trace=True, early_termination=True)
     assert np.array_equal(full.esc_valid, ~full.found)
+    assert np.array_equal(early.steps, np.where(full.esc_valid, full.stop_step + 1, full.steps))
     for index in np.flatnonzero(full.esc_valid):
-        assert not full.trace["passing"][full.stop_leaf[index] :, index].any()
+        stop = int(full.stop_step[index])
+        assert not full.trace["passing"][stop : full.steps[index], index].any()
+        for name in ("live", "parent", "bits", "pm", "offset", "kind", "leaf"):
+            assert np.array_equal(early.trace[name][: stop + 1, index],
+                                  full.trace[name][: stop + 1, index]), name
 
 
 def test_float_peer_corrects_errors():
