@@ -4,10 +4,11 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import channel, coreset, decoder, polar, receiver, slot, stimulus
+from . import channel, coreset, decoder, fastnode, polar, receiver, slot, stimulus, tables
 
 LSIZES = (2, 4, 8)
-CORE_MODES = ("random", "saturated", "zero", "sat4095", "kmin", "kmax")
+CORE_MODES = ("random", "saturated", "zero", "sat4095", "kmin", "kmax", "chan127", "chanzero",
+              "planted", "pairs")
 
 
 def payload_hex(bits):
@@ -57,10 +58,19 @@ def high_metric_cases(rng, count, lsize, generations=30, population=64):
              int(masks[order[index % population]])) for index in range(count)]
 
 
-def core_case(rng, n_log2, mode):
-    """One codeword for the core testbench: code, channel LLRs and RNTI table."""
+def core_case(rng, n_log2, mode, planted=False, code=None):
+    """One codeword for the core testbench: code, channel LLRs and RNTI table.
+
+    Planted codes have random node structure outside the 3GPP construction, and N = 32 has
+    only planted codes. The chan127 and chanzero modes set the channel LLRs directly.
+    """
     size_choice = {"kmin": "min", "kmax": "max"}.get(mode)
-    code = stimulus.pick_code(rng, n_log2, a=size_choice)
+    if code is not None:
+        pass
+    elif planted or n_log2 == 5:
+        code = stimulus.planted_code(rng, n_log2, a=size_choice)
+    else:
+        code = stimulus.pick_code(rng, n_log2, a=size_choice)
     rntis = stimulus.random_rntis(rng)
     mask = int(rng.integers(1, 256))
     choice = rng.random()
@@ -73,6 +83,13 @@ def core_case(rng, n_log2, mode):
     payload = stimulus.random_payload(rng, code.a)
     c_init = int(rng.integers(0, 1 << 31))
 
+    if mode in ("chan127", "chanzero"):
+        if mode == "chanzero":
+            return code, np.zeros(code.size, dtype=np.int64), rntis, mask
+        x = polar.polar_encode(code, polar.crc_attach(payload, rnti))
+        flips = rng.random(code.size) < float(rng.choice([0.0, 0.02, 0.05, 0.1]))
+        chan = np.where((x ^ flips) != 0, -tables.LLR_MAX, tables.LLR_MAX).astype(np.int64)
+        return code, chan, rntis, mask
     if mode in ("random", "kmin", "kmax"):
         if rng.random() < 0.1:
             tx = stimulus.make_llrs(code, payload, rnti, c_init, rng, kind="noise")
@@ -84,33 +101,34 @@ def core_case(rng, n_log2, mode):
         tx = stimulus.make_llrs(code, payload, rnti, c_init, rng, kind="saturated", flip_rate=flips)
     elif mode == "zero":
         tx = stimulus.make_llrs(code, payload, rnti, c_init, rng, kind="zero")
+    else:
+        raise ValueError(mode)
     stored = receiver.saturate_store(tx.llrs)
     chan = receiver.rate_recover(code, receiver.descramble(stored, c_init))
     return code, chan, rntis, mask
 
 
 def write_core_case(out, case_id, code, chan, lsize, et, rntis, mask, result, trace, column):
-    size = code.size
     out.write(f"case {case_id}\n")
     rnti_text = " ".join(f"{value:04x}" for value in rntis)
     out.write(f"job {code.n_log2} {code.a} {code.k} {lsize} {et} {mask:02x} {rnti_text}\n")
     out.write("chan " + " ".join(str(int(value)) for value in chan) + "\n")
     out.write("frozen " + "".join(str(int(value)) for value in code.frozen) + "\n")
+    words = fastnode.node_words(code.frozen)
+    out.write("nodes " + " ".join(f"{int(word):012x}" for word in words) + "\n")
     out.write("pi " + " ".join(str(int(value)) for value in code.pi) + "\n")
-    last = size - 1
-    if et and result.esc_valid[column]:
-        last = int(result.stop_leaf[column])
-    for leaf in range(last + 1):
-        live = trace["live"][leaf, column]
+    for step in range(int(result.steps[column])):
+        live = trace["live"][step, column]
         live_bits = sum(1 << slot for slot in range(8) if live[slot])
-        decided = trace["bits"][leaf, column]
+        decided = trace["bits"][step, column]
         bit_field = sum(int(decided[slot]) << slot for slot in range(8))
-        parents = " ".join(str(int(value)) for value in trace["parent"][leaf, column])
-        metrics = " ".join(str(int(value)) for value in trace["pm"][leaf, column])
-        info = 1 - int(code.frozen[leaf])
-        offset = int(trace["offset"][leaf, column])
+        parents = " ".join(str(int(value)) for value in trace["parent"][step, column])
+        metrics = " ".join(str(int(value)) for value in trace["pm"][step, column])
+        offset = int(trace["offset"][step, column])
         out.write(
-            f"leaf {leaf} {info} {live_bits:02x} {parents} {bit_field:02x} {metrics} {offset}\n"
+            f"step {step} {int(trace['kind'][step, column])} {int(trace['leaf'][step, column])} "
+            f"{int(trace['level'][step, column])} {live_bits:02x} {parents} {bit_field:02x} "
+            f"{metrics} {offset}\n"
         )
     out.write(
         f"result {int(result.found[column])} {int(result.rnti_idx[column])} "
@@ -120,26 +138,21 @@ def write_core_case(out, case_id, code, chan, lsize, et, rntis, mask, result, tr
     out.write("end\n")
 
 
-def generate_core(args):
-    rng = np.random.default_rng(args.seed)
-    cases = []
-    if args.mode == "sat4095":
-        lsize = args.lsize if args.lsize is not None else 8
-        et = args.et if args.et is not None else 0
-        while len(cases) < args.count:
-            part = high_metric_cases(rng, min(args.count - len(cases), 128), lsize)
-            for code, chan, rntis, mask in part:
-                cases.append([code, chan, rntis, mask, lsize, et])
-    while len(cases) < args.count:
-        n_log2 = args.n_log2
-        if n_log2 is None:
-            n_log2 = int(rng.choice([6, 7, 8, 9], p=[0.1, 0.25, 0.25, 0.4]))
-        lsize = args.lsize if args.lsize is not None else int(rng.choice(LSIZES))
-        et = args.et if args.et is not None else int(rng.integers(0, 2))
-        code, chan, rntis, mask = core_case(rng, n_log2, args.mode)
-        case = [code, chan, rntis, mask, lsize, et]
-        cases.append(case)
+def pdcch_pairs(spread):
+    """Every (A, AL) of the PDCCH, or a spread of them that keeps both ends of each AL."""
+    pairs = [(a, al) for al in (1, 2, 4, 8, 16) for a in range(12, 141) if a + 24 <= 108 * al]
+    if not spread:
+        return pairs
+    chosen = []
+    for al in (1, 2, 4, 8, 16):
+        sizes = [a for a, level in pairs if level == al]
+        for a in np.unique(np.linspace(sizes[0], sizes[-1], 5).round().astype(int)):
+            chosen.append((int(a), al))
+    return chosen
 
+
+def decode_cases(cases):
+    """Model results of [code, chan, rntis, mask, lsize, et] cases, by case index."""
     decoded = [None] * len(cases)
     for size in sorted({case[0].size for case in cases}):
         members = [index for index, case in enumerate(cases) if case[0].size == size]
@@ -153,10 +166,49 @@ def generate_core(args):
                 np.array([case[2] for case in batch]),
                 np.array([case[3] for case in batch]),
                 trace=True,
+                early_termination=np.array([bool(case[5]) for case in batch]),
             )
             for column, index in enumerate(part):
                 decoded[index] = (result, column)
+    return decoded
 
+
+def generate_core(args):
+    rng = np.random.default_rng(args.seed)
+    cases = []
+
+    def settings():
+        lsize = args.lsize if args.lsize is not None else int(rng.choice(LSIZES))
+        et = args.et if args.et is not None else int(rng.integers(0, 2))
+        return lsize, et
+
+    if args.mode == "sat4095":
+        lsize = args.lsize if args.lsize is not None else 8
+        et = args.et if args.et is not None else 0
+        while len(cases) < args.count:
+            part = high_metric_cases(rng, min(args.count - len(cases), 128), lsize)
+            for code, chan, rntis, mask in part:
+                cases.append([code, chan, rntis, mask, lsize, et])
+    if args.mode == "pairs":
+        for a, al in pdcch_pairs(args.spread):
+            code = polar.construct(a, 108 * al)
+            lsize, et = settings()
+            mode = str(rng.choice(["random", "random", "saturated"]))
+            code, chan, rntis, mask = core_case(rng, code.n_log2, mode, code=code)
+            cases.append([code, chan, rntis, mask, lsize, et])
+    while args.mode != "pairs" and len(cases) < args.count:
+        n_log2 = args.n_log2
+        if n_log2 is None:
+            n_log2 = int(rng.choice([5, 6, 7, 8, 9], p=[0.05, 0.1, 0.2, 0.25, 0.4]))
+        lsize, et = settings()
+        if args.mode == "planted":
+            mode = str(rng.choice(["random", "random", "kmin", "kmax", "chan127"]))
+            code, chan, rntis, mask = core_case(rng, n_log2, mode, planted=True)
+        else:
+            code, chan, rntis, mask = core_case(rng, n_log2, args.mode)
+        cases.append([code, chan, rntis, mask, lsize, et])
+
+    decoded = decode_cases(cases)
     with open(args.out, "w") as out:
         out.write(f"# Generated by python3 -m atl_model.vectors {args.command_line}\n")
         for index, (code, chan, rntis, mask, lsize, et) in enumerate(cases):
@@ -528,10 +580,11 @@ def main(argv=None):
     core.add_argument("--out", required=True)
     core.add_argument("--count", type=int, default=100)
     core.add_argument("--seed", type=int, default=1)
-    core.add_argument("--n-log2", type=int, choices=[6, 7, 8, 9])
+    core.add_argument("--n-log2", type=int, choices=[5, 6, 7, 8, 9])
     core.add_argument("--lsize", type=int, choices=LSIZES)
     core.add_argument("--et", type=int, choices=[0, 1])
     core.add_argument("--mode", choices=CORE_MODES, default="random")
+    core.add_argument("--spread", action="store_true", help="a spread of the (A, AL) pairs")
     core.set_defaults(handler=generate_core)
 
     top = commands.add_parser("top", help="top-level slot cases")

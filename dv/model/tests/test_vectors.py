@@ -17,14 +17,14 @@ def read_blocks(path, opener):
     return blocks
 
 
-@pytest.mark.parametrize("mode", ["random", "zero", "kmax"])
+@pytest.mark.parametrize("mode", ["random", "zero", "kmax", "planted", "chan127"])
 def test_core_file_format(tmp_path, mode):
     path = tmp_path / "core.txt"
     vectors.main(["core", "--out", str(path), "--count", "12", "--seed", "3", "--mode", mode])
     blocks = read_blocks(path, "case")
     assert len(blocks) == 12
     for block in blocks:
-        lines = {tokens[0]: tokens for tokens in block if tokens[0] != "leaf"}
+        lines = {tokens[0]: tokens for tokens in block if tokens[0] != "step"}
         job = lines["job"]
         n_log2, a, k, lsize, et = (int(value) for value in job[1:6])
         size = 1 << n_log2
@@ -33,23 +33,33 @@ def test_core_file_format(tmp_path, mode):
         assert all(-127 <= int(value) <= 127 for value in lines["chan"][1:])
         frozen = lines["frozen"][1]
         assert len(frozen) == size and frozen.count("0") == k
+        assert len(lines["nodes"]) == size // 16 + 1
+        assert all(len(word) == 12 and int(word, 16) < 1 << 45 for word in lines["nodes"][1:])
         assert sorted(int(value) for value in lines["pi"][1:]) == list(range(k))
-        leaves = [tokens for tokens in block if tokens[0] == "leaf"]
-        assert [int(tokens[1]) for tokens in leaves] == list(range(len(leaves)))
-        assert all(len(tokens) == 22 for tokens in leaves)
+        steps = [tokens for tokens in block if tokens[0] == "step"]
+        assert [int(tokens[1]) for tokens in steps] == list(range(len(steps)))
+        assert all(len(tokens) == 24 for tokens in steps)
         result = lines["result"]
         assert len(result[3]) == 35
         found, esc_valid = int(result[1]), int(result[5])
         assert found != esc_valid
-        if not (et and esc_valid):
-            assert len(leaves) == size
-        for tokens in leaves:
-            live = int(tokens[3], 16)
+
+        # Nodes follow each other over the leaves, and only an early stop ends short
+        covered = 0
+        for tokens in steps:
+            kind, leaf, level = int(tokens[2]), int(tokens[3]), int(tokens[4])
+            assert level <= 4 and leaf % (1 << level) == 0
+            assert leaf in (covered, covered - (1 << level))
+            covered = leaf + (1 << level)
+            live = int(tokens[5], 16)
             assert bin(live).count("1") <= lsize
-            if tokens[2] == "0":
-                assert [int(p) for p in tokens[4:12]] == [
+            if kind == 0:
+                assert [int(p) for p in tokens[6:14]] == [
                     s if (live >> s) & 1 else 0 for s in range(8)
                 ]
+                assert tokens[14] == "00"
+        if not (et and esc_valid):
+            assert covered == size
 
 
 def test_top_file_format(tmp_path):

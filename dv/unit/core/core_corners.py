@@ -21,10 +21,11 @@ def early_info_code(code):
     return dataclasses.replace(code, frozen=frozen, info=info)
 
 
-def decode(code, chans, lsize, rntis, mask):
+def decode(code, chans, lsize, rntis, mask, et=0):
     count = len(chans)
     return decoder.decode(chans, [code] * count, np.full(count, lsize),
-                          np.array([rntis] * count), np.full(count, mask), trace=True)
+                          np.array([rntis] * count), np.full(count, mask), trace=True,
+                          early_termination=np.full(count, bool(et)))
 
 
 def climb(rng, code, lsize, rntis, mask):
@@ -66,7 +67,7 @@ def main(argv=None):
             chan = climb(rng, code, lsize, rntis, mask)
             if chan is None:
                 continue
-            result = decode(code, chan[None], lsize, rntis, mask)
+            result = decode(code, chan[None], lsize, rntis, mask, et)
             vectors.write_core_case(out, 1000 + attempt, code, chan, lsize, et, rntis, mask,
                                     result, result.trace, 0)
             written += 1
