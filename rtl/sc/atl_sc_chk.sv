@@ -210,15 +210,18 @@ module atl_sc_chk
   assert property (@(posedge clk) disable iff (!rst_n) surv_valid |-> !crc_owed);
 
   // NODE STATE
+  // A decode that stops early leaves its node until the next start clears it
   a_walk_waits_for_node :
-  assert property (@(posedge clk) disable iff (!rst_n) node_active_info |-> node_wait && !capture);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && !leaf_start && node_active_info |-> node_wait && !capture);
   a_capture_ready :
   assert property (@(posedge clk) disable iff (!rst_n) capture |-> node_in_ready);
   a_step_index_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       node_active_info |-> node_step_index <= node_step_last && node_act_class != NODE_SPLIT);
   a_origins_live :
-  assert property (@(posedge clk) disable iff (!rst_n) node_active_info |-> origins_live);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && !leaf_start && node_active_info |-> origins_live);
 
   // READ RANGES
   a_chan_range :
