@@ -62,7 +62,8 @@ Units
      - Construction cache of four entries keyed by (K, E)
      - Per entry a 512-bit frozen map and a 1,344-bit interleaver store in flops
    * - ``atl_sc``
-     - Tree-walk controller, sixteen f/g elements per path, stage memories, crossbar
+     - Tree-walk controller, sixteen f/g elements per path, stage memories, crossbar,
+       fast-node datapath
      - Per path 511 x 8 bits in flops
    * - ``atl_path``
      - Step metrics, normalization, 2L-to-L selection, slot map
@@ -116,11 +117,42 @@ beside them.
 Decoder core
 ~~~~~~~~~~~~
 
-``atl_sc`` issues one operation at a time for all live paths: f or g at a stage, or a leaf.
-An operation of at most sixteen outputs is a single-cycle read, compute and write on the
-flop stage memories. Wider stages are split into sixteen-output beats. Each path reads
+``atl_sc`` walks the tree with one operation at a time for all live paths, f or g at a
+stage. An operation of at most sixteen outputs is a single-cycle read, compute and write on
+the flop stage memories. Wider stages are split into sixteen-output beats. Each path reads
 through its row of stage pointers and the path crossbar and writes only its own arrays. A
 clone copies its parent's pointer row and no data.
+
+Before it computes a child of at most sixteen leaves, the walk looks up the child's class in
+the node word of the current group. A leaf or a classified node stops the descent. The
+operation that computes its input also hands the f or g outputs of every path to
+``atl_sc_node``, so the node input is never read back. The node datapath is a pipeline of
+three registered stages:
+
+- Input. The outputs of the operation, sixteen LLRs per path.
+- Magnitudes. ``|alpha|``, the signs ``h`` and group sums of four magnitudes for ``z`` and ``o``.
+- Order. The rank matrix of 120 pairwise compares per path (ties to the lower position), the
+  rank of each position, ``m(0)`` from the rows without a smaller entry, ``z``, ``o`` and the
+  parity. This stage loads the first step of the node.
+
+A leaf is a node of size one, rate-0 when frozen and rate-1 otherwise, and takes the same
+pipeline. Every later step is formed in the cycle of the previous map from the per-origin
+lookups of ``m(t)`` and ``m(t + 1)``, which are registered from the ranks every cycle, and goes
+out in the next cycle. Each slot keeps ``beta``, its origin (the slot whose node input it
+descends from) and for SPC whether ``beta(m(0))`` still equals ``h(m(0))``. A fork map copies
+this state from the parent and applies the child's bit. No node data moves between paths.
+
+A rate-0 node or frozen leaf commits zero partial sums in the cycle of its operation, or in
+the next cycle without a map, and the walk goes on while its metric step waits. An
+information node holds the walk until its last map. The cycle after that map commits its
+``beta`` to ``atl_psum``, registers ``u = beta x G`` and moves the walk to the g operation at
+the parent. The CRC commit follows from the next cycle on, while ``crc.ready`` is high. No step
+leaves while a CRC commit is owed, so the CRC unit takes every node's bits before the next
+map. With early termination,
+steps also wait for the CRC unit to be idle.
+
+``dec.abort`` is registered at the port and taken at the next operation boundary, with
+``done`` and ``result.aborted`` as before.
 
 ``atl_path`` answers a metric step in two cycles and a fork in 3, 4 and 5 cycles at L = 2, 4
 and 8. Both take the per-slot costs and hard bits of the step, so the controller forms every
