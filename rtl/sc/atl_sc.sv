@@ -162,6 +162,7 @@ module atl_sc
   op_e cmp_type;
   chunk_t cmp_chunk;
   logic op_done;
+  stage_t child_of_op;  // stage of the child that the operation under way computes
   logic capture;
   node_e capture_class;
   logic zero_commit;
@@ -212,12 +213,14 @@ module atl_sc
 
   // Node hand-off. A rate-0 node or frozen leaf commits zero partial sums at once, outside map
   // cycles; an information node commits after its last map.
+  assign child_of_op = (pipe_valid ? pipe_stage : op_stage) - stage_t'(1);
   assign capture = op_done && (start_direct ? child_node : pipe_node);
   assign capture_class = start_direct ? child_class : pipe_class;
   assign zero_commit = ((capture && capture_class == NODE_RATE0) || zero_pending) && !surv.valid;
   assign node_commit = node_done;
   assign commit = zero_commit || node_commit;
-  assign commit_size = capture ? cmp_stage - stage_t'(1) : node_stage;
+  // Taken from registers only, because the commit stage sets up the partial-sum write masks
+  assign commit_size = node_wait || zero_pending ? node_stage : child_of_op;
   assign node_last = walk_leaf | leaf_t'((1 << commit_size) - 1);
   assign node_is_last = node_last == last_leaf;
   assign advance = commit && !node_is_last;
@@ -298,7 +301,7 @@ module atl_sc
       end
 
       if (capture) begin
-        node_stage <= cmp_stage - stage_t'(1);
+        node_stage <= child_of_op;
         if (capture_class != NODE_RATE0) node_wait <= 1'b1;
         else if (surv.valid) zero_pending <= 1'b1;
       end
@@ -517,7 +520,7 @@ module atl_sc
       .in_valid   (capture),
       .in_ready   (node_in_ready),
       .in_class   (capture_class),
-      .in_stage   (cmp_stage - stage_t'(1)),
+      .in_stage   (child_of_op),
       .in_alpha   (pe_out),
       .step_valid (step_valid),
       .step_fire  (step_fire),
