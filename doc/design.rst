@@ -131,6 +131,13 @@ groups of four keys from their six pairwise compares. Normalization takes the sm
 parent metric, which equals the smallest survivor metric because that survivor is some
 parent's child 0.
 
+``atl_psum`` copies a slot's pointer row from its parent on every information map, so a clone
+shares every stored left sum of its parent. A node commit arrives after the node's last map.
+Each live slot combines the node's partial sums with the left sums that its row points at,
+from the node's stage up to the stage that the commit completes, writes the result into its
+own array of that stage and points its row entry there. All live slots write at once, so a
+shared array is never overwritten while another path still reads it.
+
 ``atl_crc`` copies each slot's state from its parent on every survivor map and checks a CRC
 bit on all live paths in one cycle. It prefetches the next interleaver entry between maps,
 which are at least three cycles apart.

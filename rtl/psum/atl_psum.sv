@@ -27,67 +27,66 @@ module atl_psum
   logic [StoreBits-1:0] store[L_MAX];  // data only, never reset
   logic [L_MAX-1:0] gclk;
 
-  // COMMIT SOURCES
+  // MAP AND COMMIT SOURCES
+  logic map_take;
+  logic write_take;
   slot_t [L_MAX-1:0] parent;
-  row_t src_row[L_MAX];
-  logic [L_MAX-1:0] commit_bit;
   logic [L_MAX-1:0] commit_live;
+
+  assign map_take   = surv.valid && surv.info;
+  assign write_take = ps.commit && ps.commit_write;
 
   always_comb begin
     for (int unsigned q = 0; q < L_MAX; q++) parent[q] = surv.parent[q][SlotWidth-1:0];
-  end
-
-  always_comb begin
-    for (int unsigned q = 0; q < L_MAX; q++) begin
-      if (ps.commit_info) begin
-        src_row[q] = ptr_row[parent[q]];
-        commit_bit[q] = surv.bits[q];
-        commit_live[q] = surv.live[q];
-      end else begin
-        src_row[q] = ptr_row[q];
-        commit_bit[q] = 1'b0;
-        commit_live[q] = ps.live[q];
-      end
-    end
+    commit_live = ps.live[L_MAX-1:0];
   end
 
   // POINTER ROWS
+  // A commit never shares a cycle with a map, so the two updates need no priority.
   always_ff @(posedge clk) begin
     if (!rst_n || ps.start) begin
       for (int unsigned q = 0; q < L_MAX; q++) begin
         for (int unsigned k = 0; k < Stages; k++) ptr_row[q][k] <= slot_t'(q);
       end
-    end else if (ps.commit) begin
+    end else if (map_take) begin
       for (int unsigned q = 0; q < L_MAX; q++) begin
-        if (commit_live[q]) begin
-          ptr_row[q] <= src_row[q];
-          if (ps.commit_write) ptr_row[q][ps.commit_stage] <= slot_t'(q);
-        end
+        if (surv.live[q]) ptr_row[q] <= ptr_row[parent[q]];
+      end
+    end else if (write_take) begin
+      for (int unsigned q = 0; q < L_MAX; q++) begin
+        if (commit_live[q]) ptr_row[q][ps.commit_stage] <= slot_t'(q);
       end
     end
   end
 
   // PER-PATH COMBINE AND STORE
+  // The chain starts from the node's own partial sums at its stage and folds in the stored
+  // left sums of every stage up to the one that the commit completes.
   for (genvar q = 0; q < L_MAX; q++) begin : g_path
     logic [StoreBits-1:0] chain;  // partial sums of the node completed at each stage
     logic [StoreBits-1:0] write_mask;
     logic [StoreBits-1:0] store_q;
     logic write;
 
-    assign chain[0] = commit_bit[q];
+    assign chain[0] = ps.commit_beta[q][0];
     for (genvar k = 0; k + 1 < Stages; k++) begin : g_chain
       localparam int unsigned Width = 1 << k;
       logic [  Width-1:0] left;
       logic [  Width-1:0] right;
       logic [2*Width-1:0] node;
 
-      assign left = store[src_row[q][k]][stage_offset(k)+:Width];
+      assign left = store[ptr_row[q][k]][stage_offset(k)+:Width];
       if (k == 0) begin : g_leaf
-        assign right = commit_bit[q];
+        assign right = ps.commit_beta[q][0];
       end else begin : g_inner
         assign right = g_chain[k-1].node;
       end
-      assign node = {right, left ^ right};
+      if (k < NodeMaxLog2) begin : g_node
+        assign node = ps.commit_size == NLog2Width'(k + 1) ?
+            ps.commit_beta[q][2*Width-1:0] : {right, left ^ right};
+      end else begin : g_above
+        assign node = {right, left ^ right};
+      end
       assign chain[stage_offset(k+1)+:2*Width] = node;
     end
 
@@ -103,7 +102,7 @@ module atl_psum
         .gclk   (gclk[q])
     );
 
-    assign write = ps.commit && ps.commit_write && commit_live[q];
+    assign write = write_take && commit_live[q];
 
     always_ff @(posedge gclk[q]) begin
       if (write) store_q <= (store_q & ~write_mask) | (chain & write_mask);

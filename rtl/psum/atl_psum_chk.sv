@@ -10,38 +10,45 @@ module atl_psum_chk
     input logic clk,
     input logic rst_n,
     input logic start,
+    input logic surv_valid,
+    input logic surv_info,
+    input logic [L_MAX-1:0] surv_live,
+    input logic [L_MAX-1:0][SlotWidth-1:0] parent,
     input logic commit,
-    input logic commit_info,
     input logic commit_write,
+    input logic [NLog2Width-1:0] commit_size,
     input logic [NLog2Width-1:0] commit_stage,
     input logic rd_en,
     input logic [NLog2Width-1:0] rd_stage,
     input logic [L_MAX-1:0] live,
     input logic [L_MAX-1:0] path_en,
-    input logic [L_MAX-1:0][SlotWidth-1:0] parent,
-    input logic [L_MAX-1:0] commit_live,
-    input logic [Stages-1:0][SlotWidth-1:0] ptr_row[L_MAX],
-    input logic [Stages-1:0][SlotWidth-1:0] src_row[L_MAX]
+    input logic [Stages-1:0][SlotWidth-1:0] ptr_row[L_MAX]
 );
 
   typedef logic [7:0] generation_t;
 
   // ARRAY GENERATIONS
-  // A pointer must name the generation of the array it was set to, or the slot would read
-  // partial sums that a later leaf of another path wrote.
+  // A pointer must name the generation of the array it was set to. A write that another live
+  // path still needs leaves that path's pointer on an old generation, which the freshness
+  // checks of the next commit or read catch.
   generation_t array_gen[L_MAX][Stages];
   logic array_written[L_MAX][Stages];
   generation_t pointer_gen[L_MAX][Stages];
-  generation_t source_gen[L_MAX][Stages];
+  logic [L_MAX-1:0] map_live;  // live set of the latest map
+  logic written_q;
+  logic [NLog2Width-1:0] written_stage_q;
+  logic [L_MAX-1:0] written_live_q;
 
-  always_comb begin
-    for (int unsigned q = 0; q < L_MAX; q++) begin
-      source_gen[q] = commit_info ? pointer_gen[parent[q]] : pointer_gen[q];
-    end
+  always_ff @(posedge clk) begin
+    if (!rst_n) written_q <= 1'b0;
+    else written_q <= commit && commit_write && !start;
+    written_stage_q <= commit_stage;
+    written_live_q  <= live;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
+      map_live <= L_MAX'(1);
       for (int unsigned q = 0; q < L_MAX; q++) begin
         for (int unsigned k = 0; k < Stages; k++) begin
           array_gen[q][k] <= '0;
@@ -49,15 +56,19 @@ module atl_psum_chk
           pointer_gen[q][k] <= '0;
         end
       end
-    end else if (commit) begin
+    end else if (surv_valid) begin
+      map_live <= surv_live;
+      if (surv_info) begin
+        for (int unsigned q = 0; q < L_MAX; q++) begin
+          if (surv_live[q]) pointer_gen[q] <= pointer_gen[parent[q]];
+        end
+      end
+    end else if (commit && commit_write) begin
       for (int unsigned q = 0; q < L_MAX; q++) begin
-        if (commit_live[q]) begin
-          pointer_gen[q] <= source_gen[q];
-          if (commit_write) begin
-            array_gen[q][commit_stage] <= array_gen[q][commit_stage] + generation_t'(1);
-            array_written[q][commit_stage] <= 1'b1;
-            pointer_gen[q][commit_stage] <= array_gen[q][commit_stage] + generation_t'(1);
-          end
+        if (live[q]) begin
+          array_gen[q][commit_stage] <= array_gen[q][commit_stage] + generation_t'(1);
+          array_written[q][commit_stage] <= 1'b1;
+          pointer_gen[q][commit_stage] <= array_gen[q][commit_stage] + generation_t'(1);
         end
       end
     end
@@ -66,20 +77,25 @@ module atl_psum_chk
   logic commit_fresh;
   logic read_fresh;
   logic pointers_live;
+  logic rows_own;
 
   always_comb begin
     commit_fresh = 1'b1;
     read_fresh = 1'b1;
     pointers_live = 1'b1;
+    rows_own = 1'b1;
     for (int unsigned q = 0; q < L_MAX; q++) begin
       for (int unsigned k = 0; k < Stages; k++) begin
-        if (commit_live[q] && k < commit_stage) begin
-          if (!array_written[src_row[q][k]][k] ||
-              array_gen[src_row[q][k]][k] != source_gen[q][k]) begin
+        if (live[q] && k >= commit_size && k < commit_stage) begin
+          if (!array_written[ptr_row[q][k]][k] ||
+              array_gen[ptr_row[q][k]][k] != pointer_gen[q][k]) begin
             commit_fresh = 1'b0;
           end
         end
         if (live[q] && !live[ptr_row[q][k]]) pointers_live = 1'b0;
+      end
+      if (written_live_q[q] && written_stage_q < NLog2Width'(Stages)) begin
+        if (ptr_row[q][written_stage_q] != SlotWidth'(q)) rows_own = 1'b0;
       end
       if (live[q] && rd_stage < NLog2Width'(Stages)) begin
         if (!array_written[ptr_row[q][rd_stage]][rd_stage] ||
@@ -90,18 +106,35 @@ module atl_psum_chk
     end
   end
 
+  // COMMITS
+  a_commit_not_in_map :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !surv_valid);
+  a_commit_not_with_start :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !start);
+  a_commit_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit |-> commit_size <= NLog2Width'(NodeMaxLog2) && commit_size <= commit_stage);
+  a_commit_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit && commit_write |-> commit_stage < NLog2Width'(Stages));
+  a_commit_live_set :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> live == map_live);
   a_commit_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n) commit |-> commit_fresh);
+  assert property (@(posedge clk) disable iff (!rst_n) commit && commit_write |-> commit_fresh);
+
+  // EXCLUSIVE WRITES
+  // Every live path writes its own array at the commit stage and points its row at it.
+  a_write_clocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit && commit_write |-> (live & ~path_en) == '0);
+  a_write_rows_own :
+  assert property (@(posedge clk) disable iff (!rst_n) written_q && !start |-> rows_own);
+
+  // READS AND POINTERS
   a_read_fresh :
   assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> read_fresh);
   a_pointers_live :
   assert property (@(posedge clk) disable iff (!rst_n) !start |-> pointers_live);
-  a_commit_stage :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit && commit_write |-> commit_stage < NLog2Width'(Stages));
-  a_write_clocked :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit && commit_write |-> (commit_live & ~path_en) == '0);
   a_read_stage :
   assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> rd_stage < NLog2Width'(Stages));
 
