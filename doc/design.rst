@@ -60,7 +60,8 @@ Units
      - Two 512 x 8-bit channel halves in flops
    * - ``atl_cons``
      - Construction cache of four entries keyed by (K, E)
-     - Per entry a 512-bit frozen map and a 1,344-bit interleaver store in flops
+     - Per entry a 512-bit frozen map, 1,440 bits of node classes and a 1,344-bit
+       interleaver store in flops
    * - ``atl_sc``
      - Tree-walk controller, sixteen f/g elements per path, stage memories, crossbar
      - Per path 511 x 8 bits in flops
@@ -112,6 +113,12 @@ cycles. The first pass scans the reliability sequence 32 entries per cycle from 
 reliable end and counts the usable positions, the second writes the frozen map 32 positions
 per cycle by comparing ranks with the threshold found, and the interleaver compaction runs
 beside them.
+
+The fast-node classes of both sixteen-leaf groups of a map write are derived from the written
+bits in the same cycle and stored beside them, one 45-bit word per group. Every node of 2 to 16
+leaves is marked with its class, so a node and its children can all be marked, and the walk
+takes the largest. A frozen map read returns the class word of its group in the same cycle, so
+the build time is unchanged.
 
 Decoder core
 ~~~~~~~~~~~~

@@ -32,6 +32,7 @@ rtl/sched/atl_sched_fetch.sv
 rtl/sched/atl_sched.sv
 rtl/rrec/atl_rrec_fill.sv
 rtl/rrec/atl_rrec.sv
+rtl/cons/atl_cons_node.sv
 rtl/cons/atl_cons_entry.sv
 rtl/cons/atl_cons.sv
 rtl/sc/atl_sc_pe.sv

@@ -520,6 +520,18 @@ module atl_cons
   assign frozen_waddr = s2_chunk;
   assign frozen_wdata = ~s2_bits;
 
+  // Node classes of both groups of the chunk, written with the map
+  localparam int unsigned GroupsPerChunk = ChunkLanes / NodeMax;
+
+  node_word_t [GroupsPerChunk-1:0] node_wdata;
+
+  for (genvar g = 0; g < GroupsPerChunk; g++) begin : g_node
+    atl_cons_node u_node (
+        .frozen(frozen_wdata[g*NodeMax+:NodeMax]),
+        .node  (node_wdata[g])
+    );
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || build_start || cancel_active) begin
       frozen_done <= 1'b0;
@@ -693,6 +705,7 @@ module atl_cons
   // ENTRY STORES AND READ PORT
 
   logic [PeNum-1:0] entry_frozen[CacheEntries];
+  node_word_t entry_node[CacheEntries];
   k_t entry_pi[CacheEntries];
 
   for (genvar i = 0; i < CacheEntries; i++) begin : g_entry
@@ -704,11 +717,13 @@ module atl_cons
         .frozen_we   (frozen_we && build_entry == entry_idx_t'(i)),
         .frozen_waddr(frozen_waddr),
         .frozen_wdata(frozen_wdata),
+        .node_wdata  (node_wdata),
         .pi_we       (pi_we && build_entry == entry_idx_t'(i)),
         .pi_waddr    (pi_waddr),
         .pi_wdata    (pi_wdata),
         .frozen_raddr(rd.frozen_addr),
         .frozen_rdata(entry_frozen[i]),
+        .node_rdata  (entry_node[i]),
         .pi_raddr    (rd.pi_addr),
         .pi_rdata    (entry_pi[i])
     );
@@ -717,9 +732,13 @@ module atl_cons
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rd.frozen_data <= '0;
+      rd.node_data <= '0;
       rd.pi_data <= '0;
     end else begin
-      if (rd.frozen_en) rd.frozen_data <= entry_frozen[rd.entry];
+      if (rd.frozen_en) begin
+        rd.frozen_data <= entry_frozen[rd.entry];
+        rd.node_data   <= entry_node[rd.entry];
+      end
       if (rd.pi_en) rd.pi_data <= entry_pi[rd.entry];
     end
   end

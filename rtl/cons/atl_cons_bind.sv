@@ -25,5 +25,7 @@ bind atl_cons atl_cons_chk #(
     .pi_we(pi_we),
     .rd_frozen_en(rd.frozen_en),
     .rd_pi_en(rd.pi_en),
-    .rd_entry(rd.entry)
+    .rd_entry(rd.entry),
+    .rd_frozen_data(rd.frozen_data),
+    .rd_node_data(rd.node_data)
 );

@@ -36,7 +36,9 @@ module atl_cons_chk
     // READ PORT
     input logic rd_frozen_en,
     input logic rd_pi_en,
-    input logic [CacheIdxWidth-1:0] rd_entry
+    input logic [CacheIdxWidth-1:0] rd_entry,
+    input logic [PeNum-1:0] rd_frozen_data,
+    input node_word_t rd_node_data
 );
 
   localparam int unsigned ChunkNum = NMax / ChunkLanes;
@@ -151,5 +153,51 @@ module atl_cons_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       building && (rd_frozen_en || rd_pi_en) |-> rd_entry != build_entry)
   else fail("a_no_read_while_built");
+
+  // NODE CLASSES
+  // Every node of a word read is classified again, by counting, from the map bits read with it.
+  function automatic node_e expected_class(logic [PeNum-1:0] frozen, int unsigned stage,
+                                           int unsigned index);
+    int unsigned size;
+    int unsigned frozen_count;
+    logic first;
+    logic last;
+    size = 1 << stage;
+    frozen_count = 0;
+    for (int unsigned i = 0; i < size; i++) frozen_count += int'(frozen[index*size+i]);
+    first = frozen[index*size];
+    last  = frozen[index*size+size-1];
+    if (frozen_count == size) return NODE_RATE0;
+    if (frozen_count == 0) return NODE_RATE1;
+    if (frozen_count == size - 1 && !last) return NODE_REP;
+    if (size >= 4 && frozen_count == 1 && first) return NODE_SPC;
+    return NODE_SPLIT;
+  endfunction
+
+  logic rd_frozen_en_q;
+  logic node_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) rd_frozen_en_q <= 1'b0;
+    else rd_frozen_en_q <= rd_frozen_en;
+  end
+
+  always_comb begin
+    node_ok = 1'b1;
+    for (int unsigned j = 0; j < 8; j++) begin
+      if (rd_node_data.stage1[j] != expected_class(rd_frozen_data, 1, j)) node_ok = 1'b0;
+    end
+    for (int unsigned j = 0; j < 4; j++) begin
+      if (rd_node_data.stage2[j] != expected_class(rd_frozen_data, 2, j)) node_ok = 1'b0;
+    end
+    for (int unsigned j = 0; j < 2; j++) begin
+      if (rd_node_data.stage3[j] != expected_class(rd_frozen_data, 3, j)) node_ok = 1'b0;
+    end
+    if (rd_node_data.stage4 != expected_class(rd_frozen_data, 4, 0)) node_ok = 1'b0;
+  end
+
+  a_node_classes :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_frozen_en_q |-> node_ok)
+  else fail("a_node_classes");
 
 endmodule

@@ -102,11 +102,20 @@ def model_construct():
     return polar.construct
 
 
+def model_node_words():
+    """The model's node classification, which the test needs: a missing model fails the run."""
+    root = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+    sys.path.insert(0, os.path.join(root, "dv", "model"))
+    from atl_model.fastnode import node_words
+    return node_words
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("output")
     args = parser.parse_args()
     reference = model_construct()
+    node_words = model_node_words()
     lines = []
     mismatches = 0
     for a, al_code, k, e in cases():
@@ -123,6 +132,10 @@ def main():
         assert sum(1 for bit in frozen if bit == 0) == k
         fields = [a, al_code, k, e, n_log2, mode]
         words = " ".join(f"{w:04x}" for w in frozen_words(frozen))
+        # Classes of the code's own N/16 groups, padded to 32 words that the test skips
+        classes = [int(w) for w in node_words(np.array(frozen[:1 << n_log2]))]
+        classes += [0] * (FROZEN_WORDS - len(classes))
+        words += " " + " ".join(f"{w:012x}" for w in classes)
         padded = pi + [0] * (K_MAX - k)
         lines.append(" ".join(str(f) for f in fields) + " " + words + " "
                      + " ".join(str(p) for p in padded))

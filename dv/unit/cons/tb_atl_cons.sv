@@ -69,6 +69,7 @@ module tb_atl_cons;
   int case_n_log2[CaseMax];
   int case_mode[CaseMax];
   logic [PeNum-1:0] case_frozen[CaseMax][FrozenWords];
+  node_word_t case_node[CaseMax][FrozenWords];  // from the model, the first N/16 words
   int case_pi[CaseMax][KMax];
 
   task automatic load_vectors();
@@ -93,6 +94,7 @@ module tb_atl_cons;
       );
       if (got != 6) $fatal(1, "bad vector line %0d", c);
       for (int w = 0; w < FrozenWords; w++) got = $fscanf(fd, "%h", case_frozen[c][w]);
+      for (int w = 0; w < FrozenWords; w++) got = $fscanf(fd, "%h", case_node[c][w]);
       for (int j = 0; j < KMax; j++) got = $fscanf(fd, "%d", case_pi[c][j]);
     end
     $fclose(fd);
@@ -261,10 +263,14 @@ module tb_atl_cons;
     string name;
     int errors;
     int first_bad;
+    int node_errors;
+    int node_first_bad;
     name = $sformatf("%s entry %0d", case_name(c), entry);
     errors = 0;
     first_bad = -1;
     rd.entry = CacheIdxWidth'(entry);
+    node_errors = 0;
+    node_first_bad = -1;
     for (int w = 0; w <= FrozenWords; w++) begin
       rd.frozen_en   = w < FrozenWords;
       rd.frozen_addr = 5'(w);
@@ -273,9 +279,15 @@ module tb_atl_cons;
         errors++;
         if (first_bad < 0) first_bad = w;
       end
+      if (w < (1 << case_n_log2[c]) / PeNum && rd.node_data !== case_node[c][w]) begin
+        node_errors++;
+        if (node_first_bad < 0) node_first_bad = w;
+      end
     end
     rd.frozen_en = 1'b0;
     check(errors == 0, $sformatf("%s: %0d map words wrong, first %0d", name, errors, first_bad));
+    check(node_errors == 0, $sformatf(
+          "%s: %0d node words wrong, first %0d", name, node_errors, node_first_bad));
 
     errors = 0;
     first_bad = -1;
