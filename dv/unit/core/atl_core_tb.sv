@@ -6,7 +6,7 @@ module atl_core_tb
 );
 
   localparam int unsigned DecodeLimit = 20000;  // watchdog, cycles per decode
-  localparam int unsigned MaxLeaves = 512;
+  localparam int unsigned MaxSteps = 512;
 
   // CLOCK AND RESET
   logic clk;
@@ -49,20 +49,23 @@ module atl_core_tb
   int rnti[RntiNum];
   llr_t chan_llr[NMax];
   logic [NMax-1:0] frozen_map;
+  node_word_t node_map[NMax/PeNum];
   int pi_seq[KMax];
-  int leaf_count;
+  int step_count;
 
   typedef struct {
     int index;
-    int info;
+    int is_fork;  // 0 for a metric step
+    int leaf;  // first leaf of the leaf or node
+    int level;  // log2 of its size
     int live;
     int parent[LMax];
     int bits;
     int pm[LMax];
     int offset;
-  } leaf_rec_t;
+  } step_rec_t;
 
-  leaf_rec_t leaf_rec[MaxLeaves];
+  step_rec_t step_rec[MaxSteps];
 
   int exp_found;
   int exp_rnti_idx;
@@ -72,8 +75,8 @@ module atl_core_tb
   int exp_esc_metric;
 
   // MEMORY MODELS
-  // The channel memory, frozen map and interleaver answer one cycle after the address, like
-  // the rate-recovery and construction units.
+  // The channel memory, frozen map, node classes and interleaver answer one cycle after the
+  // address, like the rate-recovery and construction units.
   llr_t chan_mem[2][NMax];
   int read_errors;
 
@@ -91,6 +94,7 @@ module atl_core_tb
       for (int i = 0; i < PeNum; i++) begin
         cons_frozen.frozen_data[i] <= frozen_map[int'(cons_frozen.frozen_addr)*PeNum+i];
       end
+      cons_frozen.node_data <= node_map[int'(cons_frozen.frozen_addr)];
     end
     if (cons_pi.pi_en) cons_pi.pi_data <= k_t'(pi_seq[int'(cons_pi.pi_addr)]);
   end
@@ -131,40 +135,41 @@ module atl_core_tb
   end
 
   // SURVIVOR MAP MONITOR
+  // Every step gives one map, a metric step the identity map.
   int map_count;
   int map_errors;
   bit compare_maps;
-  longint unsigned leaf_cycle;
+  longint unsigned step_cycle;
   int fork_count;
   int fork_sum;
   int fork_max;
   int fork_max_all[3];
 
   always @(posedge clk) begin
-    if (rst_n && dut.leaf_bus.valid) leaf_cycle = cycle;
+    if (rst_n && dut.leaf_bus.valid) step_cycle = cycle;
     if (rst_n && dut.surv_bus.valid && compare_maps) begin
       if (dut.surv_bus.info) begin
         fork_count++;
-        fork_sum += int'(cycle - leaf_cycle);
-        if (int'(cycle - leaf_cycle) > fork_max) fork_max = int'(cycle - leaf_cycle);
+        fork_sum += int'(cycle - step_cycle);
+        if (int'(cycle - step_cycle) > fork_max) fork_max = int'(cycle - step_cycle);
       end
-      if (map_count >= leaf_count) begin
+      if (map_count >= step_count) begin
         if (map_errors < 4) begin
-          $display("ERROR case %0d: map %0d beyond the %0d expected leaves", case_id, map_count,
-                   leaf_count);
+          $display("ERROR case %0d: map %0d beyond the %0d expected steps", case_id, map_count,
+                   step_count);
         end
         map_errors++;
       end else begin
-        check_map(leaf_rec[map_count]);
+        check_map(step_rec[map_count]);
       end
       map_count++;
     end
   end
 
-  task automatic check_map(leaf_rec_t rec);
+  task automatic check_map(step_rec_t rec);
     bit bad;
     bad = 0;
-    if (int'(dut.surv_bus.info) != rec.info) bad = 1;
+    if (int'(dut.surv_bus.info) != rec.is_fork) bad = 1;
     if (int'(dut.surv_bus.live) != rec.live) bad = 1;
     if (int'(dut.metric_bus.offset) != rec.offset) bad = 1;
     for (int s = 0; s < LMax; s++) begin
@@ -177,8 +182,10 @@ module atl_core_tb
     end
     if (bad) begin
       if (map_errors < 4) begin
-        $display("ERROR case %0d leaf %0d: expected info %0d live %02x bits %02x offset %0d",
-                 case_id, rec.index, rec.info, rec.live, rec.bits, rec.offset);
+        $display(
+            "ERROR case %0d step %0d (node at leaf %0d of %0d leaves): expected fork %0d live %02x bits %02x offset %0d",
+            case_id, rec.index, rec.leaf, 1 << rec.level, rec.is_fork, rec.live, rec.bits,
+            rec.offset);
         $display("  expected parent %p pm %p", rec.parent, rec.pm);
         $display("  seen     info %0d live %02x bits %02x offset %0d parent %p pm %p",
                  dut.surv_bus.info, dut.surv_bus.live, dut.surv_bus.bits, dut.metric_bus.offset,
@@ -284,8 +291,8 @@ module atl_core_tb
       $display("ERROR case %0d: %0d done pulses", case_id, done_count);
       errors++;
     end
-    if (map_count != leaf_count) begin
-      $display("ERROR case %0d: %0d maps, expected %0d", case_id, map_count, leaf_count);
+    if (map_count != step_count) begin
+      $display("ERROR case %0d: %0d maps, expected %0d", case_id, map_count, step_count);
       errors++;
     end
     errors += map_errors + read_errors;
@@ -306,8 +313,8 @@ module atl_core_tb
     end
 
     $display(
-        "case %0d n %0d a %0d L %0d et %0d: decode %0d cycles, %0d forks of max %0d mean %0.2f cycles, %s",
-        case_id, n_log2, a_bits, list_size, et, cycles, fork_count, fork_max,
+        "case %0d n %0d a %0d L %0d et %0d: decode %0d cycles, %0d steps, %0d forks of max %0d mean %0.2f cycles, %s",
+        case_id, n_log2, a_bits, list_size, et, cycles, step_count, fork_count, fork_max,
         fork_count > 0 ? real'(fork_sum) / fork_count : 0.0, errors > 0 ? "FAILED" : "ok");
     if (n_log2 == 9 && cycles > decode_max[list_size/4]) decode_max[list_size/4] = cycles;
     if (fork_max > fork_max_all[list_size/4]) fork_max_all[list_size/4] = fork_max;
@@ -408,7 +415,7 @@ module atl_core_tb
         read_line_rest(fd);
       end else if (token == "case") begin
         void'($fscanf(fd, "%d", case_id));
-        leaf_count = 0;
+        step_count = 0;
       end else if (token == "job") begin
         void'($fscanf(fd, "%d %d %d %d %d %h", n_log2, a_bits, k_bits, list_size, et, rnti_mask));
         for (int r = 0; r < RntiNum; r++) void'($fscanf(fd, "%h", rnti[r]));
@@ -422,17 +429,23 @@ module atl_core_tb
         void'($fscanf(fd, "%s", frozen_text));
         frozen_map = '1;
         for (int i = 0; i < frozen_text.len(); i++) frozen_map[i] = frozen_text[i] == "1";
+      end else if (token == "nodes") begin
+        for (int g = 0; g < (1 << n_log2) / PeNum; g++) begin
+          logic [$bits(node_word_t)-1:0] word;
+          void'($fscanf(fd, "%h", word));
+          node_map[g] = node_word_t'(word);
+        end
       end else if (token == "pi") begin
         for (int j = 0; j < k_bits; j++) void'($fscanf(fd, "%d", pi_seq[j]));
-      end else if (token == "leaf") begin
-        leaf_rec_t rec;
-        void'($fscanf(fd, "%d %d %h", rec.index, rec.info, rec.live));
+      end else if (token == "step") begin
+        step_rec_t rec;
+        void'($fscanf(fd, "%d %d %d %d %h", rec.index, rec.is_fork, rec.leaf, rec.level, rec.live));
         for (int s = 0; s < LMax; s++) void'($fscanf(fd, "%d", rec.parent[s]));
         void'($fscanf(fd, "%h", rec.bits));
         for (int s = 0; s < LMax; s++) void'($fscanf(fd, "%d", rec.pm[s]));
         void'($fscanf(fd, "%d", rec.offset));
-        if (leaf_count < MaxLeaves) leaf_rec[leaf_count] = rec;
-        leaf_count++;
+        if (step_count < MaxSteps) step_rec[step_count] = rec;
+        step_count++;
       end else if (token == "result") begin
         void'($fscanf(
             fd,

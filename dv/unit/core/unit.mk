@@ -1,7 +1,9 @@
 CORE_BUILD := $(BUILD)/core
-# Random codewords per N and L, 56 for the full run of 504
-CORE_COUNT ?= 12
+# Random codewords per N and L and planted codes, 56 for the full run, which also takes every
+# PDCCH (A, AL) pair instead of a spread
+CORE_COUNT ?= 8
 CORE_SEED ?= 1
+CORE_FULL := $(shell test $(CORE_COUNT) -ge 24 && echo 1)
 CORE_MODEL := PYTHONPATH=$(ROOT)/dv/model $(PYTHON) -m atl_model.vectors core
 
 UNIT_FILES_core := rtl/if/atl_psum_if.sv rtl/sc/atl_sc_pe.sv rtl/sc/atl_sc_mem.sv rtl/sc/atl_sc.sv \
@@ -14,8 +16,10 @@ CORE_SOURCES := $(shell cat rtl/core/atl_core.f)
 CORE_OTHER_CHK := rtl/path/atl_path_chk.sv rtl/path/atl_path_bind.sv rtl/crc/atl_crc_chk.sv \
   rtl/crc/atl_crc_bind.sv
 
-# Vector sets: random codewords for every N and L, then the corner cases
-CORE_SETS := $(foreach n,7 8 9,$(foreach l,2 4 8,random-$(n)-$(l))) saturated zero sat4095 kmin kmax
+# Vector sets: random codewords for every N and L, planted node structure, PDCCH pairs, then
+# the corner cases
+CORE_SETS := $(foreach n,5 6 7 8 9,$(foreach l,2 4 8,random-$(n)-$(l))) planted pairs \
+  saturated zero chan127 chanzero sat4095 kmin kmax
 
 TESTS += test-core
 .PHONY: test-core test-core-small
@@ -28,7 +32,9 @@ $(CORE_BUILD)/Vatl_core_tb: $(CORE_SOURCES) $(CHK_FILES_core) $(CORE_OTHER_CHK) 
 	  $(TB_FILES_core)
 
 core_set_args = $(if $(filter random-%,$(1)),--count $(CORE_COUNT) \
-  --n-log2 $(word 2,$(subst -, ,$(1))) --lsize $(word 3,$(subst -, ,$(1))),--count 8 --mode $(1))
+  --n-log2 $(word 2,$(subst -, ,$(1))) --lsize $(word 3,$(subst -, ,$(1))),$(if \
+  $(filter planted,$(1)),--count $(CORE_COUNT) --mode planted,$(if \
+  $(filter pairs,$(1)),--mode pairs $(if $(CORE_FULL),,--spread),--count 8 --mode $(1))))
 
 test-core: $(CORE_BUILD)/Vatl_core_tb
 	mkdir -p $(CORE_BUILD)/vectors
@@ -40,7 +46,7 @@ test-core: $(CORE_BUILD)/Vatl_core_tb
 	$(CORE_BUILD)/Vatl_core_tb +vectors=$(CORE_BUILD)/vectors.txt
 
 # Reduced build, L_MAX = 4 and N_MAX = 256, as laid out by the flow
-CORE_SMALL_SETS := $(foreach n,7 8,$(foreach l,2 4,random-$(n)-$(l)))
+CORE_SMALL_SETS := $(foreach n,5 6 7 8,$(foreach l,2 4,random-$(n)-$(l)))
 
 $(CORE_BUILD)/small/Vatl_core_tb: $(CORE_SOURCES) $(CHK_FILES_core) \
     $(CORE_OTHER_CHK) $(TB_FILES_core) rtl/core/atl_core.f
