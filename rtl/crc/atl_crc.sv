@@ -48,16 +48,20 @@ module atl_crc
   endfunction
 
   // INTERLEAVER FETCH
-  // The fetch credit uses the base before this cycle's commit, so a read can start one cycle
-  // late but the window never holds more than sixteen entries, counting those in flight.
-  k_t   k_q;
-  k_t   fetch_index;  // next entry to read
-  k_t   fetch_next;
+  // Entries in flight count against the sixteen window places, so a commit always finds the
+  // window full or holding the rest of K, and never meets an entry being appended.
+  k_t k_q;
+  k_t fetch_index;  // next entry to read
+  k_t fetch_next;
   logic fetch_en;
   logic read_valid;  // pi_data holds an entry of this decode
-  k_t   commit_base;  // information bits committed so far
+  count_t window_count;
+  count_t take;  // entries leaving the window with a commit
+  count_t ahead_next;  // entries held or in flight after this cycle
 
+  assign take = ctl.commit ? ctl.commit_count : '0;
   assign fetch_next = fetch_index + k_t'(fetch_en);
+  assign ahead_next = window_count + count_t'(read_valid) + count_t'(fetch_en) - take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -72,7 +76,7 @@ module atl_crc
       read_valid <= 1'b0;
     end else begin
       fetch_index <= fetch_next;
-      fetch_en <= fetch_next < k_q && fetch_next - commit_base < k_t'(NodeMax);
+      fetch_en <= fetch_next < k_q && ahead_next < count_t'(NodeMax);
       read_valid <= fetch_en;
     end
   end
@@ -84,8 +88,6 @@ module atl_crc
   logic signed [KWidth:0] column_index;  // A - 1 - Pi(j)
   select_t select_index;
   info_entry_t read_entry;
-  info_entry_t stage_entry;
-  logic stage_valid;
 
   always_comb begin
     column_index = $signed({1'b0, ctl.a}) - $signed(KWidth'(1)) - $signed({1'b0, pi.pi_data});
@@ -102,56 +104,41 @@ module atl_crc
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctl.start) stage_valid <= 1'b0;
-    else stage_valid <= read_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_valid) stage_entry <= read_entry;
-  end
-
   // WINDOW
-  // Entry w holds information bit commit_base + w. A commit shifts the taken entries out and
-  // the staged entry is appended behind those kept.
+  // Entry 0 holds the next information bit to commit. A commit shifts its entries out, and a
+  // read is appended behind the entries held.
   info_entry_t [NodeMax-1:0] window_q;
-  info_entry_t [NodeMax-1:0] window_shift;
   info_entry_t [NodeMax-1:0] window_next;
-  count_t window_count;
-  count_t take;
-  count_t kept;
   count_t count_next;
-  k_t base_next;
+  k_t fill_index;  // entries appended since the start
+  k_t fill_next;
   logic ready_q;
 
-  assign take = ctl.commit ? ctl.commit_count : '0;
-  assign kept = window_count - take;
-  assign count_next = kept + count_t'(stage_valid);
-  assign base_next = commit_base + k_t'(take);
+  assign count_next = window_count - take + count_t'(read_valid);
+  assign fill_next  = fill_index + k_t'(read_valid);
 
   always_comb begin
-    window_shift = window_q;
+    window_next = window_q;
     for (int unsigned b = 0; b < NodeCountWidth; b++) begin
-      if (take[b]) window_shift = window_shift >> ((1 << b) * $bits(info_entry_t));
+      if (take[b]) window_next = window_next >> ((1 << b) * $bits(info_entry_t));
     end
-    window_next = window_shift;
-    if (stage_valid) window_next[kept[WindowIndexWidth-1:0]] = stage_entry;
+    if (read_valid) window_next[window_count[WindowIndexWidth-1:0]] = read_entry;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || ctl.start) begin
       window_count <= '0;
-      commit_base <= '0;
+      fill_index <= '0;
       ready_q <= 1'b0;
     end else begin
       window_count <= count_next;
-      commit_base <= base_next;
-      ready_q <= count_next == count_t'(NodeMax) || k_t'(count_next) == k_q - base_next;
+      fill_index <= fill_next;
+      ready_q <= count_next == count_t'(NodeMax) || fill_next == k_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ctl.commit || stage_valid) window_q <= window_next;
+    if (ctl.commit || read_valid) window_q <= window_next;
   end
 
   assign ctl.ready = ready_q;

@@ -25,9 +25,8 @@ module atl_crc_chk
     input logic pi_en,
     input k_t pi_addr,
     input logic read_valid,
-    input logic stage_valid,
     input k_t fetch_index,
-    input k_t commit_base,
+    input k_t fill_index,
     input logic [NodeCountWidth-1:0] window_count,
     input logic [L_MAX-1:0] live_q,
     input logic [L_MAX-1:0] slot_pass,
@@ -39,6 +38,14 @@ module atl_crc_chk
 );
 
   typedef logic [NodeCountWidth-1:0] count_t;
+
+  // COMMITTED BITS
+  k_t commit_base;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) commit_base <= '0;
+    else if (commit) commit_base <= commit_base + k_t'(commit_count);
+  end
 
   // OPEN FINAL REQUEST
   logic request_open;
@@ -93,10 +100,14 @@ module atl_crc_chk
       commit |-> commit_count <= window_count && 9'(commit_base) + 9'(commit_count) <= 9'(k));
 
   // INTERLEAVER WINDOW
-  // Every entry read since the base is in pi_data, in the predecode stage or in the window.
+  // Every entry read since the base is either in pi_data or in the window.
   a_window_accounting :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_index - commit_base == k_t'(window_count) + k_t'(read_valid) + k_t'(stage_valid));
+      fetch_index - commit_base == k_t'(window_count) + k_t'(read_valid));
+
+  a_window_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_index == commit_base + k_t'(window_count));
 
   a_window_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -104,7 +115,10 @@ module atl_crc_chk
 
   a_append_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stage_valid |-> window_count < count_t'(NodeMax));
+      read_valid |-> window_count < count_t'(NodeMax));
+
+  a_commit_no_append :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !read_valid && !pi_en);
 
   a_read_within_block :
   assert property (@(posedge clk) disable iff (!rst_n) pi_en |-> pi_addr < k);
