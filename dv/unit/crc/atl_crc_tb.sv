@@ -1,4 +1,4 @@
-// CRC unit testbench driven by survivor maps from the vector script.
+// CRC unit testbench driven by survivor maps and node commits from the vector script.
 module atl_crc_tb #(
     parameter int unsigned L_MAX = 8
 );
@@ -6,6 +6,7 @@ module atl_crc_tb #(
 
   localparam int unsigned CycleLimit = 4_000_000;
   localparam int unsigned IdleTimeout = 50;
+  localparam int unsigned ReadyTimeout = 40;
   localparam int unsigned ResetJob = 150;
   localparam int unsigned AbortJob = 250;  // dropped by the next start
 
@@ -61,17 +62,47 @@ module atl_crc_tb #(
   end
 
   // IDLE MONITOR
-  // A map in flight has not been absorbed, so the unit must not look idle in its cycle.
+  // A map or commit in flight has not been absorbed, so the unit must not look idle in its cycle.
   int unsigned idle_violations;
   int unsigned maps_watched;
+  int unsigned commits_watched;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       idle_violations <= 0;
       maps_watched <= 0;
-    end else if (surv.valid) begin
-      maps_watched <= maps_watched + 1;
-      if (ctl.idle) idle_violations <= idle_violations + 1;
+      commits_watched <= 0;
+    end else begin
+      if (surv.valid) maps_watched <= maps_watched + 1;
+      if (ctl.commit) commits_watched <= commits_watched + 1;
+      if ((surv.valid || ctl.commit) && ctl.idle) idle_violations <= idle_violations + 1;
+    end
+  end
+
+  // COMMIT COVERAGE
+  int unsigned commits_single;
+  int unsigned commits_full;
+  int unsigned commits_waited;  // held back by ready
+  int unsigned commits_after_map;  // in the cycle after a map
+  int unsigned maps_after_commit;  // in the cycle after a commit
+  logic map_last_cycle;
+  logic commit_last_cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commits_single <= 0;
+      commits_full <= 0;
+      commits_after_map <= 0;
+      maps_after_commit <= 0;
+      map_last_cycle <= 1'b0;
+      commit_last_cycle <= 1'b0;
+    end else begin
+      if (ctl.commit && ctl.commit_count == 1) commits_single <= commits_single + 1;
+      if (ctl.commit && ctl.commit_count == NodeMax) commits_full <= commits_full + 1;
+      if (ctl.commit && map_last_cycle) commits_after_map <= commits_after_map + 1;
+      if (surv.valid && commit_last_cycle) maps_after_commit <= maps_after_commit + 1;
+      map_last_cycle <= surv.valid;
+      commit_last_cycle <= ctl.commit;
     end
   end
 
@@ -102,6 +133,21 @@ module atl_crc_tb #(
     end
   endtask
 
+  task automatic wait_ready(int unsigned job);
+    int unsigned cycles;
+    cycles = 0;
+    if (!ctl.ready) commits_waited++;
+    while (!ctl.ready) begin
+      @(negedge clk);
+      cycles++;
+      if (cycles > ReadyTimeout) begin
+        $display("job %0d: interleaver window never ready", job);
+        $display("%0d passed, %0d failed", passed, failed + 1);
+        $fatal(1);
+      end
+    end
+  endtask
+
   // MAIN
   initial begin
     int fd;
@@ -109,13 +155,14 @@ module atl_crc_tb #(
     string tag;
     string kind;
     int unsigned job;
-    int map_index;
+    int event_index;  // maps and commits of the job
+    int commit_index;
     int fail_seen_at;
     int unsigned a;
     int unsigned k;
     int unsigned mask;
     int unsigned rnti[RntiNum];
-    bit final_with_map;
+    bit final_with_event;
     bit in_reset_job;
     bit ok;
     int unsigned finals_before;
@@ -135,6 +182,9 @@ module atl_crc_tb #(
     ctl.rnti = '0;
     ctl.rnti_mask = '0;
     ctl.final_req = 1'b0;
+    ctl.commit = 1'b0;
+    ctl.commit_count = '0;
+    ctl.commit_bits = '0;
     surv.valid = 1'b0;
     surv.info = 1'b0;
     surv.live = '0;
@@ -148,9 +198,10 @@ module atl_crc_tb #(
     rst_n = 1'b1;
 
     job = 0;
-    map_index = 0;
+    event_index = 0;
+    commit_index = 0;
     fail_seen_at = -1;
-    final_with_map = 1'b0;
+    final_with_event = 1'b0;
     in_reset_job = 1'b0;
     while ($fscanf(
         fd, "%s", tag
@@ -175,9 +226,10 @@ module atl_crc_tb #(
         @(negedge clk);
         ctl.start <= 1'b0;
         repeat (3) @(negedge clk);
-        map_index = 0;
+        event_index = 0;
+        commit_index = 0;
         fail_seen_at = -1;
-        final_with_map = job % 5 == 0;
+        final_with_event = job % 5 == 0;
         finals_before = finals;
         ok = 1'b1;
         in_reset_job = job == ResetJob;
@@ -198,7 +250,7 @@ module atl_crc_tb #(
         void'($fscanf(fd, "%d %d %d", offset, gap, last));
 
         // A reset in the middle of one job, which is then dropped
-        if (in_reset_job && map_index == 40) begin
+        if (in_reset_job && event_index == 40) begin
           rst_n <= 1'b0;
           repeat (3) @(negedge clk);
           rst_n <= 1'b1;
@@ -208,12 +260,12 @@ module atl_crc_tb #(
             failed++;
           end else passed++;
           in_reset_job = 1'b0;
-          map_index = -1_000_000;
+          event_index = -1_000_000;
         end
-        if (job == AbortJob && map_index == 30) map_index = -1_000_000;
-        if (map_index < 0) continue;
+        if (job == AbortJob && event_index == 30) event_index = -1_000_000;
+        if (event_index < 0) continue;
 
-        if (ctl.fail_all && fail_seen_at < 0) fail_seen_at = map_index - 1;
+        if (ctl.fail_all && fail_seen_at < 0) fail_seen_at = commit_index - 1;
 
         surv.valid <= 1'b1;
         surv.info  <= info[0];
@@ -225,14 +277,42 @@ module atl_crc_tb #(
         surv.bits <= LMax'(bits);
         metric.live <= LMax'(live);
         metric.offset <= metric_t'(offset);
-        if (last != 0 && final_with_map) ctl.final_req <= 1'b1;
+        if (last != 0 && final_with_event) ctl.final_req <= 1'b1;
         @(negedge clk);
         surv.valid <= 1'b0;
         ctl.final_req <= 1'b0;
         for (int s = 0; s < LMax; s++) surv.parent[s] <= LMaxLog2'($urandom);
         surv.bits <= LMax'($urandom);
         repeat (gap) @(negedge clk);
-        map_index++;
+        event_index++;
+
+      end else if (tag == "C") begin
+        int unsigned count;
+        int unsigned bits[LMax];
+        int unsigned gap;
+        int unsigned last;
+        void'($fscanf(fd, "%d", count));
+        for (int s = 0; s < LMax; s++) void'($fscanf(fd, "%h", bits[s]));
+        void'($fscanf(fd, "%d %d", gap, last));
+
+        if (job == AbortJob && event_index == 30) event_index = -1_000_000;
+        if (event_index < 0) continue;
+
+        if (ctl.fail_all && fail_seen_at < 0) fail_seen_at = commit_index - 1;
+        wait_ready(job);
+
+        ctl.commit <= 1'b1;
+        ctl.commit_count <= NodeCountWidth'(count);
+        for (int s = 0; s < LMax; s++) ctl.commit_bits[s] <= NodeMax'(bits[s]);
+        if (last != 0 && final_with_event) ctl.final_req <= 1'b1;
+        @(negedge clk);
+        ctl.commit <= 1'b0;
+        ctl.final_req <= 1'b0;
+        ctl.commit_count <= NodeCountWidth'($urandom);
+        for (int s = 0; s < LMax; s++) ctl.commit_bits[s] <= NodeMax'($urandom);
+        repeat (gap) @(negedge clk);
+        event_index++;
+        commit_index++;
 
       end else if (tag == "E") begin
         int unsigned found;
@@ -254,14 +334,14 @@ module atl_crc_tb #(
             esc_metric,
             first_fail
         ));
-        if (map_index < 0) begin
+        if (event_index < 0) begin
           job++;
           continue;
         end
 
-        if (!final_with_map) begin
+        if (!final_with_event) begin
           wait_idle(job);
-          if (ctl.fail_all && fail_seen_at < 0) fail_seen_at = map_index - 1;
+          if (ctl.fail_all && fail_seen_at < 0) fail_seen_at = commit_index - 1;
           ctl.final_req <= 1'b1;
           @(negedge clk);
           ctl.final_req <= 1'b0;
@@ -282,7 +362,7 @@ module atl_crc_tb #(
           report(job, "more than one final_valid");
           ok = 1'b0;
         end
-        if (ctl.fail_all && fail_seen_at < 0) fail_seen_at = map_index - 1;
+        if (ctl.fail_all && fail_seen_at < 0) fail_seen_at = commit_index - 1;
 
         if (seen_found != found[0]) begin
           ok = 1'b0;
@@ -314,7 +394,8 @@ module atl_crc_tb #(
         end
         if (fail_seen_at != first_fail) begin
           ok = 1'b0;
-          report(job, $sformatf("first failing map %0d, expected %0d", fail_seen_at, first_fail));
+          report(job, $sformatf(
+                 "first failing commit %0d, expected %0d", fail_seen_at, first_fail));
         end
         if (first_fail >= 0) checks_seen++;
         if (ok) passed++;
@@ -332,9 +413,21 @@ module atl_crc_tb #(
       failed++;
       $display("no jobs read");
     end
-    if (maps_watched == 0 || idle_violations != 0) begin
+    $display("%0d commits: %0d single, %0d of sixteen, %0d held by ready, %0d after a map",
+             commits_watched, commits_single, commits_full, commits_waited, commits_after_map);
+    if (maps_watched == 0 || commits_watched == 0 || idle_violations != 0) begin
       failed++;
-      $display("idle high during %0d of %0d maps", idle_violations, maps_watched);
+      $display("idle high during %0d of %0d maps and %0d commits", idle_violations, maps_watched,
+               commits_watched);
+    end else begin
+      passed++;
+    end
+
+    // Commit cases the vectors must reach
+    if (commits_single == 0 || commits_full == 0 || commits_waited == 0 ||
+        commits_after_map == 0 || maps_after_commit == 0) begin
+      failed++;
+      $display("commit cases missed");
     end else begin
       passed++;
     end

@@ -13,8 +13,10 @@ PM_MAX = 4095
 METRIC_MAX = 65535
 RNTI_NUM = 8
 SLOTS = 8
+NODE_MAX = 16
 A_MIN = 12
 A_MAX = 140
+MAP_SPACING = 3
 
 JOB_KINDS = ("clean", "clean", "error", "lost", "other_rnti", "noise", "partial")
 
@@ -68,7 +70,7 @@ def absorb(path, bit, position, a, rntis):
                 path.mask &= ~(1 << k)
 
 
-def assign_slots(parents, survivors, size):
+def assign_slots(survivors, size):
     """Slot rule: child 0 keeps the parent's slot, clones fill the lowest free slots."""
     keep = {p for (p, c) in survivors if c == 0}
     clones = sorted(p for (p, c) in survivors if c == 1)
@@ -77,6 +79,46 @@ def assign_slots(parents, survivors, size):
     for p, s in zip(clones, free):
         placement[s] = (p, 1)
     return placement
+
+
+def node_size(rng, left):
+    """Information bits of one node: single leaves and full sixteen-bit nodes are common."""
+    roll = rng.random()
+    if roll < 0.2:
+        size = 1
+    elif roll < 0.35:
+        size = NODE_MAX
+    else:
+        size = rng.randrange(2, NODE_MAX)
+    return min(size, left)
+
+
+def node_bits(rng, target, start, count, mode):
+    """Bits a path commits for one node: the sent bits, a few flipped, or random."""
+    bits = []
+    for w in range(count):
+        if mode == "random":
+            bits.append(rng.randrange(2))
+        elif mode == "flipped":
+            bits.append(target[start + w] ^ (1 if rng.random() < 0.08 else 0))
+        else:
+            bits.append(target[start + w])
+    return bits
+
+
+def space_events(rng, events):
+    """Idle cycles after each event; maps stay MAP_SPACING cycles apart."""
+    for event in events:
+        event["gap"] = rng.choice([0, 0, 1, 2, 3, 6])
+    last_map = None
+    cycle = 0
+    for index, event in enumerate(events):
+        if event["tag"] == "M":
+            if last_map is not None and cycle - last_map < MAP_SPACING:
+                events[index - 1]["gap"] += MAP_SPACING - (cycle - last_map)
+                cycle = last_map + MAP_SPACING
+            last_map = cycle
+        cycle += 1 + event["gap"]
 
 
 def make_job(rng, a, size, kind, early_stop):
@@ -101,19 +143,27 @@ def make_job(rng, a, size, kind, early_stop):
         target = [rng.randrange(2) for _ in range(k_len)]
     if kind == "error":
         target[rng.randrange(k_len)] ^= 1
-    lost_at = rng.randrange(k_len) if kind == "lost" else None
+
+    groups = []
+    j = 0
+    while j < k_len:
+        count = node_size(rng, k_len - j)
+        groups.append((j, count))
+        j += count
+    lost_node = rng.randrange(len(groups)) if kind == "lost" else None
     # A partial job asks for the result early, while several paths still pass
-    stop_at = rng.randrange(1, k_len) if kind == "partial" else k_len
+    stop_node = rng.randrange(1, len(groups)) if kind == "partial" else len(groups)
 
     paths = {0: Path(a, mask)}
     guided = 0
     offset = 0
-    maps = []
+    events = []
+    commits = 0
     first_fail = -1
     esc_metric = 0
     pm = [0] * SLOTS
 
-    def add_map(info, live, parent, bits):
+    def add_map(info, live, parent):
         nonlocal offset
         step = rng.choice([0, 0, 5, 60, 400])
         if rng.random() < 0.01:
@@ -129,55 +179,69 @@ def make_job(rng, a, size, kind, early_stop):
                 pm[s] = PM_MAX if rng.random() < 0.05 else rng.randrange(PM_MAX + 1)
         if live:
             pm[rng.choice(sorted(live))] = 0
-        gap = rng.choice([2, 2, 3, 4, 7])
-        maps.append((info, sorted(live), list(parent), list(bits), list(pm), offset, gap))
+        # Fork bits no longer reach the CRC state, so they are random
+        bits = [rng.randrange(2) for _ in range(SLOTS)]
+        events.append({"tag": "M", "info": info, "live": sorted(live), "parent": list(parent),
+                       "bits": bits, "pm": list(pm), "offset": offset})
 
-    for j in range(stop_at):
+    for node, (start, count) in enumerate(groups[:stop_node]):
         for _ in range(rng.choice([0, 0, 1, 2])):
-            live = set(paths)
-            add_map(0, live, list(range(SLOTS)), [0] * SLOTS)
+            add_map(0, set(paths), list(range(SLOTS)))
 
-        # Children scored so that child 1 never ranks below child 0 of its parent
-        scored = []
-        zero_bit = {}
-        for p in sorted(paths):
-            if p == guided:
-                zero_bit[p] = target[j]
-                base = -1.0 if lost_at != j else 2.0
+        # Forks of the node; children are scored so that child 1 never ranks below child 0
+        for _ in range(rng.choice([1, 1, 2, 3])):
+            scored = []
+            for p in sorted(paths):
+                if p == guided:
+                    base = 2.0 if node == lost_node else -1.0
+                else:
+                    base = rng.random()
+                scored.append((base, p, 0))
+                scored.append((base + rng.random(), p, 1))
+            scored.sort()
+            survivors = [(p, c) for (_, p, c) in scored[:min(size, 2 * len(paths))]]
+            placement = assign_slots(survivors, size)
+            parent = list(range(SLOTS))
+            new_paths = {}
+            new_guided = None
+            for s, (p, c) in placement.items():
+                parent[s] = p
+                new_paths[s] = paths[p].clone()
+                if p == guided and c == 0:
+                    new_guided = s
+            paths = new_paths
+            guided = new_guided
+            add_map(1, set(paths), parent)
+
+        # The node's commit, applied bit by bit in decoding order
+        slot_bits = []
+        has_crc = any(p >= a for p in pi[start:start + count])
+        for s in range(SLOTS):
+            if s in paths:
+                if s == guided:
+                    mode = "sent"
+                else:
+                    mode = rng.choice(["random", "random", "flipped", "flipped", "sent"])
+                bits = node_bits(rng, target, start, count, mode)
+                for w, bit in enumerate(bits):
+                    absorb(paths[s], bit, pi[start + w], a, rntis)
             else:
-                zero_bit[p] = rng.randrange(2)
-                base = rng.random()
-            scored.append((base, p, 0))
-            scored.append((base + rng.random(), p, 1))
-        scored.sort()
-        count = min(size, 2 * len(paths))
-        survivors = [(p, c) for (_, p, c) in scored[:count]]
-        placement = assign_slots(sorted(paths), survivors, size)
+                bits = [rng.randrange(2) for _ in range(count)]
+            # Bits past the count and bits of dead slots are noise the unit must ignore
+            word = sum(b << w for w, b in enumerate(bits))
+            word |= rng.randrange(1 << NODE_MAX) & ~((1 << count) - 1)
+            slot_bits.append(word)
+        events.append({"tag": "C", "count": count, "bits": slot_bits})
+        commits += 1
 
-        parent = list(range(SLOTS))
-        bits = [0] * SLOTS
-        new_paths = {}
-        new_guided = None
-        for s, (p, c) in placement.items():
-            parent[s] = p
-            bits[s] = zero_bit[p] ^ c
-            child = paths[p].clone()
-            absorb(child, bits[s], pi[j], a, rntis)
-            new_paths[s] = child
-            if p == guided and c == 0:
-                new_guided = s
-        paths = new_paths
-        guided = new_guided
-        add_map(1, set(paths), parent, bits)
-
-        if pi[j] >= a and first_fail < 0 and not any(x.passes() for x in paths.values()):
-            first_fail = len(maps) - 1
+        if has_crc and first_fail < 0 and not any(x.passes() for x in paths.values()):
+            first_fail = commits - 1
             esc_metric = min(min(offset + pm[s], METRIC_MAX) for s in paths)
             if early_stop:
                 break
 
     # The partial checks must let the sent codeword through with its own RNTI
-    if kind == "clean" and guided is not None and len(maps) and j == k_len - 1:
+    if kind == "clean" and guided is not None and stop_node == len(groups):
         survivor = paths[guided]
         if not survivor.passes() or not (survivor.mask >> true_index) & 1:
             raise RuntimeError("reference rejects a clean codeword at A = %d" % a)
@@ -195,19 +259,19 @@ def make_job(rng, a, size, kind, early_stop):
         rnti_idx = 0
         result_payload = 0
         metric = esc_metric
-    esc_valid = 1 if first_fail >= 0 else 0
+    space_events(rng, events)
     return {
         "a": a,
         "k": k_len,
         "mask": mask,
         "rntis": rntis,
         "pi": pi,
-        "maps": maps,
+        "events": events,
         "found": found,
         "rnti_idx": rnti_idx,
         "payload": result_payload,
         "metric": metric,
-        "esc_valid": esc_valid,
+        "esc_valid": 1 if first_fail >= 0 else 0,
         "esc_metric": esc_metric,
         "first_fail": first_fail,
         "kind": kind,
@@ -219,14 +283,18 @@ def write_job(out, job):
                                       " ".join("%x" % r for r in job["rntis"]),
                                       job["kind"]))
     out.write("I %s\n" % " ".join(str(p) for p in job["pi"]))
-    for n, (info, live, parent, bits, pm, offset, gap) in enumerate(job["maps"]):
-        live_bits = sum(1 << s for s in live)
-        bit_word = sum(b << s for s, b in enumerate(bits))
-        last = 1 if n == len(job["maps"]) - 1 else 0
-        out.write("M %d %x %s %x %s %d %d %d\n" % (info, live_bits,
-                                                  " ".join(str(p) for p in parent), bit_word,
-                                                  " ".join(str(m) for m in pm), offset, gap,
-                                                  last))
+    for n, event in enumerate(job["events"]):
+        last = 1 if n == len(job["events"]) - 1 else 0
+        if event["tag"] == "M":
+            live_bits = sum(1 << s for s in event["live"])
+            bit_word = sum(b << s for s, b in enumerate(event["bits"]))
+            out.write("M %d %x %s %x %s %d %d %d\n" % (
+                event["info"], live_bits, " ".join(str(p) for p in event["parent"]), bit_word,
+                " ".join(str(m) for m in event["pm"]), event["offset"], event["gap"], last))
+        else:
+            out.write("C %d %s %d %d\n" % (event["count"],
+                                           " ".join("%x" % b for b in event["bits"]),
+                                           event["gap"], last))
     out.write("E %d %d %x %d %d %d %d\n" % (job["found"], job["rnti_idx"], job["payload"],
                                            job["metric"], job["esc_valid"], job["esc_metric"],
                                            job["first_fail"]))
@@ -244,6 +312,7 @@ def main():
     sizes = [s for s in (2, 4, 8) if s <= args.l_max]
     lengths = list(range(A_MIN, A_MAX + 1))
     counts = {}
+    node_counts = {}
     with open(args.out, "w") as out:
         for n in range(args.jobs):
             a = lengths[n] if n < len(lengths) else rng.randrange(A_MIN, A_MAX + 1)
@@ -252,8 +321,15 @@ def main():
             write_job(out, job)
             label = "found" if job["found"] else "not found"
             counts[label] = counts.get(label, 0) + 1
+            if job["first_fail"] >= 0:
+                counts["failing check"] = counts.get("failing check", 0) + 1
+            for event in job["events"]:
+                if event["tag"] == "C":
+                    node_counts[event["count"]] = node_counts.get(event["count"], 0) + 1
     print("crc vectors: %d jobs, %s" % (args.jobs, ", ".join(
         "%d %s" % (v, k) for k, v in sorted(counts.items()))))
+    print("commits by size: %s" % " ".join(
+        "%d:%d" % (size, node_counts[size]) for size in sorted(node_counts)))
 
 
 if __name__ == "__main__":
