@@ -60,7 +60,8 @@ Units
      - Two 512 x 8-bit channel halves in flops
    * - ``atl_cons``
      - Construction cache of four entries keyed by (K, E)
-     - Per entry a 512-bit frozen map and a 1,344-bit interleaver store in flops
+     - Per entry a 512-bit frozen map, 1,440 bits of node classes and a 1,344-bit
+       interleaver store in flops
    * - ``atl_sc``
      - Tree-walk controller, sixteen f/g elements per path, stage memories, crossbar,
        fast-node datapath
@@ -114,6 +115,12 @@ reliable end and counts the usable positions, the second writes the frozen map 3
 per cycle by comparing ranks with the threshold found, and the interleaver compaction runs
 beside them.
 
+The fast-node classes of both sixteen-leaf groups of a map write are derived from the written
+bits in the same cycle and stored beside them, one 45-bit word per group. Every node of 2 to 16
+leaves is marked with its class, so a node and its children can all be marked, and the walk
+takes the largest. A frozen map read returns the class word of its group in the same cycle, so
+the build time is unchanged.
+
 Decoder core
 ~~~~~~~~~~~~
 
@@ -162,6 +169,13 @@ loses to child 1 of the same parent. The following stages are evaluated two at a
 groups of four keys from their six pairwise compares. Normalization takes the smallest live
 parent metric, which equals the smallest survivor metric because that survivor is some
 parent's child 0.
+
+``atl_psum`` copies a slot's pointer row from its parent on every information map, so a clone
+shares every stored left sum of its parent. A node commit arrives after the node's last map.
+Each live slot combines the node's partial sums with the left sums that its row points at,
+from the node's stage up to the stage that the commit completes, writes the result into its
+own array of that stage and points its row entry there. All live slots write at once, so a
+shared array is never overwritten while another path still reads it.
 
 ``atl_crc`` copies each slot's state from its parent on every survivor map and checks a CRC
 bit on all live paths in one cycle. It prefetches the next interleaver entry between maps,
