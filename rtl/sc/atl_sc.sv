@@ -141,6 +141,7 @@ module atl_sc
 
   // CONTROL DECODE
   leaf_t last_leaf;
+  count_t start_list;  // list size of a new decode, at most L_MAX
   stage_t child_stage;
   node_e child_class;
   logic child_node;
@@ -175,6 +176,11 @@ module atl_sc
   leaf_t next_leaf;
 
   assign last_leaf = leaf_t'((1 << n_log2) - 1);
+
+  always_comb begin
+    start_list = count_t'(lsize_value(dec.lsize));
+    if (start_list > count_t'(L_MAX)) start_list = count_t'(L_MAX);
+  end
 
   assign group_frozen = frozen_capture ? cons_frozen.frozen_data : frozen_word;
   assign group_nodes = frozen_capture ? cons_frozen.node_data : node_word;
@@ -333,8 +339,7 @@ module atl_sc
             state <= ST_ENABLE;
             n_log2 <= dec.n_log2;
             lsize <= dec.lsize;
-            list_size <= lsize_value(dec.lsize) > L_MAX ? count_t'(L_MAX) :
-                count_t'(lsize_value(dec.lsize));
+            list_size <= start_list;
             et_enable <= dec.et_enable;
             abort_seen <= 1'b0;
             lsize_mask <= L_MAX'((1 << lsize_value(dec.lsize)) - 1);
@@ -560,9 +565,9 @@ module atl_sc
   end
 
   // STEPS
-  assign leaf.start = start_pulse;
-  assign leaf.lsize = lsize;
-  assign leaf.valid = step_fire;
+  assign leaf.start  = start_pulse;
+  assign leaf.lsize  = lsize;
+  assign leaf.valid  = step_fire;
   assign leaf.frozen = step_frozen;
   always_comb begin
     leaf.cost = '0;

@@ -49,6 +49,6 @@ bind atl_sc atl_sc_chk #(
     .node_origin(u_node.origin),
     .node_step_index(u_node.step_index),
     .node_step_last(u_node.step_last),
-    .node_act_class(u_node.act_class),
+    .node_act_class(u_node.active_class),
     .node_transfer(u_node.transfer)
 );

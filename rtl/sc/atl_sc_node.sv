@@ -77,70 +77,70 @@ module atl_sc_node
   endfunction
 
   // INPUT STAGE
-  logic a_valid;
-  node_e a_class;
-  stage_t a_stage;
-  llr_t [L_MAX-1:0][PeNum-1:0] a_alpha;
+  logic input_valid;
+  node_e input_class;
+  stage_t input_stage;
+  llr_t [L_MAX-1:0][PeNum-1:0] input_alpha;
 
   // MAGNITUDE STAGE
   // While an information node runs, this stage keeps its magnitudes for the order lookups.
   // The walk waits for every information node, so nothing new arrives meanwhile.
-  logic b_valid;
-  node_e b_class;
-  stage_t b_stage;
-  mag_t [L_MAX-1:0][NodeMax-1:0] b_mag;
-  word_t [L_MAX-1:0] b_hard;
-  group_sum_t [L_MAX-1:0][3:0] b_neg_sum;
-  group_sum_t [L_MAX-1:0][3:0] b_pos_sum;
+  logic mag_valid;
+  node_e mag_class;
+  stage_t mag_stage;
+  mag_t [L_MAX-1:0][NodeMax-1:0] mag_value;
+  word_t [L_MAX-1:0] mag_hard;
+  group_sum_t [L_MAX-1:0][3:0] mag_neg_sum;
+  group_sum_t [L_MAX-1:0][3:0] mag_pos_sum;
 
   // ACTIVE NODE
   logic active;
-  node_e act_class;
-  stage_t act_stage;
+  node_e active_class;
+  stage_t active_stage;
   step_t step_index;
   step_t step_last;
   logic wait_map;
   logic done_q;
 
   logic transfer;
-  logic b_take;
-  logic b_free;
+  logic mag_take;
+  logic mag_free;
 
-  assign b_free = !active || act_class == NODE_RATE0;
-  assign transfer = b_valid && !active;
-  assign b_take = a_valid && (transfer || (!b_valid && b_free));
-  assign in_ready = !a_valid || b_take;
+  assign mag_free = !active || active_class == NODE_RATE0;
+  assign transfer = mag_valid && !active;
+  assign mag_take = input_valid && (transfer || (!mag_valid && mag_free));
+  assign in_ready = !input_valid || mag_take;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      a_valid <= 1'b0;
-      b_valid <= 1'b0;
+      input_valid <= 1'b0;
+      mag_valid   <= 1'b0;
     end else begin
-      if (in_valid && in_ready) a_valid <= 1'b1;
-      else if (b_take) a_valid <= 1'b0;
+      if (in_valid && in_ready) input_valid <= 1'b1;
+      else if (mag_take) input_valid <= 1'b0;
 
-      if (b_take) b_valid <= 1'b1;
-      else if (transfer) b_valid <= 1'b0;
+      if (mag_take) mag_valid <= 1'b1;
+      else if (transfer) mag_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (in_valid && in_ready) begin
-      a_class <= in_class;
-      a_stage <= in_stage;
-      a_alpha <= in_alpha;
+      input_class <= in_class;
+      input_stage <= in_stage;
+      input_alpha <= in_alpha;
     end
   end
 
   // MAGNITUDES, SIGNS AND PARTIAL SUMS
-  word_t a_mask;
+  word_t input_mask;
 
-  assign a_mask = size_mask(a_stage);
+  assign input_mask = size_mask(input_stage);
 
   always_ff @(posedge clk) begin
-    if (b_take) begin
-      b_class <= a_class;
-      b_stage <= a_stage;
+    if (mag_take) begin
+      mag_class <= input_class;
+      mag_stage <= input_stage;
       for (int unsigned p = 0; p < L_MAX; p++) begin
         for (int unsigned g = 0; g < 4; g++) begin
           group_sum_t neg_sum;
@@ -148,19 +148,19 @@ module atl_sc_node
           neg_sum = '0;
           pos_sum = '0;
           for (int unsigned i = 4 * g; i < 4 * g + 4; i++) begin
-            if (a_mask[i] && a_alpha[p][i][LlrWidth-1]) begin
-              neg_sum = neg_sum + group_sum_t'(magnitude(a_alpha[p][i]));
+            if (input_mask[i] && input_alpha[p][i][LlrWidth-1]) begin
+              neg_sum = neg_sum + group_sum_t'(magnitude(input_alpha[p][i]));
             end
-            if (a_mask[i] && !a_alpha[p][i][LlrWidth-1]) begin
-              pos_sum = pos_sum + group_sum_t'(magnitude(a_alpha[p][i]));
+            if (input_mask[i] && !input_alpha[p][i][LlrWidth-1]) begin
+              pos_sum = pos_sum + group_sum_t'(magnitude(input_alpha[p][i]));
             end
           end
-          b_neg_sum[p][g] <= neg_sum;
-          b_pos_sum[p][g] <= pos_sum;
+          mag_neg_sum[p][g] <= neg_sum;
+          mag_pos_sum[p][g] <= pos_sum;
         end
         for (int unsigned i = 0; i < NodeMax; i++) begin
-          b_mag[p][i]  <= magnitude(a_alpha[p][i]);
-          b_hard[p][i] <= a_mask[i] && a_alpha[p][i][LlrWidth-1];
+          mag_value[p][i] <= magnitude(input_alpha[p][i]);
+          mag_hard[p][i]  <= input_mask[i] && input_alpha[p][i][LlrWidth-1];
         end
       end
     end
@@ -169,7 +169,7 @@ module atl_sc_node
   // RELIABILITY ORDER
   // Rank matrix: position j goes before position i when its magnitude is smaller, or equal at
   // a lower position. The rank of i counts the positions before it.
-  word_t b_mask;
+  word_t mag_mask;
   word_t [L_MAX-1:0][NodeMax-1:0] ahead;  // ahead[p][i][j]: j goes before i
   rank_t [L_MAX-1:0][NodeMax-1:0] rank;
   word_t [L_MAX-1:0] first_hot;  // m(0)
@@ -179,7 +179,7 @@ module atl_sc_node
   cost_t [L_MAX-1:0] pos_total;  // o
   logic [L_MAX-1:0] parity;  // q
 
-  assign b_mask = size_mask(b_stage);
+  assign mag_mask = size_mask(mag_stage);
 
   always_comb begin
     for (int unsigned p = 0; p < L_MAX; p++) begin
@@ -187,49 +187,53 @@ module atl_sc_node
       for (int unsigned i = 0; i < NodeMax; i++) begin
         for (int unsigned j = i + 1; j < NodeMax; j++) begin
           logic lower_first;
-          lower_first = b_mag[p][i] <= b_mag[p][j];
-          ahead[p][j][i] = b_mask[i] && lower_first;
-          ahead[p][i][j] = b_mask[j] && !lower_first;
+          lower_first = mag_value[p][i] <= mag_value[p][j];
+          ahead[p][j][i] = mag_mask[i] && lower_first;
+          ahead[p][i][j] = mag_mask[j] && !lower_first;
         end
       end
 
       first_hot[p] = '0;
       for (int unsigned i = 0; i < NodeMax; i++) begin
         rank[p][i] = '0;
-        for (int unsigned j = 0; j < NodeMax; j++) rank[p][i] = rank[p][i] + rank_t'(ahead[p][i][j]);
-        first_hot[p][i] = b_mask[i] && !(|ahead[p][i]);
+        for (int unsigned j = 0; j < NodeMax; j++) begin
+          rank[p][i] = rank[p][i] + rank_t'(ahead[p][i][j]);
+        end
+        first_hot[p][i] = mag_mask[i] && !(|ahead[p][i]);
       end
 
       first_mag[p] = '0;
       for (int unsigned i = 0; i < NodeMax; i++) begin
-        if (first_hot[p][i]) first_mag[p] = first_mag[p] | b_mag[p][i];
+        if (first_hot[p][i]) first_mag[p] = first_mag[p] | mag_value[p][i];
       end
-      first_hard[p] = |(first_hot[p] & b_hard[p]);
+      first_hard[p] = |(first_hot[p] & mag_hard[p]);
 
-      neg_total[p] = '0;
-      pos_total[p] = '0;
+      neg_total[p]  = '0;
+      pos_total[p]  = '0;
       for (int unsigned g = 0; g < 4; g++) begin
-        neg_total[p] = neg_total[p] + cost_t'(b_neg_sum[p][g]);
-        pos_total[p] = pos_total[p] + cost_t'(b_pos_sum[p][g]);
+        neg_total[p] = neg_total[p] + cost_t'(mag_neg_sum[p][g]);
+        pos_total[p] = pos_total[p] + cost_t'(mag_pos_sum[p][g]);
       end
-      parity[p] = ^b_hard[p];
+      parity[p] = ^mag_hard[p];
     end
   end
 
   // STEP COUNT
   // Rate-1 takes min(L - 1, Nv) forks, SPC one parity step and min(L, Nv) - 1 forks.
-  logic [NodeCountWidth-1:0] b_size;
-  logic [NodeCountWidth-1:0] b_list;
-  logic [NodeCountWidth-1:0] b_steps;
+  logic [NodeCountWidth-1:0] mag_size;
+  logic [NodeCountWidth-1:0] mag_list;
+  logic [NodeCountWidth-1:0] mag_forks;  // L - 1
+  logic [NodeCountWidth-1:0] mag_steps;
 
   always_comb begin
-    b_size = NodeCountWidth'(1) << b_stage;
-    b_list = NodeCountWidth'(list_size);
-    unique case (b_class)
-      NODE_RATE1: b_steps = b_list - NodeCountWidth'(1) < b_size ? b_list - NodeCountWidth'(1) : b_size;
-      NODE_REP: b_steps = NodeCountWidth'(2);
-      NODE_SPC: b_steps = b_list < b_size ? b_list : b_size;
-      default: b_steps = NodeCountWidth'(1);
+    mag_size  = NodeCountWidth'(1) << mag_stage;
+    mag_list  = NodeCountWidth'(list_size);
+    mag_forks = mag_list - NodeCountWidth'(1);
+    unique case (mag_class)
+      NODE_RATE1: mag_steps = mag_forks < mag_size ? mag_forks : mag_size;
+      NODE_REP: mag_steps = NodeCountWidth'(2);
+      NODE_SPC: mag_steps = mag_list < mag_size ? mag_list : mag_size;
+      default: mag_steps = NodeCountWidth'(1);
     endcase
   end
 
@@ -253,15 +257,15 @@ module atl_sc_node
   // ORDER LOOKUPS FOR THE STEP UNDER WAY AND THE NEXT
   // Registered from the rank each cycle. A map comes at least one cycle after its step, and
   // the step index moves only on a map, so the lookups have settled when the map arrives.
-  word_t [L_MAX-1:0] act_hot;  // m(t) of the step under way
+  word_t [L_MAX-1:0] active_hot;  // m(t) of the step under way
   word_t [L_MAX-1:0] zero_hot;  // m(0)
-  logic [L_MAX-1:0] act_hard;
+  logic [L_MAX-1:0] active_hard;
   mag_t [L_MAX-1:0] zero_mag;
   mag_t [L_MAX-1:0] next_mag;  // |alpha(m(t + 1))|
   logic [L_MAX-1:0] next_hard;
-  word_t act_mask;
+  word_t active_mask;
 
-  assign act_mask = size_mask(act_stage);
+  assign active_mask = size_mask(active_stage);
 
   always_ff @(posedge clk) begin
     for (int unsigned o = 0; o < L_MAX; o++) begin
@@ -271,20 +275,20 @@ module atl_sc_node
       mag_t  following_mag;
       mag_t  first_value;
       following_mag = '0;
-      first_value = '0;
+      first_value   = '0;
       for (int unsigned i = 0; i < NodeMax; i++) begin
-        current[i]   = act_mask[i] && origin_rank[o][i] == rank_t'(step_index);
-        following[i] = act_mask[i] && origin_rank[o][i] == rank_t'(step_index) + rank_t'(1);
-        first[i]     = act_mask[i] && origin_rank[o][i] == '0;
-        if (following[i]) following_mag = following_mag | b_mag[o][i];
-        if (first[i]) first_value = first_value | b_mag[o][i];
+        current[i]   = active_mask[i] && origin_rank[o][i] == rank_t'(step_index);
+        following[i] = active_mask[i] && origin_rank[o][i] == rank_t'(step_index) + rank_t'(1);
+        first[i]     = active_mask[i] && origin_rank[o][i] == '0;
+        if (following[i]) following_mag = following_mag | mag_value[o][i];
+        if (first[i]) first_value = first_value | mag_value[o][i];
       end
-      act_hot[o]   <= current;
-      zero_hot[o]  <= first;
-      act_hard[o]  <= |(current & b_hard[o]);
-      zero_mag[o]  <= first_value;
-      next_mag[o]  <= following_mag;
-      next_hard[o] <= |(following & b_hard[o]);
+      active_hot[o] <= current;
+      zero_hot[o] <= first;
+      active_hard[o] <= |(current & mag_hard[o]);
+      zero_mag[o] <= first_value;
+      next_mag[o] <= following_mag;
+      next_hard[o] <= |(following & mag_hard[o]);
     end
   end
 
@@ -297,7 +301,7 @@ module atl_sc_node
   cost_t [L_MAX-1:0] map_cost;
   logic [L_MAX-1:0] map_hard;
 
-  assign map_take = wait_map && surv_valid;
+  assign map_take   = wait_map && surv_valid;
   assign more_steps = step_index != step_last;
 
   always_comb begin
@@ -310,24 +314,24 @@ module atl_sc_node
 
       p = surv_info ? surv_parent[s] : slot_t'(s);
       o = origin[p];
-      child = surv_bits[s] ^ act_hard[o];
+      child = surv_bits[s] ^ active_hard[o];
       map_origin[s] = o;
       map_beta[s] = beta_q[p];
       map_flip[s] = flip[p];
 
       if (surv_info) begin
-        unique case (act_class)
-          NODE_REP: map_beta[s] = {NodeMax{surv_bits[s]}} & act_mask;
+        unique case (active_class)
+          NODE_REP: map_beta[s] = {NodeMax{surv_bits[s]}} & active_mask;
           NODE_SPC: begin
-            map_beta[s] = (beta_q[p] & ~act_hot[o]) | (act_hot[o] & {NodeMax{surv_bits[s]}});
+            map_beta[s] = (beta_q[p] & ~active_hot[o]) | (active_hot[o] & {NodeMax{surv_bits[s]}});
             if (child) map_beta[s] = map_beta[s] ^ zero_hot[o];
             map_flip[s] = flip[p] ^ child;
           end
           default: begin
-            map_beta[s] = (beta_q[p] & ~act_hot[o]) | (act_hot[o] & {NodeMax{surv_bits[s]}});
+            map_beta[s] = (beta_q[p] & ~active_hot[o]) | (active_hot[o] & {NodeMax{surv_bits[s]}});
           end
         endcase
-      end else if (act_class == NODE_SPC && origin_parity[o]) begin
+      end else if (active_class == NODE_SPC && origin_parity[o]) begin
         map_beta[s] = beta_q[p] ^ zero_hot[o];
         map_flip[s] = 1'b1;
       end
@@ -335,7 +339,7 @@ module atl_sc_node
       // Every step after the first is a fork
       plus  = cost_t'(next_mag[o]) + cost_t'(zero_mag[o]);
       minus = cost_t'(next_mag[o]) - cost_t'(zero_mag[o]);
-      unique case (act_class)
+      unique case (active_class)
         NODE_REP: begin
           map_cost[s] = rep_cost[o];
           map_hard[s] = rep_hard[o];
@@ -363,8 +367,8 @@ module atl_sc_node
       wait_map <= 1'b0;
       done_q <= 1'b0;
       step_valid_q <= 1'b0;
-      act_class <= NODE_SPLIT;
-      act_stage <= '0;
+      active_class <= NODE_SPLIT;
+      active_stage <= '0;
       step_index <= '0;
       step_last <= '0;
     end else begin
@@ -373,15 +377,15 @@ module atl_sc_node
       if (transfer) begin
         active <= 1'b1;
         step_valid_q <= 1'b1;
-        act_class <= b_class;
-        act_stage <= b_stage;
+        active_class <= mag_class;
+        active_stage <= mag_stage;
         step_index <= '0;
-        step_last <= step_t'(b_steps - NodeCountWidth'(1));
+        step_last <= step_t'(mag_steps - NodeCountWidth'(1));
       end
 
       if (step_fire) begin
         step_valid_q <= 1'b0;
-        if (act_class == NODE_RATE0) active <= 1'b0;
+        if (active_class == NODE_RATE0) active <= 1'b0;
         else wait_map <= 1'b1;
       end
 
@@ -389,7 +393,7 @@ module atl_sc_node
         wait_map <= 1'b0;
         if (more_steps) begin
           step_valid_q <= 1'b1;
-          step_index <= step_index + step_t'(1);
+          step_index   <= step_index + step_t'(1);
         end else begin
           active <= 1'b0;
           done_q <= 1'b1;
@@ -409,10 +413,10 @@ module atl_sc_node
         rep_hard[p] <= pos_total[p] < neg_total[p];
         origin[p] <= slot_t'(p);
         flip[p] <= 1'b0;
-        beta_q[p] <= b_class == NODE_RATE1 || b_class == NODE_SPC ? b_hard[p] : '0;
+        beta_q[p] <= mag_class == NODE_RATE1 || mag_class == NODE_SPC ? mag_hard[p] : '0;
 
         step_hard_q[p] <= 1'b0;
-        unique case (b_class)
+        unique case (mag_class)
           NODE_RATE1: begin
             step_cost_q[p] <= cost_t'(first_mag[p]);
             step_hard_q[p] <= first_hard[p];
@@ -421,14 +425,14 @@ module atl_sc_node
             step_cost_q[p] <= neg_total[p] < pos_total[p] ? neg_total[p] : pos_total[p];
           end
           NODE_SPC: step_cost_q[p] <= parity[p] ? cost_t'(first_mag[p]) : '0;
-          default: step_cost_q[p] <= neg_total[p];
+          default:  step_cost_q[p] <= neg_total[p];
         endcase
         if (!live[p]) begin
           step_cost_q[p] <= '0;
           step_hard_q[p] <= 1'b0;
         end
       end
-      step_frozen_q <= b_class != NODE_RATE1;
+      step_frozen_q <= mag_class != NODE_RATE1;
     end else if (map_take) begin
       beta_q <= map_beta;
       origin <= map_origin;
@@ -449,25 +453,25 @@ module atl_sc_node
   // of a repetition node.
   logic [NodeCountWidth-1:0] info_count_q;
   word_t [L_MAX-1:0] info_bits_q;
-  logic [NodeCountWidth-1:0] act_size;
+  logic [NodeCountWidth-1:0] active_size;
 
-  assign act_size = NodeCountWidth'(1) << act_stage;
+  assign active_size = NodeCountWidth'(1) << active_stage;
 
   always_ff @(posedge clk) begin
     if (done_q) begin
       for (int unsigned s = 0; s < L_MAX; s++) begin
         word_t u;
-        u = node_transform(beta_q[s], act_stage);
-        unique case (act_class)
+        u = node_transform(beta_q[s], active_stage);
+        unique case (active_class)
           NODE_SPC: info_bits_q[s] <= u >> 1;
-          NODE_REP: info_bits_q[s] <= u >> (act_size - NodeCountWidth'(1));
-          default: info_bits_q[s] <= u;
+          NODE_REP: info_bits_q[s] <= u >> (active_size - NodeCountWidth'(1));
+          default:  info_bits_q[s] <= u;
         endcase
       end
-      unique case (act_class)
-        NODE_SPC: info_count_q <= act_size - NodeCountWidth'(1);
+      unique case (active_class)
+        NODE_SPC: info_count_q <= active_size - NodeCountWidth'(1);
         NODE_REP: info_count_q <= NodeCountWidth'(1);
-        default: info_count_q <= act_size;
+        default:  info_count_q <= active_size;
       endcase
     end
   end
@@ -477,7 +481,7 @@ module atl_sc_node
   assign info_count = info_count_q;
   assign info_bits = info_bits_q;
 
-  assign active_info = active && act_class != NODE_RATE0;
-  assign idle = !a_valid && !b_valid && !active && !done_q;
+  assign active_info = active && active_class != NODE_RATE0;
+  assign idle = !input_valid && !mag_valid && !active && !done_q;
 
 endmodule
