@@ -586,7 +586,7 @@ module atl_sc
   assign crc.k = dec.k;
   assign crc.rnti = dec.rnti;
   assign crc.rnti_mask = dec.rnti_mask;
-  assign crc.commit = crc_pending && crc.ready && !surv.valid;
+  assign crc.commit = crc_pending && crc.ready && !surv.valid && !abort_seen;
   assign crc.commit_count = info_count;
   always_comb begin
     crc.commit_bits = '0;
