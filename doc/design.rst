@@ -181,9 +181,11 @@ shared array is never overwritten while another path still reads it.
 bit on all live paths in one cycle. It prefetches the next interleaver entry between maps,
 which are at least three cycles apart.
 
-Without fast nodes an N = 512, K = 164, L = 8 decode takes about 2,560 cycles. Frozen leaves
-cost three cycles each (about 1,040 in all) and forks about seven (about 1,150). The fast
-nodes of the architecture will remove most of both.
+With fast nodes the N = 512, K = 164, L = 8 decode of the core test takes 1,161 cycles, down
+from about 2,560 with leaves only. Its 119 forks take six cycles each from step to step, about
+710 in all. An information node adds five cycles from its last map to its first step: the
+commit, the g operation that computes the next node input, the two pipeline stages of the node
+datapath and the step. Rate-0 nodes mostly overlap the walk.
 
 Power
 ~~~~~
