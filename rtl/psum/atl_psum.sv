@@ -37,8 +37,10 @@ module atl_psum
   assign write_take = ps.commit && ps.commit_write;
 
   always_comb begin
-    for (int unsigned q = 0; q < L_MAX; q++) parent[q] = surv.parent[q][SlotWidth-1:0];
-    commit_live = ps.live[L_MAX-1:0];
+    for (int unsigned q = 0; q < L_MAX; q++) begin
+      parent[q] = surv.parent[q][SlotWidth-1:0];
+      commit_live[q] = ps.live[q];
+    end
   end
 
   // POINTER ROWS
