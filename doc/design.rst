@@ -164,9 +164,9 @@ steps also wait for the CRC unit to be idle.
 ``atl_path`` answers a metric step in two cycles and a fork in 3, 4 and 5 cycles at L = 2, 4
 and 8. Both take the per-slot costs and hard bits of the step, so the controller forms every
 penalty. The smallest live cost of a metric step comes from a min tree, two levels in the step
-cycle and one in the next, ahead of the subtraction. The bitonic network needs no comparator in its first stage, because child 0 never
-loses to child 1 of the same parent. The following stages are evaluated two at a time on
-groups of four keys from their six pairwise compares. Normalization takes the smallest live
+cycle and one in the next, ahead of the subtraction. The bitonic network needs no comparator
+in its first stage, because child 0 never loses to child 1 of the same parent. The following
+stages are evaluated two at a time on groups of four keys from their six pairwise compares. Normalization takes the smallest live
 parent metric, which equals the smallest survivor metric because that survivor is some
 parent's child 0.
 
