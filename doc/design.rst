@@ -129,9 +129,17 @@ groups of four keys from their six pairwise compares. Normalization takes the sm
 parent metric, which equals the smallest survivor metric because that survivor is some
 parent's child 0.
 
-``atl_crc`` copies each slot's state from its parent on every survivor map and checks a CRC
-bit on all live paths in one cycle. It prefetches the next interleaver entry between maps,
-which are at least three cycles apart.
+``atl_crc`` copies each slot's state from its parent on every information survivor map and
+takes the information bits of a leaf or fast node in one commit of up to sixteen bits. In the
+commit cycle every live slot sets its payload bits and XORs their remainder columns into its
+remainder, and then compares each CRC bit of the commit with the updated remainder. The
+interleaver entries come from a window of sixteen, which reads one entry per cycle from the
+construction cache and decodes it on arrival into the payload position, the remainder
+column, the remainder bit to compare and the RNTI bits. Reads in flight count against the
+window, so a commit never meets an append. After a commit of ``n`` bits the window is full
+again, and ``ready`` high, ``n + 2`` cycles later. A commit with a CRC bit keeps the unit
+busy for three more cycles while the escalation metric is reduced from the metrics taken at
+the commit.
 
 Without fast nodes an N = 512, K = 164, L = 8 decode takes about 2,560 cycles. Frozen leaves
 cost three cycles each (about 1,040 in all) and forks about seven (about 1,150). The fast
