@@ -164,9 +164,9 @@ steps also wait for the CRC unit to be idle.
 ``atl_path`` answers a metric step in two cycles and a fork in 3, 4 and 5 cycles at L = 2, 4
 and 8. Both take the per-slot costs and hard bits of the step, so the controller forms every
 penalty. The smallest live cost of a metric step comes from a min tree, two levels in the step
-cycle and one in the next, ahead of the subtraction. The bitonic network needs no comparator in its first stage, because child 0 never
-loses to child 1 of the same parent. The following stages are evaluated two at a time on
-groups of four keys from their six pairwise compares. Normalization takes the smallest live
+cycle and one in the next, ahead of the subtraction. The bitonic network needs no comparator
+in its first stage, because child 0 never loses to child 1 of the same parent. The following
+stages are evaluated two at a time on groups of four keys from their six pairwise compares. Normalization takes the smallest live
 parent metric, which equals the smallest survivor metric because that survivor is some
 parent's child 0.
 
@@ -177,9 +177,17 @@ from the node's stage up to the stage that the commit completes, writes the resu
 own array of that stage and points its row entry there. All live slots write at once, so a
 shared array is never overwritten while another path still reads it.
 
-``atl_crc`` copies each slot's state from its parent on every survivor map and checks a CRC
-bit on all live paths in one cycle. It prefetches the next interleaver entry between maps,
-which are at least three cycles apart.
+``atl_crc`` copies each slot's state from its parent on every information survivor map and
+takes the information bits of a leaf or fast node in one commit of up to sixteen bits. In the
+commit cycle every live slot sets its payload bits and XORs their remainder columns into its
+remainder, and then compares each CRC bit of the commit with the updated remainder. The
+interleaver entries come from a window of sixteen, which reads one entry per cycle from the
+construction cache and decodes it on arrival into the payload position, the remainder
+column, the remainder bit to compare and the RNTI bits. Reads in flight count against the
+window, so a commit never meets an append. After a commit of ``n`` bits the window is full
+again, and ``ready`` high, ``n + 2`` cycles later. A commit with a CRC bit keeps the unit
+busy for three more cycles while the escalation metric is reduced from the metrics taken at
+the commit.
 
 With fast nodes the N = 512, K = 164, L = 8 decode of the core test takes 1,161 cycles, down
 from about 2,560 with leaves only. Its 119 forks take six cycles each from step to step, about
