@@ -95,12 +95,14 @@ Units
      - Two 512 x 8-bit channel halves in flops
    * - ``atl_cons``
      - Construction cache of four entries keyed by (K, E)
-     - Per entry a 512-bit frozen map and a 1,344-bit interleaver store in flops
+     - Per entry a 512-bit frozen map, 1,440 bits of node classes and a 1,344-bit
+       interleaver store in flops
    * - ``atl_sc``
-     - Tree-walk controller, sixteen f/g elements per path, stage memories, crossbar
+     - Tree-walk controller, sixteen f/g elements per path, stage memories, crossbar,
+       fast-node datapath
      - Per path 511 x 8 bits in flops
    * - ``atl_path``
-     - Leaf penalties, metric normalization, 2L-to-L selection, slot map
+     - Step metrics, normalization, 2L-to-L selection, slot map
      - Flops
    * - ``atl_psum``
      - Partial sums per path and stage with pointer rows
@@ -148,29 +150,85 @@ reliable end and counts the usable positions, the second writes the frozen map 3
 per cycle by comparing ranks with the threshold found, and the interleaver compaction runs
 beside them.
 
+The fast-node classes of both sixteen-leaf groups of a map write are derived from the written
+bits in the same cycle and stored beside them, one 45-bit word per group. Every node of 2 to 16
+leaves is marked with its class, so a node and its children can all be marked, and the walk
+takes the largest. A frozen map read returns the class word of its group in the same cycle, so
+the build time is unchanged.
+
 Decoder core
 ~~~~~~~~~~~~
 
-``atl_sc`` issues one operation at a time for all live paths: f or g at a stage, or a leaf.
-An operation of at most sixteen outputs is a single-cycle read, compute and write on the
-flop stage memories. Wider stages are split into sixteen-output beats. Each path reads
+``atl_sc`` walks the tree with one operation at a time for all live paths, f or g at a
+stage. An operation of at most sixteen outputs is a single-cycle read, compute and write on
+the flop stage memories. Wider stages are split into sixteen-output beats. Each path reads
 through its row of stage pointers and the path crossbar and writes only its own arrays. A
 clone copies its parent's pointer row and no data.
 
-``atl_path`` answers a frozen leaf in two cycles and a fork in 3, 4 and 5 cycles at L = 2, 4
-and 8. The bitonic network needs no comparator in its first stage, because child 0 never
-loses to child 1 of the same parent. The following stages are evaluated two at a time on
-groups of four keys from their six pairwise compares. Normalization takes the smallest live
+Before it computes a child of at most sixteen leaves, the walk looks up the child's class in
+the node word of the current group. A leaf or a classified node stops the descent. The
+operation that computes its input also hands the f or g outputs of every path to
+``atl_sc_node``, so the node input is never read back. The node datapath is a pipeline of
+three registered stages:
+
+- Input. The outputs of the operation, sixteen LLRs per path.
+- Magnitudes. ``|alpha|``, the signs ``h`` and group sums of four magnitudes for ``z`` and ``o``.
+- Order. The rank matrix of 120 pairwise compares per path (ties to the lower position), the
+  rank of each position, ``m(0)`` from the rows without a smaller entry, ``z``, ``o`` and the
+  parity. This stage loads the first step of the node.
+
+A leaf is a node of size one, rate-0 when frozen and rate-1 otherwise, and takes the same
+pipeline. Every later step is formed in the cycle of the previous map from the per-origin
+lookups of ``m(t)`` and ``m(t + 1)``, which are registered from the ranks every cycle, and goes
+out in the next cycle. Each slot keeps ``beta``, its origin (the slot whose node input it
+descends from) and for SPC whether ``beta(m(0))`` still equals ``h(m(0))``. A fork map copies
+this state from the parent and applies the child's bit. No node data moves between paths.
+
+A rate-0 node or frozen leaf commits zero partial sums in the cycle of its operation, or in
+the next cycle without a map, and the walk goes on while its metric step waits. An
+information node holds the walk until its last map. The cycle after that map commits its
+``beta`` to ``atl_psum``, registers ``u = beta x G`` and moves the walk to the g operation at
+the parent. The CRC commit follows from the next cycle on, while ``crc.ready`` is high. No step
+leaves while a CRC commit is owed, so the CRC unit takes every node's bits before the next
+map. With early termination,
+steps also wait for the CRC unit to be idle.
+
+``dec.abort`` is registered at the port and taken at the next operation boundary, with
+``done`` and ``result.aborted`` as before.
+
+``atl_path`` answers a metric step in two cycles and a fork in 3, 4 and 5 cycles at L = 2, 4
+and 8. Both take the per-slot costs and hard bits of the step, so the controller forms every
+penalty. The smallest live cost of a metric step comes from a min tree, two levels in the step
+cycle and one in the next, ahead of the subtraction. The bitonic network needs no comparator
+in its first stage, because child 0 never loses to child 1 of the same parent. The following
+stages are evaluated two at a time on groups of four keys from their six pairwise compares. Normalization takes the smallest live
 parent metric, which equals the smallest survivor metric because that survivor is some
 parent's child 0.
 
-``atl_crc`` copies each slot's state from its parent on every survivor map and checks a CRC
-bit on all live paths in one cycle. It prefetches the next interleaver entry between maps,
-which are at least three cycles apart.
+``atl_psum`` copies a slot's pointer row from its parent on every information map, so a clone
+shares every stored left sum of its parent. A node commit arrives after the node's last map.
+Each live slot combines the node's partial sums with the left sums that its row points at,
+from the node's stage up to the stage that the commit completes, writes the result into its
+own array of that stage and points its row entry there. All live slots write at once, so a
+shared array is never overwritten while another path still reads it.
 
-Without fast nodes an N = 512, K = 164, L = 8 decode takes about 2,560 cycles. Frozen leaves
-cost three cycles each (about 1,040 in all) and forks about seven (about 1,150). The fast
-nodes of the architecture will remove most of both.
+``atl_crc`` copies each slot's state from its parent on every information survivor map and
+takes the information bits of a leaf or fast node in one commit of up to sixteen bits. In the
+commit cycle every live slot sets its payload bits and XORs their remainder columns into its
+remainder, and then compares each CRC bit of the commit with the updated remainder. The
+interleaver entries come from a window of sixteen, which reads one entry per cycle from the
+construction cache and decodes it on arrival into the payload position, the remainder
+column, the remainder bit to compare and the RNTI bits. Reads in flight count against the
+window, so a commit never meets an append. After a commit of ``n`` bits the window is full
+again, and ``ready`` high, ``n + 2`` cycles later. A commit with a CRC bit keeps the unit
+busy for three more cycles while the escalation metric is reduced from the metrics taken at
+the commit.
+
+With fast nodes the N = 512, K = 164, L = 8 decode of the core test takes 1,161 cycles, down
+from about 2,560 with leaves only. Its 119 forks take six cycles each from step to step, about
+710 in all. An information node adds five cycles from its last map to its first step: the
+commit, the g operation that computes the next node input, the two pipeline stages of the node
+datapath and the step. Rate-0 nodes mostly overlap the walk.
 
 Power
 ~~~~~

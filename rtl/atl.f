@@ -35,10 +35,12 @@ rtl/sched/atl_sched_dec.sv
 rtl/sched/atl_sched.sv
 rtl/rrec/atl_rrec_fill.sv
 rtl/rrec/atl_rrec.sv
+rtl/cons/atl_cons_node.sv
 rtl/cons/atl_cons_entry.sv
 rtl/cons/atl_cons.sv
 rtl/sc/atl_sc_pe.sv
 rtl/sc/atl_sc_mem.sv
+rtl/sc/atl_sc_node.sv
 rtl/sc/atl_sc.sv
 rtl/psum/atl_psum.sv
 rtl/path/atl_path_sort.sv
