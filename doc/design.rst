@@ -125,8 +125,10 @@ Decoder core
 ~~~~~~~~~~~~
 
 ``atl_sc`` walks the tree with one operation at a time for all live paths, f or g at a
-stage. An operation of at most sixteen outputs is a single-cycle read, compute and write on
-the flop stage memories. Wider stages are split into sixteen-output beats. Each path reads
+stage. An f operation of at most sixteen outputs is a single-cycle read, compute and write on
+the flop stage memories. A g operation registers its LLR and partial-sum reads and computes in
+the next cycle, because the partial-sum crossbar and the g adders do not fit one cycle at
+L_MAX = 8. Wider stages are split into sixteen-output beats. Each path reads
 through its row of stage pointers and the path crossbar and writes only its own arrays. A
 clone copies its parent's pointer row and no data.
 
@@ -189,11 +191,11 @@ again, and ``ready`` high, ``n + 2`` cycles later. A commit with a CRC bit keeps
 busy for three more cycles while the escalation metric is reduced from the metrics taken at
 the commit.
 
-With fast nodes the N = 512, K = 164, L = 8 decode of the core test takes 1,161 cycles, down
+With fast nodes the N = 512, K = 164, L = 8 decode of the core test takes 1,189 cycles, down
 from about 2,560 with leaves only. Its 119 forks take six cycles each from step to step, about
-710 in all. An information node adds five cycles from its last map to its first step: the
-commit, the g operation that computes the next node input, the two pipeline stages of the node
-datapath and the step. Rate-0 nodes mostly overlap the walk.
+710 in all. An information node adds six cycles from its last map to its first step: the
+commit, the two cycles of the g operation that computes the next node input, the two pipeline
+stages of the node datapath and the step. Rate-0 nodes mostly overlap the walk.
 
 Power
 ~~~~~

@@ -198,7 +198,9 @@ module atl_sc
   assign step_fire = state == ST_RUN && step_valid && !in_flight && !crc_pending && !stop_now &&
       et_ok;
 
-  assign op_direct = op_stage <= stage_t'(DirectStage) && op_stage != n_log2;
+  // A g operation registers its LLR and partial-sum reads and computes in the next cycle, to
+  // keep the partial-sum crossbar and the g adders in separate cycles
+  assign op_direct = op_stage <= stage_t'(DirectStage) && op_stage != n_log2 && op_type == OP_F;
   assign op_chunks = op_stage > stage_t'(DirectStage) ?
       chunk_t'((1 << (op_stage - stage_t'(DirectStage))) - 1) : '0;  // chunks minus one
   assign op_ready = !walk_done && !node_wait && !zero_pending && at_boundary &&
@@ -212,16 +214,16 @@ module atl_sc
   assign issue_last = issue_chunk == op_chunks;
 
   assign cmp_valid = start_direct || pipe_valid;
-  assign cmp_stage = start_direct ? op_stage : pipe_stage;
-  assign cmp_type = start_direct ? op_type : pipe_type;
-  assign cmp_chunk = start_direct ? '0 : pipe_chunk;
+  assign cmp_stage = pipe_valid ? pipe_stage : op_stage;
+  assign cmp_type = pipe_valid ? pipe_type : op_type;
+  assign cmp_chunk = pipe_valid ? pipe_chunk : '0;
   assign op_done = start_direct || (pipe_valid && pipe_last);
 
   // Node hand-off. A rate-0 node or frozen leaf commits zero partial sums at once, outside map
   // cycles; an information node commits after its last map.
   assign child_of_op = (pipe_valid ? pipe_stage : op_stage) - stage_t'(1);
-  assign capture = op_done && (start_direct ? child_node : pipe_node);
-  assign capture_class = start_direct ? child_class : pipe_class;
+  assign capture = op_done && (pipe_valid ? pipe_node : child_node);
+  assign capture_class = pipe_valid ? pipe_class : child_class;
   assign zero_commit = ((capture && capture_class == NODE_RATE0) || zero_pending) && !surv.valid;
   assign node_commit = node_done;
   assign commit = zero_commit || node_commit;
@@ -447,7 +449,7 @@ module atl_sc
         .wr_stage (cmp_stage - stage_t'(1)),
         .wr_chunk (cmp_chunk),
         .wr_data  (pe_out[p]),
-        .rd_direct(op_direct),
+        .rd_direct(op_stage <= stage_t'(DirectStage)),
         .rd_stage (op_stage),
         .rd_chunk (issue_chunk),
         .rd_a     (owner_a[p]),
@@ -460,16 +462,18 @@ module atl_sc
 
     llr_t [PeNum-1:0] pipe_a;
     llr_t [PeNum-1:0] pipe_b;
+    logic [PeNum-1:0] pipe_beta;
 
     always_ff @(posedge gclk[p]) begin
       if (rd_issue) begin
         pipe_a <= alpha_a[p];
         pipe_b <= alpha_b[p];
+        pipe_beta <= ps.rd_bits[p];
       end
     end
 
     always_comb begin
-      if (start_direct) begin
+      if (!pipe_valid) begin
         pe_a[p] = alpha_a[p];
         pe_b[p] = alpha_b[p];
       end else if (pipe_chan) begin
@@ -485,7 +489,7 @@ module atl_sc
         .is_g   (cmp_type == OP_G),
         .alpha_a(pe_a[p]),
         .alpha_b(pe_b[p]),
-        .beta   (ps.rd_bits[p]),
+        .beta   (pipe_beta),
         .result (pe_out[p])
     );
   end
@@ -553,9 +557,9 @@ module atl_sc
   assign ps.commit_write = !node_is_last;
   assign ps.commit_size = commit_size;
   assign ps.commit_stage = trailing_ones(node_last);
-  assign ps.rd_en = cmp_valid && cmp_type == OP_G;
-  assign ps.rd_stage = cmp_stage - stage_t'(1);
-  assign ps.rd_chunk = cmp_chunk;
+  assign ps.rd_en = rd_issue && op_type == OP_G;
+  assign ps.rd_stage = op_stage - stage_t'(1);
+  assign ps.rd_chunk = issue_chunk;
 
   always_comb begin
     ps.commit_beta = '0;
