@@ -8,8 +8,10 @@ export TMPDIR ?= /tmp
 VERILATOR ?= verilator
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique
 RTL_F := rtl/atl.f
+EMPTY :=
+SPACE := $(EMPTY) $(EMPTY)
 
-.PHONY: all lint test elab mutants model synth pnr clean
+.PHONY: all lint test elab mutants model synth synth-report pnr clean
 
 all: lint test elab
 
@@ -46,19 +48,31 @@ elab:
 
 # SYNTHESIS AND LAYOUT
 # The OpenROAD flow takes the whole block or one unit (SYN_TOP) from one config and SDC.
+# A unit goes through its flat-port wrapper in syn/atl_syn_units.sv (SYN_TOP=atl_sc_syn), and
+# SYN_PARAMS takes the lint form, for example SYN_PARAMS="L_MAX=2 N_MAX=512".
 SYN_TOP ?= atl_top
 SYN_PARAMS ?=
-SYN_TAG ?=
+SYN_TAG ?= $(subst $(SPACE),,$(foreach param,$(SYN_PARAMS),_$(subst =,,$(param))))
 SYN_LIST ?= $(RTL_F)
-SYN_FILES = $(shell grep -v '^\s*$$' $(SYN_LIST) | sed 's|^|$(ROOT)/|')
+SYN_FILES = $(shell grep -v '^\s*$$' $(SYN_LIST) | sed 's|^|$(ROOT)/|') \
+  $(if $(filter-out atl_top,$(SYN_TOP)),$(ROOT)/syn/atl_syn_units.sv)
 SYN_WORK = $(BUILD)/syn/$(SYN_TOP)$(SYN_TAG)
+SYN_CORES ?= 4
+SYN_REPORT_DIR ?=
 ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
   WORK_HOME=$(SYN_WORK) SYN_ROOT=$(ROOT) SYN_TOP=$(SYN_TOP) SYN_TAG=$(SYN_TAG) \
-  SYN_PARAMS="$(SYN_PARAMS)" SYN_FILES="$(SYN_FILES)" NUM_CORES=4
+  SYN_PARAMS="$(subst =, ,$(SYN_PARAMS))" SYN_FILES="$(SYN_FILES)" NUM_CORES=$(SYN_CORES)
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	TMPDIR=/tmp $(ORFS) synth
+
+# Counts, area and slow-corner slack per unit of the netlist in SYN_WORK
+synth-report:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@libs=$$($(ORFS) -s --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
+	$(PYTHON) scripts/synth_report.py --work $(SYN_WORK) --top $(SYN_TOP) \
+	  --sdc syn/constraint.sdc --libs "$$libs" --out "$(SYN_REPORT_DIR)"
 
 # MUTANTS
 # Rows of dv/mutants.tsv for the units listed in dv/mutant_units.txt, each run on a copy

@@ -1,0 +1,198 @@
+#!/usr/bin/env python3
+"""Cell, flop and macro counts, area and setup slack per unit of one OpenROAD flow synthesis."""
+
+import argparse
+import glob
+import os
+import re
+import subprocess
+import sys
+
+# The reset has no buffer tree before placement, so paths start at register clock pins and at
+# the data inputs only. Endpoints are register data pins, clock-gate enables and outputs.
+STA_SCRIPT = r"""
+foreach lib $::env(REPORT_LIBS) { read_liberty $lib }
+read_verilog $::env(REPORT_NETLIST)
+link_design $::env(REPORT_TOP)
+read_sdc $::env(REPORT_SDC)
+
+set data_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[get_full_name $port] ne "rst_n"} { lappend data_inputs $port }
+}
+set reg_starts [all_registers -clock_pins]
+set reg_ends [all_registers -data_pins]
+set gate_ends {}
+foreach cell [get_cells -quiet -hierarchical -filter "ref_name =~ ICG*"] {
+  lappend gate_ends [get_pins [get_full_name $cell]/ENA]
+}
+
+# Units inside a wrapper instance (REPORT_SPLIT) are reported one by one
+proc unit_of {name} {
+  if {![regexp {^\\?([A-Za-z_][A-Za-z0-9_]*)[./](.*)$} $name -> unit rest]} { return "top" }
+  if {[lsearch -exact $::env(REPORT_SPLIT) $unit] >= 0
+      && [regexp {^([A-Za-z_][A-Za-z0-9_]*)[./]} $rest -> inner]} {
+    return "$unit.$inner"
+  }
+  return $unit
+}
+
+set ends [dict create]
+foreach pin [concat $reg_ends $gate_ends] {
+  dict lappend ends [unit_of [get_full_name $pin]] $pin
+}
+dict set ends ports [all_outputs]
+
+proc worst {label from to} {
+  puts "SECTION $label"
+  report_checks -path_delay max -from $from -to $to -format full -digits 1 -group_path_count 1
+  puts "END $label"
+}
+
+worst "all" [concat $reg_starts $data_inputs] [concat $reg_ends $gate_ends [all_outputs]]
+worst "reg2reg" $reg_starts [concat $reg_ends $gate_ends]
+foreach unit [lsort [dict keys $ends]] {
+  worst "unit $unit" [concat $reg_starts $data_inputs] [dict get $ends $unit]
+}
+"""
+
+SEQUENTIAL = {
+    "flops": re.compile(r"^(ASYNC_)?S?DFF"),
+    "latches": re.compile(r"^D[HL]L"),
+    "clock gates": re.compile(r"^ICG"),
+}
+MACRO = re.compile(r"^fakeram")
+
+
+def fail(message):
+    print(f"synth-report: {message}")
+    sys.exit(1)
+
+
+def one_file(pattern):
+    found = glob.glob(pattern)
+    if len(found) != 1:
+        fail(f"expected one file for {pattern}, found {len(found)}")
+    return found[0]
+
+
+def read_stat(path):
+    """Cell types and area of the whole design, from the stat report of the flow."""
+    with open(path) as handle:
+        lines = handle.read().splitlines()
+    # A hierarchical netlist ends with the totals of the design hierarchy section
+    start = [index for index, line in enumerate(lines) if line.startswith("=== design hierarchy ===")]
+    if not start:
+        start = [index for index, line in enumerate(lines) if line.startswith("=== ")]
+        if len(start) != 1:
+            fail(f"{path}: {len(start)} module sections and no design hierarchy section")
+    section = lines[start[-1]:]
+    cells = None
+    area = None
+    types = {}
+    for line in section:
+        text = line.strip()
+        match = re.fullmatch(r"(\d+)\s+\S+\s+cells", text)
+        if match:
+            if cells is not None:
+                fail(f"{path}: two cell totals in the last section")
+            cells = int(match.group(1))
+            continue
+        match = re.fullmatch(r"(\d+)\s+(\S+)\s+([A-Za-z]\w*)", text)
+        if match and cells is not None:
+            float(match.group(2))
+            types[match.group(3)] = types.get(match.group(3), 0) + int(match.group(1))
+            continue
+        match = re.fullmatch(r"Chip area for (?:top )?module '\\(\S+)': ([0-9.]+)", text)
+        if match:
+            area = float(match.group(2))
+    if cells is None or area is None or not types:
+        fail(f"{path}: no cell total, cell list or chip area in the last section")
+    # Submodule instances are listed beside the cells in a hierarchical report
+    leaf_cells = sum(count for name, count in types.items() if name.endswith("_ASAP7_75t_R") or MACRO.match(name))
+    if leaf_cells != cells:
+        unknown = sorted(name for name in types if not (name.endswith("_ASAP7_75t_R") or MACRO.match(name)))
+        fail(f"{path}: cell list sums to {leaf_cells}, total is {cells}, unknown types {unknown}")
+    return cells, area, types
+
+
+def parse_paths(text):
+    """Worst path of each section of the STA output."""
+    sections = {}
+    for match in re.finditer(r"^SECTION (.+?)\n(.*?)^END \1$", text, re.M | re.S):
+        label, body = match.group(1), match.group(2)
+        if "No paths found." in body:
+            sections[label] = None
+            continue
+        start = re.search(r"^Startpoint: (.+)$", body, re.M)
+        end = re.search(r"^Endpoint: (.+)$", body, re.M)
+        slack = re.search(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)$", body, re.M)
+        if not (start and end and slack):
+            fail(f"cannot parse the path report of section {label}")
+        sections[label] = (float(slack.group(1)), start.group(1).strip(), end.group(1).strip())
+    if "all" not in sections or "reg2reg" not in sections:
+        fail("the timing report has no overall or register-to-register section")
+    return sections
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--work", required=True, help="WORK_HOME of the synthesis")
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--sdc", required=True)
+    parser.add_argument("--libs", required=True, help="Liberty files of the slow corner")
+    parser.add_argument("--out", default="", help="folder for the timing report, else the reports folder")
+    parser.add_argument("--split", default="u_core", help="wrapper instances reported by their units")
+    args = parser.parse_args()
+
+    base = os.path.join(args.work, "{}", "asap7", "*", "base")
+    netlist = one_file(os.path.join(base.format("results"), "1_2_yosys.v"))
+    stat = one_file(os.path.join(base.format("reports"), "synth_stat.txt"))
+    libs = args.libs.split()
+    if not libs or not all(os.path.isfile(lib) for lib in libs):
+        fail(f"missing Liberty files in '{args.libs}'")
+
+    cells, area, types = read_stat(stat)
+    counts = {kind: sum(n for name, n in types.items() if pattern.match(name)) for kind, pattern in SEQUENTIAL.items()}
+    macros = sum(n for name, n in types.items() if MACRO.match(name))
+
+    folder = args.out or os.path.dirname(stat)
+    os.makedirs(folder, exist_ok=True)
+    script = os.path.join(folder, "synth_timing.tcl")
+    report = os.path.join(folder, "synth_timing.txt")
+    with open(script, "w") as handle:
+        handle.write(STA_SCRIPT)
+    env = dict(os.environ, REPORT_LIBS=" ".join(libs), REPORT_NETLIST=netlist, REPORT_TOP=args.top,
+               REPORT_SDC=os.path.abspath(args.sdc), REPORT_SPLIT=args.split)
+    with open(report, "w") as handle:
+        result = subprocess.run(["sta", "-no_init", "-no_splash", "-exit", script], stdout=handle,
+                                stderr=subprocess.STDOUT, env=env)
+    with open(report) as handle:
+        text = handle.read()
+    if result.returncode != 0 or re.search(r"^Error", text, re.M):
+        fail(f"sta failed, see {report}")
+    paths = parse_paths(text)
+
+    print(f"netlist   {netlist}")
+    print(f"cells     {cells}")
+    print(f"flops     {counts['flops']}")
+    print(f"latches   {counts['latches']}")
+    print(f"clock gates {counts['clock gates']}")
+    print(f"macros    {macros}")
+    print(f"area      {area:.1f} um2")
+    for label in ["all", "reg2reg"]:
+        slack, start, end = paths[label]
+        print(f"worst slack {label:8s} {slack:8.1f} ps  {start} -> {end}")
+    print("worst path per unit (ps, slow corner, 575 MHz):")
+    for label in sorted(label for label in paths if label.startswith("unit ")):
+        if paths[label] is None:
+            print(f"  {label[5:]:14s} no constrained path")
+            continue
+        slack, start, end = paths[label]
+        print(f"  {label[5:]:14s} {slack:8.1f}  {start} -> {end}")
+    print(f"timing report {report}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,385 @@
+// Flat-port wrappers that let the layout flow take one decoder unit as its top.
+
+// PATH MANAGER
+module atl_path_syn
+  import atl_pkg::*;
+#(
+    parameter int unsigned L_MAX = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic leaf_start,
+    input lsize_e leaf_lsize,
+    input logic leaf_valid,
+    input logic leaf_frozen,
+    input llr_t [LMax-1:0] leaf_llr,
+
+    output logic surv_valid,
+    output logic surv_info,
+    output logic [LMax-1:0] surv_live,
+    output logic [LMax-1:0][LMaxLog2-1:0] surv_parent,
+    output logic [LMax-1:0] surv_bits,
+
+    output logic [LMax-1:0] metric_live,
+    output pm_t [LMax-1:0] metric_pm,
+    output metric_t metric_offset
+);
+
+  atl_leaf_if leaf ();
+  atl_surv_if surv ();
+  atl_metric_if metric ();
+
+  assign leaf.start = leaf_start;
+  assign leaf.lsize = leaf_lsize;
+  assign leaf.valid = leaf_valid;
+  assign leaf.frozen = leaf_frozen;
+  assign leaf.llr = leaf_llr;
+
+  assign surv_valid = surv.valid;
+  assign surv_info = surv.info;
+  assign surv_live = surv.live;
+  assign surv_parent = surv.parent;
+  assign surv_bits = surv.bits;
+
+  assign metric_live = metric.live;
+  assign metric_pm = metric.pm;
+  assign metric_offset = metric.offset;
+
+  atl_path #(
+      .L_MAX(L_MAX)
+  ) u_path (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .leaf  (leaf),
+      .surv  (surv),
+      .metric(metric)
+  );
+endmodule
+
+// SC CONTROLLER
+module atl_sc_syn
+  import atl_pkg::*;
+#(
+    parameter int unsigned L_MAX = 8,
+    parameter int unsigned N_MAX = 512
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic dec_start,
+    input logic [NLog2Width-1:0] dec_n_log2,
+    input a_t dec_a,
+    input k_t dec_k,
+    input lsize_e dec_lsize,
+    input logic dec_chan_half,
+    input logic [CacheIdxWidth-1:0] dec_cons_entry,
+    input rnti_t [RntiNum-1:0] dec_rnti,
+    input rnti_mask_t dec_rnti_mask,
+    input logic dec_et_enable,
+    input logic dec_abort,
+    output logic dec_ready,
+    output logic dec_done,
+    output dec_result_t dec_result,
+
+    output logic chan_en,
+    output logic chan_half,
+    output logic [NMaxLog2-PeNumLog2-1:0] chan_addr_a,
+    output logic [NMaxLog2-PeNumLog2-1:0] chan_addr_b,
+    input llr_t [PeNum-1:0] chan_data_a,
+    input llr_t [PeNum-1:0] chan_data_b,
+
+    output logic [CacheIdxWidth-1:0] cons_entry,
+    output logic cons_frozen_en,
+    output logic [NMaxLog2-PeNumLog2-1:0] cons_frozen_addr,
+    input logic [PeNum-1:0] cons_frozen_data,
+
+    output logic pwr_core_busy,
+    output lsize_e pwr_core_lsize,
+    input logic [LMax-1:0] pwr_path_en,
+
+    output logic leaf_start,
+    output lsize_e leaf_lsize,
+    output logic leaf_valid,
+    output logic leaf_frozen,
+    output llr_t [LMax-1:0] leaf_llr,
+
+    input logic surv_valid,
+    input logic surv_info,
+    input logic [LMax-1:0] surv_live,
+    input logic [LMax-1:0][LMaxLog2-1:0] surv_parent,
+    input logic [LMax-1:0] surv_bits,
+
+    output logic crc_start,
+    output a_t crc_a,
+    output k_t crc_k,
+    output rnti_t [RntiNum-1:0] crc_rnti,
+    output rnti_mask_t crc_rnti_mask,
+    output logic crc_final_req,
+    input logic crc_fail_all,
+    input logic crc_idle,
+    input logic crc_final_valid,
+    input logic crc_found,
+    input rnti_idx_t crc_rnti_idx,
+    input payload_t crc_payload,
+    input metric_t crc_metric,
+    input logic crc_esc_valid,
+    input metric_t crc_esc_metric,
+
+    output logic ps_start,
+    output logic [LMax-1:0] ps_live,
+    output logic [LMax-1:0] ps_path_en,
+    output logic ps_commit,
+    output logic ps_commit_info,
+    output logic ps_commit_write,
+    output logic [NLog2Width-1:0] ps_commit_stage,
+    output logic ps_rd_en,
+    output logic [NLog2Width-1:0] ps_rd_stage,
+    output logic [NMaxLog2-PeNumLog2-1:0] ps_rd_chunk,
+    input logic [LMax-1:0][PeNum-1:0] ps_rd_bits
+);
+
+  atl_dec_if dec ();
+  atl_chan_rd_if chan ();
+  atl_cons_rd_if cons ();
+  atl_pwr_if pwr ();
+  atl_leaf_if leaf ();
+  atl_surv_if surv ();
+  atl_crc_ctl_if crc ();
+  atl_psum_if ps ();
+
+  assign dec.start = dec_start;
+  assign dec.n_log2 = dec_n_log2;
+  assign dec.a = dec_a;
+  assign dec.k = dec_k;
+  assign dec.lsize = dec_lsize;
+  assign dec.chan_half = dec_chan_half;
+  assign dec.cons_entry = dec_cons_entry;
+  assign dec.rnti = dec_rnti;
+  assign dec.rnti_mask = dec_rnti_mask;
+  assign dec.et_enable = dec_et_enable;
+  assign dec.abort = dec_abort;
+  assign dec_ready = dec.ready;
+  assign dec_done = dec.done;
+  assign dec_result = dec.result;
+
+  assign chan_en = chan.en;
+  assign chan_half = chan.half;
+  assign chan_addr_a = chan.addr_a;
+  assign chan_addr_b = chan.addr_b;
+  assign chan.data_a = chan_data_a;
+  assign chan.data_b = chan_data_b;
+
+  assign cons_entry = cons.entry;
+  assign cons_frozen_en = cons.frozen_en;
+  assign cons_frozen_addr = cons.frozen_addr;
+  assign cons.frozen_data = cons_frozen_data;
+
+  assign pwr_core_busy = pwr.core_busy;
+  assign pwr_core_lsize = pwr.core_lsize;
+  assign pwr.path_en = pwr_path_en;
+
+  assign leaf_start = leaf.start;
+  assign leaf_lsize = leaf.lsize;
+  assign leaf_valid = leaf.valid;
+  assign leaf_frozen = leaf.frozen;
+  assign leaf_llr = leaf.llr;
+
+  assign surv.valid = surv_valid;
+  assign surv.info = surv_info;
+  assign surv.live = surv_live;
+  assign surv.parent = surv_parent;
+  assign surv.bits = surv_bits;
+
+  assign crc_start = crc.start;
+  assign crc_a = crc.a;
+  assign crc_k = crc.k;
+  assign crc_rnti = crc.rnti;
+  assign crc_rnti_mask = crc.rnti_mask;
+  assign crc_final_req = crc.final_req;
+  assign crc.fail_all = crc_fail_all;
+  assign crc.idle = crc_idle;
+  assign crc.final_valid = crc_final_valid;
+  assign crc.found = crc_found;
+  assign crc.rnti_idx = crc_rnti_idx;
+  assign crc.payload = crc_payload;
+  assign crc.metric = crc_metric;
+  assign crc.esc_valid = crc_esc_valid;
+  assign crc.esc_metric = crc_esc_metric;
+
+  assign ps_start = ps.start;
+  assign ps_live = ps.live;
+  assign ps_path_en = ps.path_en;
+  assign ps_commit = ps.commit;
+  assign ps_commit_info = ps.commit_info;
+  assign ps_commit_write = ps.commit_write;
+  assign ps_commit_stage = ps.commit_stage;
+  assign ps_rd_en = ps.rd_en;
+  assign ps_rd_stage = ps.rd_stage;
+  assign ps_rd_chunk = ps.rd_chunk;
+  assign ps.rd_bits = ps_rd_bits;
+
+  atl_sc #(
+      .L_MAX(L_MAX),
+      .N_MAX(N_MAX)
+  ) u_sc (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .dec        (dec),
+      .chan       (chan),
+      .cons_frozen(cons),
+      .pwr        (pwr),
+      .leaf       (leaf),
+      .surv       (surv),
+      .crc        (crc),
+      .ps         (ps)
+  );
+endmodule
+
+// CRC UNIT
+module atl_crc_syn
+  import atl_pkg::*;
+#(
+    parameter int unsigned L_MAX = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic ctl_start,
+    input a_t ctl_a,
+    input k_t ctl_k,
+    input rnti_t [RntiNum-1:0] ctl_rnti,
+    input rnti_mask_t ctl_rnti_mask,
+    input logic ctl_final_req,
+    output logic ctl_fail_all,
+    output logic ctl_idle,
+    output logic ctl_final_valid,
+    output logic ctl_found,
+    output rnti_idx_t ctl_rnti_idx,
+    output payload_t ctl_payload,
+    output metric_t ctl_metric,
+    output logic ctl_esc_valid,
+    output metric_t ctl_esc_metric,
+
+    input logic surv_valid,
+    input logic surv_info,
+    input logic [LMax-1:0] surv_live,
+    input logic [LMax-1:0][LMaxLog2-1:0] surv_parent,
+    input logic [LMax-1:0] surv_bits,
+
+    input logic [LMax-1:0] metric_live,
+    input pm_t [LMax-1:0] metric_pm,
+    input metric_t metric_offset,
+
+    output logic pi_en,
+    output k_t pi_addr,
+    input k_t pi_data
+);
+
+  atl_crc_ctl_if ctl ();
+  atl_surv_if surv ();
+  atl_metric_if metric ();
+  atl_cons_rd_if pi ();
+
+  assign ctl.start = ctl_start;
+  assign ctl.a = ctl_a;
+  assign ctl.k = ctl_k;
+  assign ctl.rnti = ctl_rnti;
+  assign ctl.rnti_mask = ctl_rnti_mask;
+  assign ctl.final_req = ctl_final_req;
+  assign ctl_fail_all = ctl.fail_all;
+  assign ctl_idle = ctl.idle;
+  assign ctl_final_valid = ctl.final_valid;
+  assign ctl_found = ctl.found;
+  assign ctl_rnti_idx = ctl.rnti_idx;
+  assign ctl_payload = ctl.payload;
+  assign ctl_metric = ctl.metric;
+  assign ctl_esc_valid = ctl.esc_valid;
+  assign ctl_esc_metric = ctl.esc_metric;
+
+  assign surv.valid = surv_valid;
+  assign surv.info = surv_info;
+  assign surv.live = surv_live;
+  assign surv.parent = surv_parent;
+  assign surv.bits = surv_bits;
+
+  assign metric.live = metric_live;
+  assign metric.pm = metric_pm;
+  assign metric.offset = metric_offset;
+
+  assign pi_en = pi.pi_en;
+  assign pi_addr = pi.pi_addr;
+  assign pi.pi_data = pi_data;
+
+  atl_crc #(
+      .L_MAX(L_MAX)
+  ) u_crc (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .ctl   (ctl),
+      .surv  (surv),
+      .metric(metric),
+      .pi    (pi)
+  );
+endmodule
+
+// PARTIAL SUMS
+module atl_psum_syn
+  import atl_pkg::*;
+#(
+    parameter int unsigned L_MAX = 8,
+    parameter int unsigned N_MAX = 512
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic ps_start,
+    input logic [LMax-1:0] ps_live,
+    input logic [LMax-1:0] ps_path_en,
+    input logic ps_commit,
+    input logic ps_commit_info,
+    input logic ps_commit_write,
+    input logic [NLog2Width-1:0] ps_commit_stage,
+    input logic ps_rd_en,
+    input logic [NLog2Width-1:0] ps_rd_stage,
+    input logic [NMaxLog2-PeNumLog2-1:0] ps_rd_chunk,
+    output logic [LMax-1:0][PeNum-1:0] ps_rd_bits,
+
+    input logic surv_valid,
+    input logic surv_info,
+    input logic [LMax-1:0] surv_live,
+    input logic [LMax-1:0][LMaxLog2-1:0] surv_parent,
+    input logic [LMax-1:0] surv_bits
+);
+
+  atl_psum_if ps ();
+  atl_surv_if surv ();
+
+  assign ps.start = ps_start;
+  assign ps.live = ps_live;
+  assign ps.path_en = ps_path_en;
+  assign ps.commit = ps_commit;
+  assign ps.commit_info = ps_commit_info;
+  assign ps.commit_write = ps_commit_write;
+  assign ps.commit_stage = ps_commit_stage;
+  assign ps.rd_en = ps_rd_en;
+  assign ps.rd_stage = ps_rd_stage;
+  assign ps.rd_chunk = ps_rd_chunk;
+  assign ps_rd_bits = ps.rd_bits;
+
+  assign surv.valid = surv_valid;
+  assign surv.info = surv_info;
+  assign surv.live = surv_live;
+  assign surv.parent = surv_parent;
+  assign surv.bits = surv_bits;
+
+  atl_psum #(
+      .L_MAX(L_MAX),
+      .N_MAX(N_MAX)
+  ) u_psum (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ps   (ps),
+      .surv (surv)
+  );
+endmodule
