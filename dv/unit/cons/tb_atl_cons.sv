@@ -13,9 +13,6 @@ module tb_atl_cons;
   logic clk = 1'b0;
   logic rst_n;
   logic invalidate;
-  int unsigned cycle = 0;
-  int unsigned passed = 0;
-  int unsigned failed = 0;
 
   atl_job_if job ();
   atl_cons_rd_if rd ();
@@ -31,14 +28,7 @@ module tb_atl_cons;
   // CLOCK AND WATCHDOG
   always #5 clk = ~clk;
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("FAIL watchdog after %0d cycles", cycle);
-      failed++;
-      summary();
-    end
-  end
+  `include "dv/unit/common/atl_tb_check.svh"
 
   task automatic summary();
     // Checker failures count too. Slang does not resolve names inside a bound instance, so the
@@ -49,15 +39,6 @@ module tb_atl_cons;
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "code construction unit test failed");
     $finish;
-  endtask
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("FAIL %s", what);
-    end
   endtask
 
   // REFERENCE VECTORS

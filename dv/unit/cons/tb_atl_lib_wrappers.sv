@@ -7,35 +7,16 @@ module tb_atl_lib_wrappers;
 
   logic clk = 1'b0;
   logic rst_n;
-  int unsigned cycle = 0;
-  int unsigned passed = 0;
-  int unsigned failed = 0;
 
   // CLOCK AND WATCHDOG
   always #5 clk = ~clk;
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("FAIL watchdog after %0d cycles", cycle);
-      failed++;
-      summary();
-    end
-  end
+  `include "dv/unit/common/atl_tb_check.svh"
 
   task automatic summary();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "library wrapper unit test failed");
     $finish;
-  endtask
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("FAIL %s", what);
-    end
   endtask
 
   // SYNCHRONIZERS, ONE PER RESET VALUE

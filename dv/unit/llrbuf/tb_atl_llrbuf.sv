@@ -27,31 +27,10 @@ module tb_atl_llrbuf;
       .pwr(pwr)
   );
 
-  int passed = 0;
-  int failed = 0;
-  longint unsigned cycle = 0;
+  `include "dv/unit/common/atl_tb_check.svh"
 
   task automatic report_end();
     $display("%0d passed, %0d failed", passed, failed);
-  endtask
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("FAIL watchdog after %0d cycles", cycle);
-      failed++;
-      report_end();
-      $fatal(1);
-    end
-  end
-
-  task automatic check(input bit condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("FAIL %s (cycle %0d)", what, cycle);
-    end
   endtask
 
   // REFERENCE MODEL

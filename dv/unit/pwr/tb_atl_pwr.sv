@@ -28,26 +28,7 @@ module tb_atl_pwr;
       .qactive(qactive)
   );
 
-  int passed = 0;
-  int failed = 0;
-  int unsigned cycle = 0;
-
-  task automatic check(bit ok, string what);
-    if (ok) passed++;
-    else begin
-      failed++;
-      if (failed < 30) $display("FAIL @%0d: %s", cycle, what);
-    end
-  endtask
-
-  always @(posedge clk) begin
-    cycle++;
-    if (cycle > WatchdogCycles) begin
-      $display("FAIL: watchdog after %0d cycles", cycle);
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "watchdog");
-    end
-  end
+  `include "dv/unit/common/atl_tb_check.svh"
 
   // LIST SIZE REFERENCE
   function automatic int list_size(logic [1:0] code);

@@ -25,18 +25,7 @@ module tb_atl_rrec;
       .chan (chan)
   );
 
-  int passed = 0;
-  int failed = 0;
-  longint unsigned cycle = 0;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("FAIL watchdog after %0d cycles", cycle);
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1);
-    end
-  end
+  `include "dv/unit/common/atl_tb_check.svh"
 
   // LLR STORE MODEL
   reg_word_t store[2][StoreWords];
