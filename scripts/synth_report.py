@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Cell, flop and macro counts, area and setup slack per unit of one OpenROAD flow synthesis."""
-
 import argparse
 import glob
 import os

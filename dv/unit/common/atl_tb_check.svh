@@ -1,5 +1,4 @@
-// Pass and fail counts, the check task and the cycle watchdog of a unit testbench. The
-// including module declares clk and WatchdogCycles.
+// The including module declares clk and WatchdogCycles.
 
 int passed = 0;
 int failed = 0;
