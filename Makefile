@@ -6,7 +6,9 @@ PYTHON ?= python3
 export TMPDIR ?= /tmp
 
 VERILATOR ?= verilator
-VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique
+VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique \
+  --output-split 20000 --output-split-cfuncs 2000
+JOBS ?= $(shell nproc)
 RTL_F := rtl/atl.f
 EMPTY :=
 SPACE := $(EMPTY) $(EMPTY)
@@ -77,7 +79,7 @@ synth-report:
 # MUTANTS
 # Rows of dv/mutants.tsv for the units listed in dv/mutant_units.txt, each run on a copy
 mutants:
-	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --jobs 6
+	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -685,6 +685,9 @@ module atl_tb;
   // TESTS
   `include "atl_tb_tests.svh"
 
+  bit test_go = 1'b0;
+  bit test_done = 1'b0;
+
   initial begin
     int seed;
     int wait_limit;
@@ -698,19 +701,86 @@ module atl_tb;
     release_reset();
     repeat (2) @(posedge clk);
 
-    case (test_name)
-      "bitexact": test_bitexact();
-      "latency": test_latency();
-      "reset": test_reset();
-      "errors": test_errors();
-      "registers": test_registers();
-      "qchannel": test_qchannel();
-      "merge": test_merge();
-      "budget": test_budget();
-      default: note(0, $sformatf("unknown test %s", test_name));
-    endcase
+    test_go = 1'b1;
+    wait (test_done);
     repeat (10) @(posedge clk);
     finish();
+  end
+
+  // Each test runs in its own process. Verilator inlines the tasks of a process into one C++
+  // function that --output-split cannot cut, and one process for all tests compiled as a single
+  // 10 MB file.
+  initial begin
+    wait (test_go);
+    if (!(test_name inside {"bitexact", "latency", "reset", "errors", "registers", "qchannel",
+                            "merge", "budget"})) begin
+      note(0, $sformatf("unknown test %s", test_name));
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "bitexact") begin
+      test_bitexact();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "latency") begin
+      test_latency();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "reset") begin
+      test_reset();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "errors") begin
+      test_errors();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "registers") begin
+      test_registers();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "qchannel") begin
+      test_qchannel();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "merge") begin
+      test_merge();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "budget") begin
+      test_budget();
+      test_done = 1'b1;
+    end
   end
 
 endmodule

@@ -15,12 +15,14 @@ TB_RUN_ARGS = +seed=$(TB_SEED) +latency_file=$(TB_BUILD)/latency.txt
 
 .PHONY: test-top build-top latency test-latency-target $(TB_TARGETS)
 
-$(TB_SIM): $(TB_SOURCES) dv/tb/atl_tb.f $(wildcard rtl/atl.f rtl/atl_chk.f)
+TB_RTL := $(wildcard rtl/atl.f rtl/atl_chk.f $(shell cat rtl/atl.f rtl/atl_chk.f 2> /dev/null))
+
+$(TB_SIM): $(TB_SOURCES) dv/tb/atl_tb.f $(TB_RTL)
 	@for list in rtl/atl.f rtl/atl_chk.f; do \
 	  test -f $$list || { echo "$$list is missing, the top-level testbench cannot build"; exit 1; }; \
 	done
 	mkdir -p $(TB_BUILD)
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --timescale 1ns/1ps -j 2 --top-module atl_tb \
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --timescale 1ns/1ps -j $(JOBS) --top-module atl_tb \
 	  -Mdir $(TB_BUILD)/obj -Idv/tb -f rtl/atl.f -f rtl/atl_chk.f -f dv/tb/atl_tb.f
 
 $(TB_BUILD)/cases_%.txt: $(wildcard dv/model/atl_model/*.py)
