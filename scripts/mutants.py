@@ -185,7 +185,7 @@ def absolute_list(tree, destination):
         handle.writelines(os.path.join(tree, name) + "\n" for name in names)
 
 
-def prove_equivalent(row, module, copy):
+def prove_equivalent(row, module, copy, jobs):
     """Run eqy on one module instance of the original tree against the mutated copy."""
     macro_lib = os.path.join(os.environ.get("FLOW_HOME", ""), "platforms/asap7/lib/NLDM/fakeram_256x128.lib")
     if not os.path.isfile(macro_lib):
@@ -200,7 +200,7 @@ def prove_equivalent(row, module, copy):
         handle.write("\n[gate]\n" + EQY_READ.format(macro_lib=macro_lib, file_list=gate_list, module=module))
         handle.write("\n[strategy simple]\nuse sat\ndepth 5\n")
     result = subprocess.run(
-        ["eqy", "-f", "-j", "6", "-d", os.path.join(copy, "eqy"), config],
+        ["eqy", "-f", "-j", str(jobs), "-d", os.path.join(copy, "eqy"), config],
         capture_output=True,
         text=True,
         env=dict(os.environ, TMPDIR="/tmp"),
@@ -208,7 +208,7 @@ def prove_equivalent(row, module, copy):
     return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
 
 
-def run_one(row, build_root, timeout, equivalent):
+def run_one(row, build_root, timeout, equivalent, jobs):
     copy = os.path.join(build_root, f"m{row['id']}")
     copy_tree(copy)
     path = os.path.join(copy, row["file"])
@@ -250,7 +250,7 @@ def run_one(row, build_root, timeout, equivalent):
     if result.returncode != 0:
         shutil.rmtree(copy, ignore_errors=True)
         return "killed"
-    if row["id"] in equivalent and prove_equivalent(row, equivalent[row["id"]], copy):
+    if row["id"] in equivalent and prove_equivalent(row, equivalent[row["id"]], copy, jobs):
         shutil.rmtree(copy, ignore_errors=True)
         return "equivalent"
     return "survived"
@@ -279,8 +279,14 @@ def run(args):
     passed = 0
     failed = 0
     os.makedirs(args.build, exist_ok=True)
+    # Rows with a proof or the core testbench take longest, so they start first
+    def cost(row):
+        return (row["id"] in equivalent) * 2 + (row["test"] == "test-core")
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, args.build, args.timeout, equivalent), rows))
+        futures = {row["id"]: pool.submit(run_one, row, args.build, args.timeout, equivalent, args.jobs)
+                   for row in sorted(rows, key=cost, reverse=True)}
+        outcomes = [futures[row["id"]].result() for row in rows]
     for row, outcome in zip(rows, outcomes):
         good = outcome in ("killed", "equivalent") or (outcome == "survived" and row["id"] in waived)
         label = "waived" if outcome == "survived" and good else outcome
