@@ -128,8 +128,8 @@ def parse_paths(text):
         if not (start and end and slack):
             fail(f"cannot parse the path report of section {label}")
         sections[label] = (float(slack.group(1)), start.group(1).strip(), end.group(1).strip())
-    if "all" not in sections or "reg2reg" not in sections:
-        fail("the timing report has no overall or register-to-register section")
+    if not sections.get("all") or not sections.get("reg2reg"):
+        fail("the timing report has no overall or register-to-register path")
     return sections
 
 
