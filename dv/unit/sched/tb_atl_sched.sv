@@ -752,10 +752,14 @@ module tb_atl_sched;
   // SLOT RELEASE AND EVENTS
   int budget_pulses = 0;
   bit budget_watch = 0;
+  int desc_err_pulses = 0;
+  int invalid_pulses = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (evt.budget) budget_pulses++;
+      if (evt.desc_err) desc_err_pulses++;
+      if (evt.invalid) invalid_pulses++;
       if (slot.release_valid) begin
         if (!evt.slot_done) fail("release without slot_done");
         if (head_slot >= slots.size()) begin
@@ -1313,6 +1317,15 @@ module tb_atl_sched;
     case_random(12);
     if (starts_held == 0) begin
       fail("no slot start had to wait for the scheduler clock");
+      cases_failed++;
+    end
+
+    // One event pulse per descriptor error and per invalid entry, as the counters take them
+    if (desc_err_pulses != status_seen[ST_DESC_ERROR] || invalid_pulses != status_seen[ST_INVALID])
+    begin
+      fail($sformatf("%0d descriptor error and %0d invalid pulses for %0d and %0d records",
+                     desc_err_pulses, invalid_pulses, status_seen[ST_DESC_ERROR],
+                     status_seen[ST_INVALID]));
       cases_failed++;
     end
 
