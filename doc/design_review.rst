@@ -73,15 +73,17 @@ First review
      - high
      - The first stage needs no comparator and each later pair of stages is one cycle on
        groups of four keys, so a fork takes at most five cycles at L = 8.
-     - ``make test-path`` (fork cycles). Unit synthesis of ``atl_path`` at L_MAX = 8 met
-       575 MHz at the slow corner with 757 ps to spare, outside make.
+     - ``make test-path`` (forks of 3, 4 and 5 cycles at L = 2, 4 and 8, also for the flip
+       steps of fast nodes). ``make synth synth-report SYN_TOP=atl_path_syn
+       SYN_PARAMS="L_MAX=8 N_MAX=512"`` (slack below).
    * - R9
      - Without fast nodes the single-candidate latency target is out of reach.
      - medium
-     - None in the design. The latency is measured from the first end-to-end build and listed
-       as a known issue until the fast nodes exist.
-     - ``make test-top-latency`` (2,701 cycles), ``test-latency-target`` listed as a known
-       failure
+     - Rate-0, rate-1, repetition and SPC nodes of up to 16 leaves are decoded as units, with
+       each flip step on the existing selection network. The N = 512, K = 164, L = 8 decode
+       takes 1,189 cycles (119 forks at six cycles from step to step), down from about 2,560.
+     - ``make test-latency-target`` (1,336 cycles from descriptor fetch to result),
+       ``make test-core``
    * - R10
      - The energy target depends on the starting list size.
      - medium
@@ -90,8 +92,9 @@ First review
        live list members. The threshold is the 5th percentile of the model's noise-only L = 2
        metrics, which is 1, because noise-only metrics lie below those of failed codewords
        and grow with N, so no one value separates them.
-     - ``make energy`` at threshold 1: noise-only mean ratio 0.222 (target 0.50), escalation
-       share 0 of 1,000 at each point (target 0.10). Without fast nodes.
+     - ``make energy`` at threshold 1: noise-only mean ratio 0.141 (target 0.50), escalation
+       share 0 of 1,000 at each point (target 0.10). The threshold that meets both figures
+       lets almost no failed codeword escalate, so the rule needs a further review.
    * - R11
      - The decoder core exceeds the layout size even unit by unit.
      - medium

@@ -19,8 +19,8 @@ patterns, CRC24C and the Gold sequence. Its encoder and rate matcher are correct
 N = 512 with repetition, so they produce the AL 8 and 16 stimulus and check the model's own
 3GPP TS 38.212 encoder, which produces the AL 1, 2 and 4 stimulus. py3gpp's decoder is plain
 SC, so the floating-point CA-SCL peer for the accuracy figures is the model's own (exact f
-and log-likelihood metrics). A slow path-by-path decoder checks the batched one leaf by
-leaf.
+and log-likelihood metrics) and decodes leaf by leaf without fast nodes. A slow
+path-by-path decoder checks the batched one step by step, fast nodes included.
 
 Tests
 -----
@@ -40,9 +40,10 @@ Tests
      - The committed table package equals a fresh generation from py3gpp
      - py3gpp
    * - ``test-cons``
-     - Frozen map and interleaver sequence for all 589 valid (A, AL) pairs, hits, misses,
-       evictions under locks, invalidate and cancel, clock-gate and synchronizer wrappers
-     - Model construction
+     - Frozen map, fast-node class words and interleaver sequence for all 589 valid (A, AL)
+       pairs, hits, misses, evictions under locks, invalidate and cancel, clock-gate and
+       synchronizer wrappers
+     - Model construction and node classes
    * - ``test-rrec``
      - Channel memory for every AL and CORESET geometry, saturated inputs, AL 16, the
        puncturing and shortening boundary, missing CCEs, cancel, reset mid-job
@@ -52,17 +53,23 @@ Tests
        reset mid-packet and a beat in the first cycle after reset
      - Behavioural store in the testbench
    * - ``test-path``
-     - Every survivor map and metric over 20,000 leaves per list size, ties, saturated
-       LLRs, metrics held at 4095 and offsets at 65535, fork cycle counts
+     - Every survivor map and metric over random metric and fork steps per list size, costs
+       up to 2,048 and 4,095, ties, metrics held at 4095 and offsets at 65535, step and fork
+       cycle counts
      - A plain sort of the 2L keys in the testbench
    * - ``test-crc``
-     - Found, RNTI index, payload, first failing check and escalation metric for every A
-       from 12 to 140, clones, bit errors, several RNTIs, idle while a map arrives
-     - py3gpp CRC vectors
+     - Found, RNTI index, payload, first failing commit and escalation metric for every A
+       from 12 to 140, with the information bits split into node commits of 1 to 16 bits,
+       clones, bit errors, several RNTIs, back-to-back commits and maps
+     - py3gpp CRC vectors and a bit-serial reference
+   * - ``test-psum``
+     - Partial sums read for g after random maps and node commits of every size, at L_MAX = 8
+       and 2
+     - Per-path copies of every stage array in the testbench
    * - ``test-core``
-     - Every survivor map, live metric and final result of 152 decodes at N = 128, 256 and
-       512 and L = 2, 4 and 8, saturated and all-zero LLRs, smallest and largest K, metrics
-       at 4095, early termination on and off, aborts
+     - Every step's survivor map, live metrics and the final result of 213 decodes at N = 32
+       to 512 and L = 2, 4 and 8, with nodes of every class and size, saturated and all-zero
+       LLRs, smallest and largest K, metrics at 4095, early termination on and off, aborts
      - Model core vectors
    * - ``test-regs``, ``test-out``, ``test-pwr``, ``test-sched``
      - Registers and refusals, record layout and write errors, escalation table and
@@ -86,7 +93,7 @@ Tests
 early termination and fails above 95,000 cycles from the first descriptor read to the last
 write response.
 
-``make test-core CORE_COUNT=56`` runs the full 548-decode set and ``make test-top-bitexact
+``make test-core CORE_COUNT=56`` runs the full 1,545-decode set and ``make test-top-bitexact
 TB_COUNT=2000`` the full 2,000-codeword set. CI runs the smaller default sets. The bit-exact
 slots draw per slot the list size (2, 4 or 8 in every search space, or a random mix), early
 termination and escalation, with a threshold of 0 (never met), 65535 (met by every failed
@@ -120,7 +127,7 @@ codewords per point. The model has no cycle timing, so its noise figure counts l
 summed over the decoded leaves. ``make test-energy`` in CI derives its own threshold from
 smaller sets and runs 20 noise-only candidates and 12 codewords per point.
 
-Results of ``make energy`` at threshold 1, on the decoder without fast nodes:
+Results of ``make energy`` at threshold 1, with fast nodes:
 
 .. list-table::
    :header-rows: 1
@@ -131,9 +138,9 @@ Results of ``make energy`` at threshold 1, on the decoder without fast nodes:
      - Model
    * - Noise-only, mean ratio to a full decode
      - at most 0.50
-     - 0.222 (1,000 candidates, 25 escalated)
-     - 0.284 in path-leaves (5,000 candidates)
-   * - Escalation share, A = 40, AL 1, Es/N0 4.64 dB
+     - 0.141 (1,000 candidates, 25 escalated)
+     - 0.146 in path-leaves (5,000 candidates)
+   * - Escalation share, A = 40, AL 1, Es/N0 4.61 dB
      - at most 0.10
      - 0 of 1,000
      - 0 of 20,000
@@ -182,5 +189,5 @@ Not yet covered
 ---------------
 
 - Line and branch coverage, and the cover points of this plan, are not measured yet.
-- The energy figures were measured on the decoder without fast nodes, and must be measured
-  again when the fast nodes are built.
+- Escalation is measured, but at the one threshold that serves both energy figures it
+  almost never fires, so its effect on the BLER is not shown.

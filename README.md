@@ -30,29 +30,41 @@ result record per candidate over AXI. It targets ASAP7 at 575 MHz on one clock.
 - APB4 registers with two shadowed slot contexts, so the next slot is programmed while the
   current one decodes. Error counters, interrupt causes and a 64-entry status FIFO.
 - LLR store of 2 x 128 CCEs at 6 bits per LLR in ASAP7 SRAM macros, filled over
-  AXI4-Stream while the other half is decoded.
+  AXI4-Stream while the other half is decoded. The stream ready comes from flops.
 - Descriptor fetch over AXI4 in bursts that never cross 4 KB, with validation of every
   descriptor and one 32-byte record per table entry.
+- Merging of identical candidates across search spaces in one CAM compare per descriptor,
+  so one decode serves all their RNTIs. Decoding starts once the table is merged and runs in
+  descending AL, with a found map (an AL 16 DCI marks its first eight CCEs), an early stop on
+  the expected DCI counts, a cycle budget and a table overrun flag.
 - Rate recovery that rebuilds the 3GPP TS 38.211 REG order for interleaved and
   multi-symbol CORESETs, Gold-sequence descrambling, repetition combining, puncturing and
   shortening, and sub-block deinterleaving.
-- Code construction per (K, E) in 45 cycles into a four-entry cache.
+- Code construction per (K, E) in 45 cycles into a four-entry cache, with the fast-node
+  classes of every tree node of up to 16 leaves.
 - SCL decoding with eight datapaths of sixteen processing elements, pointer-based lazy
-  copy of path memories, a bitonic 2L-to-L selection, per-path distributed CRC checks with
-  early termination, and escalation from L = 2 to L = 8.
+  copy of path memories, rate-0, rate-1, repetition and single-parity-check nodes of up to
+  16 leaves, a bitonic 2L-to-L selection, per-path distributed CRC checks taken a node at a
+  time with early termination, and escalation from L = 2 to L = 8.
+- Clock enables per unit and per SC path, following the list members the decode holds, and
+  the Q-channel with drain before acceptance.
 
-The interface is specified in `doc/interface.rst`. The design review is in
+The interface is specified in `doc/interface.rst`. The design is described in
+`doc/design.rst`, the verification in `doc/verification.rst` and the design review in
 `doc/design_review.rst`.
 
 ## Building and testing
 
 ```
-make lint      # Verilator -Wall and slang on the full build and the reduced L_MAX = 2 build
-make elab      # Yosys reads the whole design: no unintended latch, loop, undriven or multiply driven net
-make test      # model, unit and top-level tests
-make mutants   # the mutant table, each row on a copy of the tree
-make accuracy  # bit-exact model against the floating-point CA-SCL peer (about ten minutes)
-make synth     # OpenROAD flow synthesis, SYN_TOP and SYN_PARAMS select a unit and its size
+make lint          # Verilator -Wall and slang on the full build and the reduced L_MAX = 2 build
+make elab          # Yosys reads the whole design: no unintended latch, loop, undriven or multiply driven net
+make test          # model, unit and top-level tests
+make mutants       # the mutant table, each row on a copy of the tree
+make formal        # SymbiYosys proofs of the scheduler and the decoder core
+make accuracy      # bit-exact model against the floating-point CA-SCL peer (about ten minutes)
+make energy        # both energy figures at the top level and in the model (about ten minutes)
+make synth         # OpenROAD flow synthesis, SYN_TOP and SYN_PARAMS select a unit and its size
+make synth-report  # cells, flops, macros, area and slow-corner slack per unit of that netlist
 ```
 
 The tests need Verilator 5.052, slang, Yosys with read_slang, eqy and Python 3.11 with numpy
