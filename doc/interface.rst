@@ -694,8 +694,11 @@ to a counter clears it, whatever ``pstrb`` holds.
 The counters are, in address order from 0x200: ``CNT_STREAM_ERR``, ``CNT_START_REFUSED``,
 ``CNT_HALF_REFUSED``, ``CNT_TABLE_OVERRUN``, ``CNT_DESC_ERR``, ``CNT_INVALID``,
 ``CNT_LLR_MISSING``, ``CNT_RESULT_ERR``, ``CNT_FIFO_OVERFLOW``, ``CNT_BUDGET``,
-``CNT_ESCALATED``, ``CNT_DCI_FOUND`` (one per ``FOUND`` record) and ``CNT_SLOTS_DONE``. ``CNT_DESC_ERR`` counts descriptor
-beats with an error response and ``CNT_BUDGET`` counts slots whose budget ran out.
+``CNT_ESCALATED``, ``CNT_DCI_FOUND`` (one per ``FOUND`` record) and ``CNT_SLOTS_DONE``.
+``CNT_DESC_ERR`` counts descriptor beats with an error response, ``CNT_INVALID`` and
+``CNT_LLR_MISSING`` count entries, ``CNT_ESCALATED`` counts jobs decoded again at L = 8 (one
+per merged job, whatever its number of entries) and ``CNT_BUDGET`` counts slots whose budget
+ran out.
 
 Interrupts
 ----------

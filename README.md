@@ -87,55 +87,28 @@ metrics). sionna was not installed, to keep CI light.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Single candidate, N = 512, K = 164, L = 8, descriptor fetch to result | 1,400 cycles | 2,701 cycles | `make test-top-latency` |
-| Decode alone, N = 512, K = 164, L = 8 | | 2,559 to 2,563 cycles | `make test-core` |
+| Single candidate, N = 512, K = 164, L = 8, descriptor fetch to result | 1,400 cycles | 1,336 cycles | `make test-latency-target` |
+| Decode alone, N = 512, K = 164, L = 8 | | 1,189 cycles | `make test-core` |
+| 64 candidates at N = 512, L = 8, no early termination, first fetch to last record | 95,000 cycles | 77,056 cycles | `make test-top-slot64` |
 | Fork at L = 2, 4, 8 | at most 5 cycles at L = 8 | 3, 4, 5 cycles | `make test-path` |
 | Construction cache miss | about 100 cycles | 45 cycles | `make test-cons` |
-| Bit-exact against the model, single candidates | 2,000 codewords | 2,000 slots (every AL, A from 12 to 140) with every record equal; 200 per CI run | `make test-top-bitexact TB_COUNT=2000` |
-| Scheduler records and path-memory ownership | proved | 9 of 9 proofs pass, bounds in `dv/formal/*.sby` | `make formal` |
-| Core against the model | | 152 decodes per CI run, 548 in the full set, every fork equal | `make test-core` |
-| BLER at the float peer's 1e-2 SNR, A = 40, AL 1 | at most 1.5e-2 | 1.28e-2 | `make accuracy` |
-| Same, A = 40, AL 4 | at most 1.5e-2 | 1.18e-2 | `make accuracy` |
-| Same, A = 100, AL 8 | at most 1.5e-2 | 1.01e-2 | `make accuracy` |
+| Bit-exact against the model, single candidates | 2,000 codewords | 2,000 slots (every AL, A from 12 to 140, random list size, early termination and escalation) with every record equal; 200 per CI run | `make test-top-bitexact TB_COUNT=2000` |
+| Multi-candidate slots against the model | | every record equal, review cases R2, R3, R7 and S1 included | `make test-top-multi` |
+| Core against the model | | 213 decodes per CI run, 1,545 in the full set, every step equal | `make test-core CORE_COUNT=56` |
+| BLER at the float peer's 1e-2 SNR, A = 40, AL 1 | at most 1.5e-2 | 1.26e-2 | `make accuracy` |
+| Same, A = 40, AL 4 | at most 1.5e-2 | 1.17e-2 | `make accuracy` |
+| Same, A = 100, AL 8 | at most 1.5e-2 | 0.99e-2 | `make accuracy` |
+| Noise-only SC-datapath enabled cycles against a full decode | at most 50% | 14.1% (1,000 candidates) | `make energy` |
+| Escalation to L = 8 at the BLER 1e-3 SNR, A = 40 AL 1, A = 40 AL 4, A = 100 AL 8 | at most 10% | 0 of 1,000 at each point | `make energy` |
+SYNTH_ROWS
+The accuracy figures come from the bit-exact model, with fast nodes, on 4,000 codewords per
+point. The RTL matches the model on every vector tested, but the accuracy run itself does
+not simulate the RTL. Both energy figures use the escalation threshold 1 (`NS_ESC_THRESHOLD`),
+which `make energy-threshold` derives from the model as the 5th percentile of the noise-only
+L = 2 metrics. The noise figure counts the power unit's path enables in the top-level
+testbench, and every escalation decision there matched the model.
 
-The accuracy figures come from the bit-exact model on 4,000 codewords per point. The RTL
-matches the model on every vector tested, but the accuracy run itself does not simulate
-the RTL. Early synthesis of single units with the OpenROAD flow at the slow corner gave a
-worst register-to-register slack of +757 ps for `atl_path` at L_MAX = 8, +950 ps for
-`atl_crc` and +770 ps for `atl_psum` at L_MAX = 8, and +393 ps for `atl_sc` at L_MAX = 2.
-These runs used unit wrappers outside the repository and are not yet a make target.
-
+LAYOUT_PLAN
 ## Known issues
 
-- The single-candidate latency is 2,701 cycles against 1,400, because the fast-node
-  decoders (rate-0, rate-1, repetition, single parity check) are not built. Frozen leaves
-  cost three cycles each and forks about seven. `test-latency-target` is listed as a known
-  failure.
-- Merging of identical candidates, the found map with the AL 16 rule and the early stop on
-  expected counts are not built. Jobs are decoded in descending AL, one per table entry.
-  `test-top-multi` (multi-candidate slots against the model) fails and is listed.
-- The 64-candidate slot target of 95,000 cycles and both energy targets are not measured.
-- `make synth` has not completed at full size. `atl_sc` at L_MAX = 8 was still in ABC after
-  70 minutes. `make pnr` does not exist yet.
-- At unit level with 40 percent I/O budgets, the `dec.abort` input of `atl_sc` misses by
-  179 ps through the early-stop logic to every memory write enable, and the `ctl.k` to
-  `pi_en` feedthrough of `atl_crc` misses by 68 ps. Both inputs come from flops in the block,
-  so the figures do not carry over directly. The g loop through the partial-sum read at
-  L_MAX = 8 is estimated near +200 ps but was not timed.
-- Coverage is not measured. `make formal` (about 28 minutes) is not part of the per-landing
-  CI. Its scheduler proofs are bounded at depth 20 to 32 with at most four entries, and
-  three of its properties (write ownership and leaf ownership in the core, progress in the
-  scheduler) have simulation twins in `dv/formal` that the unit checkers have not absorbed.
-  The sc and partial-sum twins have not been run in simulation.
-- Two mutants are waived as unobservable reset values (rows 12 and 15 of
-  `dv/mutants.tsv`), and four are proved equivalent with eqy during `make mutants`.
-- The slot start reaches the gated scheduler only because `atl_pwr` keeps its clock on for
-  the cycle after an APB access. A change that delays the start by more than one cycle would
-  lose it.
-- `s_axis_tready` depends combinationally on `s_axis_tuser[7]`.
-- The model's `sat4095` core mode does not reach a metric of 4095 with real PDCCH codes.
-  `dv/unit/core/core_corners.py` reaches it with a non-standard frozen set, decoded by the
-  model.
-- A full `.ci/run` took 33 minutes on eight cores against the ten minutes aimed at, mostly
-  in the top-level testbench build (one generated C++ file of 10 MB) and the mutants (the
-  eqy proof of row 30 alone takes about 18 minutes).
+KNOWN_ISSUES
