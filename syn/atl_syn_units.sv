@@ -13,7 +13,8 @@ module atl_path_syn
     input lsize_e leaf_lsize,
     input logic leaf_valid,
     input logic leaf_frozen,
-    input llr_t [LMax-1:0] leaf_llr,
+    input cost_t [LMax-1:0] leaf_cost,
+    input logic [LMax-1:0] leaf_hard,
 
     output logic surv_valid,
     output logic surv_info,
@@ -34,7 +35,8 @@ module atl_path_syn
   assign leaf.lsize = leaf_lsize;
   assign leaf.valid = leaf_valid;
   assign leaf.frozen = leaf_frozen;
-  assign leaf.llr = leaf_llr;
+  assign leaf.cost = leaf_cost;
+  assign leaf.hard = leaf_hard;
 
   assign surv_valid = surv.valid;
   assign surv_info = surv.info;
@@ -93,16 +95,18 @@ module atl_sc_syn
     output logic cons_frozen_en,
     output logic [NMaxLog2-PeNumLog2-1:0] cons_frozen_addr,
     input logic [PeNum-1:0] cons_frozen_data,
+    input node_word_t cons_node_data,
 
     output logic pwr_core_busy,
-    output lsize_e pwr_core_lsize,
+    output logic [LMax-1:0] pwr_core_live,
     input logic [LMax-1:0] pwr_path_en,
 
     output logic leaf_start,
     output lsize_e leaf_lsize,
     output logic leaf_valid,
     output logic leaf_frozen,
-    output llr_t [LMax-1:0] leaf_llr,
+    output cost_t [LMax-1:0] leaf_cost,
+    output logic [LMax-1:0] leaf_hard,
 
     input logic surv_valid,
     input logic surv_info,
@@ -115,7 +119,11 @@ module atl_sc_syn
     output k_t crc_k,
     output rnti_t [RntiNum-1:0] crc_rnti,
     output rnti_mask_t crc_rnti_mask,
+    output logic crc_commit,
+    output logic [NodeCountWidth-1:0] crc_commit_count,
+    output logic [LMax-1:0][NodeMax-1:0] crc_commit_bits,
     output logic crc_final_req,
+    input logic crc_ready,
     input logic crc_fail_all,
     input logic crc_idle,
     input logic crc_final_valid,
@@ -130,9 +138,10 @@ module atl_sc_syn
     output logic [LMax-1:0] ps_live,
     output logic [LMax-1:0] ps_path_en,
     output logic ps_commit,
-    output logic ps_commit_info,
     output logic ps_commit_write,
+    output logic [NLog2Width-1:0] ps_commit_size,
     output logic [NLog2Width-1:0] ps_commit_stage,
+    output logic [LMax-1:0][NodeMax-1:0] ps_commit_beta,
     output logic ps_rd_en,
     output logic [NLog2Width-1:0] ps_rd_stage,
     output logic [NMaxLog2-PeNumLog2-1:0] ps_rd_chunk,
@@ -174,16 +183,18 @@ module atl_sc_syn
   assign cons_frozen_en = cons.frozen_en;
   assign cons_frozen_addr = cons.frozen_addr;
   assign cons.frozen_data = cons_frozen_data;
+  assign cons.node_data = cons_node_data;
 
   assign pwr_core_busy = pwr.core_busy;
-  assign pwr_core_lsize = pwr.core_lsize;
+  assign pwr_core_live = pwr.core_live;
   assign pwr.path_en = pwr_path_en;
 
   assign leaf_start = leaf.start;
   assign leaf_lsize = leaf.lsize;
   assign leaf_valid = leaf.valid;
   assign leaf_frozen = leaf.frozen;
-  assign leaf_llr = leaf.llr;
+  assign leaf_cost = leaf.cost;
+  assign leaf_hard = leaf.hard;
 
   assign surv.valid = surv_valid;
   assign surv.info = surv_info;
@@ -196,7 +207,11 @@ module atl_sc_syn
   assign crc_k = crc.k;
   assign crc_rnti = crc.rnti;
   assign crc_rnti_mask = crc.rnti_mask;
+  assign crc_commit = crc.commit;
+  assign crc_commit_count = crc.commit_count;
+  assign crc_commit_bits = crc.commit_bits;
   assign crc_final_req = crc.final_req;
+  assign crc.ready = crc_ready;
   assign crc.fail_all = crc_fail_all;
   assign crc.idle = crc_idle;
   assign crc.final_valid = crc_final_valid;
@@ -211,9 +226,10 @@ module atl_sc_syn
   assign ps_live = ps.live;
   assign ps_path_en = ps.path_en;
   assign ps_commit = ps.commit;
-  assign ps_commit_info = ps.commit_info;
   assign ps_commit_write = ps.commit_write;
+  assign ps_commit_size = ps.commit_size;
   assign ps_commit_stage = ps.commit_stage;
+  assign ps_commit_beta = ps.commit_beta;
   assign ps_rd_en = ps.rd_en;
   assign ps_rd_stage = ps.rd_stage;
   assign ps_rd_chunk = ps.rd_chunk;
@@ -250,7 +266,11 @@ module atl_crc_syn
     input k_t ctl_k,
     input rnti_t [RntiNum-1:0] ctl_rnti,
     input rnti_mask_t ctl_rnti_mask,
+    input logic ctl_commit,
+    input logic [NodeCountWidth-1:0] ctl_commit_count,
+    input logic [LMax-1:0][NodeMax-1:0] ctl_commit_bits,
     input logic ctl_final_req,
+    output logic ctl_ready,
     output logic ctl_fail_all,
     output logic ctl_idle,
     output logic ctl_final_valid,
@@ -286,7 +306,11 @@ module atl_crc_syn
   assign ctl.k = ctl_k;
   assign ctl.rnti = ctl_rnti;
   assign ctl.rnti_mask = ctl_rnti_mask;
+  assign ctl.commit = ctl_commit;
+  assign ctl.commit_count = ctl_commit_count;
+  assign ctl.commit_bits = ctl_commit_bits;
   assign ctl.final_req = ctl_final_req;
+  assign ctl_ready = ctl.ready;
   assign ctl_fail_all = ctl.fail_all;
   assign ctl_idle = ctl.idle;
   assign ctl_final_valid = ctl.final_valid;
@@ -310,6 +334,12 @@ module atl_crc_syn
   assign pi_en = pi.pi_en;
   assign pi_addr = pi.pi_addr;
   assign pi.pi_data = pi_data;
+
+  // Information bits reach the CRC unit through node commits, so the map bits are left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_surv_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_surv_bits = ^surv.bits;
 
   atl_crc #(
       .L_MAX(L_MAX)
@@ -337,9 +367,10 @@ module atl_psum_syn
     input logic [LMax-1:0] ps_live,
     input logic [LMax-1:0] ps_path_en,
     input logic ps_commit,
-    input logic ps_commit_info,
     input logic ps_commit_write,
+    input logic [NLog2Width-1:0] ps_commit_size,
     input logic [NLog2Width-1:0] ps_commit_stage,
+    input logic [LMax-1:0][NodeMax-1:0] ps_commit_beta,
     input logic ps_rd_en,
     input logic [NLog2Width-1:0] ps_rd_stage,
     input logic [NMaxLog2-PeNumLog2-1:0] ps_rd_chunk,
@@ -359,9 +390,10 @@ module atl_psum_syn
   assign ps.live = ps_live;
   assign ps.path_en = ps_path_en;
   assign ps.commit = ps_commit;
-  assign ps.commit_info = ps_commit_info;
   assign ps.commit_write = ps_commit_write;
+  assign ps.commit_size = ps_commit_size;
   assign ps.commit_stage = ps_commit_stage;
+  assign ps.commit_beta = ps_commit_beta;
   assign ps.rd_en = ps_rd_en;
   assign ps.rd_stage = ps_rd_stage;
   assign ps.rd_chunk = ps_rd_chunk;
@@ -372,6 +404,12 @@ module atl_psum_syn
   assign surv.live = surv_live;
   assign surv.parent = surv_parent;
   assign surv.bits = surv_bits;
+
+  // Partial sums come from the node commits, so the map bits are left unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_surv_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_surv_bits = ^surv.bits;
 
   atl_psum #(
       .L_MAX(L_MAX),
