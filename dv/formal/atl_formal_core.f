@@ -13,4 +13,5 @@ atl_sc_mem.sv
 atl_sc_node.sv
 atl_sc.sv
 atl_psum.sv
+atl_cons_node.sv
 atl_formal_core.sv

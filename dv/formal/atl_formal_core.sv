@@ -18,6 +18,7 @@ module atl_formal_core
     input llr_t [PeNum-1:0] chan_a_free,
     input llr_t [PeNum-1:0] chan_b_free,
     input logic [PeNum-1:0] frozen_free,
+    input logic             crc_ready_free,
     input logic             fail_all_free,
     input logic             crc_idle_free,
     input logic             final_valid_free,
@@ -78,6 +79,13 @@ module atl_formal_core
       .surv(surv)
   );
 
+  // Node classes come from the construction cache's own classifier, so they always match the
+  // frozen map that is read with them.
+  atl_cons_node u_cons_node (
+      .frozen(frozen_free),
+      .node  (cons_rd.node_data)
+  );
+
   // DECODE PORT
   // Parameters are held from the start to the result, as the scheduler does.
   logic [NLog2Width-1:0] n_log2_q;
@@ -118,6 +126,7 @@ module atl_formal_core
   assign chan.data_b = chan_b_free;
   assign cons_rd.frozen_data = frozen_free;
 
+  assign crc.ready = crc_ready_free;
   assign crc.fail_all = fail_all_free;
   assign crc.idle = crc_idle_free;
   assign crc.final_valid = final_valid_free;
@@ -129,8 +138,8 @@ module atl_formal_core
   assign crc.esc_metric = '0;
 
   // SURVIVOR-MAP SOURCE
-  // A map answers each leaf. A frozen leaf keeps the list, and an information leaf gives any
-  // list of at most L slots whose parents were live.
+  // A map answers each step. A metric step keeps the list, and a fork step gives any list of
+  // at most L slots whose parents were live.
   logic [L_MAX-1:0] live_q;
   logic in_flight_q;
   logic flight_frozen_q;
@@ -267,14 +276,25 @@ module atl_formal_core
     end
   end
 
+  // NODE INPUT OWNERSHIP
+  // Every slot of an information node steps on the node input of its origin. That input is
+  // the data of the array the slot owns at the node stage, and it must still be intact.
+  logic [NLog2Width-1:0] node_stage;
+  slot_t [L_MAX-1:0] node_origin;
+  logic node_step;
+
+  assign node_stage = u_sc.u_node.active_stage;
+  assign node_origin = u_sc.u_node.origin;
+  assign node_step = leaf.valid && u_sc.u_node.active_info;
+
   logic llr_write_exclusive;
   logic llr_read_owned;
-  logic leaf_owned;
+  logic node_owned;
 
   always_comb begin
     llr_write_exclusive = 1'b1;
     llr_read_owned = 1'b1;
-    leaf_owned = 1'b1;
+    node_owned = 1'b1;
     for (int unsigned p = 0; p < L_MAX; p++) begin
       if (llr_writer[p] && !live_q[p]) llr_write_exclusive = 1'b0;
       if (live_q[p] && read_stage < NLog2Width'(Stages)) begin
@@ -283,10 +303,11 @@ module atl_formal_core
           llr_read_owned = 1'b0;
         end
       end
-      if (live_q[p] && (llr_owner_q[p][0] != slot_t'(p) || !llr_intact_q[p][0])) begin
-        leaf_owned = 1'b0;
-      end
       for (int unsigned s = 0; s < Stages; s++) begin
+        if (live_q[p] && node_stage == NLog2Width'(s) &&
+            (llr_owner_q[p][s] != node_origin[p] || !llr_intact_q[p][s])) begin
+          node_owned = 1'b0;
+        end
         if (live_q[p] && !llr_writer[p] && write_stage == NLog2Width'(s) &&
             llr_writer[llr_owner_q[p][s]] && llr_intact_q[p][s]) begin
           llr_write_exclusive = 1'b0;
@@ -296,41 +317,35 @@ module atl_formal_core
   end
 
   // PARTIAL-SUM OWNERSHIP
-  // A commit gives every path of the new list its source row, then its own array at the
-  // commit stage.
+  // Every information map gives each new path its parent's arrays. A commit then writes the
+  // own array of every live path at the commit stage, from the node's partial sums and the
+  // left sums of the stages from the node's size up to the commit stage.
   logic [Stages-1:0][SlotWidth-1:0] ps_ptr[L_MAX];
-  logic [Stages-1:0][SlotWidth-1:0] ps_src[L_MAX];
   logic [L_MAX-1:0] commit_live;
-  logic [L_MAX-1:0] next_live;
   logic [L_MAX-1:0] ps_writer;
+  logic ps_write;
+  logic [NLog2Width-1:0] commit_size;
   logic [NLog2Width-1:0] commit_stage;
   logic [NLog2Width-1:0] ps_read_stage;
-  slot_t [L_MAX-1:0] source;
   slot_t ps_owner_q[L_MAX][Stages];
   logic ps_intact_q[L_MAX][Stages];
   slot_t ps_owner_next[L_MAX][Stages];
   logic ps_intact_next[L_MAX][Stages];
 
   assign ps_ptr = u_psum.ptr_row;
-  assign ps_src = u_psum.src_row;
   assign commit_live = u_psum.commit_live;
-  assign next_live = ps.commit_info ? map_live : live_q;
-  assign ps_writer = ps.commit && ps.commit_write ? commit_live : '0;
+  assign ps_write = ps.commit && ps.commit_write;
+  assign ps_writer = ps_write ? commit_live : '0;
+  assign commit_size = ps.commit_size;
   assign commit_stage = ps.commit_stage;
   assign ps_read_stage = ps.rd_stage;
 
   always_comb begin
     for (int unsigned q = 0; q < L_MAX; q++) begin
-      source[q] = ps.commit_info ? parent[q] : slot_t'(q);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned q = 0; q < L_MAX; q++) begin
       for (int unsigned k = 0; k < Stages; k++) begin
-        if (ps.commit && next_live[q]) begin
-          ps_owner_next[q][k]  = ps_owner_q[source[q]][k];
-          ps_intact_next[q][k] = ps_intact_q[source[q]][k];
+        if (info_map && map_live[q]) begin
+          ps_owner_next[q][k]  = ps_owner_q[parent[q]][k];
+          ps_intact_next[q][k] = ps_intact_q[parent[q]][k];
         end else begin
           ps_owner_next[q][k]  = ps_owner_q[q][k];
           ps_intact_next[q][k] = ps_intact_q[q][k];
@@ -339,7 +354,7 @@ module atl_formal_core
     end
     for (int unsigned q = 0; q < L_MAX; q++) begin
       for (int unsigned k = 0; k < Stages; k++) begin
-        if (ps.commit && ps.commit_write && next_live[q] && commit_stage == NLog2Width'(k)) begin
+        if (ps_write && live_q[q] && commit_stage == NLog2Width'(k)) begin
           ps_owner_next[q][k]  = slot_t'(q);
           ps_intact_next[q][k] = ps_writer[q];
         end else if (commit_stage == NLog2Width'(k) && ps_writer[ps_owner_next[q][k]]) begin
@@ -368,16 +383,13 @@ module atl_formal_core
   logic ps_read_owned;
 
   always_comb begin
-    slot_t owner;
-    ps_write_exclusive = 1'b1;
+    ps_write_exclusive = !ps_write || commit_live == live_q;
     ps_commit_owned = 1'b1;
     ps_read_owned = 1'b1;
-    if (ps.commit && ps.commit_write && commit_live != next_live) ps_write_exclusive = 1'b0;
     for (int unsigned q = 0; q < L_MAX; q++) begin
       for (int unsigned k = 0; k < Stages; k++) begin
-        owner = ps_owner_q[source[q]][k];
-        if (ps.commit_write && next_live[q] && k < commit_stage) begin
-          if (ps_src[q][k] != owner || !ps_intact_q[source[q]][k]) ps_commit_owned = 1'b0;
+        if (live_q[q] && NLog2Width'(k) >= commit_size && NLog2Width'(k) < commit_stage) begin
+          if (ps_ptr[q][k] != ps_owner_q[q][k] || !ps_intact_q[q][k]) ps_commit_owned = 1'b0;
         end
       end
       if (live_q[q] && ps_read_stage < NLog2Width'(Stages)) begin
@@ -394,11 +406,11 @@ module atl_formal_core
     if (rst_n) begin
       a_llr_write_exclusive : assert (llr_write_exclusive);
       if (llr_read) a_llr_read_owned : assert (llr_read_owned);
-      if (leaf.valid) a_leaf_owned : assert (leaf_owned);
+      if (node_step) a_node_owned : assert (node_owned);
       a_ps_write_exclusive : assert (ps_write_exclusive);
-      if (ps.commit && ps.commit_write)
-        a_ps_write_stage : assert (commit_stage < NLog2Width'(Stages));
-      if (ps.commit) a_ps_commit_owned : assert (ps_commit_owned);
+      if (ps.commit) a_ps_commit_apart : assert (!surv.valid);
+      if (ps_write) a_ps_write_stage : assert (commit_stage < NLog2Width'(Stages));
+      if (ps_write) a_ps_commit_owned : assert (ps_commit_owned);
       if (ps.rd_en) a_ps_read_owned : assert (ps_read_owned);
     end
   end
@@ -414,6 +426,7 @@ module atl_formal_core
 
   logic llr_shared_read;
   logic ps_shared_chain;
+  logic node_fork;
 
   always_comb begin
     llr_shared_read = 1'b0;
@@ -421,19 +434,25 @@ module atl_formal_core
     for (int unsigned p = 0; p < L_MAX; p++) begin
       if (llr_read && live_q[p] && llr_ptr[p][read_stage] != slot_t'(p)) llr_shared_read = 1'b1;
       for (int unsigned k = 0; k < Stages; k++) begin
-        if (ps.commit && ps.commit_write && next_live[p] && k < commit_stage &&
-            ps_src[p][k] != slot_t'(p)) begin
+        if (ps_write && live_q[p] && NLog2Width'(k) >= commit_size &&
+            NLog2Width'(k) < commit_stage && ps_ptr[p][k] != slot_t'(p)) begin
           ps_shared_chain = 1'b1;
         end
       end
     end
   end
 
+  // A second fork inside one node of at least two leaves, taken by a clone of the first
+  assign node_fork = node_step && !leaf.frozen && node_stage != '0 &&
+      u_sc.u_node.step_index != '0 && node_origin[L_MAX-1] != slot_t'(L_MAX - 1) && live_q[L_MAX-1];
+
   always_comb begin
     if (rst_n) begin
       c_second_fork : cover (forks_q == 4'd2 && ps.rd_en);
       c_llr_shared_read : cover (llr_shared_read && live_q[L_MAX-1]);
       c_ps_shared_chain : cover (ps_shared_chain && live_q[L_MAX-1]);
+      c_node_fork : cover (node_fork);
+      c_node_commit : cover (ps_write && commit_size != '0 && commit_stage > commit_size);
       c_done : cover (dec.done);
     end
   end

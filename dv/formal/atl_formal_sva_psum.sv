@@ -9,7 +9,6 @@ module atl_formal_sva_psum
 
     input logic             start,
     input logic             commit,
-    input logic             commit_info,
     input logic             commit_write,
     input logic [L_MAX-1:0] commit_live,
     input logic             surv_valid,
@@ -25,9 +24,11 @@ module atl_formal_sva_psum
     else if (surv_valid) list_live <= surv_live[L_MAX-1:0];
   end
 
-  // Every path of the new list writes its own array at the commit stage, and no other does.
+  // Every path of the list writes its own array at the commit stage, and no other does.
   a_ps_write_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit && commit_write |-> commit_live == (commit_info ? surv_live[L_MAX-1:0] : list_live));
+      commit && commit_write |-> commit_live == list_live);
+  a_ps_commit_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !surv_valid);
 
 endmodule

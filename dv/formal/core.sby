@@ -50,4 +50,5 @@ atl_formal_core.f
 ../../rtl/sc/atl_sc_node.sv
 ../../rtl/sc/atl_sc.sv
 ../../rtl/psum/atl_psum.sv
+../../rtl/cons/atl_cons_node.sv
 atl_formal_core.sv
