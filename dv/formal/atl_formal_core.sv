@@ -278,14 +278,31 @@ module atl_formal_core
 
   // NODE INPUT OWNERSHIP
   // Every slot of an information node steps on the node input of its origin. That input is
-  // the data of the array the slot owns at the node stage, and it must still be intact.
+  // the data of the array the slot owns at the node stage, and it must still be intact. The
+  // check covers every cycle from the node's capture to its last map, which is stronger than
+  // at its steps only and gives PDR an inductive form. A decode that stops early leaves its
+  // node until the next start clears it, so the check rests from that start until it is
+  // taken.
   logic [NLog2Width-1:0] node_stage;
   slot_t [L_MAX-1:0] node_origin;
   logic node_step;
+  logic node_held;
+  logic input_info;
+  logic mag_info;
 
   assign node_stage = u_sc.u_node.active_stage;
   assign node_origin = u_sc.u_node.origin;
   assign node_step = leaf.valid && u_sc.u_node.active_info;
+  assign input_info = u_sc.u_node.input_valid && u_sc.u_node.input_class != NODE_RATE0;
+  assign mag_info = u_sc.u_node.mag_valid && u_sc.u_node.mag_class != NODE_RATE0;
+
+  // No LLR write while an information node is held, and a fork map only answers a fork step
+  // of the active node
+  logic node_quiet;
+
+  assign node_quiet = !((input_info || mag_info || u_sc.u_node.active_info) && u_sc.cmp_valid) &&
+      !(in_flight_q && !flight_frozen_q &&
+        !(u_sc.u_node.wait_map && u_sc.u_node.active_info));
 
   logic llr_write_exclusive;
   logic llr_read_owned;
@@ -295,6 +312,7 @@ module atl_formal_core
     llr_write_exclusive = 1'b1;
     llr_read_owned = 1'b1;
     node_owned = 1'b1;
+    node_held = 1'b1;
     for (int unsigned p = 0; p < L_MAX; p++) begin
       if (llr_writer[p] && !live_q[p]) llr_write_exclusive = 1'b0;
       if (live_q[p] && read_stage < NLog2Width'(Stages)) begin
@@ -307,6 +325,14 @@ module atl_formal_core
         if (live_q[p] && node_stage == NLog2Width'(s) &&
             (llr_owner_q[p][s] != node_origin[p] || !llr_intact_q[p][s])) begin
           node_owned = 1'b0;
+        end
+        if (live_q[p] && input_info && u_sc.u_node.input_stage == NLog2Width'(s) &&
+            (llr_owner_q[p][s] != slot_t'(p) || !llr_intact_q[p][s])) begin
+          node_held = 1'b0;
+        end
+        if (live_q[p] && mag_info && u_sc.u_node.mag_stage == NLog2Width'(s) &&
+            (llr_owner_q[p][s] != slot_t'(p) || !llr_intact_q[p][s])) begin
+          node_held = 1'b0;
         end
         if (live_q[p] && !llr_writer[p] && write_stage == NLog2Width'(s) &&
             llr_writer[llr_owner_q[p][s]] && llr_intact_q[p][s]) begin
@@ -406,7 +432,8 @@ module atl_formal_core
     if (rst_n) begin
       a_llr_write_exclusive : assert (llr_write_exclusive);
       if (llr_read) a_llr_read_owned : assert (llr_read_owned);
-      if (node_step) a_node_owned : assert (node_owned);
+      if (!dec.ready && !leaf.start)
+        a_node_owned : assert (node_quiet && node_held && (!u_sc.u_node.active_info || node_owned));
       a_ps_write_exclusive : assert (ps_write_exclusive);
       if (ps.commit) a_ps_commit_apart : assert (!surv.valid);
       if (ps_write) a_ps_write_stage : assert (commit_stage < NLog2Width'(Stages));
