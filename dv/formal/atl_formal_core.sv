@@ -279,10 +279,10 @@ module atl_formal_core
   // NODE INPUT OWNERSHIP
   // Every slot of an information node steps on the node input of its origin. That input is
   // the data of the array the slot owns at the node stage, and it must still be intact. The
-  // check covers every cycle from the node's capture to its last map, which is stronger than
-  // at its steps only and gives PDR an inductive form. A decode that stops early leaves its
-  // node until the next start clears it, so the check rests from that start until it is
-  // taken.
+  // check covers every cycle from the node's capture to its last map, not only its steps,
+  // because PDR closes that stronger form quickly. A decode that stops early leaves its node
+  // until the next start pulse clears it, so the check is off while the decoder is ready and
+  // in the start pulse.
   logic [NLog2Width-1:0] node_stage;
   slot_t [L_MAX-1:0] node_origin;
   logic node_step;
