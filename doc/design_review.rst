@@ -75,7 +75,7 @@ First review
        groups of four keys, so a fork takes at most five cycles at L = 8.
      - ``make test-path`` (forks of 3, 4 and 5 cycles at L = 2, 4 and 8, also for the flip
        steps of fast nodes). ``make synth synth-report SYN_TOP=atl_path_syn
-       SYN_PARAMS="L_MAX=8 N_MAX=512"`` (slack below).
+       SYN_PARAMS="L_MAX=8 N_MAX=512"``: +661.6 ps register to register at the slow corner.
    * - R9
      - Without fast nodes the single-candidate latency target is out of reach.
      - medium
@@ -100,8 +100,9 @@ First review
      - medium
      - ``L_MAX`` and ``N_MAX`` are elaboration parameters. The full size is synthesized and
        the layout runs at a reduced ``L_MAX``.
-     - ``make lint`` (both builds), ``make test-core-small``. Full-size ``make synth`` has not
-       completed.
+     - ``make lint`` (both builds), ``make test-core-small``. ``make synth synth-report`` at
+       full size: 754,562 cells, of which ``atl_sc`` is about 320,000. ``atl_sc`` at L_MAX = 2
+       is still 70,652 cells, so its layout also needs N_MAX = 256. No layout has run yet.
    * - P1
      - py3gpp encodes and rate-matches correctly only for N = 512 with repetition, has no DCI
        function and decodes with plain SC.

@@ -100,7 +100,7 @@ metrics). sionna was not installed, to keep CI light.
 | Same, A = 100, AL 8 | at most 1.5e-2 | 0.99e-2 | `make accuracy` |
 | Noise-only SC-datapath enabled cycles against a full decode | at most 50% | 14.1% (1,000 candidates) | `make energy` |
 | Escalation to L = 8 at the BLER 1e-3 SNR, A = 40 AL 1, A = 40 AL 4, A = 100 AL 8 | at most 10% | 0 of 1,000 at each point | `make energy` |
-SYNTH_ROWS
+| Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | 754,562 cells, 90,390 flops, 6 SRAM macros, 104,568 um2, worst setup slack -28.4 ps | `make synth synth-report` |
 The accuracy figures come from the bit-exact model, with fast nodes, on 4,000 codewords per
 point. The RTL matches the model on every vector tested, but the accuracy run itself does
 not simulate the RTL. Both energy figures use the escalation threshold 1 (`NS_ESC_THRESHOLD`),
@@ -108,7 +108,58 @@ which `make energy-threshold` derives from the model as the 5th percentile of th
 L = 2 metrics. The noise figure counts the power unit's path enables in the top-level
 testbench, and every escalation decision there matched the model.
 
-LAYOUT_PLAN
+## Synthesis and layout plan
+
+`make synth` maps `atl_top` module by module, because the final ABC pass of the flat netlist
+did not finish within an hour. `make synth-report` then times the netlist with OpenSTA at
+the slow corner, data pins only, and prints counts, area and the worst path of every unit.
+All units meet 575 MHz before placement except two paths, listed below. Unit runs at the
+slow corner give +661.6 ps register to register for `atl_path` at L_MAX = 8, +392.5 ps for
+`atl_sc` at L_MAX = 2 and +566.0 ps for `atl_crc` at L_MAX = 8. Unit wrappers in
+`syn/atl_syn_units.sv` let the flow take one decoder unit at a chosen size
+(`make synth synth-report SYN_TOP=atl_sc_syn SYN_PARAMS="L_MAX=2 N_MAX=256"`).
+
+The block is far over the 40,000 cells that one layout run takes, so `make pnr` will lay it
+out unit by unit from `syn/config.mk` and `syn/constraint.sdc`:
+
+| Unit | Cells at full size | Layout run |
+|---|---|---|
+| `atl_regs` | 8,518 | whole |
+| `atl_out` with its status FIFO | 10,576 | whole |
+| `atl_llrbuf` | 6,894 and 6 SRAM macros | whole |
+| `atl_path` | 15,866 | whole, L_MAX = 8 |
+| `atl_crc` | 72,515 | reduced L_MAX |
+| `atl_psum` | 57,034 | L_MAX = 4, N_MAX = 256 |
+| `atl_sc` with its memories, elements and node datapath | about 320,000 (70,652 at L_MAX = 2) | L_MAX = 2, N_MAX = 256 |
+| `atl_rrec` | 84,544 | over the limit at its only size |
+| `atl_sched` | 91,442 | over the limit at its only size |
+| `atl_cons` | 87,169 | over the limit at its only size |
+
+The channel memory of `atl_rrec`, the candidate tables of `atl_sched` and the construction
+cache entries of `atl_cons` are flops, and they make these three units too large. They must
+move into SRAM macros, or be laid out past the limit, before `make pnr` can take them.
+
 ## Known issues
 
-KNOWN_ISSUES
+- The full-size netlist misses 575 MHz before placement on two paths. In `atl_sc` the
+  single-cycle f operation (read select of the stage arrays, path crossbar, processing
+  element, write) misses by 28.4 ps from the `rd_active` control flop. In `atl_sched` the
+  path from `head_q` to the candidate CCE register misses by 13.8 ps. Registering the g
+  operation took the core from -709.3 ps to -28.4 ps. The f loop and the scheduler path are
+  not yet pipelined, because a further cycle on every f operation would cost about 100
+  cycles of latency, and the read select can instead be decoded a cycle early.
+- `make pnr` does not exist yet, and the layout plan above leaves `atl_rrec`, `atl_sched` and
+  `atl_cons` over 40,000 cells.
+- The escalation threshold that meets both energy targets is 1, at which escalation almost
+  never fires (25 of 1,000 noise-only candidates and no codeword at the three operating
+  points). Noise-only candidates fail their first CRC check earlier than failed codewords,
+  so their escalation metric is lower, and no threshold on that metric separates them. The
+  rule as specified therefore gives no BLER gain from escalation, and it needs a review.
+- After the last leaf or an early stop, the live paths stay clocked for the few cycles of
+  the final CRC check.
+FORMAL_ISSUE
+- Coverage is not measured.
+- One mutant is waived as an unobservable reset value (row 12 of `dv/mutants.tsv`), and four
+  are proved equivalent with eqy during `make mutants`. The eqy proof of row 30 splits
+  `atl_psum` into about 16,600 one-bit partitions and is the longest step of CI.
+CI_ISSUE
