@@ -164,22 +164,115 @@ Formal
 
 SymbiYosys proves at small sizes that the scheduler gives exactly one record per entry and
 that no live path writes a path memory another live path owns. ``make formal`` runs the
-proofs:
+proofs, two at a time:
 
 - Scheduler safety with at most four entries, bounded at depth 20, and with at most two
   entries at depth 22. Liveness (a descriptor, record or release at least every 24 cycles
   while a slot is busy) with two entries and prompt responders, bounded at depth 32.
-- Core ownership at L_MAX = 4, N_MAX = 32 and L_MAX = 2, N_MAX = 64. Exclusive writes of
-  LLR and partial-sum arrays and leaf ownership are proved unbounded with PDR. Reads of
-  intact data and partial-sum commits are bounded at depth 36 and 48.
+- Core ownership at L_MAX = 4, N_MAX = 32 and L_MAX = 2, N_MAX = 64, in the table below.
+
+The core harness holds the SC controller, its node datapath and the partial-sum unit. The
+path manager and the CRC unit are replaced by free inputs within their interfaces:
+
+- A metric step is answered by the identity map. A fork step is answered by any list of one
+  to L slots whose parents were live, at least three cycles after the previous map.
+- The CRC unit's ready, idle, fail and result inputs are free.
+- The frozen map is free, and the node classes read with it come from ``atl_cons_node``.
+- The decode parameters are held from the start to the result, with N from 32 to N_MAX.
 
 The harness tracks which array holds each path's data from the survivor maps and write
-strobes, not from the pointer rows. The unit checkers carry most properties as concurrent
-assertions. The twins of scheduler progress, core leaf ownership and partial-sum write
-exclusivity are in ``dv/formal`` and are not yet in the checkers.
+strobes, not from the pointer rows. Every information map, including the forks inside a node,
+gives each new path its parent's arrays. An LLR write makes the written stage the path's own.
+A node commit makes the commit stage of every live slot its own and reads the left sums of
+the stages from the node's size up to the commit stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+     - Proof
+   * - ``a_llr_write_exclusive``
+     - No path writes an LLR array that another live path still owns.
+     - PDR, unbounded
+   * - ``a_node_owned``
+     - Every slot of an information node steps on its origin's input, which is the intact
+       array the slot owns at the node stage.
+     - PDR, unbounded
+   * - ``a_ps_write_exclusive``
+     - A commit writes the partial sums of exactly the live slots.
+     - PDR, unbounded
+   * - ``a_ps_commit_apart``
+     - A commit never comes in a map cycle.
+     - PDR, unbounded
+   * - ``a_ps_read_owned``
+     - A g operation reads the partial sums that the path owns, intact.
+     - PDR, unbounded
+   * - ``a_llr_read_owned``
+     - An f or g operation reads the LLRs that the path owns, intact.
+     - BMC
+   * - ``a_ps_commit_owned``
+     - A commit reads intact owned left sums at every stage it combines.
+     - BMC
+   * - ``a_ps_write_stage``
+     - A commit writes a stage below the size of the arrays.
+     - BMC
+
+``a_node_owned`` is checked in every cycle from the node's capture to its last map, together
+with the absence of LLR writes in that time, because PDR closes this stronger form in seconds
+and does not close the check at the steps alone. Its twin in ``dv/formal`` checks the steps.
+
+Results of the core proofs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Engine
+     - Depth
+     - Result
+     - Time
+   * - ``formal-core-prove_l4_n32``
+     - abc pdr
+     - unbounded
+     - PASS
+     - 16 s
+   * - ``formal-core-prove_l2_n64``
+     - abc pdr
+     - unbounded
+     - PASS
+     - 5 s
+   * - ``formal-core-bmc_l4_n32``
+     - smtbmc bitwuzla
+     - 36
+     - not finished, no failure through step 29
+     - stopped after 14 min
+   * - ``formal-core-bmc_l2_n64``
+     - smtbmc bitwuzla
+     - 48
+     - not finished, no failure through step 36
+     - stopped after 13 min
+   * - ``formal-core-reach``
+     - smtbmc bitwuzla, cover
+     - 30
+     - PASS, every cover by step 17
+     - 75 s
+
+The covers reach a second fork, an LLR read through another slot's array, a commit that
+combines another slot's left sums, a fork after the first step of a node with a clone in the
+last slot, a node commit that combines left sums above the node's stage and the end of a
+decode.
+
+The unit checkers carry most properties as concurrent assertions. The twins of scheduler
+progress, node input ownership and partial-sum write exclusivity are in ``dv/formal`` and
+are not yet in the checkers.
 
 Not yet covered
 ---------------
+
+- The bounded core proofs no longer reach depth 36 and 48 in a practical time. The node
+  datapath roughly doubles the solver time of every step past step 25, and both targets fail
+  until they finish or the three bounded properties are closed with PDR.
 
 - Line and branch coverage, and the cover points of this plan, are not measured yet.
 - The energy figures were measured on the decoder without fast nodes, and must be measured
