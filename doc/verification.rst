@@ -270,9 +270,9 @@ are not yet in the checkers.
 Not yet covered
 ---------------
 
-- The bounded core proofs no longer reach depth 36 and 48 in a practical time. The node
-  datapath roughly doubles the solver time of every step past step 25, and both targets fail
-  until they finish or the three bounded properties are closed with PDR.
+- The bounded core proofs no longer reach depth 36 and 48 in a practical time with the node
+  datapath. At L_MAX = 4 each step past step 25 takes several minutes with bitwuzla. Both
+  targets fail until they finish or the three bounded properties are closed with PDR.
 
 - Line and branch coverage, and the cover points of this plan, are not measured yet.
 - The energy figures were measured on the decoder without fast nodes, and must be measured
