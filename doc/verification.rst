@@ -164,7 +164,9 @@ Mutants
 control lines, each with the test that must catch it. ``make mutants`` applies each row to a
 copy of the tree and runs that test. A row that no longer elaborates is reported, and a
 timeout is no kill. A survivor needs a new test or an equivalence proof. Up to two may be
-waived with a reason in ``dv/mutant_waivers.tsv``.
+waived with a reason in ``dv/mutant_waivers.tsv``. A row whose line has gone leaves the table, and
+``scripts/mutants.py draw`` adds a replacement row for the same unit. A row whose line moved
+or was renamed follows it.
 
 Formal
 ------

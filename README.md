@@ -157,13 +157,19 @@ move into SRAM macros, or be laid out past the limit, before `make pnr` can take
   rule as specified therefore gives no BLER gain from escalation, and it needs a review.
 - After the last leaf or an early stop, the live paths stay clocked for the few cycles of
   the final CRC check.
-- `make formal` is not part of the per-landing CI. Its scheduler proofs are bounded (depth
-  20 and 22 with at most four and two entries, progress at depth 32).
+- `make formal` is not part of the per-landing CI. The core's exclusive-write, node-input and
+  partial-sum read properties are proved unbounded with PDR, but the two bounded core proofs
+  (`formal-core-bmc_l4_n32` to depth 36, `formal-core-bmc_l2_n64` to depth 48) no longer
+  finish in practical time with the node datapath and fail. They found no counterexample
+  through steps 29 and 36. The scheduler proofs are bounded (depth 20 and 22 with at most
+  four and two entries, progress at depth 32). SCHED_FORMAL
 - At unit level with 40 percent I/O budgets, the frozen read data of `atl_sc` reaches its
   read enable in 605 ps (-307.6 ps), and `atl_crc` misses from `commit` to `idle` (-139.1 ps)
   and from `commit_count` to the RNTI masks (-33.6 ps). In the block these inputs come from
   flops, and the full-size run meets in both units.
 - Coverage is not measured.
-- One mutant is waived as an unobservable reset value (row 12 of `dv/mutants.tsv`), and four
-  are proved equivalent with eqy during `make mutants`. The eqy proof of row 30 splits
-  `atl_psum` into about 16,600 one-bit partitions and is the longest step of CI.
+- One mutant is waived as an unobservable reset value (row 12 of `dv/mutants.tsv`), and three
+  are proved equivalent with eqy during `make mutants` (rows 2, 21 and 30). The eqy proof of
+  row 30 splits `atl_psum` into about 16,600 one-bit partitions and is the longest step of CI.
+  A full `.ci/run` took 24 minutes on eight cores, shared with two formal proofs, and is
+  estimated at 65 to 70 minutes on two cores, most of it in that proof.
