@@ -98,6 +98,7 @@ metrics). sionna was not installed, to keep CI light.
 | BLER at the float peer's 1e-2 SNR, A = 40, AL 1 | at most 1.5e-2 | 1.26e-2 | `make accuracy` |
 | Same, A = 40, AL 4 | at most 1.5e-2 | 1.17e-2 | `make accuracy` |
 | Same, A = 100, AL 8 | at most 1.5e-2 | 0.99e-2 | `make accuracy` |
+| Scheduler records and path-memory ownership | proved | 6 of 9 proofs pass (scheduler safety at depth 20 and 22, scheduler covers, core ownership unbounded at two sizes, core covers) | `make formal` |
 | Noise-only SC-datapath enabled cycles against a full decode | at most 50% | 14.1% (1,000 candidates) | `make energy` |
 | Escalation to L = 8 at the BLER 1e-3 SNR, A = 40 AL 1, A = 40 AL 4, A = 100 AL 8 | at most 10% | 0 of 1,000 at each point | `make energy` |
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | 754,562 cells, 90,390 flops, 6 SRAM macros, 104,568 um2, worst setup slack -28.4 ps | `make synth synth-report` |
@@ -162,7 +163,9 @@ move into SRAM macros, or be laid out past the limit, before `make pnr` can take
   (`formal-core-bmc_l4_n32` to depth 36, `formal-core-bmc_l2_n64` to depth 48) no longer
   finish in practical time with the node datapath and fail. They found no counterexample
   through steps 29 and 36. The scheduler proofs are bounded (depth 20 and 22 with at most
-  four and two entries, progress at depth 32). SCHED_FORMAL
+  four and two entries). The scheduler progress proof (`formal-sched-live`, depth 32) hit its
+  40-minute limit at step 29 on a loaded machine, with no counterexample, and counts as a
+  failure.
 - At unit level with 40 percent I/O budgets, the frozen read data of `atl_sc` reaches its
   read enable in 605 ps (-307.6 ps), and `atl_crc` misses from `commit` to `idle` (-139.1 ps)
   and from `commit_count` to the RNTI masks (-33.6 ps). In the block these inputs come from
