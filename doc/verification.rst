@@ -282,6 +282,9 @@ Not yet covered
 - The bounded core proofs no longer reach depth 36 and 48 in a practical time with the node
   datapath. At L_MAX = 4 each step past step 25 takes several minutes with bitwuzla. Both
   targets fail until they finish or the three bounded properties are closed with PDR.
+- The scheduler progress proof (``formal-sched-live``, depth 32) reached step 29 before its
+  40-minute limit on a loaded machine, without a counterexample, and fails. The safety
+  proofs and the covers of the scheduler pass.
 - Line and branch coverage, and the cover points of this plan, are not measured yet.
 - Escalation is measured, but at the one threshold that serves both energy figures it
   almost never fires, so its effect on the BLER is not shown.
