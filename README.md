@@ -102,6 +102,7 @@ metrics). sionna was not installed, to keep CI light.
 | Noise-only SC-datapath enabled cycles against a full decode | at most 50% | 14.1% (1,000 candidates) | `make energy` |
 | Escalation to L = 8 at the BLER 1e-3 SNR, A = 40 AL 1, A = 40 AL 4, A = 100 AL 8 | at most 10% | 0 of 1,000 at each point | `make energy` |
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | 754,562 cells, 90,390 flops, 6 SRAM macros, 104,568 um2, worst setup slack -28.4 ps | `make synth synth-report` |
+
 The accuracy figures come from the bit-exact model, with fast nodes, on 4,000 codewords per
 point. The RTL matches the model on every vector tested, but the accuracy run itself does
 not simulate the RTL. Both energy figures use the escalation threshold 1 (`NS_ESC_THRESHOLD`),
