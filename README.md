@@ -115,7 +115,9 @@ testbench, and every escalation decision there matched the model.
 `make synth` maps `atl_top` module by module, because the final ABC pass of the flat netlist
 did not finish within an hour. `make synth-report` then times the netlist with OpenSTA at
 the slow corner, data pins only, and prints counts, area and the worst path of every unit.
-All units meet 575 MHz before placement except two paths, listed below. Unit runs at the
+All units meet 575 MHz before placement except two paths, listed below. The same run on
+the design before the fast nodes gave 568,130 cells, 76,176 flops, 81,868 um2 and a worst
+slack of -709.3 ps, on the g loop through the partial-sum read. Unit runs at the
 slow corner give +661.6 ps register to register for `atl_path` at L_MAX = 8, +392.5 ps for
 `atl_sc` at L_MAX = 2 and +566.0 ps for `atl_crc` at L_MAX = 8. Unit wrappers in
 `syn/atl_syn_units.sv` let the flow take one decoder unit at a chosen size
