@@ -52,11 +52,10 @@ $(TB_BUILD)/slot64_%.txt: $(wildcard dv/model/atl_model/*.py)
 
 # One make target per test, so each passes or fails on its own
 TB_CASES_FOR = $(if $(filter latency,$1),$(TB_LATENCY_CASES),$(if $(filter multi,$1),$(TB_MULTI_CASES),$(if $(filter bitexact,$1),$(TB_BITEXACT_CASES),$(TB_CASES))))
-TB_RUN_FOR = $1
 TB_TARGETS := $(addprefix test-top-,$(TB_TOP_TESTS))
 
 $(TB_TARGETS): test-top-%: $(TB_SIM) $(TB_CASES) $(TB_BITEXACT_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_CASES)
-	@$(TB_SIM) +test=$(call TB_RUN_FOR,$*) +cases=$(call TB_CASES_FOR,$*) $(TB_RUN_ARGS) \
+	@$(TB_SIM) +test=$* +cases=$(call TB_CASES_FOR,$*) $(TB_RUN_ARGS) \
 	  > $(TB_BUILD)/$*.log 2>&1; \
 	code=$$?; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TB_BUILD)/$*.log | tail -n 1); \
