@@ -4,7 +4,7 @@ proc
 opt_clean
 
 # The clock-gate wrapper's latch is the only one intended
-tee -o build/elab/latches.txt select -list t:$dlatch t:$adlatch %u t:$dlatchsr %u
+select -list t:$dlatch t:$adlatch %u t:$dlatchsr %u
 select -assert-none t:$dlatch t:$adlatch %u t:$dlatchsr %u a:src=rtl/lib/atl_clkgate.sv* %d
 
 check -assert -noinit

@@ -2,10 +2,8 @@
 interface atl_surv_if;
   import atl_pkg::*;
 
-  // One cycle per leaf. Maps are at least three cycles apart, and the first information map
-  // comes at least three cycles after the CRC unit's start, because the CRC unit prefetches
-  // the interleaver entry in between. Slots that are not live show their own index as parent,
-  // bit 0 and metric 0.
+  // One cycle per step. Slots that are not live show their own index as parent, bit 0 and
+  // metric 0.
   logic valid;
   logic info;  // a fork; otherwise a frozen leaf with the identity map and zero bits
   logic [LMax-1:0] live;
