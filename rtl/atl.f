@@ -25,6 +25,9 @@ rtl/lib/atl_sync2.sv
 rtl/lib/atl_fifo.sv
 rtl/lib/atl_fakeram_256x128.sv
 rtl/lib/atl_ram_1p.sv
+rtl/lib/atl_fakeregfile_64x64.sv
+rtl/lib/atl_fakeregfile_128x64.sv
+rtl/lib/atl_ram_1r1w.sv
 rtl/regs/atl_regs.sv
 rtl/llrbuf/atl_llrbuf.sv
 rtl/sched/atl_sched_pkg.sv
@@ -36,7 +39,7 @@ rtl/sched/atl_sched.sv
 rtl/rrec/atl_rrec_fill.sv
 rtl/rrec/atl_rrec.sv
 rtl/cons/atl_cons_node.sv
-rtl/cons/atl_cons_entry.sv
+rtl/cons/atl_cons_store.sv
 rtl/cons/atl_cons.sv
 rtl/sc/atl_sc_pe.sv
 rtl/sc/atl_sc_mem.sv

@@ -702,45 +702,22 @@ module atl_cons
 
   assign build_finish = state == ST_BUILD && !job.cancel && frozen_done && pi_done;
 
-  // ENTRY STORES AND READ PORT
-
-  logic [PeNum-1:0] entry_frozen[CacheEntries];
-  node_word_t entry_node[CacheEntries];
-  k_t entry_pi[CacheEntries];
-
-  for (genvar i = 0; i < CacheEntries; i++) begin : g_entry
-    atl_cons_entry #(
-        .ChunkLanes(ChunkLanes),
-        .PiLanes   (PiLanes)
-    ) u_entry (
-        .clk         (clk),
-        .frozen_we   (frozen_we && build_entry == entry_idx_t'(i)),
-        .frozen_waddr(frozen_waddr),
-        .frozen_wdata(frozen_wdata),
-        .node_wdata  (node_wdata),
-        .pi_we       (pi_we && build_entry == entry_idx_t'(i)),
-        .pi_waddr    (pi_waddr),
-        .pi_wdata    (pi_wdata),
-        .frozen_raddr(rd.frozen_addr),
-        .frozen_rdata(entry_frozen[i]),
-        .node_rdata  (entry_node[i]),
-        .pi_raddr    (rd.pi_addr),
-        .pi_rdata    (entry_pi[i])
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rd.frozen_data <= '0;
-      rd.node_data <= '0;
-      rd.pi_data <= '0;
-    end else begin
-      if (rd.frozen_en) begin
-        rd.frozen_data <= entry_frozen[rd.entry];
-        rd.node_data   <= entry_node[rd.entry];
-      end
-      if (rd.pi_en) rd.pi_data <= entry_pi[rd.entry];
-    end
-  end
+  // ENTRY STORE AND READ PORT
+  atl_cons_store #(
+      .ChunkLanes(ChunkLanes),
+      .PiLanes   (PiLanes)
+  ) u_store (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .build_entry (build_entry),
+      .frozen_we   (frozen_we),
+      .frozen_waddr(frozen_waddr),
+      .frozen_wdata(frozen_wdata),
+      .node_wdata  (node_wdata),
+      .pi_we       (pi_we),
+      .pi_waddr    (pi_waddr),
+      .pi_wdata    (pi_wdata),
+      .rd          (rd)
+  );
 
 endmodule

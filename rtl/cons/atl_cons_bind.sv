@@ -1,6 +1,8 @@
 // Checker binding for code construction.
 bind atl_cons atl_cons_chk #(
-    .ChunkLanes(ChunkLanes)
+    .ChunkLanes(ChunkLanes),
+    .FrozenRowWidth(CacheIdxWidth + ChunkWidth),
+    .PiRowWidth(CacheIdxWidth + PiGroupWidth)
 ) u_atl_cons_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -24,8 +26,16 @@ bind atl_cons atl_cons_chk #(
     .frozen_wdata(frozen_wdata),
     .pi_we(pi_we),
     .rd_frozen_en(rd.frozen_en),
+    .rd_frozen_addr(rd.frozen_addr),
     .rd_pi_en(rd.pi_en),
+    .rd_pi_addr(rd.pi_addr),
     .rd_entry(rd.entry),
     .rd_frozen_data(rd.frozen_data),
-    .rd_node_data(rd.node_data)
+    .rd_node_data(rd.node_data),
+    .frozen_re(u_store.frozen_re),
+    .frozen_raddr(u_store.frozen_raddr),
+    .frozen_waddr(u_store.frozen_waddr_row),
+    .pi_re(u_store.pi_re),
+    .pi_raddr(u_store.pi_raddr),
+    .pi_waddr({build_entry, pi_waddr})
 );

@@ -3,7 +3,9 @@ module atl_cons_chk
   import atl_pkg::*;
 #(
     parameter int unsigned ChunkLanes = 32,
-    parameter int unsigned BuildCycleLimit = 128
+    parameter int unsigned BuildCycleLimit = 128,
+    parameter int unsigned FrozenRowWidth = 6,
+    parameter int unsigned PiRowWidth = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,10 +37,20 @@ module atl_cons_chk
 
     // READ PORT
     input logic rd_frozen_en,
+    input logic [NMaxLog2-PeNumLog2-1:0] rd_frozen_addr,
     input logic rd_pi_en,
+    input k_t rd_pi_addr,
     input logic [CacheIdxWidth-1:0] rd_entry,
     input logic [PeNum-1:0] rd_frozen_data,
-    input node_word_t rd_node_data
+    input node_word_t rd_node_data,
+
+    // MACRO PORTS
+    input logic frozen_re,
+    input logic [FrozenRowWidth-1:0] frozen_raddr,
+    input logic [FrozenRowWidth-1:0] frozen_waddr,
+    input logic pi_re,
+    input logic [PiRowWidth-1:0] pi_raddr,
+    input logic [PiRowWidth-1:0] pi_waddr
 );
 
   localparam int unsigned ChunkNum = NMax / ChunkLanes;
@@ -153,6 +165,57 @@ module atl_cons_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       building && (rd_frozen_en || rd_pi_en) |-> rd_entry != build_entry)
   else fail("a_no_read_while_built");
+
+  // READ ORDER
+  // The store answers from flops only when the decoder walks each sequence from its start, one
+  // step at a time, on one entry.
+  logic frozen_seen;
+  logic [NMaxLog2-PeNumLog2-1:0] frozen_last;
+  logic [CacheIdxWidth-1:0] frozen_entry;
+  logic pi_seen;
+  k_t pi_last;
+  logic [CacheIdxWidth-1:0] pi_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frozen_seen <= 1'b0;
+      pi_seen <= 1'b0;
+    end else begin
+      if (rd_frozen_en) begin
+        frozen_seen  <= 1'b1;
+        frozen_last  <= rd_frozen_addr;
+        frozen_entry <= rd_entry;
+      end
+      if (rd_pi_en) begin
+        pi_seen  <= 1'b1;
+        pi_last  <= rd_pi_addr;
+        pi_entry <= rd_entry;
+      end
+    end
+  end
+
+  a_frozen_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_frozen_en && rd_frozen_addr != '0 |->
+          frozen_seen && rd_frozen_addr == frozen_last + 1'b1 && rd_entry == frozen_entry)
+  else fail("a_frozen_in_order");
+
+  a_pi_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_pi_en && rd_pi_addr != '0 |->
+          pi_seen && rd_pi_addr == pi_last + 1'b1 && rd_entry == pi_entry)
+  else fail("a_pi_in_order");
+
+  // MACRO PORTS
+  // A read of the row being written returns undefined data.
+  a_frozen_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frozen_re && frozen_we |-> frozen_raddr != frozen_waddr)
+  else fail("a_frozen_no_collision");
+
+  a_pi_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n) pi_re && pi_we |-> pi_raddr != pi_waddr)
+  else fail("a_pi_no_collision");
 
   // NODE CLASSES
   // Every node of a word read is classified again, by counting, from the map bits read with it.

@@ -239,50 +239,79 @@ module tb_atl_cons;
     model_touch(entry, c);
   endtask
 
-  // Reads the whole frozen map and the K interleaver entries, one read per cycle
-  task automatic check_entry(int c, int entry);
+  // Reads the first words of the frozen map and the interleaver sequence together, in order,
+  // as the decoder does. Gaps of up to max_gap idle cycles go between reads.
+  int unsigned gap_seed = Seed;
+
+  task automatic read_frozen(int c, int words, int max_gap, output int errors, output int first_bad,
+                             output int node_errors, output int node_first_bad);
+    int gap;
+    errors = 0;
+    first_bad = -1;
+    node_errors = 0;
+    node_first_bad = -1;
+    for (int w = 0; w <= words; w++) begin
+      rd.frozen_en   = w < words;
+      rd.frozen_addr = 5'(w);
+      @(negedge clk);
+      rd.frozen_en = 1'b0;
+      if (w < words && rd.frozen_data !== case_frozen[c][w]) begin
+        errors++;
+        if (first_bad < 0) first_bad = w;
+      end
+      if (w < words && w < (1 << case_n_log2[c]) / PeNum && rd.node_data !== case_node[c][w]) begin
+        node_errors++;
+        if (node_first_bad < 0) node_first_bad = w;
+      end
+      gap = max_gap > 0 && w < words ? $urandom(gap_seed) % (max_gap + 1) : 0;
+      repeat (gap) @(negedge clk);
+      gap_seed += 1;
+    end
+  endtask
+
+  task automatic read_pi(int c, int entries, int max_gap, output int errors, output int first_bad);
+    int gap;
+    errors = 0;
+    first_bad = -1;
+    for (int j = 0; j <= entries; j++) begin
+      rd.pi_en   = j < entries;
+      rd.pi_addr = k_t'(j);
+      @(negedge clk);
+      rd.pi_en = 1'b0;
+      if (j < entries && rd.pi_data !== k_t'(case_pi[c][j])) begin
+        errors++;
+        if (first_bad < 0) first_bad = j;
+      end
+      gap = max_gap > 0 && j < entries ? $urandom(gap_seed + 7) % (max_gap + 1) : 0;
+      repeat (gap) @(negedge clk);
+      gap_seed += 3;
+    end
+  endtask
+
+  task automatic check_reads(int c, int entry, int words, int entries, int max_gap);
     string name;
     int errors;
     int first_bad;
     int node_errors;
     int node_first_bad;
+    int pi_errors;
+    int pi_first_bad;
     name = $sformatf("%s entry %0d", case_name(c), entry);
-    errors = 0;
-    first_bad = -1;
     rd.entry = CacheIdxWidth'(entry);
-    node_errors = 0;
-    node_first_bad = -1;
-    for (int w = 0; w <= FrozenWords; w++) begin
-      rd.frozen_en   = w < FrozenWords;
-      rd.frozen_addr = 5'(w);
-      @(negedge clk);
-      if (w < FrozenWords && rd.frozen_data !== case_frozen[c][w]) begin
-        errors++;
-        if (first_bad < 0) first_bad = w;
-      end
-      if (w < (1 << case_n_log2[c]) / PeNum && rd.node_data !== case_node[c][w]) begin
-        node_errors++;
-        if (node_first_bad < 0) node_first_bad = w;
-      end
-    end
-    rd.frozen_en = 1'b0;
+    fork
+      read_frozen(c, words, max_gap, errors, first_bad, node_errors, node_first_bad);
+      read_pi(c, entries, max_gap, pi_errors, pi_first_bad);
+    join
     check(errors == 0, $sformatf("%s: %0d map words wrong, first %0d", name, errors, first_bad));
     check(node_errors == 0, $sformatf(
           "%s: %0d node words wrong, first %0d", name, node_errors, node_first_bad));
+    check(pi_errors == 0, $sformatf(
+          "%s: %0d Pi entries wrong, first %0d", name, pi_errors, pi_first_bad));
+  endtask
 
-    errors = 0;
-    first_bad = -1;
-    for (int j = 0; j <= case_k[c]; j++) begin
-      rd.pi_en   = j < case_k[c];
-      rd.pi_addr = k_t'(j);
-      @(negedge clk);
-      if (j < case_k[c] && rd.pi_data !== k_t'(case_pi[c][j])) begin
-        errors++;
-        if (first_bad < 0) first_bad = j;
-      end
-    end
-    rd.pi_en = 1'b0;
-    check(errors == 0, $sformatf("%s: %0d Pi entries wrong, first %0d", name, errors, first_bad));
+  // The whole frozen map and the K interleaver entries, one read per cycle
+  task automatic check_entry(int c, int entry);
+    check_reads(c, entry, FrozenWords, case_k[c], 0);
   endtask
 
   task automatic check_cached();
@@ -497,6 +526,30 @@ module tb_atl_cons;
     check_cached();
   endtask
 
+  // Reads with idle cycles between them, and decodes abandoned part way and restarted on
+  // another entry, as after an abort
+  task automatic test_reads();
+    int entry;
+    int unsigned cycles;
+    int keys[4];
+    keys = '{find_case(33, 0), find_case(77, 2), find_case(140, 4), find_case(20, 3)};
+    $display("reads: spaced reads, restarts part way, entry changes");
+    reset_dut();
+    foreach (keys[i]) request(keys[i], entry, cycles);
+    for (int round = 0; round < 40; round++) begin
+      int first;
+      int second;
+      int words;
+      int entries;
+      first   = $urandom(gap_seed + round) % CacheEntries;
+      second  = $urandom(gap_seed + 2 * round + 1) % CacheEntries;
+      words   = 1 + $urandom(gap_seed) % FrozenWords;
+      entries = 1 + $urandom(gap_seed + 5) % case_k[model_case[first]];
+      check_reads(model_case[first], first, words, entries, 3);
+      check_reads(model_case[second], second, FrozenWords, case_k[model_case[second]], round % 4);
+    end
+  endtask
+
   task automatic test_soak();
     int entry;
     int unsigned cycles;
@@ -561,6 +614,7 @@ module tb_atl_cons;
     test_locks();
     test_invalidate();
     test_cancel();
+    test_reads();
     test_soak();
     if (build_count != 0) begin
       $display("build cycles from accept to done: min %0d, mean %0d, max %0d over %0d builds",

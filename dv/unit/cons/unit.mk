@@ -1,10 +1,12 @@
 CONS_BUILD := $(BUILD)/cons
 CONS_IF_FILES := rtl/if/atl_job_if.sv rtl/if/atl_cons_rd_if.sv
 UNIT_FILES_cons := rtl/pkg/atl_pkg.sv rtl/pkg/atl_tables_pkg.sv rtl/cons/atl_cons_node.sv \
-  rtl/cons/atl_cons_entry.sv rtl/cons/atl_cons.sv rtl/lib/atl_clkgate.sv rtl/lib/atl_sync2.sv
+  rtl/lib/atl_fakeregfile_64x64.sv rtl/lib/atl_fakeregfile_128x64.sv rtl/lib/atl_ram_1r1w.sv \
+  rtl/cons/atl_cons_store.sv rtl/cons/atl_cons.sv rtl/lib/atl_clkgate.sv rtl/lib/atl_sync2.sv
 CHK_FILES_cons := rtl/cons/atl_cons_chk.sv rtl/cons/atl_cons_bind.sv
 CONS_TB_FILES := rtl/pkg/atl_pkg.sv rtl/pkg/atl_tables_pkg.sv $(CONS_IF_FILES) \
-  rtl/cons/atl_cons_node.sv rtl/cons/atl_cons_entry.sv rtl/cons/atl_cons.sv $(CHK_FILES_cons) \
+  rtl/cons/atl_cons_node.sv rtl/lib/atl_fakeregfile_64x64.sv rtl/lib/atl_fakeregfile_128x64.sv \
+  rtl/lib/atl_ram_1r1w.sv rtl/cons/atl_cons_store.sv rtl/cons/atl_cons.sv $(CHK_FILES_cons) \
   dv/unit/cons/tb_atl_cons.sv
 CONS_LIB_TB_FILES := rtl/lib/atl_clkgate.sv rtl/lib/atl_sync2.sv dv/unit/cons/tb_atl_lib_wrappers.sv
 
