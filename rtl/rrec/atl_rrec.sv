@@ -1,7 +1,9 @@
 // Rate recovery, gathering a candidate's REGs in mapping order into one channel half.
 module atl_rrec
   import atl_pkg::*;
-(
+#(
+    parameter int unsigned N_MAX = 512
+) (
     input logic clk,
     input logic rst_n,
 
@@ -383,7 +385,9 @@ module atl_rrec
   end
 
   // CHANNEL FILL
-  atl_rrec_fill u_fill (
+  atl_rrec_fill #(
+      .N_MAX(N_MAX)
+  ) u_fill (
       .clk(clk),
       .rst_n(rst_n),
       .init(fill_init),

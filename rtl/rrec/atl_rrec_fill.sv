@@ -1,7 +1,9 @@
 // Descrambling, bit-selection recovery and sub-block deinterleaving into the channel memory.
 module atl_rrec_fill
   import atl_pkg::*;
-(
+#(
+    parameter int unsigned N_MAX = 512
+) (
     input logic clk,
     input logic rst_n,
 
@@ -30,7 +32,7 @@ module atl_rrec_fill
   localparam int unsigned Lanes = LlrsPerReg;  // 18
   localparam int unsigned SlotNum = 32;  // window over n modulo 32
   localparam int unsigned SlotWidth = 5;
-  localparam int unsigned BlockNum = NMax / SlotNum;  // 16
+  localparam int unsigned BlockNum = N_MAX / SlotNum;  // 16 at full size
   localparam int unsigned BlockWidth = 4;
   localparam int unsigned GoldWidth = 31;
   localparam int unsigned NOptions = NMaxLog2 - NMinLog2 + 1;
@@ -51,9 +53,9 @@ module atl_rrec_fill
     return perm_inverse(k / sub_size) * sub_size + k % sub_size;
   endfunction
 
-  // Channel entry J(n) for N = 512
-  function automatic int unsigned entry_512(int unsigned n);
-    return int'(atl_tables_pkg::SUBBLOCK_PERM[n/16]) * 16 + n % 16;
+  // Channel entry J(n) for the largest N
+  function automatic int unsigned entry_largest(int unsigned n);
+    return int'(atl_tables_pkg::SUBBLOCK_PERM[n/(N_MAX/32)]) * (N_MAX / 32) + n % (N_MAX / 32);
   endfunction
 
   // GOLD SEQUENCE
@@ -180,7 +182,7 @@ module atl_rrec_fill
   end
 
   // STAGE 3, COMBINE AND WRITE
-  llr_t [1:0][NMax-1:0] mem;  // channel halves
+  llr_t [1:0][N_MAX-1:0] mem;  // channel halves
   llr_t [SlotNum-1:0] slot_result;
   logic [NOptions-1:0] size_hot;  // one-hot N = 32 to 512
   logic fill_half_q;
@@ -201,7 +203,7 @@ module atl_rrec_fill
   end
 
   // Repetition only occurs at N = 512 (E >= N needs AL 8 or 16), so the old values are read
-  // through the N = 512 mapping alone.
+  // through the mapping of the largest N alone.
   for (genvar w = 0; w < SlotNum; w++) begin : g_slot
     llr_t [BlockNum-1:0] candidates;
     llr_t old_value;
@@ -209,7 +211,7 @@ module atl_rrec_fill
     logic signed [LlrWidth:0] sum;
 
     for (genvar c = 0; c < BlockNum; c++) begin : g_block
-      localparam int unsigned Entry = entry_512(c * SlotNum + w);
+      localparam int unsigned Entry = entry_largest(c * SlotNum + w);
       assign candidates[c] = fill_half_q ? mem[1][Entry] : mem[0][Entry];
     end
 
@@ -226,15 +228,15 @@ module atl_rrec_fill
   end
 
   // Each entry takes the window slot of its own y position for the current N.
-  logic [NMax-1:0] entry_write;
-  llr_t [NMax-1:0] entry_value;
+  logic [N_MAX-1:0] entry_write;
+  llr_t [N_MAX-1:0] entry_value;
 
-  for (genvar k = 0; k < NMax; k++) begin : g_entry
+  for (genvar k = 0; k < N_MAX; k++) begin : g_entry
     logic [NOptions-1:0] hit;
     llr_t [NOptions-1:0] pick;
 
     for (genvar o = 0; o < NOptions; o++) begin : g_size
-      localparam bit InCode = k < (1 << (NMinLog2 + o));
+      localparam bit InCode = k < (1 << (NMinLog2 + o)) && (1 << (NMinLog2 + o)) <= N_MAX;
       localparam int unsigned Pos = InCode ? y_position(k, NMinLog2 + o) : 0;
       localparam int unsigned Slot = Pos % SlotNum;
       localparam int unsigned Block = Pos / SlotNum;
@@ -250,7 +252,7 @@ module atl_rrec_fill
 
   always_ff @(posedge clk) begin
     for (int h = 0; h < 2; h++) begin
-      for (int k = 0; k < NMax; k++) begin
+      for (int k = 0; k < N_MAX; k++) begin
         if (fill_half_q == 1'(h)) begin
           if (init_q) mem[h][k] <= init_value;
           else if (entry_write[k]) mem[h][k] <= entry_value[k];
@@ -262,7 +264,7 @@ module atl_rrec_fill
   assign busy = s1_valid || s2_valid;
 
   // DECODER READ PORT
-  localparam int unsigned Groups = NMax / PeNum;
+  localparam int unsigned Groups = N_MAX / PeNum;
 
   llr_t [PeNum-1:0] group_a;
   llr_t [PeNum-1:0] group_b;

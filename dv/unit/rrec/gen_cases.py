@@ -225,10 +225,11 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--count", type=int, default=120)
     parser.add_argument("--seed", type=int, default=2026)
+    parser.add_argument("--n-max", type=int, default=512, help="largest code of the build")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
-    cases = build_cases(rng, args.count)
+    cases = [c for c in build_cases(rng, args.count) if (1 << c["n_log2"]) <= args.n_max]
 
     mismatches = 0
     for case in cases:

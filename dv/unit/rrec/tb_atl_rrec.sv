@@ -1,10 +1,13 @@
 // Unit testbench of rate recovery against cases from gen_cases.py.
-module tb_atl_rrec;
+module tb_atl_rrec
   import atl_pkg::*;
+#(
+    parameter int unsigned N_MAX = 512
+);
 
   localparam int unsigned WatchdogCycles = 2_000_000;
   localparam int unsigned JobTimeout = 4_000;
-  localparam int unsigned Groups = NMax / PeNum;
+  localparam int unsigned Groups = N_MAX / PeNum;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -16,7 +19,9 @@ module tb_atl_rrec;
   atl_llr_rd_if llr ();
   atl_chan_rd_if chan ();
 
-  atl_rrec dut (
+  atl_rrec #(
+      .N_MAX(N_MAX)
+  ) dut (
       .clk  (clk),
       .rst_n(rst_n),
       .job  (job),

@@ -13,9 +13,21 @@ $(RREC_BUILD)/Vtb_atl_rrec: $(UNIT_FILES_rrec) $(CHK_FILES_rrec) $(TB_FILES_rrec
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -j 2 --top-module tb_atl_rrec --Mdir $(RREC_BUILD) \
 	  -o Vtb_atl_rrec $(UNIT_FILES_rrec) $(CHK_FILES_rrec) $(TB_FILES_rrec)
 
+# The reduced size that is laid out, with the cases it can decode
+$(RREC_BUILD)/n256/Vtb_atl_rrec: $(UNIT_FILES_rrec) $(CHK_FILES_rrec) $(TB_FILES_rrec)
+	mkdir -p $(RREC_BUILD)/n256
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -j 2 --top-module tb_atl_rrec -GN_MAX=256 \
+	  --Mdir $(RREC_BUILD)/n256 -o Vtb_atl_rrec $(UNIT_FILES_rrec) $(CHK_FILES_rrec) $(TB_FILES_rrec)
+
 $(RREC_BUILD)/cases.txt: dv/unit/rrec/gen_cases.py
 	mkdir -p $(RREC_BUILD)
 	$(PYTHON) dv/unit/rrec/gen_cases.py --out $@
 
-test-rrec: $(RREC_BUILD)/Vtb_atl_rrec $(RREC_BUILD)/cases.txt
+$(RREC_BUILD)/cases_n256.txt: dv/unit/rrec/gen_cases.py
+	mkdir -p $(RREC_BUILD)
+	$(PYTHON) dv/unit/rrec/gen_cases.py --n-max 256 --out $@
+
+test-rrec: $(RREC_BUILD)/Vtb_atl_rrec $(RREC_BUILD)/cases.txt $(RREC_BUILD)/n256/Vtb_atl_rrec \
+  $(RREC_BUILD)/cases_n256.txt
 	cd $(RREC_BUILD) && ./Vtb_atl_rrec +cases=cases.txt
+	cd $(RREC_BUILD) && ./n256/Vtb_atl_rrec +cases=cases_n256.txt
