@@ -421,3 +421,136 @@ module atl_psum_syn
       .surv (surv)
   );
 endmodule
+
+// CODE CONSTRUCTION
+module atl_cons_syn
+  import atl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input job_t job,
+    input logic cons_valid,
+    input logic [CacheEntries-1:0] cons_lock,
+    input logic cancel,
+    output logic cons_ready,
+    output logic cons_done,
+    output logic [CacheIdxWidth-1:0] cons_entry,
+    output logic cons_busy,
+
+    input logic [CacheIdxWidth-1:0] rd_entry,
+    input logic rd_frozen_en,
+    input logic [NMaxLog2-PeNumLog2-1:0] rd_frozen_addr,
+    output logic [PeNum-1:0] rd_frozen_data,
+    output node_word_t rd_node_data,
+    input logic rd_pi_en,
+    input k_t rd_pi_addr,
+    output k_t rd_pi_data,
+
+    input logic invalidate
+);
+
+  atl_job_if job_bus ();
+  atl_cons_rd_if rd ();
+
+  assign job_bus.job = job;
+  assign job_bus.cons_valid = cons_valid;
+  assign job_bus.cons_lock = cons_lock;
+  assign job_bus.cancel = cancel;
+  assign cons_ready = job_bus.cons_ready;
+  assign cons_done = job_bus.cons_done;
+  assign cons_entry = job_bus.cons_entry;
+  assign cons_busy = job_bus.cons_busy;
+
+  assign rd.entry = rd_entry;
+  assign rd.frozen_en = rd_frozen_en;
+  assign rd.frozen_addr = rd_frozen_addr;
+  assign rd_frozen_data = rd.frozen_data;
+  assign rd_node_data = rd.node_data;
+  assign rd.pi_en = rd_pi_en;
+  assign rd.pi_addr = rd_pi_addr;
+  assign rd_pi_data = rd.pi_data;
+
+  atl_cons u_cons (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .job       (job_bus),
+      .rd        (rd),
+      .invalidate(invalidate)
+  );
+endmodule
+
+// RATE RECOVERY
+module atl_rrec_syn
+  import atl_pkg::*;
+#(
+    parameter int unsigned N_MAX = 512
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  job_t job,
+    input  logic rrec_valid,
+    input  logic cancel,
+    output logic rrec_ready,
+    output logic rrec_done,
+    output logic rrec_llr_missing,
+    output logic rrec_busy,
+
+    input slot_ctx_t [CtxNum-1:0] slot_ctx,
+
+    output logic llr_req,
+    output logic llr_half,
+    output store_addr_t llr_addr,
+    input logic llr_rvalid,
+    input reg_word_t llr_rdata,
+    input logic [1:0][StoreCces-1:0] llr_written,
+
+    input logic chan_en,
+    input logic chan_half,
+    input logic [NMaxLog2-PeNumLog2-1:0] chan_addr_a,
+    input logic [NMaxLog2-PeNumLog2-1:0] chan_addr_b,
+    output llr_t [PeNum-1:0] chan_data_a,
+    output llr_t [PeNum-1:0] chan_data_b
+);
+
+  atl_job_if job_bus ();
+  atl_slot_if slot ();
+  atl_llr_rd_if llr ();
+  atl_chan_rd_if chan ();
+
+  assign job_bus.job = job;
+  assign job_bus.rrec_valid = rrec_valid;
+  assign job_bus.cancel = cancel;
+  assign rrec_ready = job_bus.rrec_ready;
+  assign rrec_done = job_bus.rrec_done;
+  assign rrec_llr_missing = job_bus.rrec_llr_missing;
+  assign rrec_busy = job_bus.rrec_busy;
+
+  assign slot.ctx = slot_ctx;
+
+  assign llr_req = llr.req;
+  assign llr_half = llr.half;
+  assign llr_addr = llr.addr;
+  assign llr.rvalid = llr_rvalid;
+  assign llr.rdata = llr_rdata;
+  assign llr.written = llr_written;
+
+  assign chan.en = chan_en;
+  assign chan.half = chan_half;
+  assign chan.addr_a = chan_addr_a;
+  assign chan.addr_b = chan_addr_b;
+  assign chan_data_a = chan.data_a;
+  assign chan_data_b = chan.data_b;
+
+  atl_rrec #(
+      .N_MAX(N_MAX)
+  ) u_rrec (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .job  (job_bus),
+      .slot (slot),
+      .llr  (llr),
+      .chan (chan)
+  );
+endmodule
