@@ -1,4 +1,4 @@
-// Unit testbench for the clock gate and the two-flop synchronizer.
+// Unit testbench for the clock gate, the two-flop synchronizer and the 1R1W RAM wrapper.
 module tb_atl_lib_wrappers;
 
   localparam int unsigned Cycles = 4000;
@@ -67,6 +67,31 @@ module tb_atl_lib_wrappers;
 
   always_ff @(posedge gclk) gated_copy <= source_count;
 
+  // 1R1W RAM, TWO ROWS AND TWO COLUMNS OF 128-WORD MACROS
+  localparam int unsigned RamDepth = 200;
+  localparam int unsigned RamWidth = 100;
+  localparam int unsigned RamAddrWidth = 8;
+
+  logic ram_re;
+  logic [RamAddrWidth-1:0] ram_raddr;
+  logic [RamWidth-1:0] ram_rdata;
+  logic ram_we;
+  logic [RamAddrWidth-1:0] ram_waddr;
+  logic [RamWidth-1:0] ram_wdata;
+
+  atl_ram_1r1w #(
+      .DEPTH(RamDepth),
+      .WIDTH(RamWidth)
+  ) u_ram (
+      .clk  (clk),
+      .re   (ram_re),
+      .raddr(ram_raddr),
+      .rdata(ram_rdata),
+      .we   (ram_we),
+      .waddr(ram_waddr),
+      .wdata(ram_wdata)
+  );
+
   // TESTS
   task automatic test_sync();
     logic sampled[$];
@@ -130,11 +155,51 @@ module tb_atl_lib_wrappers;
           "%0d gated edges, expected %0d", gated_edges - edges_at_start, expected_edges));
   endtask
 
+  // Random reads and writes against an array, every word written before it is read. A read
+  // of the word being written in the same cycle is undefined and is not made.
+  task automatic test_ram();
+    logic [RamWidth-1:0] shadow[RamDepth];
+    logic [RamWidth-1:0] expected;
+    logic pending;
+    ram_re = 1'b0;
+    ram_we = 1'b0;
+    for (int unsigned a = 0; a < RamDepth; a++) begin
+      ram_we = 1'b1;
+      ram_waddr = RamAddrWidth'(a);
+      ram_wdata = RamWidth'({$urandom, $urandom, $urandom, $urandom});
+      shadow[a] = ram_wdata;
+      @(negedge clk);
+    end
+    ram_we  = 1'b0;
+    pending = 1'b0;
+    for (int unsigned n = 0; n < Cycles; n++) begin
+      ram_re = ($urandom % 4) != 0;
+      ram_raddr = RamAddrWidth'($urandom % RamDepth);
+      ram_we = ($urandom % 2) == 1;
+      ram_waddr = RamAddrWidth'($urandom % RamDepth);
+      if (ram_re && ram_we && ram_waddr == ram_raddr) ram_we = 1'b0;
+      ram_wdata = RamWidth'({$urandom, $urandom, $urandom, $urandom});
+      if (pending) begin
+        check(ram_rdata == expected, $sformatf("RAM read %h, expected %h", ram_rdata, expected));
+      end
+      pending  = ram_re;
+      expected = shadow[ram_raddr];
+      if (ram_we) shadow[ram_waddr] = ram_wdata;
+      @(negedge clk);
+    end
+    ram_re = 1'b0;
+    ram_we = 1'b0;
+    if (pending) check(ram_rdata == expected, "RAM last read");
+  endtask
+
   initial begin
     en = 1'b0;
     test_en = 1'b0;
+    ram_re = 1'b0;
+    ram_we = 1'b0;
     test_sync();
     test_gate();
+    test_ram();
     summary();
   end
 

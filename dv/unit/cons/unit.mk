@@ -8,7 +8,8 @@ CONS_TB_FILES := rtl/pkg/atl_pkg.sv rtl/pkg/atl_tables_pkg.sv $(CONS_IF_FILES) \
   rtl/cons/atl_cons_node.sv rtl/lib/atl_fakeregfile_64x64.sv rtl/lib/atl_fakeregfile_128x64.sv \
   rtl/lib/atl_ram_1r1w.sv rtl/cons/atl_cons_store.sv rtl/cons/atl_cons.sv $(CHK_FILES_cons) \
   dv/unit/cons/tb_atl_cons.sv
-CONS_LIB_TB_FILES := rtl/lib/atl_clkgate.sv rtl/lib/atl_sync2.sv dv/unit/cons/tb_atl_lib_wrappers.sv
+CONS_LIB_TB_FILES := rtl/lib/atl_clkgate.sv rtl/lib/atl_sync2.sv rtl/lib/atl_fakeregfile_64x64.sv \
+  rtl/lib/atl_fakeregfile_128x64.sv rtl/lib/atl_ram_1r1w.sv dv/unit/cons/tb_atl_lib_wrappers.sv
 
 TESTS += test-cons tables-check
 .PHONY: test-cons tables-check
