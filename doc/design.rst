@@ -92,11 +92,12 @@ Units
        links in flops
    * - ``atl_rrec``
      - REG order rebuild, descrambling, rate recovery, sub-block deinterleaving
-     - Two 512 x 8-bit channel halves in flops
+     - Two N_MAX x 8-bit channel halves in flops (512 entries at full size)
    * - ``atl_cons``
      - Construction cache of four entries keyed by (K, E)
-     - Per entry a 512-bit frozen map, 1,440 bits of node classes and a 1,344-bit
-       interleaver store in flops
+     - Frozen maps and node classes in two ``fakeregfile_64x64`` macros, interleaver
+       sequences in one ``fakeregfile_128x64``, tags and the first chunk and word of every
+       entry in flops
    * - ``atl_sc``
      - Tree-walk controller, sixteen f/g elements per path, stage memories, crossbar,
        fast-node datapath
@@ -117,9 +118,11 @@ Units
      - Clock enables, list size and escalation decisions, Q-channel
      - Flops
 
-Every array is at most 4,096 bits except the LLR store, which sits in macros behind
-``atl_ram_1p``. The construction cache keeps its interleaver store in flops because a build
-writes one entry while the decoder reads another, which a one-port macro cannot do.
+Every array is at most 4,096 bits, with three exceptions. The LLR store sits in macros
+behind ``atl_ram_1p``. The construction cache entries sit in register-file macros behind
+``atl_ram_1r1w``, which has a read and a write port, because a build writes one entry while
+the decoder reads another. The channel halves of ``atl_rrec`` (8,192 bits at full size) stay
+in flops, because the fill writes eighteen entries per cycle.
 
 LLR store
 ~~~~~~~~~
@@ -141,6 +144,46 @@ sequence starts from a state advanced 1600 steps by a constant GF(2) matrix and 
 eighteen bits per cycle. A job takes 5 cycles of setup, one cycle per bundle, 6 x AL reads
 and about four cycles to drain, which is 17 to 19 cycles at AL 1 and 122 to 154 at AL 16.
 
+The channel halves are the unit's only array over 4,096 bits. They are written eighteen
+entries per cycle and read two groups at a time, so they stay in flops. The bundle ranking
+holds 48 positions and indices (720 bits) and needs every entry at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``N_MAX``
+     - 512
+     - Largest code length, a power of two up to 512. Each channel half has N_MAX entries.
+
+A build with N_MAX below 512 takes only jobs with N up to N_MAX. It exists so that the unit
+can be laid out alone (``atl_rrec_syn``), and ``make test-rrec`` runs it at N_MAX = 256 and
+128 on the cases it can take. Synthesized alone at the slow corner before placement
+(``make synth synth-report SYN_TOP=atl_rrec_syn SYN_PARAMS="N_MAX=..."``), the unit fits one
+layout run of 40,000 cells only at N_MAX = 128:
+
+.. list-table::
+   :header-rows: 1
+
+   * - N_MAX
+     - Cells
+     - Flops
+     - Worst slack, register to register
+   * - 512
+     - 85,884
+     - 10,033
+     - 317.9 ps
+   * - 256
+     - 50,962
+     - 5,918
+     - 365.6 ps
+   * - 128
+     - 33,834
+     - 3,859
+     - 478.9 ps
+
 Code construction
 ~~~~~~~~~~~~~~~~~
 
@@ -155,6 +198,30 @@ bits in the same cycle and stored beside them, one 45-bit word per group. Every 
 leaves is marked with its class, so a node and its children can all be marked, and the walk
 takes the largest. A frozen map read returns the class word of its group in the same cycle, so
 the build time is unchanged.
+
+The entries sit in three register-file macros with one read and one write port, so a build
+writes one entry while the decoder reads another:
+
+- Each of the two groups of a map chunk has its own ``fakeregfile_64x64``. A word holds the
+  group's sixteen map bits and its class word (61 bits), and a row holds one chunk of one
+  entry. A build still writes one chunk per cycle.
+- The interleaver sequence is in one ``fakeregfile_128x64``, eight values per word and 32
+  rows per entry, of which 21 are used.
+
+A macro answers one cycle after the address, like the flops did, but its data arrives late in
+the cycle. The frozen read data drives the walk control of ``atl_sc`` directly, so the store
+answers every read from flops instead. The decoder reads the frozen map from group 0 upwards
+and the interleaver sequence from value 0 upwards, one step at a time, and the store relies
+on that order. The first chunk and the first interleaver word of every entry are copied into
+flops (744 bits) as they are written. When a read enters a chunk or a word, the store fetches
+the next one in the following cycle, so it is held in flops, or is on the macro output, by
+the time the decoder can reach it. A chunk holds two groups, so reads in consecutive cycles
+are covered. A read that breaks this order would return wrong data, and the checker flags it,
+as well as a macro read of the row being written.
+
+Synthesized alone at the slow corner before placement (``make synth synth-report
+SYN_TOP=atl_cons_syn``), the unit maps to 19,081 cells, 2,530 of them flops, and the three
+macros, with 970.2 ps of register-to-register slack.
 
 Decoder core
 ~~~~~~~~~~~~

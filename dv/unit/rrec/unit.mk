@@ -13,21 +13,23 @@ $(RREC_BUILD)/Vtb_atl_rrec: $(UNIT_FILES_rrec) $(CHK_FILES_rrec) $(TB_FILES_rrec
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -j 2 --top-module tb_atl_rrec --Mdir $(RREC_BUILD) \
 	  -o Vtb_atl_rrec $(UNIT_FILES_rrec) $(CHK_FILES_rrec) $(TB_FILES_rrec)
 
-# The reduced size that is laid out, with the cases it can decode
-$(RREC_BUILD)/n256/Vtb_atl_rrec: $(UNIT_FILES_rrec) $(CHK_FILES_rrec) $(TB_FILES_rrec)
-	mkdir -p $(RREC_BUILD)/n256
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -j 2 --top-module tb_atl_rrec -GN_MAX=256 \
-	  --Mdir $(RREC_BUILD)/n256 -o Vtb_atl_rrec $(UNIT_FILES_rrec) $(CHK_FILES_rrec) $(TB_FILES_rrec)
+# Reduced sizes, each with the cases it can take. N_MAX = 128 is the size that is laid out.
+RREC_REDUCED := 256 128
+
+$(RREC_BUILD)/n%/Vtb_atl_rrec: $(UNIT_FILES_rrec) $(CHK_FILES_rrec) $(TB_FILES_rrec)
+	mkdir -p $(RREC_BUILD)/n$*
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -j 2 --top-module tb_atl_rrec -GN_MAX=$* \
+	  --Mdir $(RREC_BUILD)/n$* -o Vtb_atl_rrec $(UNIT_FILES_rrec) $(CHK_FILES_rrec) $(TB_FILES_rrec)
 
 $(RREC_BUILD)/cases.txt: dv/unit/rrec/gen_cases.py
 	mkdir -p $(RREC_BUILD)
 	$(PYTHON) dv/unit/rrec/gen_cases.py --out $@
 
-$(RREC_BUILD)/cases_n256.txt: dv/unit/rrec/gen_cases.py
+$(RREC_BUILD)/cases_n%.txt: dv/unit/rrec/gen_cases.py
 	mkdir -p $(RREC_BUILD)
-	$(PYTHON) dv/unit/rrec/gen_cases.py --n-max 256 --out $@
+	$(PYTHON) dv/unit/rrec/gen_cases.py --n-max $* --out $@
 
-test-rrec: $(RREC_BUILD)/Vtb_atl_rrec $(RREC_BUILD)/cases.txt $(RREC_BUILD)/n256/Vtb_atl_rrec \
-  $(RREC_BUILD)/cases_n256.txt
+test-rrec: $(RREC_BUILD)/Vtb_atl_rrec $(RREC_BUILD)/cases.txt \
+  $(foreach n,$(RREC_REDUCED),$(RREC_BUILD)/n$(n)/Vtb_atl_rrec $(RREC_BUILD)/cases_n$(n).txt)
 	cd $(RREC_BUILD) && ./Vtb_atl_rrec +cases=cases.txt
-	cd $(RREC_BUILD) && ./n256/Vtb_atl_rrec +cases=cases_n256.txt
+	cd $(RREC_BUILD) && for n in $(RREC_REDUCED); do ./n$$n/Vtb_atl_rrec +cases=cases_n$$n.txt || exit 1; done
