@@ -43,10 +43,10 @@ module atl_cons_store
   typedef group_word_t [GroupsPerChunk-1:0] chunk_word_t;
   typedef k_t [PiLanes-1:0] pi_word_t;
 
-  // The decoder reads the frozen map from group 0 upwards and the interleaver sequence from
-  // entry 0 upwards, one step at a time. The first chunk and the first Pi word of every entry
-  // are kept in flops, and each later word is fetched from the macro when the decoder enters
-  // the word before it, so every read is answered from flops one cycle after the address.
+  // The decoder reads the frozen map from group 0 and the interleaver sequence from value 0, in
+  // order, one step at a time. The first chunk and the first Pi word of every entry are kept in
+  // flops, and each later word is fetched from its macro when the decoder enters the word
+  // before it, so every read is answered from flops one cycle after the address.
 
   // FROZEN MAP AND NODE CLASSES
   // One macro per group of a chunk, one row per chunk of every entry
