@@ -1,5 +1,7 @@
 // Checker binding for rate recovery.
-bind atl_rrec atl_rrec_chk u_atl_rrec_chk (
+bind atl_rrec atl_rrec_chk #(
+    .N_MAX(N_MAX)
+) u_atl_rrec_chk (
     .clk(clk),
     .rst_n(rst_n),
     .job(job.job),

@@ -1,7 +1,9 @@
 // Assertions for rate recovery.
 module atl_rrec_chk
   import atl_pkg::*;
-(
+#(
+    parameter int unsigned N_MAX = 512
+) (
     input logic clk,
     input logic rst_n,
 
@@ -55,6 +57,11 @@ module atl_rrec_chk
   a_repetition_at_512 :
   assert property (@(posedge clk) disable iff (!rst_n)
       accept && (job.rm.mode == RM_REPEAT) |-> job.rm.n_log2 == NLog2Width'(NMaxLog2));
+
+  // A reduced build takes no code longer than N_MAX
+  a_code_fits_build :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |-> (32'd1 << job.rm.n_log2) <= N_MAX);
 
   // GEOMETRY OF THE JOB
   a_duration_range :
