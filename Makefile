@@ -41,12 +41,14 @@ lint:
 
 # ELABORATION CHECKS
 # The SRAM macro is a black box from its Liberty view.
-MACRO_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram_256x128.lib
+MACRO_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram_256x128.lib \
+  $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_64x64.lib \
+  $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
 
 elab:
 	@mkdir -p $(BUILD)/elab
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	yosys -q -l $(BUILD)/elab/yosys.log -p "read_liberty -lib $(MACRO_LIBS); script scripts/elab.ys"
+	yosys -q -l $(BUILD)/elab/yosys.log -p "$(foreach lib,$(MACRO_LIBS),read_liberty -lib $(lib); )script scripts/elab.ys"
 
 # SYNTHESIS AND LAYOUT
 # The OpenROAD flow takes the whole block or one unit (SYN_TOP) from one config and SDC.

@@ -59,7 +59,7 @@ SEQUENTIAL = {
     "latches": re.compile(r"^D[HL]L"),
     "clock gates": re.compile(r"^ICG"),
 }
-MACRO = re.compile(r"^fakeram")
+MACRO = re.compile(r"^fake(ram|regfile)")
 
 
 def fail(message):

@@ -2,6 +2,8 @@
 interface atl_cons_rd_if;
   import atl_pkg::*;
 
+  // Each sequence is read in order from address 0, one step at a time, on one entry, because
+  // the construction unit fetches the next word from its macro ahead of the read.
   logic [CacheIdxWidth-1:0] entry;  // held for the whole decode
 
   // Frozen map, sixteen leaves per read, one cycle latency; bit i is leaf 16 x addr + i.

@@ -255,7 +255,9 @@ module atl_top
       .drained(sched_drained)
   );
 
-  atl_rrec u_rrec (
+  atl_rrec #(
+      .N_MAX(N_MAX)
+  ) u_rrec (
       .clk  (rrec_clk),
       .rst_n(rst_n),
       .job  (job_bus),
