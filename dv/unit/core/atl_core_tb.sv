@@ -209,6 +209,76 @@ module atl_core_tb
     end
   end
 
+  // COVER POINTS
+  // Every node the walk stops on, by class and size, and every decode by list size and
+  // outcome. A decode with early termination on that sees every path fail stops there.
+  typedef enum int {
+    DECODE_FOUND,
+    DECODE_NOT_FOUND,
+    DECODE_EARLY_STOP,
+    DECODE_ABORTED
+  } decode_outcome_e;
+
+  // Node key: class times 8 plus log2 of the size
+  covergroup cg_node with function sample (int node_key);
+    cp_node: coverpoint node_key {
+      bins leaf_frozen = {NODE_RATE0 * 8};
+      bins leaf_info = {NODE_RATE1 * 8};
+      bins rate0_2 = {NODE_RATE0 * 8 + 1};
+      bins rate0_4 = {NODE_RATE0 * 8 + 2};
+      bins rate0_8 = {NODE_RATE0 * 8 + 3};
+      bins rate0_16 = {NODE_RATE0 * 8 + 4};
+      bins rate1_2 = {NODE_RATE1 * 8 + 1};
+      bins rate1_4 = {NODE_RATE1 * 8 + 2};
+      bins rate1_8 = {NODE_RATE1 * 8 + 3};
+      bins rate1_16 = {NODE_RATE1 * 8 + 4};
+      bins rep_2 = {NODE_REP * 8 + 1};
+      bins rep_4 = {NODE_REP * 8 + 2};
+      bins rep_8 = {NODE_REP * 8 + 3};
+      bins rep_16 = {NODE_REP * 8 + 4};
+      bins spc_2 = {NODE_SPC * 8 + 1};
+      bins spc_4 = {NODE_SPC * 8 + 2};
+      bins spc_8 = {NODE_SPC * 8 + 3};
+      bins spc_16 = {NODE_SPC * 8 + 4};
+    }
+  endgroup
+
+  covergroup cg_decode with function sample (int list_size_seen, decode_outcome_e outcome);
+    cp_list: coverpoint list_size_seen {
+      bins l2 = {2};
+      bins l4 = {4};
+      bins l8 = {8};
+    }
+    cp_outcome: coverpoint outcome {
+      bins found = {DECODE_FOUND};
+      bins not_found = {DECODE_NOT_FOUND};
+      bins early_stop = {DECODE_EARLY_STOP};
+      bins aborted = {DECODE_ABORTED};
+    }
+    x_list_outcome: cross cp_list, cp_outcome;
+  endgroup
+
+  cg_node node_cover = new();
+  cg_decode decode_cover = new();
+  int cover_list_size;
+  bit cover_et_stop;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_sc.capture) node_cover.sample(int'(dut.u_sc.capture_class) * 8 + int'(dut.u_sc.child_of_op));
+      if (dec.start) begin
+        cover_list_size = lsize_value(dec.lsize);
+        cover_et_stop = 0;
+      end
+      if (dut.u_sc.et_enable && dut.crc_bus.fail_all) cover_et_stop = 1;
+      if (dec.done) begin
+        decode_cover.sample(cover_list_size, dec.result.aborted ? DECODE_ABORTED :
+                            cover_et_stop ? DECODE_EARLY_STOP :
+                            dec.result.found ? DECODE_FOUND : DECODE_NOT_FOUND);
+      end
+    end
+  end
+
   // DECODE DRIVER
   task automatic start_decode(logic half);
     lsize_e code;

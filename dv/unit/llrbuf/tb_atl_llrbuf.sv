@@ -112,6 +112,60 @@ module tb_atl_llrbuf;
     if (rst_n && evt.stream_err) seen_errors <= seen_errors + 1;
   end
 
+  // COVER POINTS
+  // Packets as the store sees them, each with the first rule it breaks
+  typedef enum int {
+    SEEN_GOOD,
+    SEEN_EARLY_LAST,
+    SEEN_NO_LAST,
+    SEEN_BAD_KEEP,
+    SEEN_USER_CHANGE
+  } seen_kind_e;
+
+  covergroup cg_packet with function sample (seen_kind_e kind);
+    cp_kind: coverpoint kind {
+      bins good = {SEEN_GOOD};
+      bins early_last = {SEEN_EARLY_LAST};
+      bins no_last = {SEEN_NO_LAST};
+      bins bad_keep = {SEEN_BAD_KEEP};
+      bins user_change = {SEEN_USER_CHANGE};
+    }
+  endgroup
+
+  cg_packet packet_cover = new();
+  int cover_beat = 0;
+  logic [AxisUserWidth-1:0] cover_user;
+  bit cover_keep_bad;
+  bit cover_user_bad;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cover_beat = 0;
+    end else if (axis.tvalid && axis.tready) begin
+      bit keep_bad;
+      bit user_bad;
+      keep_bad = axis.tkeep != (cover_beat == 6 ? AxisLastKeep : 16'hffff);
+      user_bad = cover_beat != 0 && axis.tuser != cover_user;
+      if (cover_beat == 0) begin
+        cover_user = axis.tuser;
+        cover_keep_bad = 0;
+        cover_user_bad = 0;
+      end
+      cover_keep_bad |= keep_bad;
+      cover_user_bad |= user_bad;
+      if (axis.tlast || cover_beat == 6) begin
+        if (axis.tlast && cover_beat < 6) packet_cover.sample(SEEN_EARLY_LAST);
+        else if (!axis.tlast) packet_cover.sample(SEEN_NO_LAST);
+        else if (cover_keep_bad) packet_cover.sample(SEEN_BAD_KEEP);
+        else if (cover_user_bad) packet_cover.sample(SEEN_USER_CHANGE);
+        else packet_cover.sample(SEEN_GOOD);
+        cover_beat = 0;
+      end else begin
+        cover_beat++;
+      end
+    end
+  end
+
   // STREAM SOURCE
   typedef struct packed {
     logic [AxiDataWidth-1:0] data;

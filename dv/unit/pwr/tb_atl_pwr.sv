@@ -30,6 +30,76 @@ module tb_atl_pwr;
 
   `include "dv/unit/common/atl_tb_check.svh"
 
+  // COVER POINTS
+  // Escalation decisions and Q-channel responses. Each decision not taken is binned by the
+  // first condition that blocks it.
+  typedef enum int {
+    ESC_TAKEN,
+    ESC_DISABLED,
+    ESC_NOT_FROM_2,
+    ESC_AT_L8,
+    ESC_NO_METRIC,
+    ESC_METRIC_HIGH
+  } esc_outcome_e;
+
+  typedef enum int {
+    Q_ACCEPTED,
+    Q_DENIED_AT_REQUEST,
+    Q_DENIED_IN_DRAIN
+  } q_outcome_e;
+
+  covergroup cg_escalation with function sample (esc_outcome_e outcome, int list_code);
+    cp_outcome: coverpoint outcome {
+      bins taken = {ESC_TAKEN};
+      bins disabled = {ESC_DISABLED};
+      bins not_from_2 = {ESC_NOT_FROM_2};
+      bins at_l8 = {ESC_AT_L8};
+      bins no_metric = {ESC_NO_METRIC};
+      bins metric_high = {ESC_METRIC_HIGH};
+    }
+    cp_taken_from: coverpoint outcome == ESC_TAKEN ? list_code : -1 {
+      bins l2 = {1};
+      bins l4 = {2};
+    }
+  endgroup
+
+  covergroup cg_qchannel with function sample (q_outcome_e outcome);
+    cp_outcome: coverpoint outcome {
+      bins accepted = {Q_ACCEPTED};
+      bins denied_at_request = {Q_DENIED_AT_REQUEST};
+      bins denied_in_drain = {Q_DENIED_IN_DRAIN};
+    }
+  endgroup
+
+  cg_escalation escalation_cover = new();
+  cg_qchannel qchannel_cover = new();
+
+  function automatic void cover_escalation();
+    esc_outcome_e outcome;
+    if (esc.escalate) outcome = ESC_TAKEN;
+    else if (!esc.esc_enable) outcome = ESC_DISABLED;
+    else if (!esc.starts_at_2) outcome = ESC_NOT_FROM_2;
+    else if (list_size(esc.dec_lsize) == 8) outcome = ESC_AT_L8;
+    else if (!esc.esc_valid) outcome = ESC_NO_METRIC;
+    else outcome = ESC_METRIC_HIGH;
+    escalation_cover.sample(outcome, int'(esc.dec_lsize));
+  endfunction
+
+  logic cover_accept_before;
+  logic cover_deny_before;
+  logic cover_hold_before;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (!qaccept_n && cover_accept_before) qchannel_cover.sample(Q_ACCEPTED);
+      if (qdeny && !cover_deny_before)
+        qchannel_cover.sample(cover_hold_before ? Q_DENIED_IN_DRAIN : Q_DENIED_AT_REQUEST);
+    end
+    cover_accept_before <= !rst_n || qaccept_n;
+    cover_deny_before <= rst_n && qdeny;
+    cover_hold_before <= rst_n && pwr.hold;
+  end
+
   // LIST SIZE REFERENCE
   function automatic int list_size(logic [1:0] code);
     return code == 2'd1 ? 2 : code == 2'd2 ? 4 : 8;
@@ -70,6 +140,7 @@ module tb_atl_pwr;
         esc.esc_metric = 16'(pairs[i][0]);
         esc.esc_threshold = 16'(pairs[i][1]);
         #1;
+        cover_escalation();
         check(esc.escalate == expected_escalate(
               bits[0], bits[1], bits[4:3], bits[2], pairs[i][0], pairs[i][1]), $sformatf(
               "escalate, inputs %b metric %0d threshold %0d", bits[4:0], pairs[i][0], pairs[i][1]));
@@ -87,6 +158,7 @@ module tb_atl_pwr;
       esc.esc_metric = 16'(metric);
       esc.esc_threshold = 16'(threshold);
       #1;
+      cover_escalation();
       check(esc.escalate == expected_escalate(
             esc.esc_enable, esc.starts_at_2, esc.dec_lsize, esc.esc_valid, metric, threshold),
             "escalate, random inputs");
@@ -296,6 +368,27 @@ module tb_atl_pwr;
     check(invalidates == invalidates_before + (expect_deny ? 0 : 1), "no extra invalidate");
   endtask
 
+  // A controller that withdraws its request in the drain breaks the Q-channel protocol. The
+  // unit must then drop hold and resume, without an acceptance or a cache invalidate.
+  task automatic withdrawn_request();
+    int invalidates_before;
+    invalidates_before = invalidates;
+    rand_activity = 1'b0;
+    add_percent = 0;
+    work = 60;
+    pwr.policy_deny = 1'b0;
+    pwr.slot_pending = 1'b0;
+    drive_qreq(1'b0);
+    repeat (8) @(posedge clk);
+    #1 check(pwr.hold && qaccept_n && !qdeny, "draining before the withdrawal");
+    drive_qreq(1'b1);
+    repeat (5) @(posedge clk);
+    #1 check(!pwr.hold && qaccept_n && !qdeny, "withdrawn request resumes work");
+    check(invalidates == invalidates_before, "no invalidate after a withdrawn request");
+    work = 0;
+    handshake(1'b0, 1'b0, 3);
+  endtask
+
   task automatic do_reset(int cycles);
     @(negedge clk);
     rst_n = 1'b0;
@@ -417,6 +510,8 @@ module tb_atl_pwr;
     repeat (5) @(posedge clk);
     #1 check(qaccept_n && !qdeny && !pwr.hold, "reset during a drain leaves the channel running");
     handshake(1'b0, 1'b1, 3);
+
+    withdrawn_request();
 
     repeat (5) @(posedge clk);
     $display("%0d passed, %0d failed", passed, failed);

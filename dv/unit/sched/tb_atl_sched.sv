@@ -205,6 +205,7 @@ module tb_atl_sched;
     record_tail_t x_tail[CandMax];
     payload_t x_payload[CandMax];
     bit x_decoded[CandMax];
+    int x_skip[CandMax];  // skipped by the found map (1) or the early stop (2)
   } slot_t;
 
   slot_t slots[$];
@@ -242,6 +243,7 @@ module tb_atl_sched;
       s.leader[e] = -1;
       s.x_payload[e] = '0;
       s.x_decoded[e] = 0;
+      s.x_skip[e] = 0;
       if (p.desc_error) begin
         x.status = ST_DESC_ERROR;
         x.a = '0;
@@ -303,6 +305,7 @@ module tb_atl_sched;
         if (s.leader[e] != lead) continue;
         if (fixed != ST_NOT_FOUND) begin
           s.x_tail[e].status = fixed;
+          if (fixed == ST_SKIPPED) s.x_skip[e] = stopped ? 2 : 1;
           continue;
         end
         s.x_decoded[e] = 1;
@@ -746,6 +749,92 @@ module tb_atl_sched;
       end
       res.idle  <= inflight == 0;
       res.ready <= (rnd() % 3) != 0;
+    end
+  end
+
+  // COVER POINTS
+  // Every record by status, with merged jobs, the cause of a skip, escalation and the first
+  // validation rule that an invalid descriptor breaks
+  typedef enum int {
+    RULE_NONE,
+    RULE_AL,
+    RULE_A_RANGE,
+    RULE_K_OVER_E,
+    RULE_NO_RNTI,
+    RULE_CCE_RANGE,
+    RULE_EMPTY_CORESET,
+    RULE_STORE_RANGE,
+    RULE_INTERLEAVER
+  } rule_e;
+
+  function automatic rule_e invalid_rule(desc_t d, coreset_t g);
+    if (d.al > 4) return RULE_AL;
+    if (d.a < 12 || d.a > 140) return RULE_A_RANGE;
+    if (d.a + 24 > 108 * (1 << d.al)) return RULE_K_OVER_E;
+    if (d.rnti_mask == 0) return RULE_NO_RNTI;
+    if (g.cce_count == 0) return RULE_EMPTY_CORESET;
+    if (d.first_cce + (1 << d.al) > g.cce_count) return RULE_CCE_RANGE;
+    if (g.store_base + g.cce_count > 128) return RULE_STORE_RANGE;
+    if (g.interleaved && ((6 * g.cce_count) % (g.bundle * g.r)) != 0) return RULE_INTERLEAVER;
+    return RULE_NONE;
+  endfunction
+
+  covergroup cg_record with function sample (status_e status, bit merged, int skip,
+                                             bit escalated, rule_e rule);
+    cp_status: coverpoint status {
+      bins not_found = {ST_NOT_FOUND};
+      bins found = {ST_FOUND};
+      bins skipped = {ST_SKIPPED};
+      bins budget = {ST_BUDGET};
+      bins invalid = {ST_INVALID};
+      bins llr_missing = {ST_LLR_MISSING};
+      bins desc_error = {ST_DESC_ERROR};
+    }
+    cp_merged: coverpoint merged {
+      bins single = {0};
+      bins merged = {1};
+    }
+    cp_skip: coverpoint skip {
+      bins found_map = {1};
+      bins early_stop = {2};
+    }
+    cp_escalated: coverpoint escalated {
+      bins not_escalated = {0};
+      bins escalated = {1};
+    }
+    cp_rule: coverpoint rule {
+      bins al = {RULE_AL};
+      bins a_range = {RULE_A_RANGE};
+      bins k_over_e = {RULE_K_OVER_E};
+      bins no_rnti = {RULE_NO_RNTI};
+      bins cce_range = {RULE_CCE_RANGE};
+      bins empty_coreset = {RULE_EMPTY_CORESET};
+      bins store_range = {RULE_STORE_RANGE};
+      bins interleaver = {RULE_INTERLEAVER};
+    }
+  endgroup
+
+  cg_record record_cover = new();
+
+  always @(posedge clk) begin
+    if (rst_n && res.valid && res.ready && head_slot < slots.size()) begin
+      slot_t s;
+      int e;
+      int members;
+      rule_e rule;
+      s = slots[head_slot];
+      e = int'(res.tail.entry);
+      members = 0;
+      rule = RULE_NONE;
+      if (e < CandMax) begin
+        for (int i = 0; i < int'(s.cfg.table_count); i++)
+        if (s.leader[e] >= 0 && s.leader[i] == s.leader[e]) members++;
+        if (res.tail.status == ST_INVALID)
+          rule = invalid_rule(s.plan[e].desc, s.cfg.coreset[s.plan[e].desc.coreset]);
+        record_cover.sample(res.tail.status, members > 1,
+                            res.tail.status == ST_SKIPPED ? s.x_skip[e] : 0, res.tail.escalated,
+                            rule);
+      end
     end
   end
 
@@ -1292,6 +1381,57 @@ module tb_atl_sched;
     finish_case($sformatf("%0d random slots", n));
   endtask
 
+  // An AL 16 DCI meets the only expected count, so every later job is skipped by the early
+  // stop. Its found map covers none of their CCEs.
+  task automatic case_early_stop_first();
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    cfg = make_cfg(8, next_table(9), 40'h80_0090_0000, 0, seq_next++);
+    cfg.expected[0] = 4'd1;
+    for (int i = 0; i < 8; i++) begin
+      desc_t d;
+      d = make_good_desc(cfg);
+      d.coreset = 2'd0;
+      d.al = i == 0 ? 3'd4 : 3'd1;
+      d.first_cce = i == 0 ? 7'd0 : 7'(16 + 2 * i);
+      d.rnti_mask = 8'hff;
+      plan[i] = make_plan(d);
+      plan[i].found_from = i == 0 ? 1 : 4;
+      plan[i].rnti_idx = 0;
+    end
+    add_slot(cfg, plan, 0);
+    wait_slots_done("early stop after the first job");
+    for (int i = 1; i < 8; i++) begin
+      if (slots[slots.size()-1].x_tail[i].status != ST_SKIPPED || slots[slots.size()-1].x_skip[i] != 2)
+        fail($sformatf("entry %0d not skipped by the early stop", i));
+    end
+    finish_case("early stop after the first job");
+  endtask
+
+  // A CORESET of no CCEs makes every descriptor on it invalid
+  task automatic case_empty_coreset();
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    cfg = make_cfg(6, next_table(2), 40'h80_00a0_0000, 1, seq_next++);
+    for (int i = 0; i < 6; i++) begin
+      plan[i] = make_plan(make_good_desc(cfg));
+      if (i % 2 == 1) begin
+        plan[i].desc.coreset = 2'd3;
+        plan[i].desc.al = 3'd0;
+        plan[i].desc.first_cce = 7'd0;
+      end
+    end
+    // Emptied after the descriptors are drawn, which need a CORESET with CCEs
+    cfg.coreset[3].cce_count = 8'd0;
+    add_slot(cfg, plan, 0);
+    wait_slots_done("empty CORESET");
+    for (int i = 1; i < 6; i += 2) begin
+      if (slots[slots.size()-1].x_tail[i].status != ST_INVALID)
+        fail($sformatf("entry %0d on an empty CORESET not invalid", i));
+    end
+    finish_case("descriptors on an empty CORESET");
+  endtask
+
   // MAIN
   initial begin
     start_pending = 1'b0;
@@ -1315,6 +1455,8 @@ module tb_atl_sched;
     case_found_map();
     case_early_stop();
     case_random(12);
+    case_early_stop_first();
+    case_empty_coreset();
     if (starts_held == 0) begin
       fail("no slot start had to wait for the scheduler clock");
       cases_failed++;
