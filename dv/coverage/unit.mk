@@ -10,12 +10,15 @@ COV_EXCLUSIONS := dv/coverage/exclusions.tsv
 COV_JOBS ?= 4
 
 # Unit runs: name, folder and one per testbench binary
-COV_UNIT_RUNS := cons lib core $(addprefix crc_,$(CRC_SIZES)) llrbuf out fifo path \
+COV_UNIT_RUNS := core cons lib $(addprefix crc_,$(CRC_SIZES)) llrbuf out fifo path \
   $(addprefix psum_,$(PSUM_SIZES)) pwr regs rrec sched
-# Top-level runs: every test-top target and the energy slots of test-energy.
-# test-latency-target repeats test-top-latency, so it has no run of its own.
-COV_TOP_RUNS := $(addprefix top_,$(TB_TOP_TESTS) slot64 energy)
-COV_RUNS := $(COV_UNIT_RUNS) $(COV_TOP_RUNS)
+# Top-level runs. test-top-bitexact, test-top-slot64 and test-energy reached no line, branch
+# or bin that the other runs missed, so they are left out to save their run time.
+# test-latency-target repeats test-top-latency.
+COV_TOP_TESTS := reset errors registers qchannel merge budget multi latency
+COV_TOP_RUNS := $(addprefix top_,$(COV_TOP_TESTS))
+# Top-level runs first, because their testbench takes longest to build
+COV_RUNS := $(COV_TOP_RUNS) $(COV_UNIT_RUNS)
 COV_DATA_FILES := $(addprefix $(COV_DATA)/,$(addsuffix .dat,$(COV_RUNS)))
 
 .PHONY: coverage coverage-runs $(addprefix cov-run-,$(COV_RUNS))
@@ -194,10 +197,8 @@ cov-run-sched: $(COV_BUILD)/sched/Vtb_atl_sched
 COV_TB := $(COV_BUILD)/tb
 COV_TB_SIM := $(COV_TB)/Vatl_tb
 COV_TB_ARGS = +seed=$(TB_SEED) +latency_file=$(COV_TB)/latency.txt
-COV_TB_CASES := $(subst $(TB_BUILD),$(COV_TB),$(TB_CASES) $(TB_BITEXACT_CASES) $(TB_LATENCY_CASES) \
-  $(TB_MULTI_CASES))
+COV_TB_CASES := $(subst $(TB_BUILD),$(COV_TB),$(TB_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_CASES))
 COV_TB_CASES_FOR = $(subst $(TB_BUILD),$(COV_TB),$(call TB_CASES_FOR,$1))
-COV_TB_SLOT64_CASES := $(subst $(TB_BUILD),$(COV_TB),$(TB_SLOT64_CASES))
 
 $(COV_TB_SIM): $(TB_SOURCES) dv/tb/atl_tb.f $(TB_RTL)
 	@mkdir -p $(@D)/obj
@@ -211,39 +212,13 @@ $(COV_TB)/cases_%.txt: $(wildcard dv/model/atl_model/*.py)
 	PYTHONPATH=dv/model $(PYTHON) -m atl_model.vectors top --out $@ \
 	  --count $(word 1,$(subst _, ,$*)) --seed $(word 2,$(subst _, ,$*))
 
-$(COV_TB)/bitexact_%.txt: $(wildcard dv/model/atl_model/*.py)
-	mkdir -p $(COV_TB)
-	PYTHONPATH=dv/model $(PYTHON) -m atl_model.vectors top --out $@ \
-	  --count $(word 1,$(subst _, ,$*)) --seed $(word 2,$(subst _, ,$*)) \
-	  --lsize random --et random --esc random
-
 $(COV_TB)/multi_%.txt: $(wildcard dv/model/atl_model/*.py)
 	mkdir -p $(COV_TB)
 	PYTHONPATH=dv/model $(PYTHON) -m atl_model.vectors top --kind multi --out $@ \
 	  --count $(word 1,$(subst _, ,$*)) --seed $(word 2,$(subst _, ,$*))
 
-$(COV_TB)/slot64_%.txt: $(wildcard dv/model/atl_model/*.py)
-	mkdir -p $(COV_TB)
-	PYTHONPATH=dv/model $(PYTHON) -m atl_model.vectors top --kind slot64 --out $@ \
-	  --count $(word 1,$(subst _, ,$*)) --seed $(word 2,$(subst _, ,$*))
-
-$(addprefix cov-run-top_,$(TB_TOP_TESTS)): cov-run-top_%: $(COV_TB_SIM) $(COV_TB_CASES)
+$(addprefix cov-run-top_,$(COV_TOP_TESTS)): cov-run-top_%: $(COV_TB_SIM) $(COV_TB_CASES)
 	$(call cov_run,top_$*,$(COV_TB_SIM) +test=$* +cases=$(call COV_TB_CASES_FOR,$*) $(COV_TB_ARGS))
-
-cov-run-top_slot64: $(COV_TB_SIM) $(COV_TB_SLOT64_CASES)
-	$(call cov_run,top_slot64,$(COV_TB_SIM) +test=slot64 +cases=$(COV_TB_SLOT64_CASES) \
-	  $(COV_TB_ARGS) +slot64_file=$(COV_TB)/slot64.txt)
-
-# The energy cases of test-energy, derived again here with the same counts
-$(COV_BUILD)/energy/cases.txt: $(wildcard dv/model/atl_model/*.py)
-	mkdir -p $(COV_BUILD)/energy
-	$(ENERGY_MODEL) derive --out $(COV_BUILD)/energy/derived.txt --noise 500 --bler-count 2000
-	$(ENERGY_MODEL) cases --derived $(COV_BUILD)/energy/derived.txt --out $@ --noise 20 \
-	  --codewords 12
-
-cov-run-top_energy: $(COV_TB_SIM) $(COV_BUILD)/energy/cases.txt
-	$(call cov_run,top_energy,$(COV_TB_SIM) +test=energy +cases=$(COV_BUILD)/energy/cases.txt \
-	  +energy_file=$(COV_BUILD)/energy/top.txt $(COV_TB_ARGS))
 
 # REPORT
 coverage-runs: $(addprefix cov-run-,$(COV_RUNS))

@@ -131,6 +131,7 @@ module tb_atl_regs;
   logic [1:0] ctx_half;
   logic release_valid;
   logic release_ctx;
+  logic sched_stall = 1'b0;  // starts are shown but not taken
 
   assign slot.ctx_busy = ctx_busy;
   assign slot.half_sealed = half_sealed;
@@ -146,7 +147,7 @@ module tb_atl_regs;
         ctx_busy[release_ctx] <= 1'b0;
         half_sealed[ctx_half[release_ctx]] <= 1'b0;
       end
-      if (slot.start) begin
+      if (slot.start && !sched_stall) begin
         ctx_busy[slot.start_ctx] <= 1'b1;
         half_sealed[slot.start_half] <= 1'b1;
         ctx_half[slot.start_ctx] <= slot.start_half;
@@ -401,6 +402,29 @@ module tb_atl_regs;
         expected_irq[CauseTableOverrun] = 1'b1;
       end
     end
+  endtask
+
+  // A scheduler slow to take starts lets two of them wait, and the older one goes first
+  task automatic two_waiting_starts();
+    do_reset();
+    sched_stall = 1'b1;
+    write_shadow(RegTableCount, 32'd5);
+    write_shadow(RegSlotCfg, 32'h0);
+    apb_write(RegSlotStart, 32'h1);
+    write_shadow(RegSlotCfg, 32'h1);
+    apb_write(RegSlotStart, 32'h1);
+    repeat (2) @(posedge clk);
+    #1
+    check(slot.start && slot.start_ctx == 1'b0 && slot.start_half == 1'b0,
+          "older of two waiting starts shown first");
+    @(negedge clk);
+    sched_stall = 1'b0;
+    @(posedge clk);
+    #1
+    check(slot.start && slot.start_ctx == 1'b1 && slot.start_half == 1'b1,
+          "second waiting start shown after the first is taken");
+    @(posedge clk);
+    #1 check(!slot.start && ctx_busy == 2'b11, "both waiting starts taken");
   endtask
 
   // TESTS
@@ -813,6 +837,8 @@ module tb_atl_regs;
     #1;
     apb.psel = 1'b0;
     apb.penable = 1'b0;
+
+    two_waiting_starts();
 
     repeat (4) @(negedge clk);
     $display("%0d passed, %0d failed", passed, failed);
