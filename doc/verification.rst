@@ -75,7 +75,9 @@ Tests
      - Registers and refusals, record layout and write errors, escalation table and
        Q-channel at random phases, fetch bursts, validation, merging, decode order, found
        map, early stop, escalation re-decode and slot release. The scheduler runs on a gated
-       clock that restarts up to four cycles late, so slot starts must wait for it.
+       clock that restarts up to four cycles late, so slot starts must wait for it. Two slot
+       starts waiting at once, a Q-channel request withdrawn in the drain, an early stop
+       after the first job and descriptors on an empty CORESET.
      - Independent testbench code
    * - ``test-top-*``
      - Top level through the ports: bit-exact single candidates, latency, reset in
@@ -276,6 +278,163 @@ The unit checkers carry most properties as concurrent assertions. The twins of s
 progress, node input ownership and partial-sum write exclusivity are in ``dv/formal`` and
 are not yet in the checkers.
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the design RTL with Verilator
+(``--coverage-line``) and the cover points below as covergroups (``--coverage-user``). Every
+testbench of the CI test set is built again with coverage into ``build/cov`` and run on the
+same vectors and seeds. A run counts only when it passes. ``verilator_coverage`` merges the
+data files and writes annotated sources to ``build/cov/annotated``, and
+``scripts/coverage_report.py`` reads the merged file. It prints one row per folder of ``rtl``
+and every covergroup bin as hit or missed, the top-level testbench's covergroups included,
+and lists every missed line, branch and bin in ``build/cov/report.txt``. It fails on a missing
+or unreadable data file, and when a unit is below 90% of its lines or 90% of its branches.
+
+The checkers, the bind files and the generated table package are not measured. Verilator
+counts statement blocks in procedural code, so continuous assignments, instances and package
+functions have no points. A line is hit when a block over it ran in any instance, and a
+branch is an ``if``, ``else`` or ``?:`` arm. Case items count as lines.
+
+Every exclusion is a row of ``dv/coverage/exclusions.tsv`` (file, line or range, reason), and
+a row that matches no point fails the report. Only code that cannot run is excluded. The one
+row holds the sub-block permutation functions of ``atl_rrec_fill``, which are called only in
+``localparam`` declarations and so run at elaboration. The ``default`` arms of full state
+cases stay counted as missed.
+
+Verilator 5.052 never counts a block whose only statement is ``return``, although the block
+runs. We keep such blocks as missed rather than exclude them.
+They are all eight missed branches of ``atl_regs`` (``ns_mask`` and the misaligned-address
+return of ``decode``), the ``times_small`` and ``divide_by_r`` arms of ``atl_rrec``,
+``node_class`` in ``atl_sc``, ``atl_cons_node``, the saturation of ``atl_llrbuf`` and the
+pointer wrap of ``atl_fifo``. Written with one exit, these functions are measured. With
+``ns_mask`` and ``decode`` rewritten so, the register testbench alone reaches every branch
+of ``atl_regs``.
+
+We build a coverage copy of every testbench and run the CI test set on it, less three
+top-level runs. A coverage set of its own would need the same builds and would save only run
+time. On the tree measured here ``test-top-bitexact``, ``test-top-slot64`` and
+``test-energy`` reached no line, branch or bin that the other runs missed, so
+``make coverage`` leaves them out. The build of the top-level testbench with coverage takes
+most of the time.
+
+.. list-table:: Line and branch coverage, ``make coverage``
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Excluded points
+   * - cons
+     - 201/202 (99.5%)
+     - 111/118 (94.1%)
+     - 0
+   * - crc
+     - 109/109 (100%)
+     - 68/68 (100%)
+     - 0
+   * - lib
+     - 9/9 (100%)
+     - 21/22 (95.5%)
+     - 0
+   * - llrbuf
+     - 36/36 (100%)
+     - 54/56 (96.4%)
+     - 0
+   * - out
+     - 12/12 (100%)
+     - 10/10 (100%)
+     - 0
+   * - path
+     - 182/182 (100%)
+     - 48/48 (100%)
+     - 0
+   * - psum
+     - 25/25 (100%)
+     - 20/20 (100%)
+     - 0
+   * - pwr
+     - 32/33 (97.0%)
+     - 18/18 (100%)
+     - 0
+   * - regs
+     - 114/114 (100%)
+     - 54/62 (87.1%), below 90%
+     - 0
+   * - rrec
+     - 134/142 (94.4%)
+     - 100/100 (100%)
+     - 11
+   * - sc
+     - 235/242 (97.1%)
+     - 169/170 (99.4%)
+     - 0
+   * - sched
+     - 213/213 (100%)
+     - 172/176 (97.7%)
+     - 0
+   * - core, if, pkg, top
+     - no points
+     - no points
+     - 
+
+A clean ``make coverage COV_JOBS=2`` took 1,997 s (33 minutes) on the shared eight-core
+machine at a load average of about 25. The build of the top-level testbench with coverage
+took 1,201 s of it and the core testbench 331 s. We have not timed it on an idle machine,
+nor with the default ``COV_JOBS=4``. The target fails on the tree measured here, because
+``atl_regs`` is below 90% of its branches.
+
+.. list-table:: Cover points, ``make coverage``
+   :header-rows: 1
+
+   * - Covergroup
+     - Testbench
+     - Bins
+     - Result
+   * - ``cg_node``: every node the walk stops on by class (rate-0, rate-1, repetition,
+       single parity check) and size (2 to 16), and frozen and information leaves
+     - core
+     - 18
+     - 17 hit, ``spc_2`` missed
+   * - ``cg_decode``: list size 2, 4 and 8, and found, not found at the end of a full
+       decode, early stop and abort
+     - core
+     - 19 (with the cross of list size and outcome)
+     - all hit
+   * - ``cg_escalation``: escalation taken (from L = 2 and from L = 4) and not taken, by the
+       first condition that blocks it (disabled, no entry at L = 2, at L = 8, no metric,
+       metric at or above the threshold)
+     - pwr
+     - 8
+     - all hit
+   * - ``cg_qchannel``: request accepted, denied at the request, denied in the drain
+     - pwr
+     - 3
+     - all hit
+   * - ``cg_record``: every record status, merged and single entries, skips by the found map
+       and by the early stop on the expected counts, escalated records, and the first
+       validation rule broken by each invalid descriptor
+     - sched
+     - 21
+     - all hit
+   * - ``cg_packet``: good packets and every malformed kind (early ``tlast``, missing
+       ``tlast``, wrong ``tkeep``, ``tuser`` changed within the packet)
+     - llrbuf
+     - 5
+     - all hit
+
+Missed bins and their reasons:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Reason
+   * - ``cg_node.cp_node.spc_2``
+     - The interface specification (Fast nodes) gives single-parity-check nodes four to
+       sixteen leaves. A node of two leaves with only its first leaf frozen is a repetition
+       node.
+
 Not yet covered
 ---------------
 
@@ -285,6 +444,7 @@ Not yet covered
 - The scheduler progress proof (``formal-sched-live``, depth 32) reached step 29 before its
   40-minute limit on a loaded machine, without a counterexample, and fails. The safety
   proofs and the covers of the scheduler pass.
-- Line and branch coverage, and the cover points of this plan, are not measured yet.
+- ``atl_regs`` is below 90% of its branches in ``make coverage`` only because of the
+  ``return`` blocks that Verilator does not count (see Coverage).
 - Escalation is measured, but at the one threshold that serves both energy figures it
   almost never fires, so its effect on the BLER is not shown.
