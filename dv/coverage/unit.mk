@@ -9,7 +9,7 @@ COV_FLAGS := $(VERILATOR_SIM_FLAGS) --coverage-line --coverage-user
 COV_EXCLUSIONS := dv/coverage/exclusions.tsv
 COV_JOBS ?= 4
 
-# Unit runs: name, folder and one per testbench binary
+# One run per testbench binary, each in its own folder
 COV_UNIT_RUNS := core cons lib $(addprefix crc_,$(CRC_SIZES)) llrbuf out fifo path \
   $(addprefix psum_,$(PSUM_SIZES)) pwr regs rrec sched
 # Top-level runs. test-top-bitexact, test-top-slot64 and test-energy reached no line, branch
