@@ -41,7 +41,7 @@ lint:
 
 # ELABORATION CHECKS
 # The SRAM macro is a black box from its Liberty view.
-MACRO_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram_256x128.lib
+MACRO_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram_256x128.lib $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_128x64.lib
 
 elab:
 	@mkdir -p $(BUILD)/elab

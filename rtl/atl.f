@@ -24,6 +24,7 @@ rtl/lib/atl_clkgate.sv
 rtl/lib/atl_sync2.sv
 rtl/lib/atl_fifo.sv
 rtl/lib/atl_fakeram_256x128.sv
+rtl/lib/atl_fakeram7_128x64.sv
 rtl/lib/atl_ram_1p.sv
 rtl/regs/atl_regs.sv
 rtl/llrbuf/atl_llrbuf.sv

@@ -1,7 +1,9 @@
-// One-port RAM built from fakeram_256x128 macros.
+// One-port RAM built from a grid of ASAP7 one-port macros.
 module atl_ram_1p #(
     parameter int unsigned DEPTH = 256,
     parameter int unsigned WIDTH = 128,
+    parameter int unsigned MACRO_DEPTH = 256,  // 256 x 128 (fakeram_256x128) or 128 x 64
+    parameter int unsigned MACRO_WIDTH = 128,  // (fakeram7_128x64)
     localparam int unsigned AddrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                 clk,
@@ -13,9 +15,9 @@ module atl_ram_1p #(
 );
 
   // MACRO GRID
-  localparam int unsigned MacroDepth = 256;
-  localparam int unsigned MacroWidth = 128;
-  localparam int unsigned MacroAddrWidth = 8;
+  localparam int unsigned MacroDepth = MACRO_DEPTH;
+  localparam int unsigned MacroWidth = MACRO_WIDTH;
+  localparam int unsigned MacroAddrWidth = $clog2(MACRO_DEPTH);
   localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
   localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
   localparam int unsigned PadWidth = Cols * MacroWidth;
@@ -42,14 +44,27 @@ module atl_ram_1p #(
     assign row_cs[r] = cs && (row == RowWidth'(r));
 
     for (genvar c = 0; c < Cols; c++) begin : g_col
-      fakeram_256x128 u_macro (
-          .clk(clk),
-          .ce_in(row_cs[r]),
-          .we_in(we),
-          .addr_in(macro_addr),
-          .wd_in(wdata_pad[c*MacroWidth+:MacroWidth]),
-          .rd_out(row_rdata[r][c*MacroWidth+:MacroWidth])
-      );
+      if (MacroDepth == 128 && MacroWidth == 64) begin : g_128x64
+        fakeram7_128x64 u_macro (
+            .clk(clk),
+            .ce_in(row_cs[r]),
+            .we_in(we),
+            .addr_in(macro_addr),
+            .wd_in(wdata_pad[c*MacroWidth+:MacroWidth]),
+            .rd_out(row_rdata[r][c*MacroWidth+:MacroWidth])
+        );
+      end else if (MacroDepth == 256 && MacroWidth == 128) begin : g_256x128
+        fakeram_256x128 u_macro (
+            .clk(clk),
+            .ce_in(row_cs[r]),
+            .we_in(we),
+            .addr_in(macro_addr),
+            .wd_in(wdata_pad[c*MacroWidth+:MacroWidth]),
+            .rd_out(row_rdata[r][c*MacroWidth+:MacroWidth])
+        );
+      end else begin : g_unsupported
+        $error("atl_ram_1p has no macro of %0d x %0d", MacroDepth, MacroWidth);
+      end
     end
   end
 

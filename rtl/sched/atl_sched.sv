@@ -2,7 +2,9 @@
 module atl_sched
   import atl_pkg::*;
   import atl_sched_pkg::*;
-(
+#(
+    parameter int unsigned CAND_MAX = CandMax  // table depth per context
+) (
     input logic clk,
     input logic rst_n,
 
@@ -42,6 +44,7 @@ module atl_sched
   logic entry_ctx;
   entry_t entry;
   cand_t entry_data;
+  logic table_ready;
   cand_t table_data;
   job_sum_t table_job;
   entry_t table_next;
@@ -53,6 +56,7 @@ module atl_sched
   logic [CtxNum-1:0] merged;
   logic fetch_idle;
   entry_t dispatch_entry;
+  logic dispatch_load;
   entry_t member;
   entry_t member_next;
   logic member_last;
@@ -78,7 +82,9 @@ module atl_sched
       .invalid(evt.invalid)
   );
 
-  atl_sched_table u_table (
+  atl_sched_table #(
+      .CAND_MAX(CAND_MAX)
+  ) u_table (
       .clk(clk),
       .rst_n(rst_n),
       .ctx(slot.ctx),
@@ -90,6 +96,8 @@ module atl_sched
       .entry_data(entry_data),
       .read_ctx(head_q),
       .read_entry(dispatch_entry),
+      .read_ready(table_ready),
+      .read_en(dispatch_load),
       .read_data(table_data),
       .read_job(table_job),
       .read_next(table_next),
@@ -161,6 +169,9 @@ module atl_sched
   list_t list_index;
   logic list_last;
   logic dispatch_step;
+  logic read_valid_q;
+  entry_t read_entry_q;
+  job_sum_t read_job_q;
   logic cand_valid_q;
   cand_t cand_q;
   job_sum_t cand_job_q;
@@ -171,7 +182,6 @@ module atl_sched
   logic cand_fixed;
   logic cand_to_prep;
   logic cand_to_report;
-  logic dispatch_load;
   logic earlier_open;
   status_e cand_status;
 
@@ -192,8 +202,9 @@ module atl_sched
   assign dispatch_entry = list_at_head_q ? list_head[list_index] : list_entry_q;
   assign list_last = dispatch_entry == list_tail[list_index];
 
+  // An entry is read from the macro only when the candidate register is free in the next cycle.
   assign dispatch_step = busy_q[head_q] && merged[head_q] && !release_q && !hold && list_active &&
-      (!cand_valid_q || cand_to_prep || cand_to_report);
+      table_ready && !read_valid_q && (!cand_valid_q || cand_to_prep || cand_to_report);
   assign dispatch_load = dispatch_step && list_filled[list_index];
 
   // A job overlapping the found map, or meeting a stopped slot, is skipped only when every
@@ -224,15 +235,20 @@ module atl_sched
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      read_valid_q   <= 1'b0;
+      read_entry_q   <= '0;
       cand_valid_q   <= 1'b0;
       cand_entry_q   <= '0;
       list_q         <= '0;
       list_entry_q   <= '0;
       list_at_head_q <= 1'b1;
     end else begin
-      if (dispatch_load) begin
+      read_valid_q <= dispatch_load;
+      if (dispatch_load) read_entry_q <= dispatch_entry;
+
+      if (read_valid_q) begin
         cand_valid_q <= 1'b1;
-        cand_entry_q <= dispatch_entry;
+        cand_entry_q <= read_entry_q;
       end else if (cand_to_prep || cand_to_report) begin
         cand_valid_q <= 1'b0;
       end
@@ -255,9 +271,13 @@ module atl_sched
   end
 
   always_ff @(posedge clk) begin
-    if (dispatch_load) begin
+    if (dispatch_load) read_job_q <= table_job;
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_q) begin
       cand_q <= table_data;
-      cand_job_q <= table_job;
+      cand_job_q <= read_job_q;
       cand_cces_q <= cce_window(head_ctx.coreset[table_data.coreset].store_base +
                                 table_data.first_cce, table_data.al);
     end
@@ -518,7 +538,8 @@ module atl_sched
 
   // RELEASE
   // The condition must hold for two cycles because res.idle may lag a record handshake by one.
-  assign release_ready = busy_q[head_q] && merged[head_q] && all_recorded && !cand_valid_q &&
+  assign release_ready = busy_q[head_q] && merged[head_q] && all_recorded && !read_valid_q &&
+      !cand_valid_q &&
       !prep_valid_q && !dec_valid && report_idle && res.idle && !job.rrec_busy &&
       !job.cons_busy;
   assign release_fire = release_ready && release_ready_q && !release_q;
@@ -568,8 +589,8 @@ module atl_sched
   end
 
   // A start waiting in the registers keeps the clock on until it is taken.
-  assign pwr.sched_busy = |busy_q || slot.start || !fetch_idle || cand_valid_q || prep_valid_q ||
-      dec_valid || !report_idle;
+  assign pwr.sched_busy = |busy_q || slot.start || !fetch_idle || read_valid_q || cand_valid_q ||
+      prep_valid_q || dec_valid || !report_idle;
   assign drained = fetch_idle && !prep_valid_q && !dec_valid && report_idle && res.idle &&
       !job.rrec_busy && !job.cons_busy;
 

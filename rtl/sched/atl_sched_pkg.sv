@@ -9,7 +9,7 @@ package atl_sched_pkg;
     CAND_DESC_ERROR = 2'd2
   } cand_state_e;
 
-  // One table entry, 64 bits, so each context's half of the table stays at 4,096 bits of flops
+  // One table entry, 64 bits, one word of the candidate macro
   typedef struct packed {
     logic bad;  // INVALID or DESC_ERROR
     logic [2:0] al;  // al_e when good, 1 for DESC_ERROR when bad
@@ -34,9 +34,22 @@ package atl_sched_pkg;
   endfunction
 
   // Merge key: CORESET, first CCE, AL, A and c_init
-  function automatic logic same_key(cand_t x, cand_t y);
-    return x.coreset == y.coreset && x.first_cce == y.first_cce && x.al == y.al && x.a == y.a &&
-        x.c_init == y.c_init;
+  typedef struct packed {
+    logic [CoresetWidth-1:0] coreset;
+    cce_t first_cce;
+    logic [2:0] al;
+    a_t a;
+    cinit_t c_init;
+  } key_t;
+
+  function automatic key_t key_of(cand_t cand);
+    key_t key;
+    key.coreset = cand.coreset;
+    key.first_cce = cand.first_cce;
+    key.al = cand.al;
+    key.a = cand.a;
+    key.c_init = cand.c_init;
+    return key;
   endfunction
 
   // Job summary kept with the first entry of each job
