@@ -1,3 +1,4 @@
+-U SYNTHESIS
 atl_pkg.sv
 atl_slot_if.sv
 atl_axi_rd_if.sv
@@ -8,6 +9,8 @@ atl_evt_if.sv
 atl_esc_if.sv
 atl_pwr_if.sv
 atl_llr_rd_if.sv
+atl_fakeram7_128x64.sv
+atl_ram_1p.sv
 atl_sched_pkg.sv
 atl_sched_fetch.sv
 atl_sched_table.sv

@@ -37,6 +37,8 @@ atl_formal_sched.f
 ../../rtl/if/atl_esc_if.sv
 ../../rtl/if/atl_pwr_if.sv
 ../../rtl/if/atl_llr_rd_if.sv
+../../rtl/lib/atl_fakeram7_128x64.sv
+../../rtl/lib/atl_ram_1p.sv
 ../../rtl/sched/atl_sched_pkg.sv
 ../../rtl/sched/atl_sched_fetch.sv
 ../../rtl/sched/atl_sched_table.sv

@@ -211,6 +211,15 @@ module tb_atl_sched;
   int head_slot = 0;  // index of the oldest slot not released
   logic [AxiAddrWidth-1:0] err_beats[$];
 
+  // Model expectations of the back-to-back merge slot, per entry
+  bit model_check = 0;
+  bit model_job[CandMax];
+  bit model_decoded[CandMax];
+  rnti_mask_t model_mask[CandMax];
+  int model_lsize[CandMax];
+  record_tail_t model_tail[CandMax];
+  payload_t model_payload[CandMax];
+
   // Per entry of the head slot: decode history
   longint unsigned first_start[CandMax];
   longint unsigned last_done[CandMax];
@@ -342,6 +351,8 @@ module tb_atl_sched;
   int beat_in_burst = 0;
   int max_outstanding_seen = 0;
   int read_latency_max = 20;
+  bit memory_fast = 0;  // no wait states: address always taken, data every cycle
+  longint unsigned beat_cycle[logic [AxiAddrWidth-1:0]];
 
   function automatic bit is_err_beat(logic [AxiAddrWidth-1:0] addr);
     foreach (err_beats[i]) if (err_beats[i] == addr) return 1;
@@ -372,18 +383,20 @@ module tb_atl_sched;
         b.addr = axi.araddr;
         b.beats = int'(axi.arlen) + 1;
         b.ready_cycle = cycle + rnd_range(1, read_latency_max);
+        if (memory_fast) b.ready_cycle = cycle;
         bursts.push_back(b);
         outstanding++;
         if (outstanding > max_outstanding_seen) max_outstanding_seen = outstanding;
         if (outstanding > 2) fail("more than two bursts outstanding");
       end
-      axi.arready <= (rnd() % 4) != 0;
+      axi.arready <= (rnd() % 4) != 0 || memory_fast;
 
       // Read data channel, in order
       if (axi.rvalid && axi.rready) begin
         logic [AxiAddrWidth-1:0] beat_addr;
         bit owned;
         beat_addr = bursts[0].addr + AxiAddrWidth'(16 * beat_in_burst);
+        beat_cycle[beat_addr] = cycle;
         owned = 0;
         for (int i = head_slot; i < slots.size(); i++) begin
           logic [AxiAddrWidth-1:0] base;
@@ -407,7 +420,8 @@ module tb_atl_sched;
       end
       if (!(axi.rvalid && !axi.rready)) begin
         axi.rvalid <= 1'b0;
-        if (bursts.size() != 0 && bursts[0].ready_cycle <= cycle && (rnd() % 5) != 0) begin
+        if (bursts.size() != 0 && bursts[0].ready_cycle <= cycle && ((rnd() % 5) != 0 || memory_fast))
+        begin
           logic [AxiAddrWidth-1:0] addr;
           addr = bursts[0].addr + AxiAddrWidth'(16 * beat_in_burst);
           axi.rvalid <= 1'b1;
@@ -454,6 +468,11 @@ module tb_atl_sched;
       fail($sformatf("%s job K, E or rate matching of entry %0d", who, j.entry));
     if (p.desc_error || ref_invalid(p.desc, s.cfg.coreset[p.desc.coreset]))
       fail($sformatf("%s job for an entry that must not be prepared (%0d)", who, j.entry));
+    if (model_check && (!model_job[j.entry] || j.rnti_mask != model_mask[j.entry] ||
+                        lsize_code(j.lsize) != model_lsize[j.entry]))
+      fail($sformatf("%s job of entry %0d: mask %h and list size %0d, model %h and %0d", who,
+                     j.entry, j.rnti_mask, lsize_code(j.lsize), model_mask[j.entry],
+                     model_lsize[j.entry]));
   endfunction
 
   always @(posedge clk) begin
@@ -649,6 +668,12 @@ module tb_atl_sched;
                dec.lsize,
                expect_l
                ));
+        if (model_check) begin
+          if (dec.rnti_mask != model_mask[dec_entry])
+            fail($sformatf("decode of entry %0d with mask %h, model %h", dec_entry, dec.rnti_mask,
+                           model_mask[dec_entry]));
+          model_decoded[dec_entry] = 1;
+        end
         if (decode_count[dec_entry] == 0) first_start[dec_entry] = cycle;
         decode_count[dec_entry]++;
         dec_lsize_seen = dec.lsize;
@@ -723,6 +748,16 @@ module tb_atl_sched;
         fail($sformatf("budget record of entry %0d: %p", e, t));
     end else if (t != x || payload != x_payload) begin
       fail($sformatf("record of entry %0d\n  seen     %p\n  expected %p", e, t, x));
+    end
+
+    // The model has no cycle timing and numbers slots on its own
+    if (model_check) begin
+      record_tail_t m;
+      m = model_tail[e];
+      m.seq = t.seq;
+      m.cycles = t.cycles;
+      if (t != m || payload != model_payload[e])
+        fail($sformatf("record of entry %0d\n  seen  %p\n  model %p", e, t, m));
     end
   endfunction
 
@@ -1216,6 +1251,154 @@ module tb_atl_sched;
     finish_case("merging across search spaces, union mask, escalation of a merged job");
   endtask
 
+  // Runs of three to five copies of one candidate in consecutive descriptor beats, from a memory
+  // without wait states, so each merge updates the job that the previous beat has just changed.
+  // Job masks and records are checked against the slot model as well.
+  task automatic case_merge_burst();
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    string path;
+    int fd;
+    int count;
+    int threshold;
+    int coresets;
+    logic [127:0] word;
+    int runs_first[$];
+    int runs_last[$];
+    rnti_t rntis[RntiNum];
+    int ss_codes[SsNum];
+    int bases[CoresetNum];
+    int sizes[CoresetNum];
+    logic [AxiAddrWidth-1:0] base;
+
+    count = 0;
+    threshold = 0;
+    coresets = 0;
+    foreach (model_job[e]) model_job[e] = 0;
+    foreach (model_decoded[e]) model_decoded[e] = 0;
+    if (!$value$plusargs("merge_case=%s", path)) begin
+      fail("no +merge_case file given");
+      finish_case("back-to-back merges at full descriptor rate");
+      return;
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      finish_case("back-to-back merges at full descriptor rate");
+      return;
+    end
+
+    // Case file from the model
+    forever begin
+      int e;
+      int v[8];
+      logic [31:0] hex_value;
+      payload_t hex_payload;
+      word = '0;
+      if ($fscanf(fd, "%s", word) != 1) begin
+        fail("merge case file ends without its end line");
+        break;
+      end
+      if (word == "end") break;
+      if (word == "count") begin
+        void'($fscanf(fd, "%d", count));
+      end else if (word == "threshold") begin
+        void'($fscanf(fd, "%d", threshold));
+      end else if (word == "rnti") begin
+        for (int k = 0; k < RntiNum; k++) begin
+          void'($fscanf(fd, "%h", hex_value));
+          rntis[k] = 16'(hex_value);
+        end
+      end else if (word == "ss_lsize") begin
+        for (int k = 0; k < SsNum; k++) void'($fscanf(fd, "%d", ss_codes[k]));
+      end else if (word == "coreset") begin
+        void'($fscanf(fd, "%d %d", bases[coresets], sizes[coresets]));
+        coresets++;
+      end else if (word == "entry") begin
+        desc_t d;
+        void'($fscanf(fd, "%d %d %d %d %d", e, v[0], v[1], v[2], v[3]));
+        d = '0;
+        d.coreset = 2'(v[0]);
+        d.first_cce = 7'(v[1]);
+        d.al = 3'(v[2]);
+        d.a = 8'(v[3]);
+        void'($fscanf(fd, "%h", hex_value));
+        d.c_init = 31'(hex_value);
+        void'($fscanf(fd, "%h", hex_value));
+        d.rnti_mask = 8'(hex_value);
+        void'($fscanf(fd, "%d %d %d %d %d %h", v[0], v[1], v[2], v[3], v[4], hex_payload));
+        d.ss = 4'(v[0]);
+        plan[e] = make_plan(d);
+        plan[e].found_from = v[1];
+        plan[e].rnti_idx = v[2];
+        plan[e].metric = v[3];
+        plan[e].esc_metric = v[4];
+        plan[e].payload = hex_payload;
+      end else if (word == "run") begin
+        void'($fscanf(fd, "%d %d", v[0], v[1]));
+        runs_first.push_back(v[0]);
+        runs_last.push_back(v[1]);
+      end else if (word == "job") begin
+        void'($fscanf(fd, "%d %h %d %d", e, hex_value, v[0], v[1]));
+        model_job[e] = 1;
+        model_mask[e] = 8'(hex_value);
+        model_lsize[e] = v[0];
+      end else if (word == "record") begin
+        record_tail_t m;
+        void'($fscanf(fd, "%d %d %d %d %d %d %h %h", e, v[0], v[1], v[2], v[3], v[4], hex_value,
+                      hex_payload));
+        m = '0;
+        m.entry = 6'(e);
+        m.a = plan[e].desc.a;
+        m.status = status_e'(v[0]);
+        m.rnti_idx = 3'(v[1]);
+        m.escalated = 1'(v[2]);
+        m.lsize = lsize_e'(v[3]);
+        m.metric = 16'(v[4]);
+        m.rnti = 16'(hex_value);
+        model_tail[e] = m;
+        model_payload[e] = hex_payload;
+      end else begin
+        fail($sformatf("merge case file: unknown line %s", word));
+        break;
+      end
+    end
+    $fclose(fd);
+    if (count == 0 || coresets != CoresetNum || runs_first.size() == 0)
+      fail("merge case file lacks its count, CORESETs or runs");
+
+    cfg = make_cfg(count, next_table(0), 40'h80_0080_0000, 0, seq_next++);
+    cfg.esc_enable = 1'b1;
+    cfg.esc_threshold = 16'(threshold);
+    cfg.expected = '0;
+    for (int k = 0; k < RntiNum; k++) cfg.rnti[k] = rntis[k];
+    for (int k = 0; k < SsNum; k++) cfg.ss_lsize[k] = lsize_e'(ss_codes[k]);
+    for (int k = 0; k < CoresetNum; k++) cfg.coreset[k] = make_coreset(bases[k], sizes[k], 0);
+    base = {cfg.table_addr[AxiAddrWidth-1:4], 4'b0};
+
+    memory_fast  = 1;
+    model_check  = 1;
+    add_slot(cfg, plan, 0);
+    wait_slots_done("back-to-back merges");
+    memory_fast = 0;
+    model_check = 0;
+
+    // Every run arrived at one descriptor per cycle, and every job of the model was decoded
+    foreach (runs_first[r]) begin
+      for (int e = runs_first[r]; e < runs_last[r]; e++) begin
+        logic [AxiAddrWidth-1:0] addr;
+        addr = base + AxiAddrWidth'(16 * e);
+        if (!beat_cycle.exists(addr) || !beat_cycle.exists(addr + 16) ||
+            beat_cycle[addr+16] != beat_cycle[addr] + 1)
+          fail($sformatf("descriptors %0d and %0d were not in consecutive cycles", e, e + 1));
+      end
+    end
+    for (int e = 0; e < count; e++) begin
+      if (model_job[e] && !model_decoded[e]) fail($sformatf("job of entry %0d never decoded", e));
+    end
+    finish_case("back-to-back merges at full descriptor rate");
+  endtask
+
   // An AL 16 DCI marks CCEs 0 to 7 only: the AL 8 candidate on CCEs 8 to 15 and the AL 4 one
   // on CCEs 12 to 15 are decoded, the AL 8 one on CCEs 0 to 7 is skipped.
   task automatic case_found_map();
@@ -1312,6 +1495,7 @@ module tb_atl_sched;
     case_hold();
     case_reset();
     case_merge();
+    case_merge_burst();
     case_found_map();
     case_early_stop();
     case_random(12);
