@@ -421,3 +421,209 @@ module atl_psum_syn
       .surv (surv)
   );
 endmodule
+
+// SLOT SCHEDULER
+module atl_sched_syn
+  import atl_pkg::*;
+#(
+    parameter int unsigned CAND_MAX = CandMax
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic slot_start,
+    input logic slot_start_ctx,
+    input logic slot_start_half,
+    input slot_ctx_t [CtxNum-1:0] slot_ctx,
+    output logic [CtxNum-1:0] slot_ctx_busy,
+    output logic slot_release_valid,
+    output logic slot_release_ctx,
+    output logic slot_release_half,
+
+    output logic axi_arvalid,
+    input logic axi_arready,
+    output logic [AxiIdWidth-1:0] axi_arid,
+    output logic [AxiAddrWidth-1:0] axi_araddr,
+    output logic [7:0] axi_arlen,
+    output logic [2:0] axi_arsize,
+    output logic [1:0] axi_arburst,
+    output logic [3:0] axi_arcache,
+    output logic [2:0] axi_arprot,
+    input logic axi_rvalid,
+    output logic axi_rready,
+    input logic [AxiIdWidth-1:0] axi_rid,
+    input logic [AxiDataWidth-1:0] axi_rdata,
+    input logic [1:0] axi_rresp,
+    input logic axi_rlast,
+
+    output job_t job_job,
+    output logic job_rrec_valid,
+    input logic job_rrec_ready,
+    output logic job_cons_valid,
+    input logic job_cons_ready,
+    input logic job_rrec_done,
+    input logic job_rrec_llr_missing,
+    input logic job_rrec_busy,
+    input logic job_cons_done,
+    input logic [CacheIdxWidth-1:0] job_cons_entry,
+    input logic job_cons_busy,
+    output logic [CacheEntries-1:0] job_cons_lock,
+    output logic job_cancel,
+
+    output logic dec_start,
+    input logic dec_ready,
+    output logic [NLog2Width-1:0] dec_n_log2,
+    output a_t dec_a,
+    output k_t dec_k,
+    output lsize_e dec_lsize,
+    output logic dec_chan_half,
+    output logic [CacheIdxWidth-1:0] dec_cons_entry,
+    output rnti_t [RntiNum-1:0] dec_rnti,
+    output rnti_mask_t dec_rnti_mask,
+    output logic dec_et_enable,
+    output logic dec_abort,
+    input logic dec_done,
+    input dec_result_t dec_result,
+
+    output logic res_valid,
+    input logic res_ready,
+    output logic [AxiAddrWidth-1:0] res_addr,
+    output payload_t res_payload,
+    output record_tail_t res_tail,
+    input logic res_idle,
+
+    output logic evt_desc_err,
+    output logic evt_invalid,
+    output logic evt_llr_missing,
+    output logic evt_budget,
+    output logic evt_slot_done,
+    output logic evt_escalated,
+
+    output lsize_e esc_ss_lsize,
+    output logic esc_starts_at_2,
+    output lsize_e esc_dec_lsize,
+    output logic esc_esc_enable,
+    output logic esc_esc_valid,
+    output metric_t esc_esc_metric,
+    output metric_t esc_esc_threshold,
+    input lsize_e esc_job_lsize,
+    input logic esc_escalate,
+
+    output logic pwr_sched_busy,
+    input logic pwr_hold,
+
+    input logic [1:0][StoreCces-1:0] llr_written,
+
+    output logic drained
+);
+
+  atl_slot_if slot ();
+  atl_axi_rd_if axi ();
+  atl_job_if job ();
+  atl_dec_if dec ();
+  atl_res_if res ();
+  atl_evt_if evt ();
+  atl_esc_if esc ();
+  atl_pwr_if pwr ();
+  atl_llr_rd_if llr ();
+
+  assign slot.start = slot_start;
+  assign slot.start_ctx = slot_start_ctx;
+  assign slot.start_half = slot_start_half;
+  assign slot.ctx = slot_ctx;
+  assign slot_ctx_busy = slot.ctx_busy;
+  assign slot_release_valid = slot.release_valid;
+  assign slot_release_ctx = slot.release_ctx;
+  assign slot_release_half = slot.release_half;
+
+  assign axi_arvalid = axi.arvalid;
+  assign axi.arready = axi_arready;
+  assign axi_arid = axi.arid;
+  assign axi_araddr = axi.araddr;
+  assign axi_arlen = axi.arlen;
+  assign axi_arsize = axi.arsize;
+  assign axi_arburst = axi.arburst;
+  assign axi_arcache = axi.arcache;
+  assign axi_arprot = axi.arprot;
+  assign axi.rvalid = axi_rvalid;
+  assign axi_rready = axi.rready;
+  assign axi.rid = axi_rid;
+  assign axi.rdata = axi_rdata;
+  assign axi.rresp = axi_rresp;
+  assign axi.rlast = axi_rlast;
+
+  assign job_job = job.job;
+  assign job_rrec_valid = job.rrec_valid;
+  assign job.rrec_ready = job_rrec_ready;
+  assign job_cons_valid = job.cons_valid;
+  assign job.cons_ready = job_cons_ready;
+  assign job.rrec_done = job_rrec_done;
+  assign job.rrec_llr_missing = job_rrec_llr_missing;
+  assign job.rrec_busy = job_rrec_busy;
+  assign job.cons_done = job_cons_done;
+  assign job.cons_entry = job_cons_entry;
+  assign job.cons_busy = job_cons_busy;
+  assign job_cons_lock = job.cons_lock;
+  assign job_cancel = job.cancel;
+
+  assign dec_start = dec.start;
+  assign dec.ready = dec_ready;
+  assign dec_n_log2 = dec.n_log2;
+  assign dec_a = dec.a;
+  assign dec_k = dec.k;
+  assign dec_lsize = dec.lsize;
+  assign dec_chan_half = dec.chan_half;
+  assign dec_cons_entry = dec.cons_entry;
+  assign dec_rnti = dec.rnti;
+  assign dec_rnti_mask = dec.rnti_mask;
+  assign dec_et_enable = dec.et_enable;
+  assign dec_abort = dec.abort;
+  assign dec.done = dec_done;
+  assign dec.result = dec_result;
+
+  assign res_valid = res.valid;
+  assign res.ready = res_ready;
+  assign res_addr = res.addr;
+  assign res_payload = res.payload;
+  assign res_tail = res.tail;
+  assign res.idle = res_idle;
+
+  assign evt_desc_err = evt.desc_err;
+  assign evt_invalid = evt.invalid;
+  assign evt_llr_missing = evt.llr_missing;
+  assign evt_budget = evt.budget;
+  assign evt_slot_done = evt.slot_done;
+  assign evt_escalated = evt.escalated;
+
+  assign esc_ss_lsize = esc.ss_lsize;
+  assign esc_starts_at_2 = esc.starts_at_2;
+  assign esc_dec_lsize = esc.dec_lsize;
+  assign esc_esc_enable = esc.esc_enable;
+  assign esc_esc_valid = esc.esc_valid;
+  assign esc_esc_metric = esc.esc_metric;
+  assign esc_esc_threshold = esc.esc_threshold;
+  assign esc.job_lsize = esc_job_lsize;
+  assign esc.escalate = esc_escalate;
+
+  assign pwr_sched_busy = pwr.sched_busy;
+  assign pwr.hold = pwr_hold;
+
+  assign llr.written = llr_written;
+
+  atl_sched #(
+      .CAND_MAX(CAND_MAX)
+  ) u_sched (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .slot   (slot),
+      .axi    (axi),
+      .job    (job),
+      .dec    (dec),
+      .res    (res),
+      .evt    (evt),
+      .esc    (esc),
+      .pwr    (pwr),
+      .llr    (llr),
+      .drained(drained)
+  );
+endmodule
