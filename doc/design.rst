@@ -42,8 +42,9 @@ Scheduling
 ~~~~~~~~~~
 
 Each validated descriptor is compared in one cycle with the first entry of every job of its
-slot, on CORESET, first CCE, AL, A and ``c_init``. The table is in flops, so the compare is a
-64-way key match on the stored entries (a CAM without a separate key store). In the next
+slot, on CORESET, first CCE, AL, A and ``c_init``. The 51-bit keys of every context are kept
+in flops for this 64-way match, and the whole entry is written once into the candidate
+macro (see below). In the next
 cycle the entry either joins the job it matched, right behind the job's first entry in a
 member chain, or starts a new job and is appended to the list of its AL. The job summary next
 to the first entry holds the union of the RNTI masks, the largest starting list size and
@@ -54,7 +55,9 @@ first slot decodes.
 
 Dispatch begins only when the slot's last descriptor has left the link stage. It walks the
 bad list, then the AL lists from AL 16 down, so jobs leave in descending AL and table order
-of their first entry. At dispatch a job whose CCEs are not all in the written map reports
+of their first entry. Each step reads the job's first entry from the macro, and the entry
+reaches the candidate register one cycle later, so dispatch takes at most one job every two
+cycles. At dispatch a job whose CCEs are not all in the written map reports
 ``LLR_MISSING``. A job that overlaps the found map, or meets a stopped slot, reports
 ``SKIPPED``, but only once every earlier job is decided, because an earlier job can still end
 in a budget stop. The same check is repeated when a prepared job would enter the decoder,
@@ -69,6 +72,83 @@ Records are written by one walker that takes a job from the decoder, the prepara
 or dispatch, in that priority, and writes one record per member per cycle. A decoded entry
 reports ``FOUND`` only when the winning RNTI is in its own mask. The walker counts the
 records of the head slot for the release.
+
+Candidate memory
+~~~~~~~~~~~~~~~~
+
+The validated entries of both contexts sit in one ``fakeram7_128x64`` macro behind
+``atl_ram_1p``, at address context x ``CAND_MAX`` + entry. An entry is 64 bits and is
+written once, when its descriptor leaves validation. The one port is shared by the
+descriptor writes of the fetching context and the dispatch reads of the head context. A
+write wins, and dispatch waits for the next free cycle. A read and a write of the same
+context never compete, because dispatch starts only after the context's last write.
+
+What is read in parallel, or changed by a merge, stays in flops, one copy per context:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Per context
+     - Read by
+   * - Merge keys
+     - 64 x 51 bits
+     - The compare stage, all 64 at once
+   * - Job summaries (mask union, list size, L = 2 flag)
+     - 64 x 11 bits
+     - The link stage, updated in the cycle it is read
+   * - Member chains, list links, heads and tails
+     - 64 x 13 bits and 6 x 12 bits
+     - The link stage, dispatch and the record walker
+   * - Own RNTI mask of each entry
+     - 64 x 8 bits
+     - The record walker, one entry per cycle
+
+The job summary must not live in a one-port macro. Copies of one candidate in consecutive
+beats would read the same word before the previous merge has written it back, and lose an
+RNTI. In flops, the link stage reads and writes the summary in one cycle, and the compare
+stage forwards the entry in the link stage, so any run of copies merges into one job.
+
+Dispatch reads the macro one cycle ahead of the candidate register. With the table in
+flops, the path from ``head_q`` through the 64-way table read and the CORESET base add to
+the candidate CCE register missed 575 MHz by 13.8 ps. It now starts at the macro output.
+The extra cycle is
+hidden behind the decode, except once per slot. ``make test-top-slot64`` gives 77,057
+cycles (77,056 before) and ``make test-latency-target`` 1,337 cycles (1,336 before).
+
+``CAND_MAX`` sets the table depth per context, so that the unit fits one layout run. The
+block uses 64. A reduced build is for layout only and must not be given a table longer than
+``CAND_MAX``. We ran ``make synth synth-report SYN_TOP=atl_sched_syn`` (with
+``SYN_PARAMS="CAND_MAX=16"`` for the reduced size). Slacks are at the slow corner before
+placement, and the ``head_q`` path was read from the same netlist with ``report_checks``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - CAND_MAX = 64
+     - CAND_MAX = 16
+   * - Cells
+     - 72,589
+     - 27,081
+   * - Flops
+     - 12,535
+     - 4,421
+   * - Macros
+     - 1
+     - 1
+   * - Worst slack, register to register
+     - +628.5 ps
+     - +661.9 ps
+   * - Worst slack, with inputs and outputs at 40% of the period
+     - +106.4 ps
+     - +114.4 ps
+   * - ``head_q`` to the candidate CCE register
+     - +786.6 ps
+     - +792.8 ps
+
+With the table in flops the unit mapped to 91,442 cells. Most of the remaining flops are the
+per-entry arrays above, which scale with ``CAND_MAX``.
 
 Units
 -----
@@ -88,8 +168,8 @@ Units
    * - ``atl_sched``
      - Slot contexts, descriptor fetch and validation, merging, job pipeline, found map and
        early stop, records, budget
-     - Per context a 64 x 64-bit candidate table, job summaries, member chains and list
-       links in flops
+     - One ``fakeram7_128x64`` macro for the entries of both contexts. Per context the
+       merge keys, job summaries, member chains and list links in flops
    * - ``atl_rrec``
      - REG order rebuild, descrambling, rate recovery, sub-block deinterleaving
      - Two 512 x 8-bit channel halves in flops
@@ -117,8 +197,8 @@ Units
      - Clock enables, list size and escalation decisions, Q-channel
      - Flops
 
-Every array is at most 4,096 bits except the LLR store, which sits in macros behind
-``atl_ram_1p``. The construction cache keeps its interleaver store in flops because a build
+Every array is at most 4,096 bits except the LLR store and the candidate entries, which sit
+in macros behind ``atl_ram_1p``. The construction cache keeps its interleaver store in flops because a build
 writes one entry while the decoder reads another, which a one-port macro cannot do.
 
 LLR store

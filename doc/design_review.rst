@@ -158,3 +158,29 @@ Second review
      - ``qreq_n`` passes a two-flop synchronizer, the Q-channel outputs come from flops and
        the port is a false path in the constraints.
      - ``make test-pwr`` (requests at random phases), ``make test-top-qchannel``
+
+Code review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E5
+     - Entries 2, 3 and 4 are copies of one common search-space candidate and merge into
+       entry 2. With the job summary in a one-port macro, entry 3 reads entry 2's word in one
+       cycle and writes it two cycles later, entry 4 reads the stale word in between and
+       writes it back, and entry 3's RNTI leaves the job mask.
+     - high
+     - The fields that a merge changes (the union of the RNTI masks, the list size and the
+       L = 2 flag) and the member chains stay in flops, one copy per slot context, and are
+       updated in the cycle they are read. The macro holds only the validated entries, each
+       written once.
+     - ``make test-sched`` (runs of three, four and five copies in consecutive descriptor
+       beats from a memory without wait states, two of them across a burst boundary, and
+       two interleaved jobs, with job masks and records checked against the model)
