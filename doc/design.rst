@@ -148,7 +148,8 @@ placement, and the ``head_q`` path was read from the same netlist with ``report_
      - +792.8 ps
 
 With the table in flops the unit mapped to 91,442 cells. Most of the remaining flops are the
-per-entry arrays above, which scale with ``CAND_MAX``.
+per-entry arrays above, which scale with ``CAND_MAX``. At ``CAND_MAX`` = 32 the unit maps to
+43,433 cells, still over the 40,000 of one layout run, so the layout size is 16.
 
 Units
 -----
