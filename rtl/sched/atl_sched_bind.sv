@@ -41,6 +41,7 @@ bind atl_sched atl_sched_chk u_atl_sched_chk (
     .head_count(head_ctx.table_count),
     .head_result_row(head_ctx.result_addr[AxiAddrWidth-1:5]),
     .head_merged(merged[head_q]),
+    .table_write(entry_valid),
     .dispatch_load(dispatch_load),
     .prep_to_dec(prep_to_dec),
     .prep_cces(prep_cces_q),

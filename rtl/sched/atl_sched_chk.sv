@@ -55,6 +55,7 @@ module atl_sched_chk
 
     // Merging, found map and early stop of the head slot
     input logic                 head_merged,
+    input logic                 table_write,
     input logic                 dispatch_load,
     input logic                 prep_to_dec,
     input logic [StoreCces-1:0] prep_cces,
@@ -199,6 +200,10 @@ module atl_sched_chk
   // No entry leaves the table before the last descriptor of the slot has passed the merge.
   a_dispatch_merged :
   assert property (@(posedge clk) disable iff (!rst_n) dispatch_load |-> head_merged);
+
+  // The candidate macro has one port, and a dispatch read must not meet a descriptor write.
+  a_table_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_load |-> !table_write);
 
   a_prepare_merged :
   assert property (@(posedge clk) disable iff (!rst_n)
