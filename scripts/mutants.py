@@ -166,7 +166,10 @@ def copy_tree(destination):
         shutil.copy2(name, target)
 
 
-EQY_READ = """read_liberty -lib {macro_lib}
+# SRAM and register-file macros of the design, black boxes from their Liberty views
+MACROS = ["fakeram_256x128", "fakeram7_128x64", "fakeregfile_64x64", "fakeregfile_128x64"]
+
+EQY_READ = """{macro_libs}
 read_slang --keep-hierarchy -f {file_list} --top atl_top
 hierarchy -top atl_top
 proc
@@ -187,17 +190,19 @@ def absolute_list(tree, destination):
 
 def prove_equivalent(row, module, copy, jobs):
     """Run eqy on one module instance of the original tree against the mutated copy."""
-    macro_lib = os.path.join(os.environ.get("FLOW_HOME", ""), "platforms/asap7/lib/NLDM/fakeram_256x128.lib")
-    if not os.path.isfile(macro_lib):
+    lib_dir = os.path.join(os.environ.get("FLOW_HOME", ""), "platforms/asap7/lib/NLDM")
+    macro_libs = [os.path.join(lib_dir, f"{macro}.lib") for macro in MACROS]
+    if not all(os.path.isfile(lib) for lib in macro_libs):
         return False
+    macro_lib = "\n".join(f"read_liberty -lib {lib}" for lib in macro_libs)
     gold_list = os.path.join(copy, "gold.f")
     gate_list = os.path.join(copy, "gate.f")
     absolute_list(os.getcwd(), gold_list)
     absolute_list(copy, gate_list)
     config = os.path.join(copy, f"m{row['id']}.eqy")
     with open(config, "w") as handle:
-        handle.write("[gold]\n" + EQY_READ.format(macro_lib=macro_lib, file_list=gold_list, module=module))
-        handle.write("\n[gate]\n" + EQY_READ.format(macro_lib=macro_lib, file_list=gate_list, module=module))
+        handle.write("[gold]\n" + EQY_READ.format(macro_libs=macro_lib, file_list=gold_list, module=module))
+        handle.write("\n[gate]\n" + EQY_READ.format(macro_libs=macro_lib, file_list=gate_list, module=module))
         handle.write("\n[strategy simple]\nuse sat\ndepth 5\n")
     result = subprocess.run(
         ["eqy", "-f", "-j", str(jobs), "-d", os.path.join(copy, "eqy"), config],
