@@ -428,10 +428,20 @@ every CRC bit after all payload bits that it depends on, so this gives the same 
 bit-by-bit update in decoding order. A path passes while its flag is 1 and its mask is not
 zero.
 
+After each leaf or node with a CRC bit, the best path is the live path with the smallest
+``pm``, ties to the lower slot. While some live path passes, the check metric is set
+to the best path's absolute metric. It starts at 0.
+
 The first time a leaf or node with a CRC bit leaves no live path passing, the escalation
-metric is captured as the smallest absolute metric over the live paths after that leaf or
-node. When early termination is enabled for the slot, the decode stops there. Otherwise it
-goes on to the last leaf.
+metric is captured from the best path after that leaf or node:
+
+- 65535 when the best path's flag is still 1, because it failed only on RNTI-masked bits and
+  is most likely a DCI for another RNTI.
+- 65535 when the best path's absolute metric is 65535.
+- Otherwise the best path's absolute metric minus the check metric, floored at 0.
+
+When early termination is enabled for the slot, the decode stops there. Otherwise it goes on
+to the last leaf. Either way the capture is taken at the same leaf or node.
 
 After the last leaf the passing paths are the candidates. The winner is the passing path
 with the smallest ``pm``, ties to the lower slot, and its RNTI is the lowest index in its
@@ -444,9 +454,15 @@ List size and escalation
 
 The starting list size of a job is the list size of its search space, from the slot's
 ``SS_LSIZE`` register. When a job is not found at ``L < 8``, escalation is enabled in the slot,
-the search space starts at ``L = 2`` and the escalation metric is strictly below the slot's threshold,
-the job is decoded again at ``L = 8`` from the same LLRs. The second decode gives the
-record, which then shows list size 8 and the escalated flag.
+the search space starts at ``L = 2`` and the escalation metric is strictly below the slot's
+``NS_ESC_THRESHOLD``, the job is decoded again at ``L = 8`` from the same LLRs. The second decode
+gives the record, which then shows list size 8 and the escalated flag.
+
+The escalation metric is the growth of the best metric from the last passing CRC check to the
+first failing one. It is small when the paths left after the failing check fit the LLRs about
+as well as the paths that passed the check before, and it grows with the leaves decoded
+between the two checks. A job whose escalation metric
+is 65535 never escalates, whatever the threshold.
 
 Search order, merging and early stop
 ------------------------------------
@@ -658,7 +674,7 @@ to a counter clears it, whatever ``pstrb`` holds.
      - ``NS_ESC_THRESHOLD``
      - RW
      - 0
-     - ``[15:0]`` escalation threshold
+     - ``[15:0]`` escalation threshold, compared with the escalation metric
    * - 0x11C
      - ``NS_BUDGET``
      - RW

@@ -99,7 +99,7 @@ ENERGY_MODEL := PYTHONPATH=dv/model $(PYTHON) -m atl_model.energy
 ENERGY_DERIVED := $(ENERGY_BUILD)/derived.txt
 ENERGY_CI := $(ENERGY_BUILD)/ci
 
-.PHONY: energy-threshold energy test-energy
+.PHONY: energy-threshold energy-distributions energy test-energy
 
 $(ENERGY_DERIVED): $(wildcard dv/model/atl_model/*.py)
 	mkdir -p $(ENERGY_BUILD)
@@ -107,6 +107,11 @@ $(ENERGY_DERIVED): $(wildcard dv/model/atl_model/*.py)
 
 energy-threshold: $(ENERGY_DERIVED)
 	@cat $(ENERGY_DERIVED)
+
+# Capture point and metrics of failed L = 2 decodes at the BLER 1e-3 points, and of noise
+energy-distributions: $(ENERGY_DERIVED)
+	$(ENERGY_MODEL) distributions --derived $(ENERGY_DERIVED) \
+	  --out $(ENERGY_BUILD)/distributions.txt
 
 energy: $(TB_SIM) $(ENERGY_DERIVED)
 	$(ENERGY_MODEL) cases --derived $(ENERGY_DERIVED) --out $(ENERGY_BUILD)/cases.txt

@@ -19,6 +19,8 @@ class DecodeResult:
     esc_valid: np.ndarray
     esc_metric: np.ndarray
     stop_leaf: np.ndarray  # last leaf of the first check with no passing path, else N - 1
+    esc_flag: np.ndarray = None  # pass flag of the best live path at that check
+    esc_best: np.ndarray = None  # metric of that path
     steps: np.ndarray = None  # steps taken, fewer after an early stop
     stop_step: np.ndarray = None  # last step of that check, else the last step
     trace: dict = field(default_factory=dict)
@@ -139,6 +141,9 @@ class ListDecoder:
         self.payload = np.zeros((batch, SLOTS, tables.A_MAX), dtype=np.uint8)
         self.esc_valid = np.zeros(batch, dtype=bool)
         self.esc_metric = np.zeros(batch, dtype=np.int64)
+        self.esc_flag = np.zeros(batch, dtype=bool)
+        self.esc_best = np.zeros(batch, dtype=np.int64)
+        self.check_metric = np.zeros(batch, dtype=np.int64)  # best metric at the last passed check
         self.stop_leaf = np.full(batch, self.size - 1, dtype=np.int64)
         self.stopped = np.zeros(batch, dtype=bool)
         self.steps = np.zeros(batch, dtype=np.int64)
@@ -285,12 +290,24 @@ class ListDecoder:
 
         # Escalation and early termination
         checked = (info & (coded >= self.a[:, None])).any(axis=1)
+        if not checked.any():
+            return
         passing = self.flag & (self.mask != 0) & self.live
+        absolute = np.minimum(self.offset[:, None] + self.pm, tables.METRIC_MAX)
+        best = np.where(self.live, self.pm * SLOTS + SLOT_INDEX, FAR).argmin(axis=1)
+        rows_all = np.arange(self.batch)
+        best_metric = absolute[rows_all, best]
+        passed = checked & passing.any(axis=1) & ~self.esc_valid
+        self.check_metric = np.where(passed, best_metric, self.check_metric)
         newly = checked & ~passing.any(axis=1) & ~self.esc_valid
         if newly.any():
             hit = np.flatnonzero(newly)
-            absolute = np.minimum(self.offset[hit, None] + self.pm[hit], tables.METRIC_MAX)
-            self.esc_metric[hit] = np.where(self.live[hit], absolute, FAR).min(axis=1)
+            flag = self.flag[hit, best[hit]]
+            saturated = best_metric[hit] >= tables.METRIC_MAX
+            growth = np.maximum(best_metric[hit] - self.check_metric[hit], 0)
+            self.esc_best[hit] = best_metric[hit]
+            self.esc_flag[hit] = flag
+            self.esc_metric[hit] = np.where(flag | saturated, tables.METRIC_MAX, growth)
             self.esc_valid[hit] = True
             self.stop_leaf[hit] = first_leaf + size - 1
             self.stop_step[hit] = self.steps[hit]
@@ -499,6 +516,8 @@ class ListDecoder:
             esc_valid=self.esc_valid.copy(),
             esc_metric=np.where(self.esc_valid, self.esc_metric, 0),
             stop_leaf=self.stop_leaf.copy(),
+            esc_flag=self.esc_valid & self.esc_flag,
+            esc_best=np.where(self.esc_valid, self.esc_best, 0),
             steps=self.steps.copy(),
             stop_step=np.where(self.esc_valid, self.stop_step, self.steps - 1),
         )
@@ -532,6 +551,8 @@ def decode_grouped(channels, codes, lsize, rnti, rnti_mask, chunk=1024, early_te
     esc_valid = np.zeros(count, dtype=bool)
     esc_metric = np.zeros(count, dtype=np.int64)
     stop_leaf = np.zeros(count, dtype=np.int64)
+    esc_flag = np.zeros(count, dtype=bool)
+    esc_best = np.zeros(count, dtype=np.int64)
     sizes = np.array([code.size for code in codes])
     for size in np.unique(sizes):
         members = np.flatnonzero(sizes == size)
@@ -547,4 +568,7 @@ def decode_grouped(channels, codes, lsize, rnti, rnti_mask, chunk=1024, early_te
             esc_valid[part] = result.esc_valid
             esc_metric[part] = result.esc_metric
             stop_leaf[part] = result.stop_leaf
-    return DecodeResult(found, rnti_idx, payload, metric, esc_valid, esc_metric, stop_leaf)
+            esc_flag[part] = result.esc_flag
+            esc_best[part] = result.esc_best
+    return DecodeResult(found, rnti_idx, payload, metric, esc_valid, esc_metric, stop_leaf,
+                        esc_flag, esc_best)

@@ -2,8 +2,9 @@
 
 Noise-only candidates carry Gaussian noise at the stream scaling of Es/N0 =
 stimulus.reference_snr(code), the level at which a codeword of that code is near its decoding
-threshold. The threshold rule: the 5th percentile of the L = 2 metrics of the noise-only
-candidates, so about 5% of them escalate. The model has no cycle timing, so its energy figure
+threshold. The escalation metric is the growth of the best metric from the last passed CRC check
+to the first failed one. The threshold rule: the 40th percentile of the L = 2 escalation metrics
+of the noise-only candidates, so about 40% of them escalate. The model has no cycle timing, so its energy figure
 counts path-leaves (live paths summed over the leaves decoded) instead of enabled cycles.
 """
 
@@ -17,7 +18,7 @@ from . import accuracy, channel, coreset, decoder, polar, receiver, slot, stimul
 
 POINTS = ((40, 1), (40, 4), (100, 8))
 TARGET_BLER = 1e-3
-NOISE_PERCENTILE = 5.0
+NOISE_PERCENTILE = 40.0
 RATIO_TARGET = 0.50
 SHARE_TARGET = 0.10
 SNR_STEP = 0.25
@@ -160,6 +161,98 @@ def bler_snr(code, count, seed, threshold, log):
     return snr + SNR_STEP * (low - np.log10(TARGET_BLER)) / (low - high)
 
 
+# DISTRIBUTIONS
+
+def capture_points(codes, result):
+    """Leaf, information bit and CRC check count at each capture, the capture's own included."""
+    leaf = result.stop_leaf
+    info = np.zeros(len(codes), dtype=np.int64)
+    check = np.zeros(len(codes), dtype=np.int64)
+    for index, code in enumerate(codes):
+        decoded = np.arange(code.size) <= leaf[index]
+        coded = np.full(code.size, -1)
+        coded[code.info] = code.pi
+        info[index] = (decoded & ~code.frozen).sum()
+        check[index] = (decoded & (coded >= code.a)).sum()
+    return leaf, info, check
+
+
+def saturated_batch(rng, count):
+    """AL 16 candidates whose stream LLRs all sit at the limit with random signs."""
+    codes = [polar.construct(int(rng.integers(tables.A_MIN, tables.A_MAX + 1)), 108 * 16)
+             for _ in range(count)]
+    chans = [receiver.rate_recover(code, receiver.saturate_store(
+        rng.choice([-tables.LLR_MAX, tables.LLR_MAX], code.e))) for code in codes]
+    rntis = np.stack([stimulus.random_rntis(rng) for _ in codes])
+    return codes, chans, rntis, rng.integers(1, 256, count)
+
+
+def spread(values):
+    if values.size == 0:
+        return "-"
+    low, middle, high = np.percentile(values, [10, 50, 90])
+    return f"{low:.0f}/{middle:.0f}/{high:.0f}"
+
+
+def population_line(name, codes, result, threshold, chosen=None):
+    """One row of the distribution table over the failed decodes of a population."""
+    failed = ~result.found if chosen is None else chosen
+    leaf, info, check = capture_points(codes, result)
+    refused = result.esc_metric >= tables.METRIC_MAX
+    kept = failed & ~refused
+    escalated = failed & escalates(result.found, result.metric, threshold)
+    share = escalated.sum() / max(failed.sum(), 1)
+    return (f"{name:22s} {failed.sum():6d} {spread(leaf[failed]):>12s} {spread(info[failed]):>10s} "
+            f"{spread(check[failed]):>9s} {spread(result.esc_best[failed]):>14s} "
+            f"{spread(result.esc_metric[kept]):>12s} {refused[failed].mean() if failed.any() else 0:7.3f} "
+            f"{share:9.3f}")
+
+
+def distributions(args):
+    threshold, snrs = read_derived(args.derived)
+    if args.threshold is not None:
+        threshold = args.threshold
+    rng = np.random.default_rng(args.seed)
+    lines = [f"threshold {threshold}, Es/N0 offset {args.offset:+.2f} dB from the BLER 1e-3 points",
+             "capture leaf, information bit, CRC check, best metric and escalation metric as "
+             "10th/50th/90th percentiles over the failed L = 2 decodes",
+             f"{'population':22s} {'failed':>6s} {'leaf':>12s} {'info bit':>10s} {'check':>9s} "
+             f"{'best metric':>14s} {'esc. metric':>12s} {'refused':>7s} {'escalated':>9s}"]
+    codes, chans, rntis, masks = noise_batch(rng, args.noise)
+    result = decode_batch(chans, codes, 2, rntis, masks, True)
+    lines.append(population_line("noise", codes, result, threshold))
+    al_of = np.array([code.e // 108 for code in codes])
+    for al in (1, 2, 4, 8, 16):
+        lines.append(population_line(f"  noise AL {al}", codes, result, threshold,
+                                     ~result.found & (al_of == al)))
+    codes, chans, rntis, masks = saturated_batch(rng, args.saturated)
+    result = decode_batch(chans, codes, 2, rntis, masks, True)
+    lines.append(population_line("all-saturated AL 16", codes, result, threshold))
+    for a, al in POINTS:
+        name = point_name(a, al)
+        code = polar.construct(a, 108 * al)
+        count = args.codewords
+        payloads, sent, fixed, _ = accuracy.transmit_batch(code, count, snrs[name] + args.offset,
+                                                           rng)
+        table = np.zeros((count, decoder.SLOTS), dtype=np.int64)
+        table[:, 0] = sent
+        masks = np.ones(count, dtype=np.int64)
+        codes = [code] * count
+        start = decode_batch(list(fixed), codes, 2, table, masks, True)
+        full = decode_batch(list(fixed), codes, 8, table, masks, False)
+        right = full.found & (full.payload[:, :a] == payloads).all(axis=1)
+        lines.append(population_line(f"{name} L = 2 failed", codes, start, threshold))
+        lines.append(population_line(f"  L = 8 decodes", codes, start, threshold,
+                                     ~start.found & right))
+        table[:, 0] = (sent + rng.integers(1, 0xFFEF, count) - 1) % 0xFFEF + 1
+        other = decode_batch(list(fixed), codes, 2, table, masks, True)
+        lines.append(population_line(f"{name} other RNTI", codes, other, threshold))
+    print("\n".join(lines))
+    if args.out:
+        with open(args.out, "w") as out:
+            out.write("\n".join(lines) + "\n")
+
+
 # DERIVATION
 
 def derive(args):
@@ -168,7 +261,7 @@ def derive(args):
     metrics = noise_metrics(rng, args.noise)
     threshold = int(np.floor(np.percentile(metrics, NOISE_PERCENTILE)))
     log(f"threshold {threshold}: {NOISE_PERCENTILE:g}th percentile of {metrics.size} noise-only "
-        f"L = 2 metrics")
+        f"L = 2 escalation metrics")
     lines = [f"threshold {threshold}"]
     for number, (a, al) in enumerate(POINTS):
         code = polar.construct(a, 108 * al)
@@ -333,6 +426,19 @@ def main(argv=None):
     command.add_argument("--codewords", type=int, default=1000)
     command.add_argument("--seed", type=int, default=3)
     command.set_defaults(handler=cases)
+
+    command = commands.add_parser("distributions",
+                                  help="capture point and metrics of failed L = 2 decodes")
+    command.add_argument("--derived", required=True)
+    command.add_argument("--out")
+    command.add_argument("--threshold", type=int)
+    command.add_argument("--offset", type=float, default=0.0,
+                         help="Es/N0 offset from the BLER 1e-3 points, for more failures")
+    command.add_argument("--noise", type=int, default=2000)
+    command.add_argument("--saturated", type=int, default=200)
+    command.add_argument("--codewords", type=int, default=20000)
+    command.add_argument("--seed", type=int, default=13)
+    command.set_defaults(handler=distributions)
 
     args = parser.parse_args(argv)
     return 0 if args.handler(args) is not False else 1

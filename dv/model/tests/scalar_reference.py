@@ -85,6 +85,7 @@ class ScalarDecoder:
         self.offset = 0
         self.trace = []
         self.esc = None
+        self.check_metric = 0
 
     # STEPS
 
@@ -177,9 +178,15 @@ class ScalarDecoder:
                     else:
                         self.crc_bit(path, self.coded[leaf], decided[leaf])
         if self.esc is None and any(self.coded[leaf] >= self.a for leaf in leaves):
-            if not any(path["flag"] and path["mask"] for path in self.paths.values()):
-                absolute = min(min(self.offset + p["pm"], METRIC_MAX) for p in self.paths.values())
-                self.esc = (first + size - 1, len(self.trace), absolute)
+            slot = min(self.paths, key=lambda s: (self.paths[s]["pm"], s))
+            best = self.paths[slot]
+            absolute = min(self.offset + best["pm"], METRIC_MAX)
+            if any(path["flag"] and path["mask"] for path in self.paths.values()):
+                self.check_metric = absolute
+            else:
+                refused = best["flag"] or absolute == METRIC_MAX
+                value = METRIC_MAX if refused else max(absolute - self.check_metric, 0)
+                self.esc = (first + size - 1, len(self.trace), value)
                 return self.et
         return False
 
