@@ -37,8 +37,15 @@ module atl_crc
     rnti_mask_t rnti;  // that bit of every RNTI
   } info_entry_t;
 
-  function automatic pm_t min_pm(pm_t left, pm_t right);
-    return right < left ? right : left;
+  // Live path at a check, ordered by pm with ties to the lower slot
+  typedef struct packed {
+    logic dead;
+    pm_t  pm;
+    logic flag;
+  } check_rank_t;
+
+  function automatic check_rank_t better_rank(check_rank_t left, check_rank_t right);
+    return {right.dead, right.pm} < {left.dead, left.pm} ? right : left;
   endfunction
 
   function automatic metric_t absolute_metric(metric_t offset, pm_t pm);
@@ -252,56 +259,116 @@ module atl_crc
     for (int unsigned s = 0; s < L_MAX; s++) slot_pass[s] = live_q[s] && flag_q[s] && |mask_q[s];
   end
 
-  // FIRST FAILING CHECK
+  // CHECK METRICS
   // The metrics are stable at a commit because no map is pending, so they are taken there and
-  // reduced while later maps change them.
+  // reduced while later maps change them. The offset travels with the reduction because a
+  // later commit can replace the captured one. Two commits are at least two cycles apart, so
+  // a passing check has updated the check metric before a later check reads it.
   logic commit_checks;
   logic check_q;
+  logic pass_one_q;
+  logic pass_two_q;
+  logic pass_three_q;
   logic take_one_q;
   logic take_two_q;
+  logic take_three_q;
   logic fail_all;
-  pm_t [LMax-1:0] check_pm_q;
-  pm_t [3:0] check_pair_q;
-  pm_t [1:0] check_quad_q;
+  check_rank_t [LMax-1:0] check_rank_q;
+  check_rank_t [3:0] check_pair_q;
+  check_rank_t [1:0] check_quad_q;
   metric_t check_offset_q;
+  metric_t pair_offset_q;
+  metric_t quad_offset_q;
+  logic check_upper;
+  pm_t best_pm_q;
+  logic best_flag_q;
+  metric_t best_offset_q;
+  logic signed [MetricWidth+1:0] best_lead_q;  // offset minus the check metric
+  metric_t best_metric;
+  logic signed [MetricWidth+1:0] growth_wide;
+  metric_t check_metric_q;  // best metric at the last passing check
+  logic esc_refused;
+  metric_t esc_growth;
   logic esc_valid;
   metric_t esc_metric;
   logic first_fail;
+  logic any_pass;
+  logic [LMax-1:0] check_flag;
 
+  assign check_flag = LMax'(commit_flag);
   assign commit_checks = ctl.commit && |commit_crc;
-  assign first_fail = check_q && !(|slot_pass) && !fail_all;
+  assign any_pass = |slot_pass;
+  assign first_fail = check_q && !any_pass && !fail_all;
+  assign check_upper = {check_quad_q[1].dead, check_quad_q[1].pm}
+      < {check_quad_q[0].dead, check_quad_q[0].pm};
 
   always_ff @(posedge clk) begin
     if (!rst_n || ctl.start) begin
       check_q <= 1'b0;
+      pass_one_q <= 1'b0;
+      pass_two_q <= 1'b0;
+      pass_three_q <= 1'b0;
       take_one_q <= 1'b0;
       take_two_q <= 1'b0;
+      take_three_q <= 1'b0;
       fail_all <= 1'b0;
-      esc_valid <= 1'b0;
-      esc_metric <= '0;
     end else begin
       check_q <= commit_checks;
+      pass_one_q <= check_q && any_pass && !fail_all;
+      pass_two_q <= pass_one_q;
+      pass_three_q <= pass_two_q;
       take_one_q <= first_fail;
       take_two_q <= take_one_q;
+      take_three_q <= take_two_q;
       if (first_fail) fail_all <= 1'b1;
-      if (take_two_q) begin
-        esc_metric <= absolute_metric(check_offset_q, min_pm(check_quad_q[0], check_quad_q[1]));
-        esc_valid  <= 1'b1;
-      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (commit_checks) begin
       for (int unsigned s = 0; s < LMax; s++) begin
-        check_pm_q[s] <= s < L_MAX && metric.live[s] ? metric.pm[s] : pm_t'(PmMax);
+        check_rank_q[s].dead <= s >= L_MAX || !metric.live[s];
+        check_rank_q[s].pm   <= metric.pm[s];
+        check_rank_q[s].flag <= check_flag[s];
       end
       check_offset_q <= metric.offset;
     end
-    for (int unsigned k = 0; k < 4; k++)
-    check_pair_q[k] <= min_pm(check_pm_q[2*k], check_pm_q[2*k+1]);
+    for (int unsigned k = 0; k < 4; k++) begin
+      check_pair_q[k] <= better_rank(check_rank_q[2*k], check_rank_q[2*k+1]);
+    end
     for (int unsigned k = 0; k < 2; k++) begin
-      check_quad_q[k] <= min_pm(check_pair_q[2*k], check_pair_q[2*k+1]);
+      check_quad_q[k] <= better_rank(check_pair_q[2*k], check_pair_q[2*k+1]);
+    end
+    pair_offset_q <= check_offset_q;
+    quad_offset_q <= pair_offset_q;
+
+    // Best path, and its offset against the check metric
+    best_pm_q <= check_upper ? check_quad_q[1].pm : check_quad_q[0].pm;
+    best_flag_q <= check_upper ? check_quad_q[1].flag : check_quad_q[0].flag;
+    best_offset_q <= quad_offset_q;
+    best_lead_q <= $signed({2'b00, quad_offset_q}) - $signed({2'b00, check_metric_q});
+  end
+
+  // ESCALATION METRIC
+  // The decoder's metrics never shrink, but the unit floors the growth at zero all the same.
+  assign best_metric = absolute_metric(best_offset_q, best_pm_q);
+  assign growth_wide = best_lead_q + $signed({{(MetricWidth + 2 - PmWidth) {1'b0}}, best_pm_q});
+  assign esc_growth  = growth_wide < 0 ? '0 : growth_wide[MetricWidth-1:0];
+
+  // Refused when the best path failed only on RNTI bits, or its metric saturated
+  assign esc_refused = best_flag_q || best_metric == metric_t'(MetricMax);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctl.start) begin
+      check_metric_q <= '0;
+      esc_valid <= 1'b0;
+      esc_metric <= '0;
+    end else begin
+      if (pass_three_q) check_metric_q <= best_metric;
+      if (take_three_q) begin
+        esc_metric <= esc_refused ? metric_t'(MetricMax) : esc_growth;
+        esc_valid  <= 1'b1;
+      end
     end
   end
 
@@ -313,7 +380,7 @@ module atl_crc
   logic check_busy;
   logic busy;
 
-  assign check_busy = check_q || take_one_q || take_two_q;
+  assign check_busy = check_q || take_one_q || take_two_q || take_three_q;
   assign busy = surv.valid || ctl.commit || check_busy;
   assign ctl.idle = !busy;
 

@@ -88,6 +88,10 @@ module atl_crc_chk
   a_commit_not_map :
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> !surv_valid);
 
+  // The check metric pipeline needs two cycles between commits
+  a_commit_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |=> !commit);
+
   a_commit_not_start :
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> !start);
 

@@ -161,6 +161,8 @@ def make_job(rng, a, size, kind, early_stop):
     commits = 0
     first_fail = -1
     esc_metric = 0
+    check_metric = 0
+    esc_kind = None
     pm = [0] * SLOTS
 
     def add_map(info, live, parent):
@@ -234,11 +236,21 @@ def make_job(rng, a, size, kind, early_stop):
         events.append({"tag": "C", "count": count, "bits": slot_bits})
         commits += 1
 
-        if has_crc and first_fail < 0 and not any(x.passes() for x in paths.values()):
-            first_fail = commits - 1
-            esc_metric = min(min(offset + pm[s], METRIC_MAX) for s in paths)
-            if early_stop:
-                break
+        if has_crc and first_fail < 0:
+            best = min(paths, key=lambda s: (pm[s], s))
+            best_metric = min(offset + pm[best], METRIC_MAX)
+            if any(x.passes() for x in paths.values()):
+                check_metric = best_metric
+            else:
+                first_fail = commits - 1
+                if paths[best].flag or best_metric == METRIC_MAX:
+                    esc_metric = METRIC_MAX
+                    esc_kind = "refused on RNTI bits" if paths[best].flag else "saturated"
+                else:
+                    esc_metric = max(best_metric - check_metric, 0)
+                    esc_kind = "growth" if check_metric > 0 else "growth from 0"
+                if early_stop:
+                    break
 
     # The partial checks must let the sent codeword through with its own RNTI
     if kind == "clean" and guided is not None and stop_node == len(groups):
@@ -274,6 +286,7 @@ def make_job(rng, a, size, kind, early_stop):
         "esc_valid": 1 if first_fail >= 0 else 0,
         "esc_metric": esc_metric,
         "first_fail": first_fail,
+        "esc_kind": esc_kind,
         "kind": kind,
     }
 
@@ -323,6 +336,8 @@ def main():
             counts[label] = counts.get(label, 0) + 1
             if job["first_fail"] >= 0:
                 counts["failing check"] = counts.get("failing check", 0) + 1
+                escalation = "escalation " + job["esc_kind"]
+                counts[escalation] = counts.get(escalation, 0) + 1
             for event in job["events"]:
                 if event["tag"] == "C":
                     node_counts[event["count"]] = node_counts.get(event["count"], 0) + 1
