@@ -9,7 +9,7 @@ interface atl_pwr_if;
   logic cons_busy;
   logic core_busy;
   logic out_busy;
-  logic [LMax-1:0] core_live;  // slots holding a list member
+  logic [LMax-1:0] core_live;  // slots whose list member still has SC work
 
   // Clock enables, high in reset
   logic llrbuf_en;

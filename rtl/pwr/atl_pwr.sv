@@ -86,11 +86,12 @@ module atl_pwr
   assign pwr.out_en = wake[UNIT_OUT];
 
   // PATH ENABLES
-  // A path is clocked while its slot holds a list member. The enable is combinational from
-  // the path manager's live register, because a new clone's partial sums are written in the
-  // survivor-map cycle in which the register first shows it. Slot 0 always holds a member.
-  // In the first busy cycle the live register still shows the previous decode, so only
-  // slot 0 is enabled there.
+  // A path is clocked while its slot holds a list member with SC work left. The enable is
+  // combinational from the core's live set, because a new clone's partial sums are written in
+  // the survivor-map cycle in which the set first shows it. The core shows slot 0 live for the
+  // whole walk and no slot once the last leaf or an early stop has drained, so the paths stop
+  // during the final CRC check. In the first busy cycle the set still shows the previous
+  // decode, so only slot 0 is enabled there.
   logic core_busy_q;
 
   always_ff @(posedge clk) begin
@@ -99,7 +100,7 @@ module atl_pwr
   end
 
   always_comb begin
-    pwr.path_en[0] = !rst_n || pwr.core_busy;
+    pwr.path_en[0] = !rst_n || (pwr.core_busy && (!core_busy_q || pwr.core_live[0]));
     for (int p = 1; p < LMax; p++) begin
       pwr.path_en[p] = !rst_n || (pwr.core_busy && core_busy_q && pwr.core_live[p]);
     end

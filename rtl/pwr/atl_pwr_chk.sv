@@ -52,8 +52,13 @@ module atl_pwr_chk
   a_paths_need_core :
   assert property (@(posedge clk) disable iff (!rst_n) path_en != '0 |-> core_busy && core_en);
 
-  a_first_slot_with_core :
-  assert property (@(posedge clk) disable iff (!rst_n) core_busy |-> path_en[0]);
+  a_first_slot_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) core_busy && !$past(
+      core_busy
+  ) |-> path_en[0]);
+
+  a_first_slot_with_work :
+  assert property (@(posedge clk) disable iff (!rst_n) core_busy && core_live[0] |-> path_en[0]);
 
   a_members_clocked :
   assert property (@(posedge clk) disable iff (!rst_n) core_busy && $past(
@@ -62,6 +67,11 @@ module atl_pwr_chk
 
   a_no_path_without_member :
   assert property (@(posedge clk) disable iff (!rst_n) (path_en & ~core_live & ~LMax'(1)) == '0);
+
+  a_first_slot_without_work :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      core_busy
+  ) && !core_live[0] |-> !path_en[0]);
 
   a_invalidate_reaches_cache :
   assert property (@(posedge clk) disable iff (!rst_n) cache_invalidate |-> cons_en);

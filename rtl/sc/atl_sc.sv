@@ -600,6 +600,6 @@ module atl_sc
 
   // ACTIVITY
   assign pwr.core_busy = state != ST_IDLE;
-  assign pwr.core_live = surv.live;
+  assign pwr.core_live = state == ST_FINAL || state == ST_RESULT ? '0 : surv.live | LMax'(1);
 
 endmodule

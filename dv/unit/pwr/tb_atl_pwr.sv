@@ -161,10 +161,10 @@ module tb_atl_pwr;
   always @(negedge clk) begin
     #2;
     if (rst_n) begin
-      // Slot 0 from the first busy cycle, other slots while they hold a member
+      // Slot 0 from the first busy cycle, every slot while its member has work
       for (int p = 0; p < LMax; p++) begin
         bit member;
-        member = p == 0 || (core_busy_before && pwr.core_live[p]);
+        member = p == 0 && !core_busy_before || core_busy_before && pwr.core_live[p];
         check(pwr.path_en[p] == (pwr.core_busy && member), $sformatf(
               "path_en[%0d] with core_busy %0b, before %0b, live %b", p, pwr.core_busy,
               core_busy_before, pwr.core_live));
