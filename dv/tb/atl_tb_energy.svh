@@ -18,9 +18,14 @@ end
 // ENERGY FIGURES
 // Noise-only candidates come in pairs: the "noise" slot starts at L = 2 with early
 // termination and escalation, the "full" slot decodes the same LLRs at L = 8 without early
-// termination. Every other set is counted for its escalation share.
+// termination. The codeword sets at the operating points are counted for their escalation
+// share. The other-RNTI and all-saturated sets have no target, only the per-slot check.
 localparam real EnergyRatioTarget = 0.50;
 localparam real EscalationShareTarget = 0.10;
+
+function automatic bit energy_share_set(string name);
+  return name.len() > 1 && name[0] == "a" && name[1] >= "0" && name[1] <= "9";
+endfunction
 
 task automatic test_energy();
   longint noise_cycles[int];
@@ -109,6 +114,13 @@ task automatic test_energy();
   foreach (set_count[name]) begin
     real share;
     share = real'(set_escalated[name]) / real'(set_count[name]);
+    if (!energy_share_set(name)) begin
+      line = $sformatf("%s: %0d candidates, escalated %0d as the model predicts", name,
+                       set_count[name], set_escalated[name]);
+      $display("energy %s", line);
+      if (fd != 0) $fdisplay(fd, "%s", line);
+      continue;
+    end
     line = $sformatf("%s: %0d candidates, escalated %0d, share %.4f (target %.2f)", name,
                      set_count[name], set_escalated[name], share, EscalationShareTarget);
     $display("energy %s", line);

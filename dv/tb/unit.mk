@@ -116,6 +116,7 @@ energy-distributions: $(ENERGY_DERIVED)
 energy: $(TB_SIM) $(ENERGY_DERIVED)
 	$(ENERGY_MODEL) cases --derived $(ENERGY_DERIVED) --out $(ENERGY_BUILD)/cases.txt
 	$(ENERGY_MODEL) figures --derived $(ENERGY_DERIVED) --out $(ENERGY_BUILD)/model.txt
+	$(ENERGY_MODEL) bler --derived $(ENERGY_DERIVED) --out $(ENERGY_BUILD)/bler.txt
 	@$(TB_SIM) +test=energy +cases=$(ENERGY_BUILD)/cases.txt +energy_min=1000 \
 	  +energy_file=$(ENERGY_BUILD)/top.txt $(TB_RUN_ARGS) +max_cycles=200000000 \
 	  > $(ENERGY_BUILD)/top.log 2>&1; code=$$?; cat $(ENERGY_BUILD)/top.txt; \
@@ -125,7 +126,7 @@ test-energy: $(TB_SIM)
 	mkdir -p $(ENERGY_CI)
 	$(ENERGY_MODEL) derive --out $(ENERGY_CI)/derived.txt --noise 500 --bler-count 2000
 	$(ENERGY_MODEL) cases --derived $(ENERGY_CI)/derived.txt --out $(ENERGY_CI)/cases.txt \
-	  --noise 20 --codewords 12
+	  --noise 20 --codewords 12 --other 6 --saturated 12
 	@$(TB_SIM) +test=energy +cases=$(ENERGY_CI)/cases.txt +energy_file=$(ENERGY_CI)/top.txt \
 	  $(TB_RUN_ARGS) > $(ENERGY_CI)/top.log 2>&1; code=$$?; \
 	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(ENERGY_CI)/top.log | tail -n 1); \

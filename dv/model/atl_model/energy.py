@@ -111,8 +111,11 @@ def noise_metrics(rng, count):
     return result.metric[~result.found]
 
 
-def codeword_batch(code, count, snr, rng, threshold):
-    """Block errors and escalations at L = 2 start with escalation, on fresh codewords."""
+def codeword_batch(code, count, snr, rng, threshold, split=False):
+    """Block errors and escalations at L = 2 start with escalation, on fresh codewords.
+
+    With split, also the L = 2 failures, those that L = 8 decodes, and the escalated ones
+    among them."""
     payloads, rntis, fixed, _ = accuracy.transmit_batch(code, count, snr, rng)
     table = np.zeros((count, decoder.SLOTS), dtype=np.int64)
     table[:, 0] = rntis
@@ -129,7 +132,16 @@ def codeword_batch(code, count, snr, rng, threshold):
         found[up] = second.found
         payload[up] = second.payload
     good = found & (payload[:, : code.a] == payloads).all(axis=1)
-    return int((~good).sum()), int(escalated.sum())
+    if not split:
+        return int((~good).sum()), int(escalated.sum())
+    failed = np.flatnonzero(~first.found)
+    rescued = np.zeros(count, dtype=bool)
+    if failed.size:
+        full = decode_batch([fixed[i] for i in failed], [code] * failed.size, 8, table[failed],
+                            masks[failed], False)
+        rescued[failed] = full.found & (full.payload[:, : code.a] == payloads[failed]).all(axis=1)
+    return (int((~good).sum()), int(escalated.sum()), int(failed.size), int(rescued.sum()),
+            int((rescued & escalated).sum()))
 
 
 def bler_snr(code, count, seed, threshold, log):
@@ -208,6 +220,39 @@ def population_line(name, codes, result, threshold, chosen=None):
             f"{share:9.3f}")
 
 
+def candidate_measures(codes, chans, result, chosen):
+    """Escalation measures of the chosen decodes, refused ones at infinity."""
+    _, info, check = capture_points(codes, result)
+    magnitude = np.array([np.abs(np.asarray(chan)).sum() for chan in chans], dtype=np.float64)
+    best = result.esc_best.astype(np.float64)
+    refused = result.esc_metric >= tables.METRIC_MAX
+    measures = {
+        "best metric": best,
+        "per information bit": best / np.maximum(info, 1),
+        "per CRC check": best / np.maximum(check, 1),
+        "relative to channel |LLR| sum": best / np.maximum(magnitude, 1),
+        "growth since last passed check": result.esc_metric.astype(np.float64),
+    }
+    return {name: np.where(refused, np.inf, value)[chosen] for name, value in measures.items()}
+
+
+MEASURE_NOISE_SHARE = 40.0
+
+
+def measure_table(noise, points):
+    """Share of each point's L = 2 failures that L = 8 decodes, below the noise percentile."""
+    names = [point_name(a, al) for a, al in POINTS]
+    lines = [f"share of the L = 2 failures that L = 8 decodes under a bound that "
+             f"{MEASURE_NOISE_SHARE:g}% of noise falls under",
+             f"{'measure':32s} " + " ".join(f"{name:>10s}" for name in names)]
+    for measure, values in noise.items():
+        bound = np.percentile(values[np.isfinite(values)], MEASURE_NOISE_SHARE)
+        shares = [np.mean(points[name][measure] < bound) if points[name][measure].size
+                  else float("nan") for name in names]
+        lines.append(f"{measure:32s} " + " ".join(f"{share:10.2f}" for share in shares))
+    return lines
+
+
 def distributions(args):
     threshold, snrs = read_derived(args.derived)
     if args.threshold is not None:
@@ -221,6 +266,8 @@ def distributions(args):
     codes, chans, rntis, masks = noise_batch(rng, args.noise)
     result = decode_batch(chans, codes, 2, rntis, masks, True)
     lines.append(population_line("noise", codes, result, threshold))
+    noise_measures = candidate_measures(codes, chans, result, ~result.found)
+    point_measures = {}
     al_of = np.array([code.e // 108 for code in codes])
     for al in (1, 2, 4, 8, 16):
         lines.append(population_line(f"  noise AL {al}", codes, result, threshold,
@@ -244,9 +291,12 @@ def distributions(args):
         lines.append(population_line(f"{name} L = 2 failed", codes, start, threshold))
         lines.append(population_line(f"  L = 8 decodes", codes, start, threshold,
                                      ~start.found & right))
+        point_measures[name] = candidate_measures(codes, list(fixed), start,
+                                                  ~start.found & right)
         table[:, 0] = (sent + rng.integers(1, 0xFFEF, count) - 1) % 0xFFEF + 1
         other = decode_batch(list(fixed), codes, 2, table, masks, True)
         lines.append(population_line(f"{name} other RNTI", codes, other, threshold))
+    lines += [""] + measure_table(noise_measures, point_measures)
     print("\n".join(lines))
     if args.out:
         with open(args.out, "w") as out:
@@ -300,17 +350,18 @@ def figures(args):
     for a, al in POINTS:
         code = polar.construct(a, 108 * al)
         name = point_name(a, al)
-        errors = escalated = 0
+        totals = np.zeros(5, dtype=np.int64)
         for start in range(0, args.codewords, CHUNK):
             part = min(CHUNK, args.codewords - start)
-            more_errors, more_escalated = codeword_batch(code, part, snrs[name], rng, threshold)
-            errors += more_errors
-            escalated += more_escalated
+            totals += codeword_batch(code, part, snrs[name], rng, threshold, split=True)
+        errors, escalated, lost, rescued, rescued_escalated = (int(value) for value in totals)
         share = escalated / args.codewords
         failed |= share > SHARE_TARGET
         lines.append(f"{name}: {args.codewords} codewords at Es/N0 {snrs[name]:.3f} dB, "
                      f"BLER {errors / args.codewords:.5f}, escalated {share:.4f} "
                      f"(target {SHARE_TARGET:.2f})")
+        lines.append(f"{name}: {lost} L = 2 failures, {escalated} escalated; L = 8 decodes "
+                     f"{rescued} of them, {rescued_escalated} escalated")
     lines.append(f"threshold {threshold}")
     lines.append(f"{0 if failed else 1} passed, {1 if failed else 0} failed")
     print("\n".join(lines))
@@ -320,10 +371,41 @@ def figures(args):
     return not failed
 
 
+# LIST SIZE 2 WITH ESCALATION AGAINST L = 8
+
+def bler(args):
+    """BLER of list size 2 with escalation at the float peer's 1e-2 point of make accuracy."""
+    threshold, _ = read_derived(args.derived)
+    lines = []
+    for number, (a, al) in enumerate(POINTS):
+        code = polar.construct(a, 108 * al)
+        target, fixed = accuracy.measure(code, args.count, args.accuracy_seed,
+                                         log=lambda line: print(line, flush=True))
+        counts = {}
+        for label, value in (("escalation", threshold), ("alone", 0)):
+            rng = np.random.default_rng(args.seed + number)
+            errors = 0
+            for start in range(0, args.count, CHUNK):
+                part = min(CHUNK, args.count - start)
+                errors += codeword_batch(code, part, target, rng, value)[0]
+            counts[label] = errors / args.count
+        lines.append(f"{point_name(a, al)}: float peer BLER 1e-2 at Es/N0 {target:.3f} dB, "
+                     f"L = 8 {fixed:.4f}, L = 2 with escalation {counts['escalation']:.4f}, "
+                     f"L = 2 alone {counts['alone']:.4f} ({args.count} codewords each)")
+    lines.append(f"threshold {threshold}")
+    print("\n".join(lines))
+    if args.out:
+        with open(args.out, "w") as out:
+            out.write("\n".join(lines) + "\n")
+
+
 # TOP-LEVEL CASES
 
-def candidate_slot(rng, al_code, a, lsize, et, esc, threshold, snr, codeword):
-    """One candidate alone in a CORESET of its own size, every search space at one list size."""
+def candidate_slot(rng, al_code, a, lsize, et, esc, threshold, snr, codeword, kind="awgn",
+                   other=False):
+    """One candidate alone in a CORESET of its own size, every search space at one list size.
+
+    With other, the DCI carries an RNTI outside the slot's table."""
     al = 1 << al_code
     geometry = vectors.random_geometry(rng, al, max_cces=al, store_base=0)
     config = slot.SlotConfig()
@@ -342,8 +424,10 @@ def candidate_slot(rng, al_code, a, lsize, et, esc, threshold, snr, codeword):
     if codeword:
         members = [k for k in range(8) if (mask >> k) & 1]
         rnti = config.rnti[int(rng.choice(members))]
+        if other:
+            rnti = int(rng.choice(np.setdiff1d(np.arange(1, 0xFFF0), config.rnti)))
         payload = stimulus.random_payload(rng, a)
-        grid.place(0, al, vectors.transmit(rng, code, payload, rnti, c_init, "awgn", snr))
+        grid.place(0, al, vectors.transmit(rng, code, payload, rnti, c_init, kind, snr))
     packets = [(config.half, geometry.store_base + cce, grid.packet(cce))
                for cce in range(geometry.cce_count)]
     descriptor = slot.Descriptor(0, 0, al_code, a, c_init, mask, int(rng.integers(0, 16)))
@@ -369,6 +453,18 @@ def cases(args):
             case = candidate_slot(rng, al.bit_length() - 1, a, 2, 1, 1, threshold, snrs[name],
                                   True)
             entries.append((case, name, candidate))
+
+    # Escalation checks without a target: other-RNTI DCIs and all-saturated AL 16 noise
+    for a, al in POINTS:
+        name = point_name(a, al)
+        for candidate in range(args.other):
+            case = candidate_slot(rng, al.bit_length() - 1, a, 2, 1, 1, threshold, snrs[name],
+                                  True, other=True)
+            entries.append((case, f"other_{name}", candidate))
+    for candidate in range(args.saturated):
+        a = int(rng.integers(tables.A_MIN, tables.A_MAX + 1))
+        case = candidate_slot(rng, 4, a, 2, 1, 1, threshold, None, True, kind="noise")
+        entries.append((case, "saturated", candidate))
 
     for number, (case, _, _) in enumerate(entries):
         case.config.seq = (number + 1) & 0xFF
@@ -424,8 +520,18 @@ def main(argv=None):
     command.add_argument("--out", required=True)
     command.add_argument("--noise", type=int, default=1000)
     command.add_argument("--codewords", type=int, default=1000)
+    command.add_argument("--other", type=int, default=200)
+    command.add_argument("--saturated", type=int, default=200)
     command.add_argument("--seed", type=int, default=3)
     command.set_defaults(handler=cases)
+
+    command = commands.add_parser("bler", help="list size 2 with escalation at the 1e-2 point")
+    command.add_argument("--derived", required=True)
+    command.add_argument("--out")
+    command.add_argument("--count", type=int, default=4000)
+    command.add_argument("--accuracy-seed", type=int, default=2024)
+    command.add_argument("--seed", type=int, default=17)
+    command.set_defaults(handler=bler)
 
     command = commands.add_parser("distributions",
                                   help="capture point and metrics of failed L = 2 decodes")
