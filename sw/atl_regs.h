@@ -161,6 +161,7 @@
 #define ATL_REC_ENTRY_BITS        6u
 #define ATL_REC_METRIC_LSB        160u
 #define ATL_REC_METRIC_BITS       16u
+#define ATL_REC_METRIC_NO_ESC     0xFFFFu  /* NOT_FOUND job that may not escalate */
 #define ATL_REC_CYCLES_LSB        176u
 #define ATL_REC_CYCLES_BITS       16u
 #define ATL_REC_A_LSB             192u

@@ -237,7 +237,7 @@ package atl_pkg;
     payload_t payload;
     metric_t metric;  // winner metric, or best metric when not found
     logic esc_valid;  // a CRC check failed on every live path
-    metric_t esc_metric;  // best live metric at that check
+    metric_t esc_metric;  // best metric growth since the last passing check, or MetricMax
     logic aborted;
     logic [CyclesWidth-1:0] cycles;
   } dec_result_t;
