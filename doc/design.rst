@@ -222,9 +222,17 @@ interleaver entries come from a window of sixteen, which reads one entry per cyc
 construction cache and decodes it on arrival into the payload position, the remainder
 column, the remainder bit to compare and the RNTI bits. Reads in flight count against the
 window, so a commit never meets an append. After a commit of ``n`` bits the window is full
-again, and ``ready`` high, ``n + 2`` cycles later. A commit with a CRC bit keeps the unit
-busy for three more cycles while the escalation metric is reduced from the metrics taken at
-the commit.
+again, and ``ready`` high, ``n + 2`` cycles later.
+
+A commit with a CRC bit also takes every slot's ``pm``, liveness and pass flag, and the
+offset, into a min tree of two registered levels. The offset travels beside the tree, because
+the next commit can come two cycles later. A third stage picks the best path and registers
+its offset minus the check metric, and a fourth forms the best metric, its growth and the
+refusal, so no stage chains two adders. A passing check writes the best metric into the check
+metric. The first failing check writes the escalation metric, 65535 when the best path's flag
+is still set or its metric is saturated. Such a commit keeps the unit busy for four more
+cycles. A checker asserts that two commits are at least two cycles apart, which the check
+metric relies on.
 
 With fast nodes the N = 512, K = 164, L = 8 decode of the core test takes 1,189 cycles, down
 from about 2,560 with leaves only. Its 119 forks take six cycles each from step to step, about
@@ -237,16 +245,14 @@ Power
 
 Unit enables follow the activity of the unit and of the units that feed it. A path enable
 clocks one slot's SC datapath and partial sums. It is high while the slot holds a list
-member, so a slot is not clocked before the forks reach it, after it is killed or between
-decodes. Slot 0 is enabled for the whole decode, and the core starts its walk once slot 0
-has its clock. The other enables come combinationally from the path manager's live
-register, because a new clone's partial sums are written in the survivor-map cycle in which
-the register first shows the clone. In the first cycle of a decode the register still holds
-the previous decode's list, so only slot 0 is enabled there.
-
-After the last leaf, or after an early stop, the live slots stay enabled until the result is
-out. This is the CRC unit's final check, a few cycles per decode, because the power unit sees
-no end-of-walk signal from the core.
+member with SC work left, so a slot is not clocked before the forks reach it, after it is
+killed, during the final CRC check or between decodes. The enables come combinationally from
+the core's live set (``core_live``), because a new clone's partial sums are written in the
+survivor-map cycle in which the path manager's live register first shows the clone. The core
+shows slot 0 live from the start of the walk, and no slot once it has left the walk for the
+final check (after the last leaf, or after an early stop once the operations in flight have
+drained). The core starts its walk once slot 0 has its clock. In the first cycle of a decode
+the live register still holds the previous decode's list, so only slot 0 is enabled there.
 
 The LLR store macros are selected only in cycles that read or write them, one macro row per
 access. The stream ready comes from flops. A head register and a skid register take the
@@ -256,3 +262,149 @@ sealing rules are those of a sink that checks the half at the port.
 The Q-channel drain holds new fetches, preparations and stream beats, waits for the
 scheduler's drained signal for two cycles, accepts and invalidates the construction cache.
 The deny policy refuses a request while a slot is pending.
+
+Escalation
+~~~~~~~~~~
+
+A job that fails at L = 2 is decoded again at L = 8 when its escalation metric is below the
+slot's threshold. The escalation metric is taken at the first CRC check that no live path
+passes, the same leaf or node with early termination on or off. It is the growth of the best
+metric since the last passing check, and 65535 (never below the threshold) when the best path
+failed only on RNTI-masked bits or its metric is saturated. The CRC unit forms it and the
+power unit only compares.
+
+We chose the measure from the model's distributions (``make energy-distributions``). The
+best metric at the first failing check, used before, is lower on noise than on failed
+codewords of the same size, and lowest on the small codes, so no threshold on it escalates
+the failed codewords of N = 512 without escalating most noise. At N = 512 the failing L = 2
+decodes are captured between about leaf 415 and 511, within the first eight CRC checks, so a
+bound per leaf, information bit or CRC check moves too little to separate them.
+
+Results of ``make energy-distributions`` at threshold 7, 2,000 noise-only candidates, 200
+all-saturated AL 16 candidates and 20,000 codewords per point at the BLER 1e-3 Es/N0. Ranges
+are the 10th, 50th and 90th percentiles over the failed L = 2 decodes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Population
+     - Failed at L = 2
+     - Capture leaf
+     - Information bit
+     - CRC check
+     - Best metric
+     - Escalation metric
+     - Refused
+     - Escalated
+   * - Noise, every AL
+     - 2,000
+     - 79/439/495
+     - 20/55/104
+     - 1/2/9
+     - 6/326/1,648
+     - 0/12/490
+     - 0.003
+     - 0.407
+   * - All-saturated noise, AL 16
+     - 200
+     - 415/479/495
+     - 20/57/106
+     - 1/2/8
+     - 3,571/4,762/6,123
+     - 0/234/5,354
+     - 0
+     - 0.225
+   * - A = 40, AL 1, 4.16 dB
+     - 119 (L = 8 decodes 114)
+     - 76/95/95
+     - 36/53/53
+     - 2/13/13
+     - 8/13/20
+     - 0/2/8
+     - 0
+     - 0.857
+   * - A = 40, AL 4, -2.70 dB
+     - 38 (38)
+     - 447/495/495
+     - 23/48/48
+     - 1/8/8
+     - 401/495/559
+     - 5/29/369
+     - 0
+     - 0.158
+   * - A = 100, AL 8, -3.08 dB
+     - 34 (34)
+     - 445/495/495
+     - 65/108/108
+     - 1/8/8
+     - 441/504/601
+     - 0/15/385
+     - 0
+     - 0.412
+   * - Other-RNTI DCI, A = 40, AL 1
+     - 20,000
+     - 95/95/95
+     - 53/53/53
+     - 13/13/13
+     - 2/5/10
+     - 0/0/5
+     - 0.988
+     - 0.011
+   * - Other-RNTI DCI, A = 40, AL 4
+     - 19,999
+     - 511/511/511
+     - 64/64/64
+     - 24/24/24
+     - 269/316/367
+     - 0/26/295
+     - 0.998
+     - 0.001
+   * - Other-RNTI DCI, A = 100, AL 8
+     - 20,000
+     - 511/511/511
+     - 124/124/124
+     - 24/24/24
+     - 310/368/431
+     - 0/4/52
+     - 0.998
+     - 0.001
+
+The same run compares the measures at a bound that 40% of the noise-only candidates fall
+under. The figures are the share of the L = 2 failures that L = 8 decodes which fall under it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - A = 40, AL 1
+     - A = 40, AL 4
+     - A = 100, AL 8
+   * - Best metric
+     - 1.00
+     - 0.00
+     - 0.00
+   * - Best metric per information bit
+     - 1.00
+     - 0.00
+     - 0.00
+   * - Best metric per CRC check
+     - 1.00
+     - 0.11
+     - 0.06
+   * - Best metric relative to the channel LLR magnitude sum
+     - 1.00
+     - 0.00
+     - 0.82
+   * - Growth since the last passing check
+     - 0.82
+     - 0.13
+     - 0.35
+
+No measure reaches most AL 4 failures. At that Es/N0 the correct path of an AL 4 codeword
+fits its LLRs barely better than the best path through noise does, and the paths left after
+losing it fit worse. The measure relative to the channel LLR magnitude sum does better at
+AL 1 and AL 8, but it needs a sum from rate recovery carried through the job pipeline to the
+compare. The growth is formed inside the CRC unit from the metrics it already takes, so we
+use it. The refusal of RNTI-only failures removes almost every other-RNTI DCI. No
+all-saturated candidate reaches a saturated metric, because at N = 512 a decode adds at most
+127 per leaf. Those candidates escalate at about the noise rate.

@@ -158,3 +158,57 @@ Second review
      - ``qreq_n`` passes a two-flop synchronizer, the Q-channel outputs come from flops and
        the port is a false path in the constraints.
      - ``make test-pwr`` (requests at random phases), ``make test-top-qchannel``
+
+Review of the escalation rule
+-----------------------------
+
+The built escalation rule was reviewed against the energy figures, and one reviewer then read
+the changed rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - With the best live metric at the first failing check as the measure, an empty
+       candidate fails early with a small metric. The only threshold that met both energy
+       figures was 1, at which no codeword of 1,000 escalated at any BLER 1e-3 point.
+     - high
+     - The escalation metric is the growth of the best metric since the last passing CRC
+       check, with the refusals of E3 and E4. The threshold is the 40th percentile of the
+       model's noise-only L = 2 escalation metrics, which is 7.
+     - ``make energy`` at threshold 7: noise-only mean ratio 0.473 (target 0.50) with 418 of
+       1,000 escalated, and escalation on 7, 0 and 0 of 1,000 codewords at the three points
+       (target 0.10). In the model, escalation fires on 61 of the 74 AL 1 failures that
+       L = 8 decodes, but on 1 of 31 at AL 4 and 6 of 15 at AL 8, so the rule still misses
+       most failures at two of the three points.
+   * - E2
+     - A bound that grows per leaf is almost a fixed threshold at N = 512, because every
+       capture lies between about leaf 430 and 512.
+     - high
+     - The measure was chosen from the model's distributions of capture point and metric. A
+       bound per leaf, information bit or CRC check, and the metric relative to the channel
+       LLR magnitude sum, were compared with the growth. None reaches most AL 4 failures.
+     - ``make energy-distributions`` (the tables in the design notes, section Escalation)
+   * - E3
+     - A DCI for another RNTI of the same size passes the eight unmasked CRC bits at L = 2,
+       fails on the first masked bit and escalates, and fails again at L = 8.
+     - medium
+     - When the best path at the first failing check still has its flag set, the escalation
+       metric is 65535 and the job never escalates. 99.8% of the other-RNTI DCIs at AL 4 and
+       AL 8 are refused, and 98.8% at AL 1.
+     - ``make test-crc`` (RNTI-only failures), ``make test-model``, ``make test-energy`` and
+       ``make energy`` (other-RNTI slots, every decode count against the model)
+   * - E4
+     - A metric saturated at its maximum compares below a large bound.
+     - medium
+     - A saturated best metric gives 65535 and never escalates. The growth has no bound to
+       pass the maximum, and at N = 512 a decode adds at most 127 per leaf, so all-saturated
+       noise reaches best metrics of 3,600 to 6,100 and escalates at about the noise rate.
+     - ``make test-crc`` (saturated offsets), ``make test-energy`` and ``make energy``
+       (all-saturated AL 16 slots, every decode count against the model)

@@ -60,7 +60,9 @@ Tests
    * - ``test-crc``
      - Found, RNTI index, payload, first failing commit and escalation metric for every A
        from 12 to 140, with the information bits split into node commits of 1 to 16 bits,
-       clones, bit errors, several RNTIs, back-to-back commits and maps
+       clones, bit errors, several RNTIs, back-to-back commits and maps. Of the 400 decodes
+       at L_MAX = 8, the escalation metric is a growth from a passed check in 143, from zero
+       in 29, a refusal of an RNTI-only failure in 46 and of a saturated metric in 3.
      - py3gpp CRC vectors and a bit-serial reference
    * - ``test-psum``
      - Partial sums read for g after random maps and node commits of every size, at L_MAX = 8
@@ -72,8 +74,9 @@ Tests
        LLRs, smallest and largest K, metrics at 4095, early termination on and off, aborts
      - Model core vectors
    * - ``test-regs``, ``test-out``, ``test-pwr``, ``test-sched``
-     - Registers and refusals, record layout and write errors, escalation table and
-       Q-channel at random phases, fetch bursts, validation, merging, decode order, found
+     - Registers and refusals, record layout and write errors, escalation table, path
+       enables that follow the core's live set and end with its walk, Q-channel at random
+       phases, fetch bursts, validation, merging, decode order, found
        map, early stop, escalation re-decode and slot release. The scheduler runs on a gated
        clock that restarts up to four cycles late, so slot starts must wait for it.
      - Independent testbench code
@@ -86,7 +89,8 @@ Tests
      - Model case files
    * - ``test-energy``
      - Enabled path cycles of noise-only candidates against full decodes, escalation share at
-       the BLER 1e-3 operating points, every escalation against the model
+       the BLER 1e-3 operating points, other-RNTI DCIs and all-saturated AL 16 noise with
+       escalation on, every escalation against the model
      - Model case files and threshold
 
 ``make test-top-slot64`` decodes a table of 64 AL 8 candidates at N = 512 and L = 8 without
@@ -118,16 +122,22 @@ We measure two figures with one threshold:
   for A = 40 at AL 1 and 4 and A = 100 at AL 8. The share of escalated candidates must be at
   most 0.10 at each point.
 
-The threshold is the 5th percentile of the model's L = 2 metrics of 5,000 noise-only
-candidates, so about 5% of them escalate. ``make energy-threshold`` computes it and the three
-operating points (20,000 codewords per Es/N0 step of 0.25 dB, log-linear between steps).
-``make energy`` then runs 1,000 noise-only candidates and 1,000 codewords per point through
-the top level, and the model gives both figures on 5,000 noise-only candidates and 20,000
-codewords per point. The model has no cycle timing, so its noise figure counts live paths
-summed over the decoded leaves. ``make test-energy`` in CI derives its own threshold from
-smaller sets and runs 20 noise-only candidates and 12 codewords per point.
+The threshold is the 40th percentile of the model's L = 2 escalation metrics of 5,000
+noise-only candidates, so about 40% of them escalate. ``make energy-threshold`` computes it
+and the three operating points (20,000 codewords per Es/N0 step of 0.25 dB, log-linear
+between steps). ``make energy`` then runs 1,000 noise-only candidates and 1,000 codewords per
+point through the top level, with 200 other-RNTI DCIs per point and 200 all-saturated AL 16
+noise candidates whose decodes are checked against the model without a target. The model
+gives both figures on 5,000 noise-only candidates and 20,000 codewords per point, the L = 2
+failures at each point that L = 8 decodes and how many of them escalate, and the BLER of list
+size 2 with escalation at the float peer's 1e-2 Es/N0 of ``make accuracy``. The model has no
+cycle timing, so its noise figure counts live paths summed over the decoded leaves.
+``make test-energy`` in CI derives its own threshold from smaller sets and runs 20
+noise-only candidates, 12 codewords per point, 6 other-RNTI DCIs per point and 12
+all-saturated candidates.
 
-Results of ``make energy`` at threshold 1, with fast nodes:
+Results of ``make energy`` at threshold 7, with fast nodes and the path clocks stopped at
+the end of the walk:
 
 .. list-table::
    :header-rows: 1
@@ -138,24 +148,62 @@ Results of ``make energy`` at threshold 1, with fast nodes:
      - Model
    * - Noise-only, mean ratio to a full decode
      - at most 0.50
-     - 0.141 (1,000 candidates, 25 escalated)
-     - 0.146 in path-leaves (5,000 candidates)
-   * - Escalation share, A = 40, AL 1, Es/N0 4.61 dB
+     - 0.473 (1,000 candidates, 418 escalated)
+     - 0.435 in path-leaves (5,000 candidates, 39.0% escalated)
+   * - Escalation share, A = 40, AL 1, Es/N0 4.16 dB
+     - at most 0.10
+     - 7 of 1,000
+     - 62 of 20,000
+   * - Same, A = 40, AL 4, Es/N0 -2.70 dB
      - at most 0.10
      - 0 of 1,000
-     - 0 of 20,000
-   * - Same, A = 40, AL 4, Es/N0 -2.68 dB
+     - 1 of 20,000
+   * - Same, A = 100, AL 8, Es/N0 -3.08 dB
      - at most 0.10
      - 0 of 1,000
-     - 0 of 20,000
-   * - Same, A = 100, AL 8, Es/N0 -2.98 dB
-     - at most 0.10
-     - 0 of 1,000
-     - 0 of 20,000
+     - 6 of 20,000
 
-Every escalation of the 5,000 top-level slots matched the model. The threshold lets almost
-no failed codeword escalate, because noise-only metrics lie below those of failed codewords
-at the same Es/N0 and grow with N, so escalation does not lower the BLER at these points.
+Beside the targets, from the model:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - L = 2 failures at BLER 1e-3
+     - Of those, L = 8 decodes
+     - Of those, escalated
+     - BLER at the float 1e-2 Es/N0, L = 8
+     - L = 2 with escalation
+     - L = 2 alone
+   * - A = 40, AL 1
+     - 75
+     - 74
+     - 61
+     - 0.0126 (3.06 dB)
+     - 0.0177
+     - 0.0595
+   * - A = 40, AL 4
+     - 31
+     - 31
+     - 1
+     - 0.0117 (-4.30 dB)
+     - 0.0808
+     - 0.0875
+   * - A = 100, AL 8
+     - 15
+     - 15
+     - 6
+     - 0.0099 (-4.35 dB)
+     - 0.0555
+     - 0.0830
+
+Escalation fires on most L = 2 failures that L = 8 decodes only at AL 1. At AL 4 and AL 8 it
+fires on few of them, so list size 2 with escalation stays far above the L = 8 BLER there. The
+design notes (section Escalation) give the distributions behind this.
+
+Every decode count of the 5,800 top-level slots matched the model, and the run passed
+87,009 checks. None of the 600 other-RNTI DCIs escalated, and 42 of the 200 all-saturated
+AL 16 candidates did, as the model predicts.
 
 Mutants
 -------
@@ -286,5 +334,6 @@ Not yet covered
   40-minute limit on a loaded machine, without a counterexample, and fails. The safety
   proofs and the covers of the scheduler pass.
 - Line and branch coverage, and the cover points of this plan, are not measured yet.
-- Escalation is measured, but at the one threshold that serves both energy figures it
-  almost never fires, so its effect on the BLER is not shown.
+- At the threshold that serves both energy figures, escalation fires on 61 of the 74 AL 1
+  failures that L = 8 decodes at the BLER 1e-3 point, but on 1 of 31 at AL 4 and 6 of 15 at
+  AL 8. No measure we compared reaches most AL 4 failures.
