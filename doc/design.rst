@@ -232,7 +232,9 @@ refusal, so no stage chains two adders. A passing check writes the best metric i
 metric. The first failing check writes the escalation metric, 65535 when the best path's flag
 is still set or its metric is saturated. Such a commit keeps the unit busy for four more
 cycles. A checker asserts that two commits are at least two cycles apart, which the check
-metric relies on.
+metric relies on. ``make synth synth-report SYN_TOP=atl_crc_syn SYN_PARAMS="L_MAX=8"`` gives
+70,435 cells and +545.3 ps register to register at the slow corner, on the commit path and not
+through the check stages.
 
 With fast nodes the N = 512, K = 164, L = 8 decode of the core test takes 1,189 cycles, down
 from about 2,560 with leaves only. Its 119 forks take six cycles each from step to step, about

@@ -201,8 +201,11 @@ Escalation fires on most L = 2 failures that L = 8 decodes only at AL 1. At AL 4
 fires on few of them, so list size 2 with escalation stays far above the L = 8 BLER there. The
 design notes (section Escalation) give the distributions behind this.
 
-Every decode count of the 5,800 top-level slots matched the model, and the run passed
-87,009 checks. None of the 600 other-RNTI DCIs escalated, and 42 of the 200 all-saturated
+Stopping the path clocks at the end of the walk took the noise-only figure from 0.476 to
+0.473 on the same 1,000 pairs (2,499 to 2,458 mean path cycles, against 5,346 to 5,289 for the
+full decodes). The earlier figure comes from the same top-level energy slots run on a build
+whose power unit and live set kept the paths clocked until the result. Every decode count of
+the 5,800 top-level slots matched the model, and the run passed 87,009 checks. None of the 600 other-RNTI DCIs escalated, and 42 of the 200 all-saturated
 AL 16 candidates did, as the model predicts.
 
 Mutants
