@@ -53,8 +53,9 @@ First review
    * - R5
      - Escalation depended on whether early termination was on.
      - high
-     - The escalation metric is the best live metric at the first CRC check that fails on
-       every live path, captured in both modes. A not-found record carries that metric.
+     - The escalation metric is captured at the first CRC check that fails on every live
+       path, in both modes, as the growth of the best metric since the last passing check
+       (row E1). A not-found record carries that metric.
      - ``make test-core`` (early termination on and off), ``make test-model``
    * - R6
      - Two slot contexts sealing one LLR half let the stream write a half being decoded.
@@ -89,12 +90,10 @@ First review
      - medium
      - The energy conditions are fixed (empty candidates start at L = 2, a full decode is L = 8
        without early termination, one threshold for both figures). Path enables follow the
-       live list members. The threshold is the 5th percentile of the model's noise-only L = 2
-       metrics, which is 1, because noise-only metrics lie below those of failed codewords
-       and grow with N, so no one value separates them.
-     - ``make energy`` at threshold 1: noise-only mean ratio 0.141 (target 0.50), escalation
-       share 0 of 1,000 at each point (target 0.10). The threshold that meets both figures
-       lets almost no failed codeword escalate, so the rule needs a further review.
+       live list members. The threshold is the 40th percentile of the model's noise-only
+       L = 2 escalation metrics, 7 (row E1).
+     - ``make energy`` at threshold 7: noise-only mean ratio 0.473 (target 0.50), escalation
+       share 7, 0 and 0 of 1,000 at the three points (target 0.10).
    * - R11
      - The decoder core exceeds the layout size even unit by unit.
      - medium
@@ -162,6 +161,10 @@ Second review
 Code review
 -----------
 
+The built escalation rule was reviewed against the energy figures. One reviewer who had no
+part in it then read the changed rule in the specification and worked cases through the
+model (rows E6 to E12). Row E5 comes from the review of the memory changes.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 30 8 30 28
@@ -171,6 +174,44 @@ Code review
      - Severity
      - Fix
      - Covered by
+   * - E1
+     - With the best live metric at the first failing check as the measure, an empty
+       candidate fails early with a small metric. The only threshold that met both energy
+       figures was 1, at which no codeword of 1,000 escalated at any BLER 1e-3 point.
+     - high
+     - The escalation metric is the growth of the best metric since the last passing CRC
+       check, with the refusals of E3 and E4. The threshold is the 40th percentile of the
+       model's noise-only L = 2 escalation metrics, which is 7.
+     - ``make energy`` at threshold 7: noise-only mean ratio 0.473 (target 0.50) with 418 of
+       1,000 escalated, and escalation on 7, 0 and 0 of 1,000 codewords at the three points
+       (target 0.10). In the model, escalation fires on 61 of the 74 AL 1 failures that
+       L = 8 decodes, but on 1 of 31 at AL 4 and 6 of 15 at AL 8, so the rule still misses
+       most failures at two of the three points.
+   * - E2
+     - A bound that grows per leaf is almost a fixed threshold at N = 512, because every
+       capture lies between about leaf 430 and 512.
+     - high
+     - The measure was chosen from the model's distributions of capture point and metric. A
+       bound per leaf, information bit or CRC check, and the metric relative to the channel
+       LLR magnitude sum, were compared with the growth. None reaches most AL 4 failures.
+     - ``make energy-distributions`` (the tables in the design notes, section Escalation)
+   * - E3
+     - A DCI for another RNTI of the same size passes the eight unmasked CRC bits at L = 2,
+       fails on the first masked bit and escalates, and fails again at L = 8.
+     - medium
+     - When the best path at the first failing check still has its flag set, the escalation
+       metric is 65535 and the job never escalates. 99.8% of the other-RNTI DCIs at AL 4 and
+       AL 8 are refused, and 98.8% at AL 1.
+     - ``make test-crc`` (RNTI-only failures), ``make test-model``, ``make test-energy`` and
+       ``make energy`` (other-RNTI slots, every decode count against the model)
+   * - E4
+     - A metric saturated at its maximum compares below a large bound.
+     - medium
+     - A saturated best metric gives 65535 and never escalates. The growth has no bound to
+       pass the maximum, and at N = 512 a decode adds at most 127 per leaf, so all-saturated
+       noise reaches best metrics of 3,600 to 6,100 and escalates at about the noise rate.
+     - ``make test-crc`` (saturated offsets), ``make test-energy`` and ``make energy``
+       (all-saturated AL 16 slots, every decode count against the model)
    * - E5
      - Entries 2, 3 and 4 are copies of one common search-space candidate and merge into
        entry 2. With the job summary in a one-port macro, entry 3 reads entry 2's word in one
@@ -184,3 +225,55 @@ Code review
      - ``make test-sched`` (runs of three, four and five copies in consecutive descriptor
        beats from a memory without wait states, two of them across a burst boundary, and
        two interleaved jobs, with job masks and records checked against the model)
+   * - E6
+     - When the first CRC check already fails, the check metric is still 0 and the escalation
+       metric is the whole accumulated metric (median 497 at AL 4 and 661 at AL 8). This
+       holds for 19% of the AL 4 and 10% of the AL 8 failures that L = 8 decodes, and they
+       can never escalate at a threshold that meets the noise figure.
+     - medium
+     - None yet. A reference other than 0 for the first check, such as the best metric at the
+       last information leaf before it, is the proposed fix.
+     - Not covered. Listed in the known issues.
+   * - E7
+     - One threshold serves every AL. At threshold 7, 82.5% of AL 1 noise-only candidates
+       escalate, and a slot of AL 1 empty candidates spends 0.678 of a full decode (0.502 at
+       AL 2). The 0.473 figure meets 0.50 only over the mix of ALs in the energy slots.
+     - medium
+     - None yet. A threshold per AL, each derived from that AL's noise, is the proposed fix.
+     - Not covered. ``make energy`` reports the mixed figure only.
+   * - E8
+     - A candidate of another DCI size on the CCEs of a real DCI (an A = 44 entry over an
+       A = 40 AL 4 DCI at the BLER 1e-3 point) fails, escalates in 48% of cases and fails
+       again at L = 8. With A = 41 it escalates in 53%, at AL 1 in 89%.
+     - medium
+     - None yet. Running the escalated decodes after the first pass of the same AL and
+       skipping those that overlap the found map is the proposed fix.
+     - Not covered. Listed in the known issues.
+   * - E9
+     - A budget stop during the L = 8 second decode leaves the record's escalated flag,
+       metric and cycle count and the ``CNT_ESCALATED`` count unspecified.
+     - medium
+     - None yet. The specification must state every field for a stop in either decode.
+     - Not covered. Listed in the known issues.
+   * - E10
+     - A job whose entries start at L = 2 and L = 4 runs at L = 4 and escalates (row R7)
+       against a threshold derived from L = 2 metrics. On noise such jobs escalate in 27%
+       (AL 16) to 90% (AL 1) of cases and spend 0.61 to 0.91 of a full decode.
+     - low
+     - None yet. A second threshold for jobs that start at L = 4 is the proposed fix.
+     - Not covered. Listed in the known issues.
+   * - E11
+     - The refusal of a saturated metric never fires in a real decode, because a leaf adds
+       at most 127 and a decode at N = 512 at most 65,024.
+     - low
+     - Kept as a guard. All-saturated noise escalates through the growth rule like other
+       noise.
+     - ``make test-crc`` forces saturated offsets, ``make energy`` runs all-saturated AL 16
+       slots against the model
+   * - E12
+     - The verification notes and the README still described the old rule and its
+       threshold of 1.
+     - low
+     - Both now describe the growth rule and the threshold of 7 from
+       ``make energy-threshold``.
+     - Read against the derived threshold file

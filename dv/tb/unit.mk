@@ -99,7 +99,7 @@ ENERGY_MODEL := PYTHONPATH=dv/model $(PYTHON) -m atl_model.energy
 ENERGY_DERIVED := $(ENERGY_BUILD)/derived.txt
 ENERGY_CI := $(ENERGY_BUILD)/ci
 
-.PHONY: energy-threshold energy test-energy
+.PHONY: energy-threshold energy-distributions energy test-energy
 
 $(ENERGY_DERIVED): $(wildcard dv/model/atl_model/*.py)
 	mkdir -p $(ENERGY_BUILD)
@@ -108,9 +108,15 @@ $(ENERGY_DERIVED): $(wildcard dv/model/atl_model/*.py)
 energy-threshold: $(ENERGY_DERIVED)
 	@cat $(ENERGY_DERIVED)
 
+# Capture point and metrics of failed L = 2 decodes at the BLER 1e-3 points, and of noise
+energy-distributions: $(ENERGY_DERIVED)
+	$(ENERGY_MODEL) distributions --derived $(ENERGY_DERIVED) \
+	  --out $(ENERGY_BUILD)/distributions.txt
+
 energy: $(TB_SIM) $(ENERGY_DERIVED)
 	$(ENERGY_MODEL) cases --derived $(ENERGY_DERIVED) --out $(ENERGY_BUILD)/cases.txt
 	$(ENERGY_MODEL) figures --derived $(ENERGY_DERIVED) --out $(ENERGY_BUILD)/model.txt
+	$(ENERGY_MODEL) bler --derived $(ENERGY_DERIVED) --out $(ENERGY_BUILD)/bler.txt
 	@$(TB_SIM) +test=energy +cases=$(ENERGY_BUILD)/cases.txt +energy_min=1000 \
 	  +energy_file=$(ENERGY_BUILD)/top.txt $(TB_RUN_ARGS) +max_cycles=200000000 \
 	  > $(ENERGY_BUILD)/top.log 2>&1; code=$$?; cat $(ENERGY_BUILD)/top.txt; \
@@ -120,7 +126,7 @@ test-energy: $(TB_SIM)
 	mkdir -p $(ENERGY_CI)
 	$(ENERGY_MODEL) derive --out $(ENERGY_CI)/derived.txt --noise 500 --bler-count 2000
 	$(ENERGY_MODEL) cases --derived $(ENERGY_CI)/derived.txt --out $(ENERGY_CI)/cases.txt \
-	  --noise 20 --codewords 12
+	  --noise 20 --codewords 12 --other 6 --saturated 12
 	@$(TB_SIM) +test=energy +cases=$(ENERGY_CI)/cases.txt +energy_file=$(ENERGY_CI)/top.txt \
 	  $(TB_RUN_ARGS) > $(ENERGY_CI)/top.log 2>&1; code=$$?; \
 	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(ENERGY_CI)/top.log | tail -n 1); \
