@@ -87,14 +87,18 @@ module atl_regs
 
   // Writable bits of each next-slot word
   function automatic logic [31:0] ns_mask(int unsigned idx);
-    if (idx == NsTableLo || idx == NsResultLo || idx == NsSsLsize) return 32'hFFFF_FFFF;
-    if (idx == NsTableHi || idx == NsResultHi || idx == NsTableCount) return 32'h0000_00FF;
-    if (idx == NsSlotCfg) return 32'h0000_0007;
-    if (idx == NsEscThreshold) return 32'h0000_FFFF;
-    if (idx == NsBudget) return 32'h00FF_FFFF;
-    if (idx < NsCoreset) return 32'h0F00_FFFF;
-    if (((idx - NsCoreset) & 1) == 0) return 32'h7173_FF7F;
-    return 32'h0000_01FF;
+    logic [31:0] mask;
+
+    // One return at the end, because Verilator does not count a branch that only returns
+    if (idx == NsTableLo || idx == NsResultLo || idx == NsSsLsize) mask = 32'hFFFF_FFFF;
+    else if (idx == NsTableHi || idx == NsResultHi || idx == NsTableCount) mask = 32'h0000_00FF;
+    else if (idx == NsSlotCfg) mask = 32'h0000_0007;
+    else if (idx == NsEscThreshold) mask = 32'h0000_FFFF;
+    else if (idx == NsBudget) mask = 32'h00FF_FFFF;
+    else if (idx < NsCoreset) mask = 32'h0F00_FFFF;
+    else if (((idx - NsCoreset) & 1) == 0) mask = 32'h7173_FF7F;
+    else mask = 32'h0000_01FF;
+    return mask;
   endfunction
 
   function automatic logic [31:0] strobe_mask(logic [ApbDataWidth/8-1:0] strb);
@@ -107,7 +111,6 @@ module atl_regs
     decode_t result;
 
     result = '{kind: SEL_NONE, ns_idx: '0, cnt_idx: '0};
-    if (addr[1:0] != 2'b00) return result;
 
     case (addr)
       AddrId: result.kind = SEL_ID;
@@ -137,6 +140,7 @@ module atl_regs
       result.kind = SEL_COUNTER;
       result.cnt_idx = CntIdxWidth'(addr[5:2]);
     end
+    if (addr[1:0] != 2'b00) result = '{kind: SEL_NONE, ns_idx: '0, cnt_idx: '0};
     return result;
   endfunction
 
