@@ -334,6 +334,7 @@ module atl_tb;
   task automatic reg_read(input logic [11:0] offset, output logic [31:0] value);
     logic error;
     apb.read(offset, value, error);
+    if (offset == RegIrqStatus && !error) cover_irq_status(value);
     require(!error && !apb.aborted, $sformatf(
             "read of %h: pslverr %b, aborted %b, %0d wait states",
             offset,
@@ -518,6 +519,7 @@ module atl_tb;
     slots_done++;
     wait_slots_done(slots_done, $sformatf("slot %s", slot.id));
     sb.check_slot(slot.id, slot.result_addr(), slot.expects, slot_seq, allow_error_response);
+    cover_slot(slot);
     sb.check_leftover($sformatf("slot %s", slot.id));
     expect_words(slot.expects, slot_seq, words);
     check_status_words($sformatf("slot %s", slot.id), words);
@@ -643,6 +645,7 @@ module atl_tb;
     slots_done++;
     wait_slots_done(slots_done, id);
     sb.check_slot(id, result_addr, expects, slot_seq);
+    cover_outcomes();
     sb.check_leftover(id);
     expect_words(expects, slot_seq, words);
     if (check_words) check_status_words(id, words);
@@ -683,7 +686,9 @@ module atl_tb;
   endtask
 
   // TESTS
+  `include "atl_tb_cover.svh"
   `include "atl_tb_tests.svh"
+  `include "atl_tb_tests_decode.svh"
   `include "atl_tb_energy.svh"
 
   bit test_go = 1'b0;
@@ -714,7 +719,8 @@ module atl_tb;
   initial begin
     wait (test_go);
     if (!(test_name inside {"bitexact", "latency", "reset", "errors", "registers", "qchannel",
-                            "merge", "budget", "multi", "slot64", "energy"})) begin
+                            "merge", "budget", "multi", "slot64", "energy", "etinv", "midreset",
+                            "mergerate"})) begin
       note(0, $sformatf("unknown test %s", test_name));
       test_done = 1'b1;
     end
@@ -804,6 +810,30 @@ module atl_tb;
     wait (test_go);
     if (test_name == "energy") begin
       test_energy();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "etinv") begin
+      test_etinv();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "midreset") begin
+      test_midreset();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "mergerate") begin
+      test_mergerate();
       test_done = 1'b1;
     end
   end

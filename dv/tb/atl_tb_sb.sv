@@ -33,6 +33,7 @@ module atl_tb_sb
   logic [127:0] open_beats[$];  // W beats of the burst still open
   burst_t bursts[$];  // W bursts complete but without an address yet
   write_t writes[$];  // every completed burst since the last check
+  record_t checked[int];  // records matched by the last check, by entry
   int unanswered[$];  // indices into writes awaiting a response
   longint cycle;
 
@@ -117,6 +118,7 @@ module atl_tb_sb
     write_t others[$];
     logic [39:0] base;
     base = {result_addr[39:5], 5'd0};
+    checked.delete();
 
     foreach (writes[w]) begin
       logic [39:0] offset;
@@ -141,6 +143,7 @@ module atl_tb_sb
         note(0, $sformatf("slot %s entry %0d: record written %0d times", id, entry, hits[entry]));
         continue;
       end
+      checked[entry] = writes[w].record;
       begin
         record_t expected;
         record_t mask;

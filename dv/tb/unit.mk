@@ -1,6 +1,7 @@
 # Top-level testbench
 TB_BUILD := $(BUILD)/tb
-TB_SOURCES := $(shell cat dv/tb/atl_tb.f) dv/tb/atl_tb_tests.svh dv/tb/atl_tb_energy.svh
+TB_SOURCES := $(shell cat dv/tb/atl_tb.f) dv/tb/atl_tb_tests.svh dv/tb/atl_tb_energy.svh \
+  dv/tb/atl_tb_cover.svh dv/tb/atl_tb_tests_decode.svh
 TB_SEED ?= 1
 # Single-candidate slots; CI runs 200 and the full bit-exact set is TB_COUNT=2000
 TB_COUNT ?= 200
@@ -17,7 +18,8 @@ TB_SLOT64_CASES := $(TB_BUILD)/slot64_1_$(TB_SEED).txt
 TB_SIM := $(TB_BUILD)/obj/Vatl_tb
 TB_RUN_ARGS = +seed=$(TB_SEED) +latency_file=$(TB_BUILD)/latency.txt
 
-.PHONY: test-top build-top latency test-latency-target test-top-slot64 $(TB_TARGETS)
+.PHONY: test-top build-top build-top-cov latency test-latency-target test-top-slot64 $(TB_TARGETS) \
+  $(TB_DECODE_TARGETS)
 
 TB_RTL := $(wildcard rtl/atl.f rtl/atl_chk.f $(shell cat rtl/atl.f rtl/atl_chk.f 2> /dev/null))
 
@@ -66,7 +68,63 @@ test-top: $(TB_TARGETS)
 
 # Simulator and case files alone, so the tests can run one by one afterwards
 build-top: $(TB_SIM) $(TB_CASES) $(TB_BITEXACT_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_CASES) \
-  $(TB_SLOT64_CASES)
+  $(TB_SLOT64_CASES) $(TB_MIDRESET_CASES) $(TB_MERGERATE_CASES)
+
+# DECODE TESTS
+# Early-termination pairs at the BLER 1e-2 and 1e-3 points and on noise. CI runs the default
+# count, and test-top-etinv TB_ETINV_COUNT=1000 the full set. The threshold and the BLER 1e-3
+# points come from a reduced energy derivation, the BLER 1e-2 points from the accuracy search.
+TB_ETINV_COUNT ?= 36
+TB_ETINV_DERIVED := $(TB_BUILD)/etinv_derived.txt
+TB_ETINV_CASES := $(TB_BUILD)/etinv_$(TB_ETINV_COUNT)_$(TB_SEED).txt
+TB_MIDRESET_CASES := $(TB_BUILD)/midreset_$(TB_SEED).txt
+TB_MERGERATE_CASES := $(TB_BUILD)/mergerate_$(TB_SEED).txt
+TB_DECODE_TESTS := etinv midreset mergerate
+TB_DECODE_TARGETS := $(addprefix test-top-,$(TB_DECODE_TESTS))
+TB_TOPCASES := PYTHONPATH=dv/model $(PYTHON) -m atl_model.topcases
+
+$(TB_ETINV_DERIVED): $(filter-out %/topcases.py,$(wildcard dv/model/atl_model/*.py))
+	mkdir -p $(TB_BUILD)
+	PYTHONPATH=dv/model $(PYTHON) -m atl_model.energy derive --out $@ --noise 500 --bler-count 2000
+
+$(TB_BUILD)/etinv_%.txt: $(TB_ETINV_DERIVED) $(wildcard dv/model/atl_model/*.py)
+	$(TB_TOPCASES) etinv --out $@ --derived $(TB_ETINV_DERIVED) \
+	  --count $(word 1,$(subst _, ,$*)) --seed $(word 2,$(subst _, ,$*))
+
+$(TB_BUILD)/midreset_%.txt: $(wildcard dv/model/atl_model/*.py)
+	mkdir -p $(TB_BUILD)
+	$(TB_TOPCASES) midreset --out $@ --seed $*
+
+$(TB_BUILD)/mergerate_%.txt: $(wildcard dv/model/atl_model/*.py)
+	mkdir -p $(TB_BUILD)
+	$(TB_TOPCASES) mergerate --out $@ --seed $*
+
+test-top-etinv: TB_DECODE_CASES = $(TB_ETINV_CASES)
+test-top-etinv: $(TB_ETINV_CASES)
+test-top-midreset: TB_DECODE_CASES = $(TB_MIDRESET_CASES)
+test-top-midreset: $(TB_MIDRESET_CASES)
+test-top-mergerate: TB_DECODE_CASES = $(TB_MERGERATE_CASES)
+test-top-mergerate: $(TB_MERGERATE_CASES)
+
+$(TB_DECODE_TARGETS): test-top-%: $(TB_SIM)
+	@$(TB_SIM) +test=$* +cases=$(TB_DECODE_CASES) $(TB_RUN_ARGS) > $(TB_BUILD)/$*.log 2>&1; \
+	code=$$?; \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TB_BUILD)/$*.log | tail -n 1); \
+	echo "top $*: $${summary:-no summary} (exit $$code, log $(TB_BUILD)/$*.log)"; \
+	[ $$code -eq 0 ] && [ -n "$$summary" ]
+
+test-top: $(TB_DECODE_TARGETS)
+
+# The testbench with its cover points counted (coverage.dat in the working directory)
+TB_COV_SIM := $(BUILD)/tb_cov/obj/Vatl_tb
+
+$(TB_COV_SIM): $(TB_SOURCES) dv/tb/atl_tb.f $(TB_RTL)
+	mkdir -p $(BUILD)/tb_cov
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --coverage-user --timescale 1ns/1ps -j $(JOBS) \
+	  --top-module atl_tb -Mdir $(BUILD)/tb_cov/obj -Idv/tb -f rtl/atl.f -f rtl/atl_chk.f \
+	  -f dv/tb/atl_tb.f
+
+build-top-cov: $(TB_COV_SIM)
 
 # A 64-candidate table from the first descriptor read to the last record, against 95,000 cycles
 test-top-slot64: $(TB_SIM) $(TB_SLOT64_CASES)
@@ -88,7 +146,7 @@ latency: $(TB_SIM) $(TB_LATENCY_CASES)
 	  code=$$?; grep -E '^latency|passed' $(TB_BUILD)/latency.log || \
 	  echo "latency: no figure, see $(TB_BUILD)/latency.log"; exit $$code
 
-TESTS += $(TB_TARGETS) test-latency-target test-top-slot64
+TESTS += $(TB_TARGETS) $(TB_DECODE_TARGETS) test-latency-target test-top-slot64
 
 # ENERGY
 # The threshold and the BLER 1e-3 operating points come from the model (make energy-threshold),

@@ -1,0 +1,257 @@
+// COVER POINTS
+// The counts are read from the coverage data file of a --coverage-user build, where each is
+// named by covergroup, coverpoint and bin.
+covergroup cg_outcome with function sample (logic [3:0] status);
+  cp_status: coverpoint status {
+    bins not_found = {StNotFound};
+    bins found = {StFound};
+    bins skipped = {StSkipped};
+    bins budget = {StBudget};
+    bins invalid = {StInvalid};
+    bins llr_missing = {StLlrMissing};
+    bins desc_error = {StDescError};
+  }
+endgroup
+
+covergroup cg_decode with function sample (int al_code, int lsize_code, bit early, bit found);
+  cp_al: coverpoint al_code {
+    bins al1 = {0};
+    bins al2 = {1};
+    bins al4 = {2};
+    bins al8 = {3};
+    bins al16 = {4};
+  }
+  cp_lsize: coverpoint lsize_code {
+    bins l2 = {1};
+    bins l4 = {2};
+    bins l8 = {3};
+  }
+  cp_termination: coverpoint early {
+    bins full_decode = {0};
+    bins early_stop = {1};
+  }
+  cp_result: coverpoint found {
+    bins not_found = {0};
+    bins found = {1};
+  }
+  x_al_lsize: cross cp_al, cp_lsize;
+  x_termination_result: cross cp_termination, cp_result;
+endgroup
+
+covergroup cg_escalation with function sample (int outcome);
+  cp_outcome: coverpoint outcome {
+    bins taken = {0};
+    bins not_taken_found = {1};
+    bins not_taken_failed = {2};
+  }
+endgroup
+
+covergroup cg_job with function sample (int entries, bit split);
+  cp_entries: coverpoint entries {
+    bins single = {1};
+    bins two = {2};
+    bins three_to_eight = {[3 : 8]};
+    bins over_eight = {[9 : 64]};
+  }
+  cp_split: coverpoint split {
+    bins one_outcome = {0};
+    bins found_and_not_found = {1};
+  }
+endgroup
+
+covergroup cg_skip with function sample (int reason);
+  cp_reason: coverpoint reason {
+    bins found_map = {0};
+    bins early_stop = {1};
+  }
+endgroup
+
+covergroup cg_slot_stop with function sample (int kind);
+  cp_kind: coverpoint kind {
+    bins counts_met = {0};
+    bins counts_open = {1};
+    bins budget_abort = {2};
+    bins budget_before_decode = {3};
+  }
+endgroup
+
+covergroup cg_irq_cause with function sample (int cause);
+  cp_cause: coverpoint cause {
+    bins slot_done = {IrqSlotDone};
+    bins dci_found = {IrqDciFound};
+    bins status_avail = {IrqStatusAvail};
+    bins stream_err = {IrqStreamErr};
+    bins table_overrun = {IrqTableOverrun};
+    bins half_refused = {IrqHalfRefused};
+    bins desc_err = {IrqDescErr};
+    bins result_err = {IrqResultErr};
+    bins fifo_overflow = {IrqFifoOverflow};
+    bins budget = {IrqBudget};
+  }
+endgroup
+
+covergroup cg_qchannel with function sample (bit accepted, bit decoding);
+  cp_response: coverpoint accepted {
+    bins denied = {0};
+    bins accepted = {1};
+  }
+  cp_phase: coverpoint decoding {
+    bins idle = {0};
+    bins mid_decode = {1};
+  }
+  x_response_phase: cross cp_response, cp_phase;
+endgroup
+
+typedef enum int {
+  RESET_STREAM_PACKET,
+  RESET_DESCRIPTOR_BURST,
+  RESET_RECORD_WRITE,
+  RESET_TREE_WALK,
+  RESET_ESCALATED_DECODE,
+  RESET_QCHANNEL_DRAIN
+} reset_phase_e;
+
+covergroup cg_reset with function sample (int phase);
+  cp_phase: coverpoint phase {
+    bins stream_packet = {RESET_STREAM_PACKET};
+    bins descriptor_burst = {RESET_DESCRIPTOR_BURST};
+    bins record_write = {RESET_RECORD_WRITE};
+    bins tree_walk = {RESET_TREE_WALK};
+    bins escalated_decode = {RESET_ESCALATED_DECODE};
+    bins qchannel_drain = {RESET_QCHANNEL_DRAIN};
+  }
+endgroup
+
+cg_outcome cover_outcome = new;
+cg_decode cover_decode = new;
+cg_escalation cover_escalation = new;
+cg_job cover_job = new;
+cg_skip cover_skip = new;
+cg_slot_stop cover_slot_stop = new;
+cg_irq_cause cover_irq_cause = new;
+cg_qchannel cover_qchannel = new;
+cg_reset cover_reset = new;
+
+// ENABLES AND Q-CHANNEL
+function automatic int paths_enabled();
+  return $countones(dut.pwr_bus.path_en);
+endfunction
+
+logic cover_qreq_before = 1'b1;
+logic cover_accept_n_before = 1'b1;
+logic cover_deny_before = 1'b0;
+bit cover_decoding_at_request;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    if (!qreq_n && cover_qreq_before) cover_decoding_at_request = paths_enabled() != 0;
+    if (cover_accept_n_before && !qaccept_n) cover_qchannel.sample(1'b1, cover_decoding_at_request);
+    if (!cover_deny_before && qdeny) cover_qchannel.sample(1'b0, cover_decoding_at_request);
+  end
+  cover_qreq_before <= qreq_n;
+  cover_accept_n_before <= qaccept_n;
+  cover_deny_before <= qdeny;
+end
+
+function automatic void cover_irq_status(logic [31:0] value);
+  for (int cause = 0; cause <= IrqBudget; cause++) if (value[cause]) cover_irq_cause.sample(cause);
+endfunction
+
+// RECORDS OF A CHECKED SLOT
+// Samples the records that the scoreboard matched last. Without case data only the outcome is
+// known.
+function automatic void cover_outcomes();
+  foreach (sb.checked[entry]) cover_outcome.sample(rec_status(sb.checked[entry]));
+endfunction
+
+function automatic void cover_slot(slot_case slot);
+  desc_fields_t descs[int];
+  int store_first[int];
+  logic [31:0] slot_cfg;
+  bit counts_set;
+  bit early_stopped;
+  int budget_aborts;
+  int budget_records;
+  int job_entries[string];
+  int job_found[string];
+  int job_not_found[string];
+
+  cover_outcomes();
+  slot_cfg = slot.reg_value(RegSlotCfg, 0);
+  counts_set = 1'b0;
+  for (int k = 0; k < 8; k++) if (slot.reg_value(RegRnti + 12'(4 * k), 0) [27:24] != 0) counts_set = 1'b1;
+
+  foreach (sb.checked[entry]) begin
+    logic [127:0] beat;
+    logic [31:0] geom;
+    if (!slot.find_mem({slot.table_addr() [39:4], 4'd0} + 40'(16 * entry), beat)) continue;
+    descs[entry] = unpack_desc(beat);
+    geom = slot.reg_value(RegCoresetGeom + 12'(8 * descs[entry].coreset), 0);
+    store_first[entry] = int'(geom[6:0]) + int'(descs[entry].first_cce);
+  end
+
+  // Decodes, escalation and jobs
+  foreach (sb.checked[entry]) begin
+    record_t record;
+    logic [3:0] status;
+    string key;
+    record = sb.checked[entry];
+    status = rec_status(record);
+    if (!descs.exists(entry) || !(status inside {StFound, StNotFound})) continue;
+    cover_decode.sample(int'(descs[entry].al), int'(record[RecLsizeLsb+:2]), slot_cfg[1],
+                        status == StFound);
+    if (slot_cfg[2] && (record[RecEscalatedBit] || record[RecLsizeLsb+:2] == 2'd1))
+      cover_escalation.sample(record[RecEscalatedBit] ? 0 : status == StFound ? 1 : 2);
+    key = $sformatf("%0d %0d %0d %0d %0d", descs[entry].coreset, descs[entry].first_cce,
+                    descs[entry].al, descs[entry].a, descs[entry].c_init);
+    job_entries[key] = job_entries.exists(key) ? job_entries[key] + 1 : 1;
+    if (!job_found.exists(key)) begin
+      job_found[key] = 0;
+      job_not_found[key] = 0;
+    end
+    if (status == StFound) job_found[key]++;
+    else job_not_found[key]++;
+  end
+  foreach (job_entries[key])
+    cover_job.sample(job_entries[key], job_found[key] > 0 && job_not_found[key] > 0);
+
+  // Skips by the found map or by the early stop
+  early_stopped = 1'b0;
+  foreach (sb.checked[entry]) begin
+    bit overlaps;
+    if (rec_status(sb.checked[entry]) != StSkipped || !descs.exists(entry)) continue;
+    overlaps = 1'b0;
+    foreach (sb.checked[other]) begin
+      int marked;
+      if (rec_status(sb.checked[other]) != StFound || !descs.exists(other)) continue;
+      marked = descs[other].al >= 3'd4 ? 8 : 1 << descs[other].al;
+      if (store_first[entry] < store_first[other] + marked &&
+          store_first[other] < store_first[entry] + (1 << descs[entry].al))
+        overlaps = 1'b1;
+    end
+    cover_skip.sample(overlaps ? 0 : 1);
+    if (!overlaps) early_stopped = 1'b1;
+  end
+  if (counts_set) cover_slot_stop.sample(early_stopped ? 0 : 1);
+
+  // Budget stops
+  budget_aborts = 0;
+  budget_records = 0;
+  foreach (sb.checked[entry]) begin
+    if (rec_status(sb.checked[entry]) != StBudget) continue;
+    budget_records++;
+    if (sb.checked[entry][RecLsizeLsb+:2] != 0) budget_aborts++;
+  end
+  if (budget_records > 0) cover_slot_stop.sample(budget_aborts > 0 ? 2 : 3);
+endfunction
+
+// Samples a reset phase only when the ports and enables show that phase at the reset
+function automatic void cover_reset_at(reset_phase_e phase);
+  bit seen;
+  case (phase)
+    RESET_TREE_WALK, RESET_ESCALATED_DECODE: seen = paths_enabled() != 0;
+    RESET_QCHANNEL_DRAIN: seen = !qreq_n && qaccept_n && !qdeny && paths_enabled() != 0;
+    default: seen = 1'b1;
+  endcase
+  if (seen) cover_reset.sample(int'(phase));
+endfunction
