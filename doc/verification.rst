@@ -84,6 +84,20 @@ Tests
        (review cases R2, R3, R7 and S1, random slots, slots on both contexts and a budget
        stop in mid-slot checked against the decode order)
      - Model case files
+   * - ``test-top-etinv``
+     - Candidate pairs decoded with early termination off and on, noise-only and at the
+       BLER 1e-2 and 1e-3 points, every list size, escalation on. FOUND records and
+       escalation decisions equal in both modes.
+     - Model case files
+   * - ``test-top-midreset``
+     - Reset in the tree walk of an L = 8 decode, in an escalated second decode and in a
+       Q-channel drain, each followed by a stream beat and an APB read in the first cycle
+       after reset and a whole slot. A deny and a drain in mid-decode.
+     - Model case files, the Reset and Q-channel sections of the specification
+   * - ``test-top-mergerate``
+     - Jobs of three to eight entries back to back with one RNTI each, read from a memory
+       without wait states, the DCI under the RNTI of the middle entry
+     - Model case files
    * - ``test-energy``
      - Enabled path cycles of noise-only candidates against full decodes, escalation share at
        the BLER 1e-3 operating points, every escalation against the model
@@ -98,6 +112,143 @@ TB_COUNT=2000`` the full 2,000-codeword set. CI runs the smaller default sets. T
 slots draw per slot the list size (2, 4 or 8 in every search space, or a random mix), early
 termination and escalation, with a threshold of 0 (never met), 65535 (met by every failed
 decode) or a random value.
+
+Early-termination invariant
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-top-etinv`` decodes every candidate twice, in two single-candidate slots that
+differ only in ``SLOT_CFG[1]``. The candidates take turns in three kinds:
+
+- Noise-only candidates of every AL, with A drawn over its range, at the code's reference
+  Es/N0.
+- Codewords at the Es/N0 where the model gives BLER 1e-2, from the model's accuracy search
+  with 400 codewords per step.
+- Codewords at the Es/N0 where the model, starting at L = 2 with escalation, gives BLER 1e-3,
+  from the model's energy derivation at reduced counts (500 noise-only candidates and 2,000
+  codewords per step).
+
+The codewords use the three accuracy codes (A = 40 at AL 1 and 4, A = 100 at AL 8). The list
+size cycles through 2, 4, 8 and 2, and escalation is on with the derived threshold, 65535 or
+a random value. For each pair the test compares the status, escalated flag and list size of
+every record, and every field but the cycles of a FOUND record, between the two modes. Both
+slots are also checked against the model. The escalation rule is read from the model's
+records only, so the test follows whatever rule the model implements. The generator applies
+the same comparison to the model's records and fails when the model breaks the invariant.
+
+CI runs 36 pairs. ``make test-top-etinv TB_ETINV_COUNT=1000`` runs 1,000, with these results
+at seed 1 under the escalation rule of the model at the time of the run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Candidates
+     - Pairs
+     - Found
+     - Escalated
+     - Pairs differing between the modes
+   * - Noise-only
+     - 334
+     - 0
+     - 105
+     - 0
+   * - Codewords at BLER 1e-2
+     - 333
+     - 324
+     - 13
+     - 0
+   * - Codewords at BLER 1e-3
+     - 333
+     - 333
+     - 0
+     - 0
+
+Every one of the 2,000 slots matched the model.
+
+Resets in mid-decode
+~~~~~~~~~~~~~~~~~~~~
+
+Forks cannot be seen at the ports, so ``make test-top-midreset`` places each reset by its
+cycle offset from the start of a decode. The memory answers without wait states and the
+stream and APB models leave no gaps, so a slot repeats with the same timing. A measuring run
+of each slot gives the decode start as the first record address minus that record's cycles
+field, counted from the last descriptor beat, and the decode length as the cycles field. A
+reset run repeats the slot and resets at the decode start plus the offset:
+
+- Tree walk: 30, 45, 60, 75 and 90% of an L = 8 decode at N = 512 (A = 140, AL 8, early
+  termination off). Most forks of an N = 512 code lie in the second half of the walk.
+- Escalated decode: the same L = 2 candidate is measured with escalation off and on. The
+  first run gives the length of the first decode, and the resets fall at 15, 40, 65 and 90%
+  of the second.
+- Q-channel drain: in a slot of four AL 8 jobs at L = 8, the request comes a third into the
+  first job and the reset 2, 25 and 50% of that job later. The job is then still decoding,
+  so ``qaccept_n`` must still be high.
+
+Every offset gets 0 to 4 more cycles from the seed, so the resets meet different cycles of a
+fork. The test fails when no path enable is on at a reset inside a decode. After each reset
+an APB read of ``ID`` and a stream beat come in the first cycle, the Q-channel outputs, the
+registers and the counters must be at their reset values, and the interrupted slot runs
+again in full against the model. The test also checks a deny with ``CTRL[0] = 1`` and a drain
+with ``CTRL[0] = 0`` in mid-decode of the same slot.
+
+Merges at full descriptor rate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-top-mergerate`` runs three slots from a memory without wait states:
+
+- Jobs of 3, 5, 4, 8 and 3 entries at the table start, across the first 16-entry burst and
+  at the end of a 64-entry table, with near misses in between (the AL 8 job's CCEs under
+  another ``c_init``, and invalid entries).
+- 64 entries in eight jobs of eight.
+- Seven jobs of 3 to 7 entries, all back to back.
+
+Each entry of a job lists one RNTI, and the DCI carries the RNTI of the middle entry, so that
+entry alone reports ``FOUND``. Every record is checked against the model, and the entries of
+a job must report the same cycles and have their write responses within one decode.
+
+Cover points
+~~~~~~~~~~~~
+
+The top-level testbench holds the covergroups below. They are sampled from the records that
+the scoreboard matched, the case data of the slot, ``IRQ_STATUS`` reads, the path enables
+and the Q-channel ports. ``make build-top-cov`` builds the testbench with
+``--coverage-user``, and a run then writes the counts to ``coverage.dat``. Node class and node
+size are covered in the unit testbenches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins
+     - Sampled
+   * - ``cg_outcome``
+     - Every record status of the specification
+     - Every checked record
+   * - ``cg_decode``
+     - AL, list size and their cross, early termination on or off crossed with found or not
+     - Every decoded entry
+   * - ``cg_escalation``
+     - Taken, not taken and found, not taken and failed
+     - Decoded entries of jobs starting at L = 2 with escalation on
+   * - ``cg_job``
+     - One, two, three to eight and more entries per job, one outcome or found and not found
+       in one job
+     - Every decoded job
+   * - ``cg_skip``
+     - Found map, early stop
+     - Every ``SKIPPED`` record
+   * - ``cg_slot_stop``
+     - Expected counts met or open, budget abort in a decode or before any decode
+     - Slots with expected counts or with ``BUDGET`` records
+   * - ``cg_irq_cause``
+     - Every interrupt cause
+     - ``IRQ_STATUS`` reads
+   * - ``cg_qchannel``
+     - Accepted or denied, crossed with idle or mid-decode at the request
+     - Every ``qaccept_n`` fall and ``qdeny`` rise
+   * - ``cg_reset``
+     - Stream packet, descriptor burst, record write, tree walk, escalated decode, drain
+     - Each reset of ``test-top-reset`` and ``test-top-midreset`` whose phase the ports and
+       enables confirm
 
 Energy
 ------
@@ -285,6 +436,7 @@ Not yet covered
 - The scheduler progress proof (``formal-sched-live``, depth 32) reached step 29 before its
   40-minute limit on a loaded machine, without a counterexample, and fails. The safety
   proofs and the covers of the scheduler pass.
-- Line and branch coverage, and the cover points of this plan, are not measured yet.
+- Line and branch coverage are not measured yet. The cover points build, but their counts
+  are not yet read from the coverage data file.
 - Escalation is measured, but at the one threshold that serves both energy figures it
   almost never fires, so its effect on the BLER is not shown.
