@@ -175,7 +175,8 @@ def midreset(args):
 def merge_group(rng, first_cce, al_code, a, size):
     """Entries of one job with one RNTI each, and the DCI for the RNTI of the middle entry."""
     c_init = int(rng.integers(0, 1 << 31))
-    bits = [int(bit) for bit in rng.permutation(8)[:size]]
+    # Past eight entries the RNTIs repeat
+    bits = [int(bit) for bit in np.resize(rng.permutation(8), size)]
     entries = [slot.Descriptor(0, first_cce, al_code, a, c_init, 1 << bit, int(rng.integers(0, 16)))
                for bit in bits]
     return entries, (first_cce, al_code, a, c_init, bits[size // 2])
@@ -224,17 +225,21 @@ def mergerate(args):
         start += size
     packed = merge_slot(rng, layout, near_miss)
 
-    cases = [sparse[0], dense[0], packed[0]]
-    middles = [sparse[1], dense[1], packed[1]]
-    names = ["merge_rate_sparse", "merge_rate_dense", "merge_rate_packed"]
+    # Jobs of more than eight entries, where entries share RNTIs
+    wide = merge_slot(rng, [(0, 0, 2, 40, 12), (12, 8, 3, 60, 9)], near_miss)
+
+    cases = [sparse[0], dense[0], packed[0], wide[0]]
+    middles = [sparse[1], dense[1], packed[1], wide[1]]
+    names = ["merge_rate_sparse", "merge_rate_dense", "merge_rate_packed", "merge_rate_wide"]
     records = write_cases(args.out, args.command_line, cases, names)
 
-    # The middle entry of every job must be the one found, or the slot does not test the merge
+    # The middle entry of every job must be found, or the slot does not test the merge. Up to
+    # eight entries it is the only one.
     for name, case, slot_records, wanted in zip(names, cases, records, middles):
         found = sorted(entry for entry, record in slot_records.items()
                        if record.status == slot.FOUND)
         print(f"{name}: {len(case.descriptors)} entries, found entries {found}")
-        if found != sorted(wanted):
+        if not set(wanted) <= set(found) or (name != "merge_rate_wide" and found != sorted(wanted)):
             raise ValueError(f"{name}: the model finds entries {found}, expected {sorted(wanted)}")
 
 
