@@ -80,7 +80,8 @@ Tests
    * - ``test-top-*``
      - Top level through the ports: bit-exact single candidates, latency, reset in
        mid-traffic, error handling, registers, Q-channel, merge (one decode for four copies,
-       from the record cycles and write responses), budget, and multi-candidate slots
+       from the record cycles and write responses), budget before any decode and in the
+       middle of an L = 8 decode, and multi-candidate slots
        (review cases R2, R3, R7 and S1, random slots, slots on both contexts and a budget
        stop in mid-slot checked against the decode order)
      - Model case files
@@ -95,7 +96,7 @@ Tests
        after reset and a whole slot. A deny and a drain in mid-decode.
      - Model case files, the Reset and Q-channel sections of the specification
    * - ``test-top-mergerate``
-     - Jobs of three to eight entries back to back with one RNTI each, read from a memory
+     - Jobs of three to twelve entries back to back with one RNTI each, read from a memory
        without wait states, the DCI under the RNTI of the middle entry
      - Model case files
    * - ``test-energy``
@@ -193,17 +194,26 @@ with ``CTRL[0] = 0`` in mid-decode of the same slot.
 Merges at full descriptor rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make test-top-mergerate`` runs three slots from a memory without wait states:
+``make test-top-mergerate`` runs four slots from a memory without wait states:
 
 - Jobs of 3, 5, 4, 8 and 3 entries at the table start, across the first 16-entry burst and
   at the end of a 64-entry table, with near misses in between (the AL 8 job's CCEs under
   another ``c_init``, and invalid entries).
 - 64 entries in eight jobs of eight.
 - Seven jobs of 3 to 7 entries, all back to back.
+- Jobs of 12 and 9 entries, in which the RNTIs repeat after eight entries.
 
 Each entry of a job lists one RNTI, and the DCI carries the RNTI of the middle entry, so that
 entry alone reports ``FOUND``. Every record is checked against the model, and the entries of
 a job must report the same cycles and have their write responses within one decode.
+
+Budget in mid-decode
+~~~~~~~~~~~~~~~~~~~~
+
+``make test-top-budget`` also takes a single-candidate slot at AL 8 or 16 and L = 8, times its
+decode as above and sets the budget to end half way through it. The record must report
+``BUDGET`` with the list size of the aborted decode and fewer cycles than the whole decode,
+``CNT_BUDGET`` must count the slot and the ``BUDGET`` cause must be raised.
 
 Cover points
 ~~~~~~~~~~~~

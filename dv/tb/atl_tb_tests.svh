@@ -1016,4 +1016,12 @@ task automatic test_budget();
   run_slot(slot);
   changes[CNT_BUDGET] = 1;
   counters_expect(baseline, changes, "budget");
+
+  begin
+    int pick;
+    pick = -1;
+    for (int i = 1; i < cases.size(); i++) if (pick < 0 && long_decode_slot(cases[i])) pick = i;
+    if (pick < 0) note(0, "budget: no single-candidate slot at AL 8 or 16 and L = 8");
+    else budget_in_decode(cases[pick]);
+  end
 endtask

@@ -1,12 +1,15 @@
 // DECODE TIMING FROM THE PORTS
 // The last descriptor beat and the first record address of a slot. A decode starts at the
 // record address minus the record's cycles field, which the measuring run gives.
+longint start_cycle;
 longint desc_done_cycle;
 longint record_cycle;
 bit timing_armed;
 
 always @(posedge clk) begin
   if (rst_n && timing_armed) begin
+    if (psel && penable && pready && pwrite && paddr == RegSlotStart && start_cycle < 0)
+      start_cycle = cycle;
     if (m_axi_rvalid && m_axi_rready && m_axi_rlast && desc_done_cycle < 0)
       desc_done_cycle = cycle;
     if (m_axi_awvalid && m_axi_awready && record_cycle < 0) record_cycle = cycle;
@@ -14,6 +17,7 @@ always @(posedge clk) begin
 end
 
 task automatic arm_timing();
+  start_cycle = -1;
   desc_done_cycle = -1;
   record_cycle = -1;
   timing_armed = 1'b1;
@@ -118,6 +122,7 @@ localparam real DrainFractions[3] = '{0.02, 0.25, 0.50};
 
 typedef struct {
   longint lead;  // cycles from the last descriptor beat to the decode start
+  longint from_start;  // cycles from the accepted SLOT_START to the decode start
   int cycles;  // record cycles field of the first entry
 } window_t;
 
@@ -137,10 +142,11 @@ task automatic measure_window(slot_case slot, output window_t window);
   record = checked_record(slot.expects[0].entry);
   window.cycles = int'(record[RecCyclesLsb+:16]);
   window.lead = record_cycle - longint'(window.cycles) - desc_done_cycle;
+  window.from_start = record_cycle - longint'(window.cycles) - start_cycle;
   note(desc_done_cycle >= 0 && record_cycle >= 0 && window.cycles > 0 && window.lead >= 0,
        $sformatf("slot %s: no decode window (descriptors at %0d, record at %0d, %0d cycles)",
                  slot.id, desc_done_cycle, record_cycle, window.cycles));
-  $display("midreset: slot %s decodes %0d cycles from %0d cycles after its last descriptor beat",
+  $display("slot %s decodes %0d cycles from %0d cycles after its last descriptor beat",
            slot.id, window.cycles, window.lead);
 endtask
 
@@ -330,4 +336,75 @@ task automatic test_mergerate();
     end
     reg_write(RegIrqStatus, IrqMask);
   end
+endtask
+
+// BUDGET IN MID-DECODE
+// A budget that runs out half way through an L = 8 decode aborts it. The record then carries
+// the list size of that decode and the cycles it ran.
+function automatic bit long_decode_slot(slot_case slot);
+  logic [127:0] beat;
+  desc_fields_t desc;
+  logic [1:0] lsize;
+  if (slot.reg_value(RegTableCount, 0) != 1 || slot.expects.size() != 1) return 0;
+  if (!(rec_status(slot.expects[0].record) inside {StFound, StNotFound})) return 0;
+  if (!slot.find_mem({slot.table_addr() [39:4], 4'd0}, beat)) return 0;
+  desc  = unpack_desc(beat);
+  lsize = slot.reg_value(RegSsLsize, 0) [2*desc.ss+:2];
+  return desc.al >= 3'd3 && (lsize == 2'd0 || lsize == 2'd3);
+endfunction
+
+task automatic budget_in_decode(slot_case slot);
+  localparam record_t RecMetricMask = record_t'(16'hFFFF) << RecMetricLsb;
+  window_t window;
+  slot_case budgeted;
+  case_expect_t expected;
+  case_expect_t expects[$];
+  record_t record;
+  int baseline[CounterNum];
+  int changes[int];
+  logic [31:0] budget;
+  mem.set_profile(0, 0, 100, 0);
+  axis.gap_percent = 0;
+  apb.max_gap = 0;
+  for (int pass = 0; pass < 2; pass++) measure_window(slot, window);
+  budget = 32'(window.from_start + longint'(window.cycles / 2));
+
+  budgeted = new;
+  budgeted.pkts = slot.pkts;
+  budgeted.mems = slot.mems;
+  budgeted.regs = slot.regs;
+  budgeted.regs.insert(budgeted.regs.size() - 1, '{RegBudget, budget});
+  budgeted.id = $sformatf("%s with a budget of %0d cycles, %0d into its decode", slot.id, budget,
+                          window.cycles / 2);
+  expected.entry = slot.expects[0].entry;
+  expected.record = plain_record(StBudget, expected.entry, slot.expects[0].record[RecALsb+:8],
+                                 8'd0);
+  expected.record[RecLsizeLsb+:2] = slot.expects[0].record[RecLsizeLsb+:2];
+  expected.mask = ~RecMetricMask;
+  expects.push_back(expected);
+  budgeted.expects = expects;
+
+  counters_read(baseline);
+  mem.clear();
+  load_tables(budgeted);
+  send_packets(budgeted);
+  program_slot(budgeted);
+  slots_done++;
+  wait_slots_done(slots_done, budgeted.id);
+  sb.check_slot(budgeted.id, budgeted.result_addr(), budgeted.expects, seq);
+  cover_slot(budgeted);
+  record = checked_record(expected.entry);
+  note(record[RecCyclesLsb+:16] != 0 && int'(record[RecCyclesLsb+:16]) < window.cycles,
+       $sformatf("slot %s: aborted decode reports %0d cycles, the whole decode takes %0d",
+                 budgeted.id, record[RecCyclesLsb+:16], window.cycles));
+  sb.check_leftover(budgeted.id);
+  begin
+    word_expect_t words[$];
+    expect_words(budgeted.expects, seq, words);
+    check_status_words(budgeted.id, words);
+  end
+  changes[CNT_BUDGET] = 1;
+  counters_expect(baseline, changes, budgeted.id);
+  irq_expect(IrqBudget, budgeted.id);
+  reg_write(RegIrqStatus, IrqMask);
 endtask
