@@ -260,6 +260,12 @@ size are covered in the unit testbenches.
      - Each reset of ``test-top-reset`` and ``test-top-midreset`` whose phase the ports and
        enables confirm
 
+We ran the ``build-top-cov`` testbench at seed 1 on the CI sets of ``test-top-midreset``,
+``-mergerate``, ``-budget``, ``-etinv``, ``-reset``, ``-errors``, ``-registers``,
+``-qchannel``, ``-merge``, ``-bitexact`` and ``-multi``, and merged the data files with
+``verilator_coverage``. Together they hit all 77 bins. The latency, 64-candidate and energy
+tests were not run with it.
+
 Energy
 ------
 
@@ -446,7 +452,7 @@ Not yet covered
 - The scheduler progress proof (``formal-sched-live``, depth 32) reached step 29 before its
   40-minute limit on a loaded machine, without a counterexample, and fails. The safety
   proofs and the covers of the scheduler pass.
-- Line and branch coverage are not measured yet. The cover points build, but their counts
-  are not yet read from the coverage data file.
+- Line and branch coverage are not measured yet. The cover point counts above were read by
+  hand, and no make target merges or checks them yet.
 - Escalation is measured, but at the one threshold that serves both energy figures it
   almost never fires, so its effect on the BLER is not shown.
