@@ -184,6 +184,11 @@ reset run repeats the slot and resets at the decode start plus the offset:
   first job and the reset 2, 25 and 50% of that job later. The job is then still decoding,
   so ``qaccept_n`` must still be high.
 
+Each slot is measured twice and the second run counts, because every reset run finds its code
+in the construction cache as the second run does. At seed 1 the L = 8 decode takes 1,195
+cycles, the escalated job 261 cycles without and 820 with its second decode, and the first
+job of the drain slot 985 cycles (``make test-top-midreset``).
+
 Every offset gets 0 to 4 more cycles from the seed, so the resets meet different cycles of a
 fork. The test fails when no path enable is on at a reset inside a decode. After each reset
 an APB read of ``ID`` and a stream beat come in the first cycle, the Q-channel outputs, the
