@@ -1,6 +1,6 @@
 // DECODE TIMING FROM THE PORTS
-// The last descriptor beat and the first record address of a slot. A decode starts at the
-// record address minus the record's cycles field, which the measuring run gives.
+// The accepted SLOT_START, the last descriptor beat and the first record address of a slot. A
+// decode starts at the record address minus the record's cycles field.
 longint start_cycle;
 longint desc_done_cycle;
 longint record_cycle;
