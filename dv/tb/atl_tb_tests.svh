@@ -111,6 +111,7 @@ task automatic test_reset();
   end
   note(!sender_done, "reset test: stream packets ended before the reset point");
   axis.halt = 1'b1;
+  cover_reset_at(RESET_STREAM_PACKET);
   apply_reset($urandom_range(6, 1));
   while (!sender_done) @(posedge clk);
   axis.halt = 1'b0;
@@ -138,6 +139,7 @@ task automatic test_reset();
   end while (!(m_axi_rvalid && m_axi_rready && !m_axi_rlast && mem.read_beats > 1) &&
              waited < 20_000);
   note(waited < 20_000, "reset test: no descriptor burst seen");
+  cover_reset_at(RESET_DESCRIPTOR_BURST);
   apply_reset($urandom_range(6, 1));
   first_cycle_access(slot.pkts[0], "reset in a descriptor burst");
   expect_reset_state("after reset in a descriptor burst");
@@ -163,6 +165,7 @@ task automatic test_reset();
   end while (!(m_axi_wvalid && m_axi_wready && !m_axi_wlast && sb.writes_seen() > 2) &&
              waited < 40_000);
   note(waited < 40_000, "reset test: no record write seen");
+  cover_reset_at(RESET_RECORD_WRITE);
   apply_reset($urandom_range(6, 1));
   first_cycle_access(slot.pkts[0], "reset in a record write");
   expect_reset_state("after reset in a record write");
@@ -344,7 +347,9 @@ task automatic test_errors();
   slots_done += 2;
   wait_slots_done(slots_done, "held slots");
   sb.check_slot("held slot 0", ScratchResult, expects, seq_first);
+  cover_outcomes();
   sb.check_slot("held slot 1", ScratchResult + 40'h1000, expects_more, seq_second);
+  cover_outcomes();
   sb.check_leftover("held slots");
   words.delete();
   expect_words(expects, seq_first, words);
@@ -672,7 +677,9 @@ task automatic test_qchannel();
   slots_done += 2;
   wait_slots_done(slots_done, "slots around a request");
   sb.check_slot(first.id, first.result_addr(), first.expects, seq_first);
+  cover_slot(first);
   sb.check_slot(second.id, second.result_addr(), second.expects, seq);
+  cover_slot(second);
   sb.check_leftover("slots around a request");
   expect_words(first.expects, seq_first, words);
   expect_words(second.expects, seq, words);
@@ -747,6 +754,7 @@ task automatic test_merge();
   wait_slots_done(slots_done, slot.id);
   check_decoded_once(slot, entries);
   sb.check_slot(slot.id, slot.result_addr(), slot.expects, seq);
+  cover_slot(slot);
   sb.check_leftover(slot.id);
   reg_write(RegIrqStatus, IrqMask);
 endtask
@@ -828,7 +836,9 @@ task automatic test_multi();
     slots_done += 2;
     wait_slots_done(slots_done, "slots on both contexts");
     sb.check_slot(first.id, first.result_addr(), first.expects, seq_first);
+    cover_slot(first);
     sb.check_slot(second.id, second.result_addr(), second.expects, seq);
+    cover_slot(second);
     sb.check_leftover("slots on both contexts");
     expect_words(first.expects, seq_first, words);
     expect_words(second.expects, seq, words);
@@ -919,6 +929,7 @@ task automatic budget_cut(input slot_case slot, input logic [31:0] budget);
     expects.push_back(expected);
   end
   sb.check_slot(slot.id, slot.result_addr(), expects, seq);
+  cover_slot(slot);
   sb.check_leftover(slot.id);
   begin
     word_expect_t words[$];
@@ -1005,4 +1016,12 @@ task automatic test_budget();
   run_slot(slot);
   changes[CNT_BUDGET] = 1;
   counters_expect(baseline, changes, "budget");
+
+  begin
+    int pick;
+    pick = -1;
+    for (int i = 1; i < cases.size(); i++) if (pick < 0 && long_decode_slot(cases[i])) pick = i;
+    if (pick < 0) note(0, "budget: no single-candidate slot at AL 8 or 16 and L = 8");
+    else budget_in_decode(cases[pick]);
+  end
 endtask
