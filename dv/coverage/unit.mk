@@ -16,7 +16,10 @@ COV_UNIT_RUNS := core cons lib $(addprefix crc_,$(CRC_SIZES)) llrbuf out fifo pa
 # or bin that the other runs missed, so they are left out to save their run time.
 # test-latency-target repeats test-top-latency.
 COV_TOP_TESTS := reset errors registers qchannel merge budget multi latency
-COV_TOP_RUNS := $(addprefix top_,$(COV_TOP_TESTS))
+# The early-termination pairs decode the same candidates as the other runs twice over, and
+# their case file needs the energy derivation, so they are left out as well.
+COV_DECODE_TESTS := midreset mergerate
+COV_TOP_RUNS := $(addprefix top_,$(COV_TOP_TESTS) $(COV_DECODE_TESTS))
 # Top-level runs first, because their testbench takes longest to build
 COV_RUNS := $(COV_TOP_RUNS) $(COV_UNIT_RUNS)
 COV_DATA_FILES := $(addprefix $(COV_DATA)/,$(addsuffix .dat,$(COV_RUNS)))
@@ -219,6 +222,17 @@ $(COV_TB)/multi_%.txt: $(wildcard dv/model/atl_model/*.py)
 
 $(addprefix cov-run-top_,$(COV_TOP_TESTS)): cov-run-top_%: $(COV_TB_SIM) $(COV_TB_CASES)
 	$(call cov_run,top_$*,$(COV_TB_SIM) +test=$* +cases=$(call COV_TB_CASES_FOR,$*) $(COV_TB_ARGS))
+
+$(COV_TB)/midreset_%.txt: $(wildcard dv/model/atl_model/*.py)
+	mkdir -p $(COV_TB)
+	$(TB_TOPCASES) midreset --out $@ --seed $*
+
+$(COV_TB)/mergerate_%.txt: $(wildcard dv/model/atl_model/*.py)
+	mkdir -p $(COV_TB)
+	$(TB_TOPCASES) mergerate --out $@ --seed $*
+
+$(addprefix cov-run-top_,$(COV_DECODE_TESTS)): cov-run-top_%: $(COV_TB_SIM) $(COV_TB)/%_$(TB_SEED).txt
+	$(call cov_run,top_$*,$(COV_TB_SIM) +test=$* +cases=$(COV_TB)/$*_$(TB_SEED).txt $(COV_TB_ARGS))
 
 # REPORT
 coverage-runs: $(addprefix cov-run-,$(COV_RUNS))
