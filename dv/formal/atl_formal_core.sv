@@ -306,15 +306,26 @@ module atl_formal_core
 
   logic llr_write_exclusive;
   logic llr_read_owned;
+  logic llr_rows_match;
+  logic walk_owned;
   logic node_owned;
 
   always_comb begin
     llr_write_exclusive = 1'b1;
     llr_read_owned = 1'b1;
+    llr_rows_match = 1'b1;
+    walk_owned = 1'b1;
     node_owned = 1'b1;
     node_held = 1'b1;
     for (int unsigned p = 0; p < L_MAX; p++) begin
       if (llr_writer[p] && !live_q[p]) llr_write_exclusive = 1'b0;
+      for (int unsigned s = 0; s < Stages; s++) begin
+        if (llr_ptr[p][s] != llr_owner_q[p][s]) llr_rows_match = 1'b0;
+        if (live_q[p] && NLog2Width'(s) >= read_stage && NLog2Width'(s) < u_sc.n_log2 &&
+            !llr_intact_q[p][s]) begin
+          walk_owned = 1'b0;
+        end
+      end
       if (live_q[p] && read_stage < NLog2Width'(Stages)) begin
         if (llr_ptr[p][read_stage] != llr_owner_q[p][read_stage] ||
             !llr_intact_q[p][read_stage]) begin
@@ -358,6 +369,14 @@ module atl_formal_core
   slot_t ps_owner_next[L_MAX][Stages];
   logic ps_intact_next[L_MAX][Stages];
 
+  // The partial sums restart with their own start pulse, one cycle after the decode start.
+  logic [L_MAX-1:0] ps_live_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || ps.start) ps_live_q <= L_MAX'(1);
+    else if (surv.valid) ps_live_q <= map_live;
+  end
+
   assign ps_ptr = u_psum.ptr_row;
   assign commit_live = u_psum.commit_live;
   assign ps_write = ps.commit && ps.commit_write;
@@ -380,7 +399,7 @@ module atl_formal_core
     end
     for (int unsigned q = 0; q < L_MAX; q++) begin
       for (int unsigned k = 0; k < Stages; k++) begin
-        if (ps_write && live_q[q] && commit_stage == NLog2Width'(k)) begin
+        if (ps_write && ps_live_q[q] && commit_stage == NLog2Width'(k)) begin
           ps_owner_next[q][k]  = slot_t'(q);
           ps_intact_next[q][k] = ps_writer[q];
         end else if (commit_stage == NLog2Width'(k) && ps_writer[ps_owner_next[q][k]]) begin
@@ -407,18 +426,37 @@ module atl_formal_core
   logic ps_write_exclusive;
   logic ps_commit_owned;
   logic ps_read_owned;
+  logic ps_rows_match;
+  logic left_owned;
+  logic [Stages-1:0] left_q;  // stages whose left sums a later commit combines
+
+  // A writing commit consumes the left sums it combines and leaves its own for the right half
+  always_ff @(posedge clk) begin
+    if (!rst_n || ps.start) begin
+      left_q <= '0;
+    end else if (ps_write) begin
+      for (int unsigned k = 0; k < Stages; k++) begin
+        if (NLog2Width'(k) >= commit_size && NLog2Width'(k) < commit_stage) left_q[k] <= 1'b0;
+        if (NLog2Width'(k) == commit_stage) left_q[k] <= 1'b1;
+      end
+    end
+  end
 
   always_comb begin
-    ps_write_exclusive = !ps_write || commit_live == live_q;
+    ps_write_exclusive = !ps_write || commit_live == ps_live_q;
     ps_commit_owned = 1'b1;
     ps_read_owned = 1'b1;
+    ps_rows_match = 1'b1;
+    left_owned = 1'b1;
     for (int unsigned q = 0; q < L_MAX; q++) begin
       for (int unsigned k = 0; k < Stages; k++) begin
-        if (live_q[q] && NLog2Width'(k) >= commit_size && NLog2Width'(k) < commit_stage) begin
+        if (ps_ptr[q][k] != ps_owner_q[q][k]) ps_rows_match = 1'b0;
+        if (ps_live_q[q] && left_q[k] && !ps_intact_q[q][k]) left_owned = 1'b0;
+        if (ps_live_q[q] && NLog2Width'(k) >= commit_size && NLog2Width'(k) < commit_stage) begin
           if (ps_ptr[q][k] != ps_owner_q[q][k] || !ps_intact_q[q][k]) ps_commit_owned = 1'b0;
         end
       end
-      if (live_q[q] && ps_read_stage < NLog2Width'(Stages)) begin
+      if (ps_live_q[q] && ps_read_stage < NLog2Width'(Stages)) begin
         if (ps_ptr[q][ps_read_stage] != ps_owner_q[q][ps_read_stage] ||
             !ps_intact_q[q][ps_read_stage]) begin
           ps_read_owned = 1'b0;
@@ -427,17 +465,39 @@ module atl_formal_core
     end
   end
 
+  // WALK RANGE
+  // The walk stays inside the code, so a commit that writes completes a stage below n.
+  logic [NMaxLog2-1:0] walk_leaf;
+  logic walk_range;
+
+  assign walk_leaf = u_sc.walk_leaf;
+  assign walk_range = u_sc.n_log2 >= NLog2Width'(NMinLog2) &&
+      u_sc.n_log2 <= NLog2Width'(Stages) && (walk_leaf >> u_sc.n_log2) == '0 &&
+      read_stage <= u_sc.n_log2 && read_stage != '0 &&
+      (!(u_sc.node_wait || u_sc.zero_pending) || u_sc.node_stage <= read_stage) &&
+      (!u_sc.pipe_valid || u_sc.pipe_stage == read_stage);
+
   // EXCLUSIVE OWNERSHIP
+  // The read, commit and range checks come with stronger forms that hold in every cycle of a
+  // decode. The pointer rows equal the harness's owners, every stage that the walk will still
+  // read is intact, and so is every left sum that a later commit combines. PDR closes these
+  // forms in minutes, and not the checks at the reads and commits alone.
+  logic decoding;
+
+  assign decoding = !dec.ready && !leaf.start;
+
   always_comb begin
     if (rst_n) begin
       a_llr_write_exclusive : assert (llr_write_exclusive);
-      if (llr_read) a_llr_read_owned : assert (llr_read_owned);
-      if (!dec.ready && !leaf.start)
+      a_llr_read_owned :
+      assert ((!decoding || llr_rows_match && walk_owned) && (!llr_read || llr_read_owned));
+      if (decoding)
         a_node_owned : assert (node_quiet && node_held && (!u_sc.u_node.active_info || node_owned));
       a_ps_write_exclusive : assert (ps_write_exclusive);
       if (ps.commit) a_ps_commit_apart : assert (!surv.valid);
-      if (ps_write) a_ps_write_stage : assert (commit_stage < NLog2Width'(Stages));
-      if (ps_write) a_ps_commit_owned : assert (ps_commit_owned);
+      a_ps_write_stage :
+      assert ((!decoding || walk_range) && (!ps_write || commit_stage < NLog2Width'(Stages)));
+      a_ps_commit_owned : assert (ps_rows_match && left_owned && (!ps_write || ps_commit_owned));
       if (ps.rd_en) a_ps_read_owned : assert (ps_read_owned);
     end
   end

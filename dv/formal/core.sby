@@ -1,37 +1,25 @@
 [tasks]
 prove_l4_n32
 prove_l2_n64
-bmc_l4_n32
-bmc_l2_n64
 reach
 
 [options]
 prove_l4_n32: mode prove
 prove_l2_n64: mode prove
-bmc_l4_n32: mode bmc
-bmc_l4_n32: depth 36
-bmc_l2_n64: mode bmc
-bmc_l2_n64: depth 48
 reach: mode cover
 reach: depth 30
-timeout 2400
+timeout 900
 
 [engines]
 prove_l4_n32: abc pdr
 prove_l2_n64: abc pdr
-bmc_l4_n32: smtbmc bitwuzla
-bmc_l2_n64: smtbmc bitwuzla
 reach: smtbmc bitwuzla
 
 [script]
 prove_l4_n32: read_slang --top atl_formal_core -G L_MAX=4 -G N_MAX=32 -f atl_formal_core.f
 prove_l2_n64: read_slang --top atl_formal_core -G L_MAX=2 -G N_MAX=64 -f atl_formal_core.f
-bmc_l4_n32: read_slang --top atl_formal_core -G L_MAX=4 -G N_MAX=32 -f atl_formal_core.f
-bmc_l2_n64: read_slang --top atl_formal_core -G L_MAX=2 -G N_MAX=64 -f atl_formal_core.f
 reach: read_slang --top atl_formal_core -G L_MAX=4 -G N_MAX=32 -f atl_formal_core.f
 prep -top atl_formal_core
-prove_l4_n32: chformal -remove atl_formal_core/a_llr_read_owned atl_formal_core/a_ps_commit_owned atl_formal_core/a_ps_write_stage
-prove_l2_n64: chformal -remove atl_formal_core/a_llr_read_owned atl_formal_core/a_ps_commit_owned atl_formal_core/a_ps_write_stage
 
 [files]
 atl_formal_core.f

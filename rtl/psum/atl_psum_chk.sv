@@ -138,4 +138,106 @@ module atl_psum_chk
   a_read_stage :
   assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> rd_stage < NLog2Width'(Stages));
 
+  // FORMAL TWINS
+  // The partial-sum ownership that the core proofs close, in the proofs' own form. The record
+  // of the array that holds each path's sums at each stage is kept from the survivor maps and
+  // the commits, not from the pointer rows. The stages whose left sums a later commit combines
+  // follow from the commits alone.
+  typedef logic [SlotWidth-1:0] slot_t;
+
+  logic ps_write;
+  logic [L_MAX-1:0] ps_writer;
+  logic [Stages-1:0] left_pending;
+  slot_t ps_owner[L_MAX][Stages];
+  logic ps_intact[L_MAX][Stages];
+  slot_t ps_owner_next[L_MAX][Stages];
+  logic ps_intact_next[L_MAX][Stages];
+
+  assign ps_write  = commit && commit_write;
+  assign ps_writer = ps_write ? live : '0;
+
+  always_comb begin
+    for (int unsigned q = 0; q < L_MAX; q++) begin
+      for (int unsigned k = 0; k < Stages; k++) begin
+        if (surv_valid && surv_info && surv_live[q]) begin
+          ps_owner_next[q][k]  = ps_owner[parent[q]][k];
+          ps_intact_next[q][k] = ps_intact[parent[q]][k];
+        end else begin
+          ps_owner_next[q][k]  = ps_owner[q][k];
+          ps_intact_next[q][k] = ps_intact[q][k];
+        end
+      end
+    end
+    for (int unsigned q = 0; q < L_MAX; q++) begin
+      for (int unsigned k = 0; k < Stages; k++) begin
+        if (ps_write && map_live[q] && commit_stage == NLog2Width'(k)) begin
+          ps_owner_next[q][k]  = slot_t'(q);
+          ps_intact_next[q][k] = ps_writer[q];
+        end else if (commit_stage == NLog2Width'(k) && ps_writer[ps_owner_next[q][k]]) begin
+          ps_intact_next[q][k] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      for (int unsigned q = 0; q < L_MAX; q++) begin
+        for (int unsigned k = 0; k < Stages; k++) begin
+          ps_owner[q][k]  <= slot_t'(q);
+          ps_intact[q][k] <= 1'b0;
+        end
+      end
+    end else begin
+      ps_owner  <= ps_owner_next;
+      ps_intact <= ps_intact_next;
+    end
+  end
+
+  // A writing commit consumes the left sums it combines and leaves its own for the right half
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      left_pending <= '0;
+    end else if (ps_write) begin
+      for (int unsigned k = 0; k < Stages; k++) begin
+        if (NLog2Width'(k) >= commit_size && NLog2Width'(k) < commit_stage) left_pending[k] <= 1'b0;
+        if (NLog2Width'(k) == commit_stage) left_pending[k] <= 1'b1;
+      end
+    end
+  end
+
+  logic ps_rows_match;
+  logic left_owned;
+  logic ps_commit_owned;
+  logic ps_read_owned;
+
+  always_comb begin
+    ps_rows_match = 1'b1;
+    left_owned = 1'b1;
+    ps_commit_owned = 1'b1;
+    ps_read_owned = 1'b1;
+    for (int unsigned q = 0; q < L_MAX; q++) begin
+      for (int unsigned k = 0; k < Stages; k++) begin
+        if (ptr_row[q][k] != ps_owner[q][k]) ps_rows_match = 1'b0;
+        if (map_live[q] && left_pending[k] && !ps_intact[q][k]) left_owned = 1'b0;
+        if (map_live[q] && NLog2Width'(k) >= commit_size && NLog2Width'(k) < commit_stage) begin
+          if (ptr_row[q][k] != ps_owner[q][k] || !ps_intact[q][k]) ps_commit_owned = 1'b0;
+        end
+      end
+      if (map_live[q] && rd_stage < NLog2Width'(Stages)) begin
+        if (ptr_row[q][rd_stage] != ps_owner[q][rd_stage] || !ps_intact[q][rd_stage]) begin
+          ps_read_owned = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_ps_write_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) ps_write |-> live == map_live);
+  a_ps_commit_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ps_rows_match && left_owned && (!ps_write || ps_commit_owned));
+  a_ps_read_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> ps_read_owned);
+
 endmodule

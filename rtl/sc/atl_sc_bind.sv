@@ -50,5 +50,19 @@ bind atl_sc atl_sc_chk #(
     .node_step_index(u_node.step_index),
     .node_step_last(u_node.step_last),
     .node_act_class(u_node.active_class),
-    .node_transfer(u_node.transfer)
+    .node_transfer(u_node.transfer),
+    .walk_leaf(walk_leaf),
+    .walk_node_stage(node_stage),
+    .zero_pending(zero_pending),
+    .pipe_valid(pipe_valid),
+    .pipe_stage(pipe_stage),
+    .ps_commit_write(ps.commit_write),
+    .node_active_stage(u_node.active_stage),
+    .node_input_valid(u_node.input_valid),
+    .node_input_class(u_node.input_class),
+    .node_input_stage(u_node.input_stage),
+    .node_mag_valid(u_node.mag_valid),
+    .node_mag_class(u_node.mag_class),
+    .node_mag_stage(u_node.mag_stage),
+    .node_wait_map(u_node.wait_map)
 );

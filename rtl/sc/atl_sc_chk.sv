@@ -60,7 +60,23 @@ module atl_sc_chk
     input logic [LMaxLog2-1:0] node_step_index,
     input logic [LMaxLog2-1:0] node_step_last,
     input node_e node_act_class,
-    input logic node_transfer
+    input logic node_transfer,
+
+    // Formal twins
+    input logic [NMaxLog2-1:0] walk_leaf,
+    input logic [NLog2Width-1:0] walk_node_stage,
+    input logic zero_pending,
+    input logic pipe_valid,
+    input logic [NLog2Width-1:0] pipe_stage,
+    input logic ps_commit_write,
+    input logic [NLog2Width-1:0] node_active_stage,
+    input logic node_input_valid,
+    input node_e node_input_class,
+    input logic [NLog2Width-1:0] node_input_stage,
+    input logic node_mag_valid,
+    input node_e node_mag_class,
+    input logic [NLog2Width-1:0] node_mag_stage,
+    input logic node_wait_map
 );
 
   typedef logic [7:0] generation_t;
@@ -251,5 +267,150 @@ module atl_sc_chk
   assert property (@(posedge clk) disable iff (!rst_n) busy && !leaf_start |-> pointers_live);
   a_read_fresh :
   assert property (@(posedge clk) disable iff (!rst_n) reading |-> fresh);
+
+  // FORMAL TWINS
+  // The ownership properties that the core proofs close, in the proofs' own form. The record
+  // of the array that holds each path's data at each stage is kept from the survivor maps and
+  // the write strobes, not from the pointer rows, together with whether that array is intact.
+  typedef logic [SlotWidth-1:0] slot_t;
+
+  logic [L_MAX-1:0] list_live;
+  logic [L_MAX-1:0] writer;
+  logic info_map;
+  logic decoding;
+  slot_t owner[L_MAX][Stages];
+  logic intact[L_MAX][Stages];
+  slot_t owner_next[L_MAX][Stages];
+  logic intact_next[L_MAX][Stages];
+
+  assign writer   = cmp_valid ? path_write : '0;
+  assign info_map = surv_valid && surv_info;
+  assign decoding = !dec_ready && !leaf_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) list_live <= '0;
+    else if (dec_start && dec_ready) list_live <= L_MAX'(1);
+    else if (surv_valid) list_live <= surv_live[L_MAX-1:0];
+  end
+
+  // A map in the cycle of a write gives the new path its parent's data, so the write does
+  // not become the path's own data then.
+  always_comb begin
+    for (int unsigned q = 0; q < L_MAX; q++) begin
+      for (int unsigned s = 0; s < Stages; s++) begin
+        if (info_map && surv_live[q]) begin
+          owner_next[q][s]  = owner[parent[q]][s];
+          intact_next[q][s] = intact[parent[q]][s];
+        end else begin
+          owner_next[q][s]  = owner[q][s];
+          intact_next[q][s] = intact[q][s];
+        end
+      end
+    end
+    for (int unsigned q = 0; q < L_MAX; q++) begin
+      for (int unsigned s = 0; s < Stages; s++) begin
+        if (writer[q] && !info_map && write_stage == NLog2Width'(s)) begin
+          owner_next[q][s]  = slot_t'(q);
+          intact_next[q][s] = 1'b1;
+        end else if (write_stage == NLog2Width'(s) && writer[owner_next[q][s]]) begin
+          intact_next[q][s] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || leaf_start) begin
+      for (int unsigned q = 0; q < L_MAX; q++) begin
+        for (int unsigned s = 0; s < Stages; s++) begin
+          owner[q][s]  <= slot_t'(q);
+          intact[q][s] <= 1'b0;
+        end
+      end
+    end else begin
+      owner  <= owner_next;
+      intact <= intact_next;
+    end
+  end
+
+  // Writes, reads and node inputs against the record
+  logic input_info;
+  logic mag_info;
+  logic node_quiet;
+  logic llr_write_exclusive;
+  logic llr_read_owned;
+  logic rows_match;
+  logic walk_owned;
+  logic node_owned;
+  logic node_held;
+
+  assign input_info = node_input_valid && node_input_class != NODE_RATE0;
+  assign mag_info = node_mag_valid && node_mag_class != NODE_RATE0;
+
+  // No LLR write while an information node is held, and a fork map only answers a fork step
+  // of the active node
+  assign node_quiet = !((input_info || mag_info || node_active_info) && cmp_valid) &&
+      !(in_flight && !flight_frozen && !(node_wait_map && node_active_info));
+
+  always_comb begin
+    llr_write_exclusive = 1'b1;
+    llr_read_owned = 1'b1;
+    rows_match = 1'b1;
+    walk_owned = 1'b1;
+    node_owned = 1'b1;
+    node_held = 1'b1;
+    for (int unsigned p = 0; p < L_MAX; p++) begin
+      if (writer[p] && !list_live[p]) llr_write_exclusive = 1'b0;
+      if (list_live[p] && op_stage < NLog2Width'(Stages)) begin
+        if (llr_ptr[p][op_stage] != owner[p][op_stage] || !intact[p][op_stage]) begin
+          llr_read_owned = 1'b0;
+        end
+      end
+      for (int unsigned s = 0; s < Stages; s++) begin
+        if (llr_ptr[p][s] != owner[p][s]) rows_match = 1'b0;
+        if (list_live[p] && NLog2Width'(s) >= op_stage && NLog2Width'(s) < n_log2 &&
+            !intact[p][s]) begin
+          walk_owned = 1'b0;
+        end
+        if (list_live[p] && node_active_stage == NLog2Width'(s) &&
+            (owner[p][s] != node_origin[p] || !intact[p][s])) begin
+          node_owned = 1'b0;
+        end
+        if (list_live[p] && input_info && node_input_stage == NLog2Width'(s) &&
+            (owner[p][s] != slot_t'(p) || !intact[p][s])) begin
+          node_held = 1'b0;
+        end
+        if (list_live[p] && mag_info && node_mag_stage == NLog2Width'(s) &&
+            (owner[p][s] != slot_t'(p) || !intact[p][s])) begin
+          node_held = 1'b0;
+        end
+        if (list_live[p] && !writer[p] && write_stage == NLog2Width'(s) &&
+            writer[owner[p][s]] && intact[p][s]) begin
+          llr_write_exclusive = 1'b0;
+        end
+      end
+    end
+  end
+
+  // The walk stays inside the code, so a commit that writes completes a stage below n.
+  logic walk_range;
+
+  assign walk_range = n_log2 >= NLog2Width'(NMinLog2) && n_log2 <= NLog2Width'(Stages) &&
+      (walk_leaf >> n_log2) == '0 && op_stage <= n_log2 && op_stage != '0 &&
+      (!(node_wait || zero_pending) || walk_node_stage <= op_stage) &&
+      (!pipe_valid || pipe_stage == op_stage);
+
+  a_llr_write_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_write_exclusive);
+  a_llr_read_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!decoding || rows_match && walk_owned) && (!reading || llr_read_owned));
+  a_node_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decoding |-> node_quiet && node_held && (!node_active_info || node_owned));
+  a_ps_write_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!decoding || walk_range) &&
+      (!(ps_commit && ps_commit_write) || ps_commit_stage < NLog2Width'(Stages)));
 
 endmodule
