@@ -1,15 +1,18 @@
 # FORMAL
-# One sby task per proof, each in its own folder. Two proofs run at a time with make -j2.
+# One sby task per proof, each in its own folder. FORMAL_JOBS proofs run at a time.
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 FORMAL_DIR := $(abspath dv/formal)
 FORMAL_PROOFS := sched-safe sched-safe_two sched-live sched-reach \
-  core-prove_l4_n32 core-prove_l2_n64 core-bmc_l4_n32 core-bmc_l2_n64 core-reach
+  core-prove_l4_n32 core-prove_l2_n64 core-reach
 FORMAL_RUNS := $(addprefix formal-,$(FORMAL_PROOFS))
+FORMAL_JOBS ?= 2
 SBY ?= sby
 
 .PHONY: formal $(FORMAL_RUNS)
 
-formal: $(FORMAL_RUNS)
+# Every proof runs even when another fails, and the target fails if any proof did.
+formal:
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_RUNS)
 
 # Only a PASS status passes. FAIL, UNKNOWN, TIMEOUT and ERROR all fail the target.
 # TMPDIR is set short because abc can hang under a long one.

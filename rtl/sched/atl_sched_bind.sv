@@ -47,5 +47,6 @@ bind atl_sched atl_sched_chk u_atl_sched_chk (
     .found(found),
     .stopped(stopped),
     .found_mark(u_dec.found_mark),
-    .mark_cces(u_dec.mark_cces)
+    .mark_cces(u_dec.mark_cces),
+    .hold(pwr.hold)
 );

@@ -61,7 +61,10 @@ module atl_sched_chk
     input logic [StoreCces-1:0] found,
     input logic                 stopped,
     input logic                 found_mark,
-    input logic [StoreCces-1:0] mark_cces
+    input logic [StoreCces-1:0] mark_cces,
+
+    // Formal twins
+    input logic hold
 );
 
   // AXI READ RULES
@@ -226,5 +229,59 @@ module atl_sched_chk
 
   a_release_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |=> !release_valid);
+
+  // FORMAL TWINS
+  // The scheduler proofs' properties that the assertions above do not already state, with the
+  // slot order kept from the slot ports alone. Slots end in start order, so the head is the
+  // older busy context.
+  localparam int unsigned GapCyclesMax = 16384;  // over five times an escalated N = 512 decode
+  localparam int unsigned GapWidth = $clog2(GapCyclesMax + 1);
+
+  logic [CtxNum-1:0] order_busy;
+  logic [CtxNum-1:0] order_left;
+  logic order_head;
+
+  always_comb begin
+    order_left = order_busy;
+    if (release_valid) order_left[release_ctx] = 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_busy <= '0;
+      order_head <= 1'b0;
+    end else begin
+      order_busy <= order_left;
+      if (start) order_busy[start_ctx] <= 1'b1;
+      if (order_left == '0) begin
+        if (start) order_head <= start_ctx;
+      end else if (!order_left[order_head]) begin
+        order_head <= !order_head;
+      end
+    end
+  end
+
+  a_record_head_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) record_take |-> order_busy[order_head]);
+
+  a_release_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid |-> order_busy[order_head] && release_ctx == order_head);
+
+  // A busy head sees a descriptor handshake, a record or its release within the gap, except
+  // while the power unit holds the scheduler. The proof bounds the gap with prompt
+  // responders, and the gap here allows for the slowest responders of the testbenches.
+  logic progress;
+  logic [GapWidth-1:0] gap;
+
+  assign progress = ar_take || rvalid && rready || record_take || release_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || progress || hold || !order_busy[order_head]) gap <= '0;
+    else if (gap != GapWidth'(GapCyclesMax)) gap <= gap + 1'b1;
+  end
+
+  a_head_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) gap < GapWidth'(GapCyclesMax));
 
 endmodule
