@@ -268,4 +268,33 @@ module atl_path_chk
   a_fork_metric :
   assert property (@(posedge clk) disable iff (!rst_n) surv_valid && surv_info |-> fork_metric_ok);
 
+  // FORMAL TWINS
+  // The core proofs replace the path manager by a free map source. The assertions above state
+  // most of its rules, and these state the rest: maps at least three cycles apart and after
+  // a start, and slots that are not live showing their own index and bit 0.
+  localparam int unsigned MapGap = 3;
+
+  logic [2:0] since_map;
+  logic idle_slots_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || leaf_start) since_map <= '0;
+    else if (surv_valid && !leaf_valid) since_map <= '0;
+    else if (since_map != '1) since_map <= since_map + 1'b1;
+  end
+
+  always_comb begin
+    idle_slots_ok = 1'b1;
+    for (int unsigned s = 0; s < L_MAX; s++) begin
+      if (!surv_live[s] && (surv_parent[s] != LMaxLog2'(s) || surv_bits[s])) idle_slots_ok = 1'b0;
+    end
+  end
+
+  a_map_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      surv_valid |-> since_map >= 3'(MapGap - 1) && !leaf_start);
+
+  a_idle_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) surv_valid |-> idle_slots_ok);
+
 endmodule

@@ -18,5 +18,6 @@ bind atl_psum atl_psum_chk #(
     .rd_stage(ps.rd_stage),
     .live(ps.live[L_MAX-1:0]),
     .path_en(ps.path_en[L_MAX-1:0]),
-    .ptr_row(ptr_row)
+    .ptr_row(ptr_row),
+    .commit_live(commit_live)
 );

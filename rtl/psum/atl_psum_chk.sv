@@ -22,7 +22,10 @@ module atl_psum_chk
     input logic [NLog2Width-1:0] rd_stage,
     input logic [L_MAX-1:0] live,
     input logic [L_MAX-1:0] path_en,
-    input logic [Stages-1:0][SlotWidth-1:0] ptr_row[L_MAX]
+    input logic [Stages-1:0][SlotWidth-1:0] ptr_row[L_MAX],
+
+    // Formal twins
+    input logic [L_MAX-1:0] commit_live
 );
 
   typedef logic [7:0] generation_t;
@@ -154,7 +157,7 @@ module atl_psum_chk
   logic ps_intact_next[L_MAX][Stages];
 
   assign ps_write  = commit && commit_write;
-  assign ps_writer = ps_write ? live : '0;
+  assign ps_writer = ps_write ? commit_live : '0;
 
   always_comb begin
     for (int unsigned q = 0; q < L_MAX; q++) begin
@@ -233,7 +236,7 @@ module atl_psum_chk
   end
 
   a_ps_write_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) ps_write |-> live == map_live);
+  assert property (@(posedge clk) disable iff (!rst_n) ps_write |-> commit_live == map_live);
   a_ps_commit_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
       ps_rows_match && left_owned && (!ps_write || ps_commit_owned));
