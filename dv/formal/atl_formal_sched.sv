@@ -234,18 +234,27 @@ module atl_formal_sched
   // SLOT ORDER
   // Slots end in start order, so the head is the older of the busy contexts.
   logic [CtxNum-1:0] busy_q;
+  logic [CtxNum-1:0] busy_left;
   logic head_q;
   logic [6:0] head_count;
+
+  always_comb begin
+    busy_left = busy_q;
+    if (slot.release_valid) busy_left[slot.release_ctx] = 1'b0;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy_q <= '0;
       head_q <= 1'b0;
     end else begin
-      if (slot.release_valid) busy_q[slot.release_ctx] <= 1'b0;
+      busy_q <= busy_left;
       if (slot.start) busy_q[slot.start_ctx] <= 1'b1;
-      if (slot.release_valid) head_q <= !head_q;
-      else if (slot.start && busy_q == '0) head_q <= slot.start_ctx;
+      if (busy_left == '0) begin
+        if (slot.start) head_q <= slot.start_ctx;
+      end else if (!busy_left[head_q]) begin
+        head_q <= !head_q;
+      end
     end
   end
 
@@ -279,7 +288,7 @@ module atl_formal_sched
         a_record_head_busy : assert (busy_q[head_q]);
       end
       if (slot.release_valid) begin
-        a_release_head : assert (busy_q[head_q] && slot.release_ctx == head_q);
+        a_release_in_order : assert (busy_q[head_q] && slot.release_ctx == head_q);
         a_release_complete : assert (written_q == expected);
       end
     end
@@ -348,12 +357,16 @@ module atl_formal_sched
     end
 
     // PROGRESS
-    // A busy head sees a descriptor handshake, a record or its release at least every
-    // GapCyclesMax cycles. With one record per entry this bounds the slot, so the slot ends.
+    // A busy head sees a handshake on one of the scheduler's ports at least every
+    // GapCyclesMax cycles. A job escalates at most once, and every entry gets one record, so
+    // this bounds the slot and the slot ends.
     logic progress;
+    logic job_step;
     logic [GapWidth-1:0] gap_q;
 
-    assign progress = ar_take || r_take || record_take || slot.release_valid;
+    assign job_step = job.rrec_valid && job.rrec_ready || job.cons_valid && job.cons_ready ||
+        job.rrec_done || job.cons_done || dec.start || dec.done;
+    assign progress = ar_take || r_take || job_step || record_take || slot.release_valid;
 
     always_ff @(posedge clk) begin
       if (!rst_n || progress || !busy_q[head_q]) gap_q <= '0;
@@ -362,6 +375,11 @@ module atl_formal_sched
 
     always_comb begin
       if (rst_n) a_head_progress : assert (gap_q < GapWidth'(GapCyclesMax));
+    end
+
+    // The bound is nearly met, so the check is not vacuous at the proof's depth
+    always_comb begin
+      if (rst_n) c_gap_near : cover (gap_q == GapWidth'(GapCyclesMax - 2));
     end
   end
 

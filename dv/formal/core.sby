@@ -8,7 +8,7 @@ prove_l4_n32: mode prove
 prove_l2_n64: mode prove
 reach: mode cover
 reach: depth 30
-timeout 900
+timeout 1200
 
 [engines]
 prove_l4_n32: abc pdr

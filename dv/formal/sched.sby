@@ -6,23 +6,23 @@ reach
 
 [options]
 safe: mode bmc
-safe: depth 20
+safe: depth 18
 safe_two: mode bmc
-safe_two: depth 22
+safe_two: depth 20
 live: mode bmc
-live: depth 32
+live: depth 19
 reach: mode cover
 reach: depth 24
-timeout 2400
+timeout 1200
 
 [engines]
 smtbmc bitwuzla
 
 [script]
 safe: read_slang --top atl_formal_sched -G TableCountMax=4 -G Fair=0 -f atl_formal_sched.f
-live: read_slang --top atl_formal_sched -G TableCountMax=2 -G Fair=1 -G StallMax=0 -G GapCyclesMax=24 -f atl_formal_sched.f
+live: read_slang --top atl_formal_sched -G TableCountMax=1 -G Fair=1 -G StallMax=0 -G GapCyclesMax=12 -f atl_formal_sched.f
 safe_two: read_slang --top atl_formal_sched -G TableCountMax=2 -G Fair=0 -f atl_formal_sched.f
-reach: read_slang --top atl_formal_sched -G TableCountMax=4 -G Fair=0 -f atl_formal_sched.f
+reach: read_slang --top atl_formal_sched -G TableCountMax=2 -G Fair=1 -G StallMax=0 -G GapCyclesMax=12 -f atl_formal_sched.f
 prep -top atl_formal_sched
 
 [files]

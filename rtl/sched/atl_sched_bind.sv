@@ -48,5 +48,7 @@ bind atl_sched atl_sched_chk u_atl_sched_chk (
     .stopped(stopped),
     .found_mark(u_dec.found_mark),
     .mark_cces(u_dec.mark_cces),
-    .hold(pwr.hold)
+    .hold(pwr.hold),
+    .rrec_done(job.rrec_done),
+    .cons_done(job.cons_done)
 );

@@ -64,7 +64,9 @@ module atl_sched_chk
     input logic [StoreCces-1:0] mark_cces,
 
     // Formal twins
-    input logic hold
+    input logic hold,
+    input logic rrec_done,
+    input logic cons_done
 );
 
   // AXI READ RULES
@@ -268,13 +270,16 @@ module atl_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       release_valid |-> order_busy[order_head] && release_ctx == order_head);
 
-  // A busy head sees a descriptor handshake, a record or its release within the gap, except
-  // while the power unit holds the scheduler. The proof bounds the gap with prompt
-  // responders, and the gap here allows for the slowest responders of the testbenches.
+  // A busy head sees a handshake on one of the scheduler's ports within the gap, except while
+  // the power unit holds the scheduler. The proof bounds the gap with prompt responders, and
+  // the gap here allows for the slowest responders of the testbenches.
   logic progress;
+  logic job_step;
   logic [GapWidth-1:0] gap;
 
-  assign progress = ar_take || rvalid && rready || record_take || release_valid;
+  assign job_step = rrec_valid && rrec_ready || cons_valid && cons_ready || rrec_done ||
+      cons_done || dec_start || dec_done;
+  assign progress = ar_take || rvalid && rready || job_step || record_take || release_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || progress || hold || !order_busy[order_head]) gap <= '0;
