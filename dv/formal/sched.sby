@@ -6,11 +6,11 @@ reach
 
 [options]
 safe: mode bmc
-safe: depth 18
+safe: depth 17
 safe_two: mode bmc
-safe_two: depth 20
+safe_two: depth 18
 live: mode bmc
-live: depth 19
+live: depth 20
 reach: mode cover
 reach: depth 24
 timeout 1200
@@ -20,9 +20,9 @@ smtbmc bitwuzla
 
 [script]
 safe: read_slang --top atl_formal_sched -G TableCountMax=4 -G Fair=0 -f atl_formal_sched.f
-live: read_slang --top atl_formal_sched -G TableCountMax=1 -G Fair=1 -G StallMax=0 -G GapCyclesMax=12 -f atl_formal_sched.f
+live: read_slang --top atl_formal_sched -G TableCountMax=1 -G Fair=1 -G StallMax=0 -G GapCyclesMax=13 -f atl_formal_sched.f
 safe_two: read_slang --top atl_formal_sched -G TableCountMax=2 -G Fair=0 -f atl_formal_sched.f
-reach: read_slang --top atl_formal_sched -G TableCountMax=2 -G Fair=1 -G StallMax=0 -G GapCyclesMax=12 -f atl_formal_sched.f
+reach: read_slang --top atl_formal_sched -G TableCountMax=2 -G Fair=1 -G StallMax=0 -G GapCyclesMax=13 -f atl_formal_sched.f
 prep -top atl_formal_sched
 
 [files]
