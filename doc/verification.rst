@@ -172,13 +172,59 @@ Formal
 ------
 
 SymbiYosys proves at small sizes that the scheduler gives exactly one record per entry and
-that no live path writes a path memory another live path owns. ``make formal`` runs the
-proofs, two at a time:
+that no live path writes a path memory another live path owns. ``make formal`` runs every
+proof, ``FORMAL_JOBS`` at a time (2 by default), and fails if any proof fails. Only a PASS
+counts. A proof that is undecided at its 20-minute limit times out and fails.
 
-- Scheduler safety with at most four entries, bounded at depth 20, and with at most two
-  entries at depth 22. Liveness (a descriptor, record or release at least every 24 cycles
-  while a slot is busy) with two entries and prompt responders, bounded at depth 32.
-- Core ownership at L_MAX = 4, N_MAX = 32 and L_MAX = 2, N_MAX = 64, in the table below.
+Scheduler
+~~~~~~~~~
+
+The scheduler harness drives ``atl_sched`` through its ports only, with free responders
+that keep the rules of the specification:
+
+- Slot starts follow the register rules. A start takes the lower free context and is shown
+  until its context is busy, with at most ``TableCountMax`` entries per table.
+- The AXI subordinate answers bursts in order, with any data and any response.
+- Rate recovery, construction and the decoder each take one job at a time and end it with
+  one done pulse or drop it on a cancel. Results, escalation and list sizes are free.
+- The result writer keeps up to three records in flight until their write responses.
+
+The safety properties hold in every cycle: every record belongs to an entry of the head
+slot's table, no entry gets two records (``a_record_once``, ``a_record_in_table``), records
+are written only while the head slot is busy (``a_record_head_busy``), slots end in start
+order (``a_release_in_order``) and a slot ends only with one record for every entry
+(``a_release_complete``). The head slot is kept from the slot ports alone.
+
+Progress is checked with every responder prompt (answering in every cycle in which it is
+waited on) and no power hold. A busy head slot must see a handshake on one of the
+scheduler's ports (a descriptor, a preparation request or done pulse, a decode start or end,
+a record or its release) at least every ``GapCyclesMax`` cycles (``a_head_progress``). A
+job escalates at most once and every entry gets one record, so this bounds the slot.
+
+The scheduler proofs are bounded, and each starts from reset, so depth D covers every trace
+of D cycles. The first slot can start at step 2 and its first descriptor arrives at step 5
+at the earliest. Both 64-entry candidate tables are unrolled in every step, and the time of
+a step grows quickly past step 15. Depth 18 at four entries did not finish in 17 minutes on
+the loaded machine, so the depths are the largest that finish well inside CI time:
+
+- ``formal-sched-safe`` (four entries, depth 17) covers the fetch, validation and merging of
+  a four-entry table, empty slots and slots of invalid entries, and the overlap of both
+  contexts.
+- ``formal-sched-safe_two`` (two entries, depth 19) covers complete slots of two entries.
+  With prompt responders the cover ``c_full_slot`` ends a two-entry slot at step 18, and
+  ``c_two_slots`` ends two slots by step 16.
+- ``formal-sched-live`` (one entry, ``GapCyclesMax`` = 13, depth 20) covers every gap that
+  starts by step 6, the cycle after the first descriptor can arrive. With a bound of 12 the
+  proof fails at step 18, so a one-entry slot can go 12 cycles without a handshake on the
+  scheduler's ports, and 13 is the smallest bound that the proof confirms. The cover
+  ``c_gap_near`` reaches a gap of 11 cycles at two entries.
+
+PDR did not converge on the four-entry model within 15 minutes, 6 of them spent converting
+it to an AIG. The same conversion alone took over 8 minutes for the progress model, so abc
+``bmc3`` was not pursued.
+
+Core
+~~~~
 
 The core harness holds the SC controller, its node datapath and the partial-sum unit. The
 path manager and the CRC unit are replaced by free inputs within their interfaces:
@@ -200,91 +246,158 @@ the stages from the node's size up to the commit stage.
 
    * - Property
      - Meaning
-     - Proof
    * - ``a_llr_write_exclusive``
      - No path writes an LLR array that another live path still owns.
-     - PDR, unbounded
+   * - ``a_llr_read_owned``
+     - An f or g operation reads the LLRs that the path owns, intact.
    * - ``a_node_owned``
      - Every slot of an information node steps on its origin's input, which is the intact
        array the slot owns at the node stage.
-     - PDR, unbounded
    * - ``a_ps_write_exclusive``
      - A commit writes the partial sums of exactly the live slots.
-     - PDR, unbounded
    * - ``a_ps_commit_apart``
      - A commit never comes in a map cycle.
-     - PDR, unbounded
-   * - ``a_ps_read_owned``
-     - A g operation reads the partial sums that the path owns, intact.
-     - PDR, unbounded
-   * - ``a_llr_read_owned``
-     - An f or g operation reads the LLRs that the path owns, intact.
-     - BMC
-   * - ``a_ps_commit_owned``
-     - A commit reads intact owned left sums at every stage it combines.
-     - BMC
    * - ``a_ps_write_stage``
      - A commit writes a stage below the size of the arrays.
-     - BMC
+   * - ``a_ps_commit_owned``
+     - A commit reads intact owned left sums at every stage it combines.
+   * - ``a_ps_read_owned``
+     - A g operation reads the partial sums that the path owns, intact.
 
-``a_node_owned`` is checked in every cycle from the node's capture to its last map, together
-with the absence of LLR writes in that time, because PDR closes this stronger form in seconds
-and does not close the check at the steps alone. Its twin in ``dv/formal`` checks the steps.
+PDR proves all eight unbounded at L_MAX = 4, N_MAX = 32 and at L_MAX = 2, N_MAX = 64. It
+does not close the read, commit and range checks at the reads and commits alone, so each is
+proved together with a stronger form that holds in every cycle of a decode:
 
-Results of the core proofs:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - Engine
-     - Depth
-     - Result
-     - Time
-   * - ``formal-core-prove_l4_n32``
-     - abc pdr
-     - unbounded
-     - PASS
-     - 16 s
-   * - ``formal-core-prove_l2_n64``
-     - abc pdr
-     - unbounded
-     - PASS
-     - 5 s
-   * - ``formal-core-bmc_l4_n32``
-     - smtbmc bitwuzla
-     - 36
-     - not finished, no failure through step 29
-     - stopped after 14 min
-   * - ``formal-core-bmc_l2_n64``
-     - smtbmc bitwuzla
-     - 48
-     - not finished, no failure through step 36
-     - stopped after 13 min
-   * - ``formal-core-reach``
-     - smtbmc bitwuzla, cover
-     - 30
-     - PASS, every cover by step 17
-     - 75 s
+- The pointer rows of the LLR arrays and of the partial sums equal the harness's owners.
+- Every LLR stage from the walk's operation stage to n - 1 is intact for every live path.
+- Every stage whose left sums a later commit combines is intact for every live path. These
+  stages follow from the commits alone, because a writing commit clears the stages it
+  combines and sets its own.
+- The walk stays inside the code (leaf index below N, operation stage from 1 to n, node
+  stage at most the operation stage), so a commit that writes completes a stage below n.
+- ``a_node_owned`` holds from the node's capture to its last map, with no LLR write in that
+  time.
 
 The covers reach a second fork, an LLR read through another slot's array, a commit that
 combines another slot's left sums, a fork after the first step of a node with a clone in the
 last slot, a node commit that combines left sums above the node's stage and the end of a
 decode.
 
-The unit checkers carry most properties as concurrent assertions. The twins of scheduler
-progress, node input ownership and partial-sum write exclusivity are in ``dv/formal`` and
-are not yet in the checkers.
+Results
+~~~~~~~
+
+We ran each proof with ``time make formal-<name>`` on the shared eight-core machine, two at
+a time, at a load average of 20 to 30. The CPU time is the user time of that command and is
+what the proof needs on one free core. The wall times are longer because of the load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Size
+     - Engine
+     - Depth
+     - Result
+     - CPU time
+     - Wall time
+   * - ``formal-sched-safe``
+     - 4 entries
+     - smtbmc bitwuzla
+     - 17
+     - PASS
+     - 89 s
+     - 318 s
+   * - ``formal-sched-safe_two``
+     - 2 entries
+     - smtbmc bitwuzla
+     - 19
+     - PASS
+     - 151 s
+     - 167 s
+   * - ``formal-sched-live``
+     - 1 entry, prompt responders
+     - smtbmc bitwuzla
+     - 20
+     - PASS
+     - 98 s
+     - 340 s
+   * - ``formal-sched-reach``
+     - 2 entries, prompt responders
+     - smtbmc bitwuzla, cover
+     - 24
+     - PASS, every cover by step 18
+     - 734 s
+     - 803 s
+   * - ``formal-core-prove_l4_n32``
+     - L_MAX = 4, N_MAX = 32
+     - abc pdr
+     - unbounded
+     - PASS
+     - 145 s
+     - 192 s
+   * - ``formal-core-prove_l2_n64``
+     - L_MAX = 2, N_MAX = 64
+     - abc pdr
+     - unbounded
+     - PASS
+     - 52 s
+     - 60 s
+   * - ``formal-core-reach``
+     - L_MAX = 4, N_MAX = 32
+     - smtbmc bitwuzla, cover
+     - 30
+     - PASS, every cover by step 17
+     - 108 s
+     - 135 s
+
+The seven proofs take 1,377 s (23 minutes) of CPU time together. ``make formal
+FORMAL_JOBS=8`` runs them all at once, so on eight free cores it takes about as long as the
+longest proof, ``formal-sched-reach`` at about 12 minutes. With the default of two jobs on
+two cores it takes about 13 minutes, because ``formal-sched-reach`` fills one core while the
+other six proofs fill the other. Every proof has a 20-minute limit.
+
+``formal-sched-reach`` reaches its three covers in about a minute of solving and spends the
+rest writing the testbench, constraints and witness of each cover, which SymbiYosys always
+writes. This puts it above the ten minutes that the other proofs stay well under.
+
+Simulation twins
+~~~~~~~~~~~~~~~~
+
+Every proved property is also a concurrent assertion in a unit checker, in the proof's own
+form, and runs in every unit and top-level test that binds the checker. The twins use
+neither ``or``, ``within`` nor ``[->N]``, which Verilator accepts without checking.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proved property
+     - Twin
+   * - ``a_record_once``, ``a_record_in_table``, ``a_release_complete``
+     - Same names in ``atl_sched_chk``
+   * - ``a_record_head_busy``, ``a_release_in_order``
+     - Same names in ``atl_sched_chk``, with the slot order kept from the slot ports
+   * - ``a_head_progress``
+     - ``a_head_progress`` in ``atl_sched_chk``. The gap is 16,384 cycles, over ten times the
+       latency target of one N = 512 decode, because the testbenches' responders are slower
+       than the proof's, and it is cleared while the power unit holds the scheduler.
+   * - ``a_llr_write_exclusive``, ``a_llr_read_owned``, ``a_node_owned``, ``a_ps_write_stage``
+     - Same names in ``atl_sc_chk``
+   * - ``a_ps_write_exclusive``, ``a_ps_commit_owned``, ``a_ps_read_owned``
+     - Same names in ``atl_psum_chk``
+   * - ``a_ps_commit_apart``
+     - ``a_commit_not_in_map`` in ``atl_psum_chk``
+
+The core harness assumes the survivor-map rules of the path manager. ``atl_path_chk``
+asserts them: the map kinds, live parents and list sizes above, and ``a_map_gap`` and
+``a_idle_slots`` for the map spacing and the slots that are not live.
 
 Not yet covered
 ---------------
 
-- The bounded core proofs no longer reach depth 36 and 48 in a practical time with the node
-  datapath. At L_MAX = 4 each step past step 25 takes several minutes with bitwuzla. Both
-  targets fail until they finish or the three bounded properties are closed with PDR.
-- The scheduler progress proof (``formal-sched-live``, depth 32) reached step 29 before its
-  40-minute limit on a loaded machine, without a counterexample, and fails. The safety
-  proofs and the covers of the scheduler pass.
+- The scheduler proofs are bounded at depths 17 to 20. At four entries they do not reach the
+  end of a slot whose entries are decoded, and progress is proved at one entry only. Those
+  slots are checked in simulation only, by the checker's assertions and their twins.
+- ``formal-sched-reach`` takes about 12 minutes of CPU time, most of it writing cover traces.
 - Line and branch coverage, and the cover points of this plan, are not measured yet.
 - Escalation is measured, but at the one threshold that serves both energy figures it
   almost never fires, so its effect on the BLER is not shown.

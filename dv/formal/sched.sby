@@ -8,11 +8,12 @@ reach
 safe: mode bmc
 safe: depth 17
 safe_two: mode bmc
-safe_two: depth 18
+safe_two: depth 19
 live: mode bmc
 live: depth 20
 reach: mode cover
 reach: depth 24
+reach: vcd off
 timeout 1200
 
 [engines]

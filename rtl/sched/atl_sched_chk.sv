@@ -236,7 +236,7 @@ module atl_sched_chk
   // The scheduler proofs' properties that the assertions above do not already state, with the
   // slot order kept from the slot ports alone. Slots end in start order, so the head is the
   // older busy context.
-  localparam int unsigned GapCyclesMax = 16384;  // over five times an escalated N = 512 decode
+  localparam int unsigned GapCyclesMax = 16384;  // over ten times one N = 512 decode
   localparam int unsigned GapWidth = $clog2(GapCyclesMax + 1);
 
   logic [CtxNum-1:0] order_busy;
