@@ -354,7 +354,9 @@ The seven proofs take 1,377 s (23 minutes) of CPU time together. ``make formal
 FORMAL_JOBS=8`` runs them all at once, so on eight free cores it takes about as long as the
 longest proof, ``formal-sched-reach`` at about 12 minutes. With the default of two jobs on
 two cores it takes about 13 minutes, because ``formal-sched-reach`` fills one core while the
-other six proofs fill the other. Every proof has a 20-minute limit.
+other six proofs fill the other. Every proof has a 20-minute limit. A full ``time make
+formal`` with two jobs passed all seven proofs in 16 minutes of wall time and 24 minutes of
+CPU time, at a load average of about 10.
 
 ``formal-sched-reach`` reaches its three covers in about a minute of solving and spends the
 rest writing the testbench, constraints and witness of each cover, which SymbiYosys always
