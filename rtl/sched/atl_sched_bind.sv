@@ -48,5 +48,8 @@ bind atl_sched atl_sched_chk u_atl_sched_chk (
     .found(found),
     .stopped(stopped),
     .found_mark(u_dec.found_mark),
-    .mark_cces(u_dec.mark_cces)
+    .mark_cces(u_dec.mark_cces),
+    .hold(pwr.hold),
+    .rrec_done(job.rrec_done),
+    .cons_done(job.cons_done)
 );
