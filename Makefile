@@ -18,7 +18,7 @@ SPACE := $(EMPTY) $(EMPTY)
 all: lint test elab
 
 TESTS :=
-include $(wildcard dv/model/unit.mk dv/unit/*/unit.mk dv/tb/unit.mk dv/formal/unit.mk)
+include $(wildcard dv/model/unit.mk dv/unit/*/unit.mk dv/tb/unit.mk dv/formal/unit.mk dv/gate/unit.mk)
 
 test: $(TESTS)
 

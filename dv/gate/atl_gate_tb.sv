@@ -1,0 +1,541 @@
+`timescale 1ns / 1ps
+
+module atl_gate_tb;
+
+  localparam real Period = 1.74;
+  localparam int MaxPackets = 64;
+  localparam int MaxMems = 64;
+  localparam int MaxRegs = 64;
+  localparam int LlrsPerCce = 108;
+  localparam int ResetCycles = 8;
+  localparam int ResetWatchCycles = 256;  // cycles of the X check after reset
+
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegSlotStart = 12'h00C;
+  localparam logic [11:0] RegIrqEnable = 12'h014;
+  localparam logic [11:0] RegResultAddrLo = 12'h10C;
+  localparam logic [11:0] RegResultAddrHi = 12'h110;
+  localparam logic [11:0] RegSlotsDone = 12'h230;
+  localparam logic [31:0] IdValue = 32'h4154_4C01;
+  localparam logic [3:0] StFound = 4'd1;
+  localparam int RecStatusLsb = 144;
+  localparam int RecCyclesLsb = 176;
+  localparam int RecSeqLsb = 208;
+
+  // PORTS OF THE BLOCK
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [11:0] paddr = '0;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [2:0] pprot = '0;
+  wire [31:0] prdata;
+  wire pready;
+  wire pslverr;
+  logic s_axis_tvalid = 1'b0;
+  wire s_axis_tready;
+  logic [127:0] s_axis_tdata = '0;
+  logic [15:0] s_axis_tkeep = '0;
+  logic s_axis_tlast = 1'b0;
+  logic [7:0] s_axis_tuser = '0;
+  wire m_axi_awvalid;
+  logic m_axi_awready = 1'b0;
+  wire [3:0] m_axi_awid;
+  wire [39:0] m_axi_awaddr;
+  wire [7:0] m_axi_awlen;
+  wire [2:0] m_axi_awsize;
+  wire [1:0] m_axi_awburst;
+  wire [3:0] m_axi_awcache;
+  wire [2:0] m_axi_awprot;
+  wire m_axi_wvalid;
+  logic m_axi_wready = 1'b0;
+  wire [127:0] m_axi_wdata;
+  wire [15:0] m_axi_wstrb;
+  wire m_axi_wlast;
+  logic m_axi_bvalid = 1'b0;
+  wire m_axi_bready;
+  logic [3:0] m_axi_bid = '0;
+  logic [1:0] m_axi_bresp = '0;
+  wire m_axi_arvalid;
+  logic m_axi_arready = 1'b0;
+  wire [3:0] m_axi_arid;
+  wire [39:0] m_axi_araddr;
+  wire [7:0] m_axi_arlen;
+  wire [2:0] m_axi_arsize;
+  wire [1:0] m_axi_arburst;
+  wire [3:0] m_axi_arcache;
+  wire [2:0] m_axi_arprot;
+  logic m_axi_rvalid = 1'b0;
+  wire m_axi_rready;
+  logic [3:0] m_axi_rid = '0;
+  logic [127:0] m_axi_rdata = '0;
+  logic [1:0] m_axi_rresp = '0;
+  logic m_axi_rlast = 1'b0;
+  wire irq;
+  logic qreq_n = 1'b1;
+  wire qaccept_n;
+  wire qdeny;
+  wire qactive;
+
+  // DESIGN UNDER TEST
+  // The netlist carries its own L_MAX and N_MAX, so no parameter is passed.
+  atl_top dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tkeep(s_axis_tkeep),
+      .s_axis_tlast(s_axis_tlast),
+      .s_axis_tuser(s_axis_tuser),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .irq(irq),
+      .qreq_n(qreq_n),
+      .qaccept_n(qaccept_n),
+      .qdeny(qdeny),
+      .qactive(qactive)
+  );
+
+  // RESULTS
+  int passed;
+  int failed;
+  longint cycle;
+  longint max_cycles = 200_000;
+  string test_name;
+
+  task automatic note(input bit ok, input string message);
+    if (ok) passed++;
+    else begin
+      failed++;
+      if (failed <= 20) $display("cycle %0d: FAIL %s", cycle, message);
+    end
+  endtask
+
+  task automatic finish();
+    $display("gate %s: %0d cycles", test_name, cycle);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0 || passed == 0) $fatal(1, "gate %s: FAIL", test_name);
+    $display("gate %s: PASS", test_name);
+    $finish;
+  endtask
+
+  // CLOCK AND WATCHDOG
+  initial forever #(Period / 2) clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == max_cycles) begin
+      note(0, $sformatf("watchdog: still running after %0d cycles", cycle));
+      finish();
+    end
+  end
+
+  // CONTROL OUTPUTS KNOWN
+  // Sampled a quarter period after each edge, once the zero-delay netlist has settled, so
+  // both the state after the rising edge and the inputs changed at the falling edge count.
+  bit watch_controls;
+  int unknown_samples;
+
+  wire [11:0] controls = {
+    pready,
+    pslverr,
+    s_axis_tready,
+    m_axi_awvalid,
+    m_axi_wvalid,
+    m_axi_bready,
+    m_axi_arvalid,
+    m_axi_rready,
+    irq,
+    qaccept_n,
+    qdeny,
+    qactive
+  };
+
+  always @(clk) begin
+    #(Period / 4);
+    if (watch_controls && ^controls === 1'bx) begin
+      unknown_samples++;
+      if (unknown_samples <= 10)
+        $display("cycle %0d: control outputs unknown: pready %b pslverr %b tready %b awvalid %b wvalid %b bready %b arvalid %b rready %b irq %b qaccept_n %b qdeny %b qactive %b",
+                 cycle, pready, pslverr, s_axis_tready, m_axi_awvalid, m_axi_wvalid, m_axi_bready,
+                 m_axi_arvalid, m_axi_rready, irq, qaccept_n, qdeny, qactive);
+    end
+  end
+
+  // RESET
+  task automatic reset_block();
+    rst_n = 1'b0;
+    repeat (ResetCycles) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    watch_controls = 1'b1;
+  endtask
+
+  // APB REQUESTER
+  // Signals change on the falling edge and are sampled on the rising edge.
+  task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                              output logic [31:0] rdata, output logic error);
+    int wait_states;
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = write ? wdata : '0;
+    pstrb = write ? 4'hF : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    wait_states = 0;
+    forever begin
+      @(posedge clk);
+      if (pready === 1'b1) break;
+      wait_states++;
+      if (wait_states > 64) break;
+    end
+    rdata = prdata;
+    error = pslverr;
+    if (wait_states > 64) error = 1'b1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] value);
+    logic [31:0] unused;
+    logic error;
+    apb_transfer(1'b1, addr, value, unused, error);
+    if (error !== 1'b0) note(0, $sformatf("write to %h: pslverr %b", addr, error));
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] value);
+    logic error;
+    apb_transfer(1'b0, addr, '0, value, error);
+    if (error !== 1'b0) note(0, $sformatf("read of %h: pslverr %b", addr, error));
+  endtask
+
+  // CASE FILE
+  // One slot is kept: the first single-candidate slot whose AL code is at most al_max and
+  // whose record the model expects as found.
+  int pkt_count;
+  bit pkt_half[MaxPackets];
+  int pkt_cce[MaxPackets];
+  logic [LlrsPerCce*8-1:0] pkt_llrs[MaxPackets];
+  int mem_count;
+  logic [39:0] mem_addr[MaxMems];
+  logic [127:0] mem_data[MaxMems];
+  int reg_count;
+  logic [11:0] reg_offset[MaxRegs];
+  logic [31:0] reg_value[MaxRegs];
+  int expect_count;
+  int expect_entry;
+  logic [255:0] expect_record;
+  logic [255:0] expect_mask;
+  string slot_id;
+
+  function automatic bit slot_fits(input int al_max);
+    if (mem_count != 1 || expect_count != 1) return 0;
+    if (int'(mem_data[0][18:16]) > al_max) return 0;
+    return expect_record[RecStatusLsb+:4] == StFound;
+  endfunction
+
+  task automatic read_case_file(input string path, input int al_max, output bit found);
+    int fd;
+    int code;
+    int value;
+    string token;
+    string rest;
+    found = 1'b0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      note(0, $sformatf("case file %s cannot be read", path));
+      return;
+    end
+    while (!found && $fscanf(fd, "%s", token) == 1) begin
+      if (token.substr(0, 0) == "#") code = $fgets(rest, fd);
+      else if (token == "slot") begin
+        code = $fscanf(fd, "%s", slot_id);
+        pkt_count = 0;
+        mem_count = 0;
+        reg_count = 0;
+        expect_count = 0;
+      end else if (token == "pkt" && pkt_count < MaxPackets) begin
+        code = $fscanf(fd, "%d %d", value, pkt_cce[pkt_count]);
+        pkt_half[pkt_count] = value[0];
+        for (int i = 0; i < LlrsPerCce; i++) begin
+          code = $fscanf(fd, "%d", value);
+          pkt_llrs[pkt_count][8*i+:8] = value[7:0];
+        end
+        pkt_count++;
+      end else if (token == "mem" && mem_count < MaxMems) begin
+        code = $fscanf(fd, "%h %h", mem_addr[mem_count], mem_data[mem_count]);
+        mem_count++;
+      end else if (token == "reg" && reg_count < MaxRegs) begin
+        code = $fscanf(fd, "%h %h", reg_offset[reg_count], reg_value[reg_count]);
+        reg_count++;
+      end else if (token == "expect") begin
+        code = $fscanf(fd, "%d %h %h", expect_entry, expect_record, expect_mask);
+        expect_count++;
+      end else if (token == "end") found = slot_fits(al_max);
+      else begin
+        note(0, $sformatf("case file %s: unexpected token '%s'", path, token));
+        break;
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic logic [39:0] reg_address(input logic [11:0] low, input logic [11:0] high);
+    logic [39:0] address;
+    address = '0;
+    for (int i = 0; i < reg_count; i++) begin
+      if (reg_offset[i] == low) address[31:0] = reg_value[i];
+      if (reg_offset[i] == high) address[39:32] = reg_value[i][7:0];
+    end
+    return address;
+  endfunction
+
+  // LLR STREAM
+  task automatic send_packet(input bit half, input int cce, input logic [LlrsPerCce*8-1:0] llrs);
+    for (int beat = 0; beat < 7; beat++) begin
+      @(negedge clk);
+      s_axis_tvalid = 1'b1;
+      s_axis_tdata = beat < 6 ? llrs[128*beat+:128] : {32'd0, llrs[768+:96]};
+      s_axis_tkeep = beat < 6 ? 16'hFFFF : 16'h0FFF;
+      s_axis_tlast = beat == 6;
+      s_axis_tuser = {half, 7'(cce)};
+      do @(posedge clk); while (s_axis_tready !== 1'b1);
+    end
+    @(negedge clk);
+    s_axis_tvalid = 1'b0;
+    s_axis_tlast = 1'b0;
+  endtask
+
+  // AXI MEMORY
+  // Reads return the case file's table beats, one beat a cycle. Writes are taken at once and
+  // answered OKAY one cycle after the last beat.
+  logic [39:0] read_addr;
+  int read_left;
+  int unloaded_reads;
+  logic [39:0] write_addr_seen;
+  bit write_addr_valid;
+  bit write_data_valid;
+  logic [127:0] write_beats[2];
+  int write_beat_count;
+  int records_seen;
+  logic [39:0] record_addr;
+  logic [255:0] record_data;
+  int record_beats;
+
+  function automatic logic [127:0] table_beat(input logic [39:0] addr, output bit loaded);
+    loaded = 1'b0;
+    for (int i = 0; i < mem_count; i++) begin
+      if (mem_addr[i][39:4] == addr[39:4]) begin
+        loaded = 1'b1;
+        return mem_data[i];
+      end
+    end
+    return '0;
+  endfunction
+
+  always @(posedge clk) begin
+    bit loaded;
+    if (!rst_n) begin
+      m_axi_arready <= 1'b0;
+      m_axi_rvalid <= 1'b0;
+      m_axi_rlast <= 1'b0;
+      m_axi_awready <= 1'b0;
+      m_axi_wready <= 1'b0;
+      m_axi_bvalid <= 1'b0;
+      read_left = 0;
+      write_addr_valid = 1'b0;
+      write_data_valid = 1'b0;
+      write_beat_count = 0;
+    end else begin
+      // Read channels
+      if (m_axi_rvalid && m_axi_rready) begin
+        read_addr = read_addr + 40'd16;
+        read_left--;
+      end
+      if (m_axi_arvalid === 1'b1 && m_axi_arready) begin
+        read_addr = m_axi_araddr;
+        read_left = int'(m_axi_arlen) + 1;
+      end
+      m_axi_arready <= read_left == 0;
+      if (read_left > 0) begin
+        m_axi_rvalid <= 1'b1;
+        m_axi_rlast <= read_left == 1;
+        m_axi_rdata <= table_beat(read_addr, loaded);
+        if (!loaded && !(m_axi_rvalid && !m_axi_rready)) begin
+          unloaded_reads++;
+          note(0, $sformatf("read of unloaded address %h", read_addr));
+        end
+      end else begin
+        m_axi_rvalid <= 1'b0;
+        m_axi_rlast <= 1'b0;
+      end
+
+      // Write channels
+      if (m_axi_bvalid && m_axi_bready === 1'b1) m_axi_bvalid <= 1'b0;
+      if (m_axi_awvalid === 1'b1 && m_axi_awready) begin
+        write_addr_seen = m_axi_awaddr;
+        write_addr_valid = 1'b1;
+      end
+      if (m_axi_wvalid === 1'b1 && m_axi_wready) begin
+        if (write_beat_count < 2) write_beats[write_beat_count] = m_axi_wdata;
+        write_beat_count++;
+        if (m_axi_wlast) write_data_valid = 1'b1;
+      end
+      if (write_addr_valid && write_data_valid) begin
+        record_addr = write_addr_seen;
+        record_data = {write_beats[1], write_beats[0]};
+        record_beats = write_beat_count;
+        records_seen++;
+        write_beat_count = 0;
+        write_addr_valid = 1'b0;
+        write_data_valid = 1'b0;
+        m_axi_bvalid <= 1'b1;
+      end
+      m_axi_awready <= !write_addr_valid;
+      m_axi_wready <= !write_data_valid;
+    end
+  end
+
+  // TESTS
+  task automatic test_reset();
+    logic [31:0] value;
+    reset_block();
+    reg_read(RegId, value);
+    note(value === IdValue, $sformatf("ID reads %h after reset, expected %h", value, IdValue));
+    reg_write(RegIrqEnable, 32'h0000_03FF);
+    reg_read(RegIrqEnable, value);
+    note(value === 32'h0000_03FF, $sformatf("IRQ_ENABLE reads %h, expected 3ff", value));
+    repeat (ResetWatchCycles) @(posedge clk);
+    note(unknown_samples == 0, $sformatf(
+         "control outputs unknown in %0d of %0d samples after reset",
+         unknown_samples, 2 * ResetWatchCycles));
+  endtask
+
+  task automatic test_record();
+    string path;
+    int al_max;
+    bit found;
+    logic [39:0] result_base;
+    logic [255:0] expected;
+    logic [255:0] mask;
+    logic [31:0] value;
+    int waited;
+
+    if (!$value$plusargs("cases=%s", path)) begin
+      note(0, "no case file given (+cases=FILE)");
+      return;
+    end
+    if (!$value$plusargs("al_max=%d", al_max)) al_max = 1;
+    read_case_file(path, al_max, found);
+    if (!found) begin
+      note(0, $sformatf("%s holds no single-candidate found slot at AL code %0d or below",
+                        path, al_max));
+      return;
+    end
+    $display("case file %s: slot %s, AL code %0d, A %0d", path, slot_id,
+             mem_data[0][18:16], mem_data[0][31:24]);
+
+    reset_block();
+    for (int i = 0; i < pkt_count; i++) send_packet(pkt_half[i], pkt_cce[i], pkt_llrs[i]);
+    for (int i = 0; i < reg_count; i++) reg_write(reg_offset[i], reg_value[i]);
+    note(reg_count > 0 && reg_offset[reg_count-1] == RegSlotStart,
+         "SLOT_START is not the last register write of the slot");
+    $display("cycle %0d: slot started", cycle);
+
+    // Record and slot end
+    waited = 0;
+    while (records_seen == 0 && waited < max_cycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    waited = 0;
+    forever begin
+      reg_read(RegSlotsDone, value);
+      if (value[15:0] != 0 || waited > 4096) break;
+      repeat (16) @(posedge clk);
+      waited += 16;
+    end
+    $display("cycle %0d: slot done", cycle);
+    note(value[15:0] == 1, $sformatf("CNT_SLOTS_DONE reads %0d, expected 1", value[15:0]));
+    repeat (64) @(posedge clk);
+
+    result_base = reg_address(RegResultAddrLo, RegResultAddrHi);
+    result_base[4:0] = '0;
+    expected = expect_record;
+    expected[RecSeqLsb+:8] = 8'd1;
+    mask = expect_mask;
+    mask[RecCyclesLsb+:16] = '0;
+    mask[RecSeqLsb+:8] = '1;
+    note(records_seen == 1, $sformatf("%0d records written, expected 1", records_seen));
+    note(record_beats == 2, $sformatf("record burst of %0d beats", record_beats));
+    note(record_addr === result_base + 40'(32 * expect_entry), $sformatf(
+         "record written to %h, expected %h", record_addr, result_base + 40'(32 * expect_entry)));
+    note((record_data & mask) === (expected & mask), $sformatf(
+         "record\n  seen     %h\n  expected %h\n  mask     %h", record_data, expected, mask));
+    note(unloaded_reads == 0, $sformatf("%0d reads of unloaded addresses", unloaded_reads));
+    note(unknown_samples == 0, $sformatf(
+         "control outputs unknown in %0d samples after reset", unknown_samples));
+    $display("record %h", record_data);
+  endtask
+
+  initial begin
+    int limit;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "reset";
+    if ($value$plusargs("max_cycles=%d", limit)) max_cycles = longint'(limit);
+    $display("gate test %s", test_name);
+    if (test_name == "reset") test_reset();
+    else if (test_name == "record") test_record();
+    else note(0, $sformatf("unknown test %s", test_name));
+    finish();
+  end
+
+endmodule

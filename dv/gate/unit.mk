@@ -1,0 +1,73 @@
+# Gate-level checks of the synthesized netlist, run by hand and kept out of make test and CI
+GATE_PARAMS ?= L_MAX=2 N_MAX=256
+GATE_TAG := $(subst $(SPACE),,$(foreach param,$(GATE_PARAMS),_$(subst =,,$(param))))
+GATE_SYN_WORK := $(BUILD)/syn/atl_top$(GATE_TAG)
+GATE_NETLIST = $(firstword $(wildcard $(GATE_SYN_WORK)/results/asap7/*/*/1_synth.v))
+GATE_BUILD := $(BUILD)/gate$(GATE_TAG)
+GATE_SIM := $(GATE_BUILD)/atl_gate_tb.vvp
+GATE_STDCELL = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_MACROS = $(wildcard rtl/lib/atl_fake*.sv)
+GATE_CASES := $(GATE_BUILD)/cases.txt
+# The slot must fit the netlist. AL code 1 (AL 2, N = 256) is the largest that N_MAX = 256 takes.
+GATE_AL_MAX ?= 1
+GATE_TIMEOUT ?= 3600
+GATE_SYN_CORES ?= 2
+
+.PHONY: gate-synth gate-build gate-reset gate-test
+
+gate-synth:
+	@test -n "$(FLOW_HOME)" || { echo "gate synth: FAIL, FLOW_HOME is not set"; exit 1; }
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory synth SYN_TOP=atl_top SYN_PARAMS="$(GATE_PARAMS)" \
+	  SYN_CORES=$(GATE_SYN_CORES) > $(GATE_SYN_WORK).log 2>&1; code=$$?; \
+	netlist=$$(ls $(GATE_SYN_WORK)/results/asap7/*/*/1_synth.v 2> /dev/null | head -n 1); \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$code -ne 0 ] || [ -z "$$netlist" ]; then \
+	  echo "gate synth: FAIL (exit $$code, $$seconds s, log $(GATE_SYN_WORK).log)"; exit 1; \
+	fi; \
+	cells=$$(grep -cE '^\s*[A-Za-z0-9_]+_ASAP7_75t_[RLS]\s' $$netlist); \
+	macros=$$(grep -cE '^\s*fake(ram|regfile)[A-Za-z0-9_]*\s' $$netlist); \
+	echo "gate synth: PASS $$netlist, $$cells cells, $$macros macros, $$seconds s"
+
+# Every SRAM macro model in rtl/lib, and a netlist and models free of initial values
+$(GATE_SIM): dv/gate/atl_gate_tb.sv $(GATE_MACROS) $(GATE_NETLIST)
+	@test -n "$(FLOW_HOME)" || { echo "gate build: FAIL, FLOW_HOME is not set"; exit 1; }
+	@test -n "$(GATE_NETLIST)" || { \
+	  echo "gate build: FAIL, no netlist under $(GATE_SYN_WORK), run make gate-synth"; exit 1; }
+	@test -n "$(GATE_MACROS)" || { echo "gate build: FAIL, no macro model in rtl/lib"; exit 1; }
+	@cells=$$(ls $(GATE_STDCELL)/*RVT*.v $(GATE_STDCELL)/empty.v) || { \
+	  echo "gate build: FAIL, ASAP7 cell models missing"; exit 1; }
+	@if grep -nwE 'initial' $(GATE_NETLIST) $(GATE_MACROS); then \
+	  echo "gate build: FAIL, initial values in the netlist or a macro model"; exit 1; fi
+	mkdir -p $(GATE_BUILD)
+	@start=$$(date +%s); \
+	iverilog -g2012 -s atl_gate_tb -o $@ dv/gate/atl_gate_tb.sv $(GATE_NETLIST) $(GATE_MACROS) \
+	  $(GATE_STDCELL)/*RVT*.v $(GATE_STDCELL)/empty.v > $(GATE_BUILD)/build.log 2>&1; code=$$?; \
+	echo "gate build: exit $$code, $$(( $$(date +%s) - start )) s, log $(GATE_BUILD)/build.log"; \
+	[ $$code -eq 0 ] || { rm -f $@; exit 1; }
+
+gate-build: $(GATE_SIM)
+
+$(GATE_CASES): $(wildcard dv/model/atl_model/*.py)
+	mkdir -p $(GATE_BUILD)
+	PYTHONPATH=dv/model $(PYTHON) -m atl_model.vectors top --out $@ --count 12 --seed 1 \
+	  --lsize 2 --et 0 --esc 0
+
+# Runs one test of the gate testbench under a wall-clock limit: $1 test, $2 extra arguments
+define GATE_RUN
+	@start=$$(date +%s); \
+	timeout $(GATE_TIMEOUT) vvp -n $(GATE_SIM) +test=$1 $2 > $(GATE_BUILD)/$1.log 2>&1; \
+	code=$$?; seconds=$$(( $$(date +%s) - start )); \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(GATE_BUILD)/$1.log | tail -n 1); \
+	verdict=$$(grep -E '^gate $1: PASS$$' $(GATE_BUILD)/$1.log); \
+	[ $$code -eq 124 ] && summary="time-out after $(GATE_TIMEOUT) s"; \
+	if [ $$code -eq 0 ] && [ -n "$$verdict" ]; then result=PASS; else result=FAIL; fi; \
+	echo "gate $1: $$result, $${summary:-no summary} (exit $$code, $$seconds s, log $(GATE_BUILD)/$1.log)"; \
+	[ $$result = PASS ]
+endef
+
+gate-reset: $(GATE_SIM)
+	$(call GATE_RUN,reset,)
+
+gate-test: $(GATE_SIM) $(GATE_CASES)
+	$(call GATE_RUN,record,+cases=$(GATE_CASES) +al_max=$(GATE_AL_MAX))
