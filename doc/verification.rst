@@ -276,6 +276,78 @@ The unit checkers carry most properties as concurrent assertions. The twins of s
 progress, node input ownership and partial-sum write exclusivity are in ``dv/formal`` and
 are not yet in the checkers.
 
+Gate-level checks
+-----------------
+
+We simulate the synthesized netlist of ``atl_top`` in Icarus with the ASAP7 cell models of
+the flow (the RVT files and ``empty.v`` under ``$FLOW_HOME/platforms/asap7/verilog/stdcell``)
+and with every SRAM macro model in ``rtl/lib`` (``atl_fake*.sv``). The top-level testbench
+needs Verilator classes and does not take the UDP cell models, so a plain testbench in
+``dv/gate`` drives APB, the LLR stream and an AXI memory. It reads the case files of the
+top-level testbench, written by ``atl_model.vectors top``. The targets are run by hand and
+are not part of ``make test`` or CI:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+   * - ``gate-synth``
+     - ``make synth`` of ``atl_top`` at ``GATE_PARAMS`` (default ``L_MAX=2 N_MAX=256``) on
+       ``GATE_SYN_CORES`` cores (default 2), then counts the cells and macros of the netlist
+   * - ``gate-build``
+     - Compiles the testbench, the netlist and the models with ``iverilog -g2012``. It fails
+       when the netlist, a cell model or a macro model is missing, or when the netlist or a
+       macro model contains an ``initial`` statement.
+   * - ``gate-reset``
+     - Starts from X and checks the control outputs after reset
+   * - ``gate-test``
+     - Decodes one single-candidate slot and compares its record with the model's
+
+Nothing in the simulation has an initial value. Every flop, clock-gate latch and macro word
+starts at X, and only the testbench drives the ports. ``gate-reset`` holds ``rst_n`` low for
+eight cycles, releases it and then samples ``pready``, ``pslverr``, ``s_axis_tready``,
+``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid``, ``m_axi_rready``,
+``irq``, ``qaccept_n``, ``qdeny`` and ``qactive`` a quarter period after every clock edge for
+264 cycles (529 samples). One X or Z fails the test. In that time it also reads ``ID`` and
+writes and reads back ``IRQ_ENABLE``. The same sampling runs through ``gate-test``. We checked that
+``gate-reset`` fails on a copy of the netlist in which ``atl_regs`` never sees the reset
+(``irq``, ``m_axi_arvalid`` and ``qactive`` go to X).
+
+``gate-test`` generates 12 single-candidate slots (seed 1, list size ``GATE_LSIZE``, early
+termination and escalation off) and takes the first one at AL code ``GATE_AL`` whose record
+the model expects as found. It streams the slot's LLR packets, writes its registers with
+``SLOT_START`` last, serves the descriptor read and takes the record write. The record must
+be one two-beat burst to the slot's result address and equal the model's record under the
+mask of the top-level testbench, with sequence number 1. ``CNT_SLOTS_DONE`` must then read 1.
+Every run ends with an ``N passed, N failed`` line, stops on a cycle watchdog, and the make
+target adds a wall-clock limit (``GATE_TIMEOUT``, one hour).
+
+We ran the checks on the reduced netlist, ``atl_top`` at L_MAX = 2 and N_MAX = 256, with an
+AL 2 candidate (A = 70, N = 256, L = 2). Times were taken on a shared machine with a load of
+about 28, so they are upper bounds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Time
+   * - ``gate-synth``
+     - 372,409 cells and 6 ``fakeram_256x128`` macros, 57,208 um2 (flow synthesis report)
+     - 29 min on 2 cores, timed on the ``make synth`` run that ``gate-synth`` wraps
+   * - ``gate-build``
+     - compiled with no error
+     - 106 s
+   * - ``gate-reset``
+     - PASS, 3 passed, 0 failed, no X or Z in 529 samples
+     - 99 s
+   * - ``gate-test``
+     - PASS, 8 passed, 0 failed, record equal to the model's, 613 cycles
+     - 238 s
+
+The reset and record tests found no design problem.
+
 Not yet covered
 ---------------
 

@@ -179,6 +179,7 @@ module atl_gate_tb;
   // Sampled a quarter period after each edge, once the zero-delay netlist has settled, so
   // both the state after the rising edge and the inputs changed at the falling edge count.
   bit watch_controls;
+  int samples;
   int unknown_samples;
 
   wire [11:0] controls = {
@@ -198,6 +199,7 @@ module atl_gate_tb;
 
   always @(clk) begin
     #(Period / 4);
+    if (watch_controls) samples++;
     if (watch_controls && ^controls === 1'bx) begin
       unknown_samples++;
       if (unknown_samples <= 10)
@@ -259,8 +261,8 @@ module atl_gate_tb;
   endtask
 
   // CASE FILE
-  // One slot is kept: the first single-candidate slot whose AL code is at most al_max and
-  // whose record the model expects as found.
+  // One slot is kept: the first single-candidate slot at the given AL code whose record the
+  // model expects as found.
   int pkt_count;
   bit pkt_half[MaxPackets];
   int pkt_cce[MaxPackets];
@@ -277,13 +279,13 @@ module atl_gate_tb;
   logic [255:0] expect_mask;
   string slot_id;
 
-  function automatic bit slot_fits(input int al_max);
+  function automatic bit slot_fits(input int al_code);
     if (mem_count != 1 || expect_count != 1) return 0;
-    if (int'(mem_data[0][18:16]) > al_max) return 0;
+    if (int'(mem_data[0][18:16]) != al_code) return 0;
     return expect_record[RecStatusLsb+:4] == StFound;
   endfunction
 
-  task automatic read_case_file(input string path, input int al_max, output bit found);
+  task automatic read_case_file(input string path, input int al_code, output bit found);
     int fd;
     int code;
     int value;
@@ -320,7 +322,7 @@ module atl_gate_tb;
       end else if (token == "expect") begin
         code = $fscanf(fd, "%d %h %h", expect_entry, expect_record, expect_mask);
         expect_count++;
-      end else if (token == "end") found = slot_fits(al_max);
+      end else if (token == "end") found = slot_fits(al_code);
       else begin
         note(0, $sformatf("case file %s: unexpected token '%s'", path, token));
         break;
@@ -371,19 +373,14 @@ module atl_gate_tb;
   logic [255:0] record_data;
   int record_beats;
 
-  function automatic logic [127:0] table_beat(input logic [39:0] addr, output bit loaded);
-    loaded = 1'b0;
-    for (int i = 0; i < mem_count; i++) begin
-      if (mem_addr[i][39:4] == addr[39:4]) begin
-        loaded = 1'b1;
-        return mem_data[i];
-      end
-    end
-    return '0;
+  // Index of the table beat at an address, -1 when the case file does not load it
+  function automatic int table_index(input logic [39:0] addr);
+    for (int i = 0; i < mem_count; i++) if (mem_addr[i][39:4] == addr[39:4]) return i;
+    return -1;
   endfunction
 
   always @(posedge clk) begin
-    bit loaded;
+    int index;
     if (!rst_n) begin
       m_axi_arready <= 1'b0;
       m_axi_rvalid <= 1'b0;
@@ -409,8 +406,9 @@ module atl_gate_tb;
       if (read_left > 0) begin
         m_axi_rvalid <= 1'b1;
         m_axi_rlast <= read_left == 1;
-        m_axi_rdata <= table_beat(read_addr, loaded);
-        if (!loaded && !(m_axi_rvalid && !m_axi_rready)) begin
+        index = table_index(read_addr);
+        m_axi_rdata <= index < 0 ? '0 : mem_data[index];
+        if (index < 0 && !(m_axi_rvalid && !m_axi_rready)) begin
           unloaded_reads++;
           note(0, $sformatf("read of unloaded address %h", read_addr));
         end
@@ -456,13 +454,13 @@ module atl_gate_tb;
     note(value === 32'h0000_03FF, $sformatf("IRQ_ENABLE reads %h, expected 3ff", value));
     repeat (ResetWatchCycles) @(posedge clk);
     note(unknown_samples == 0, $sformatf(
-         "control outputs unknown in %0d of %0d samples after reset",
-         unknown_samples, 2 * ResetWatchCycles));
+         "control outputs unknown in %0d of %0d samples after reset", unknown_samples, samples));
+    $display("control outputs sampled %0d times after reset", samples);
   endtask
 
   task automatic test_record();
     string path;
-    int al_max;
+    int al_code;
     bit found;
     logic [39:0] result_base;
     logic [255:0] expected;
@@ -474,11 +472,10 @@ module atl_gate_tb;
       note(0, "no case file given (+cases=FILE)");
       return;
     end
-    if (!$value$plusargs("al_max=%d", al_max)) al_max = 1;
-    read_case_file(path, al_max, found);
+    if (!$value$plusargs("al=%d", al_code)) al_code = 1;
+    read_case_file(path, al_code, found);
     if (!found) begin
-      note(0, $sformatf("%s holds no single-candidate found slot at AL code %0d or below",
-                        path, al_max));
+      note(0, $sformatf("%s holds no single-candidate found slot at AL code %0d", path, al_code));
       return;
     end
     $display("case file %s: slot %s, AL code %0d, A %0d", path, slot_id,
@@ -523,7 +520,7 @@ module atl_gate_tb;
          "record\n  seen     %h\n  expected %h\n  mask     %h", record_data, expected, mask));
     note(unloaded_reads == 0, $sformatf("%0d reads of unloaded addresses", unloaded_reads));
     note(unknown_samples == 0, $sformatf(
-         "control outputs unknown in %0d samples after reset", unknown_samples));
+         "control outputs unknown in %0d of %0d samples after reset", unknown_samples, samples));
     $display("record %h", record_data);
   endtask
 

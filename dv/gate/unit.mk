@@ -2,14 +2,18 @@
 GATE_PARAMS ?= L_MAX=2 N_MAX=256
 GATE_TAG := $(subst $(SPACE),,$(foreach param,$(GATE_PARAMS),_$(subst =,,$(param))))
 GATE_SYN_WORK := $(BUILD)/syn/atl_top$(GATE_TAG)
-GATE_NETLIST = $(firstword $(wildcard $(GATE_SYN_WORK)/results/asap7/*/*/1_synth.v))
+# The flow writes its synthesized Verilog as 1_2_yosys.v next to 1_synth.odb
+GATE_NETLIST = $(firstword $(wildcard $(GATE_SYN_WORK)/results/asap7/*/*/1_synth.v \
+  $(GATE_SYN_WORK)/results/asap7/*/*/1_2_yosys.v))
 GATE_BUILD := $(BUILD)/gate$(GATE_TAG)
 GATE_SIM := $(GATE_BUILD)/atl_gate_tb.vvp
 GATE_STDCELL = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_MACROS = $(wildcard rtl/lib/atl_fake*.sv)
-GATE_CASES := $(GATE_BUILD)/cases.txt
-# The slot must fit the netlist. AL code 1 (AL 2, N = 256) is the largest that N_MAX = 256 takes.
-GATE_AL_MAX ?= 1
+# The slot's AL code and list size must fit the netlist. AL 2 gives N = 256, the N_MAX of the
+# reduced netlist, and the full size takes GATE_AL=2 GATE_LSIZE=8 (AL 4, N = 512, L = 8).
+GATE_AL ?= 1
+GATE_LSIZE ?= 2
+GATE_CASES := $(GATE_BUILD)/cases_l$(GATE_LSIZE).txt
 GATE_TIMEOUT ?= 3600
 GATE_SYN_CORES ?= 2
 
@@ -20,7 +24,8 @@ gate-synth:
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory synth SYN_TOP=atl_top SYN_PARAMS="$(GATE_PARAMS)" \
 	  SYN_CORES=$(GATE_SYN_CORES) > $(GATE_SYN_WORK).log 2>&1; code=$$?; \
-	netlist=$$(ls $(GATE_SYN_WORK)/results/asap7/*/*/1_synth.v 2> /dev/null | head -n 1); \
+	netlist=$$(ls $(GATE_SYN_WORK)/results/asap7/*/*/1_synth.v \
+	  $(GATE_SYN_WORK)/results/asap7/*/*/1_2_yosys.v 2> /dev/null | head -n 1); \
 	seconds=$$(( $$(date +%s) - start )); \
 	if [ $$code -ne 0 ] || [ -z "$$netlist" ]; then \
 	  echo "gate synth: FAIL (exit $$code, $$seconds s, log $(GATE_SYN_WORK).log)"; exit 1; \
@@ -51,7 +56,7 @@ gate-build: $(GATE_SIM)
 $(GATE_CASES): $(wildcard dv/model/atl_model/*.py)
 	mkdir -p $(GATE_BUILD)
 	PYTHONPATH=dv/model $(PYTHON) -m atl_model.vectors top --out $@ --count 12 --seed 1 \
-	  --lsize 2 --et 0 --esc 0
+	  --lsize $(GATE_LSIZE) --et 0 --esc 0
 
 # Runs one test of the gate testbench under a wall-clock limit: $1 test, $2 extra arguments
 define GATE_RUN
@@ -70,4 +75,4 @@ gate-reset: $(GATE_SIM)
 	$(call GATE_RUN,reset,)
 
 gate-test: $(GATE_SIM) $(GATE_CASES)
-	$(call GATE_RUN,record,+cases=$(GATE_CASES) +al_max=$(GATE_AL_MAX))
+	$(call GATE_RUN,record,+cases=$(GATE_CASES) +al=$(GATE_AL))
