@@ -325,7 +325,7 @@ target adds a wall-clock limit (``GATE_TIMEOUT``, one hour).
 
 We ran the checks on the reduced netlist, ``atl_top`` at L_MAX = 2 and N_MAX = 256, with an
 AL 2 candidate (A = 70, N = 256, L = 2). Times were taken on a shared machine with a load of
-about 28, so they are upper bounds:
+about 28, and the ranges are over two runs:
 
 .. list-table::
    :header-rows: 1
@@ -338,13 +338,13 @@ about 28, so they are upper bounds:
      - 29 min on 2 cores, timed on the ``make synth`` run that ``gate-synth`` wraps
    * - ``gate-build``
      - compiled with no error
-     - 106 s
+     - 106 to 183 s
    * - ``gate-reset``
      - PASS, 3 passed, 0 failed, no X or Z in 529 samples
-     - 99 s
+     - 99 to 155 s
    * - ``gate-test``
      - PASS, 8 passed, 0 failed, record equal to the model's, 613 cycles
-     - 238 s
+     - 191 to 238 s
 
 The reset and record tests found no design problem.
 

@@ -203,9 +203,7 @@ module atl_gate_tb;
     if (watch_controls && ^controls === 1'bx) begin
       unknown_samples++;
       if (unknown_samples <= 10)
-        $display("cycle %0d: control outputs unknown: pready %b pslverr %b tready %b awvalid %b wvalid %b bready %b arvalid %b rready %b irq %b qaccept_n %b qdeny %b qactive %b",
-                 cycle, pready, pslverr, s_axis_tready, m_axi_awvalid, m_axi_wvalid, m_axi_bready,
-                 m_axi_arvalid, m_axi_rready, irq, qaccept_n, qdeny, qactive);
+        $display("cycle %0d: control outputs %b (in the order of controls)", cycle, controls);
     end
   end
 
@@ -297,7 +295,9 @@ module atl_gate_tb;
       note(0, $sformatf("case file %s cannot be read", path));
       return;
     end
-    while (!found && $fscanf(fd, "%s", token) == 1) begin
+    while (!found && $fscanf(
+        fd, "%s", token
+    ) == 1) begin
       if (token.substr(0, 0) == "#") code = $fgets(rest, fd);
       else if (token == "slot") begin
         code = $fscanf(fd, "%s", slot_id);
@@ -346,15 +346,15 @@ module atl_gate_tb;
     for (int beat = 0; beat < 7; beat++) begin
       @(negedge clk);
       s_axis_tvalid = 1'b1;
-      s_axis_tdata = beat < 6 ? llrs[128*beat+:128] : {32'd0, llrs[768+:96]};
-      s_axis_tkeep = beat < 6 ? 16'hFFFF : 16'h0FFF;
-      s_axis_tlast = beat == 6;
-      s_axis_tuser = {half, 7'(cce)};
+      s_axis_tdata  = beat < 6 ? llrs[128*beat+:128] : {32'd0, llrs[768+:96]};
+      s_axis_tkeep  = beat < 6 ? 16'hFFFF : 16'h0FFF;
+      s_axis_tlast  = beat == 6;
+      s_axis_tuser  = {half, 7'(cce)};
       do @(posedge clk); while (s_axis_tready !== 1'b1);
     end
     @(negedge clk);
     s_axis_tvalid = 1'b0;
-    s_axis_tlast = 1'b0;
+    s_axis_tlast  = 1'b0;
   endtask
 
   // AXI MEMORY
@@ -383,11 +383,11 @@ module atl_gate_tb;
     int index;
     if (!rst_n) begin
       m_axi_arready <= 1'b0;
-      m_axi_rvalid <= 1'b0;
-      m_axi_rlast <= 1'b0;
+      m_axi_rvalid  <= 1'b0;
+      m_axi_rlast   <= 1'b0;
       m_axi_awready <= 1'b0;
-      m_axi_wready <= 1'b0;
-      m_axi_bvalid <= 1'b0;
+      m_axi_wready  <= 1'b0;
+      m_axi_bvalid  <= 1'b0;
       read_left = 0;
       write_addr_valid = 1'b0;
       write_data_valid = 1'b0;
@@ -405,7 +405,7 @@ module atl_gate_tb;
       m_axi_arready <= read_left == 0;
       if (read_left > 0) begin
         m_axi_rvalid <= 1'b1;
-        m_axi_rlast <= read_left == 1;
+        m_axi_rlast  <= read_left == 1;
         index = table_index(read_addr);
         m_axi_rdata <= index < 0 ? '0 : mem_data[index];
         if (index < 0 && !(m_axi_rvalid && !m_axi_rready)) begin
@@ -414,13 +414,13 @@ module atl_gate_tb;
         end
       end else begin
         m_axi_rvalid <= 1'b0;
-        m_axi_rlast <= 1'b0;
+        m_axi_rlast  <= 1'b0;
       end
 
       // Write channels
       if (m_axi_bvalid && m_axi_bready === 1'b1) m_axi_bvalid <= 1'b0;
       if (m_axi_awvalid === 1'b1 && m_axi_awready) begin
-        write_addr_seen = m_axi_awaddr;
+        write_addr_seen  = m_axi_awaddr;
         write_addr_valid = 1'b1;
       end
       if (m_axi_wvalid === 1'b1 && m_axi_wready) begin
@@ -429,8 +429,8 @@ module atl_gate_tb;
         if (m_axi_wlast) write_data_valid = 1'b1;
       end
       if (write_addr_valid && write_data_valid) begin
-        record_addr = write_addr_seen;
-        record_data = {write_beats[1], write_beats[0]};
+        record_addr  = write_addr_seen;
+        record_data  = {write_beats[1], write_beats[0]};
         record_beats = write_beat_count;
         records_seen++;
         write_beat_count = 0;
@@ -439,7 +439,7 @@ module atl_gate_tb;
         m_axi_bvalid <= 1'b1;
       end
       m_axi_awready <= !write_addr_valid;
-      m_axi_wready <= !write_data_valid;
+      m_axi_wready  <= !write_data_valid;
     end
   end
 
@@ -478,8 +478,8 @@ module atl_gate_tb;
       note(0, $sformatf("%s holds no single-candidate found slot at AL code %0d", path, al_code));
       return;
     end
-    $display("case file %s: slot %s, AL code %0d, A %0d", path, slot_id,
-             mem_data[0][18:16], mem_data[0][31:24]);
+    $display("case file %s: slot %s, AL code %0d, A %0d", path, slot_id, mem_data[0][18:16],
+             mem_data[0][31:24]);
 
     reset_block();
     for (int i = 0; i < pkt_count; i++) send_packet(pkt_half[i], pkt_cce[i], pkt_llrs[i]);
