@@ -21,7 +21,7 @@ GATE_SYN_CORES ?= 2
 
 gate-synth:
 	@test -n "$(FLOW_HOME)" || { echo "gate synth: FAIL, FLOW_HOME is not set"; exit 1; }
-	@start=$$(date +%s); \
+	@mkdir -p $(BUILD)/syn; start=$$(date +%s); \
 	$(MAKE) --no-print-directory synth SYN_TOP=atl_top SYN_PARAMS="$(GATE_PARAMS)" \
 	  SYN_CORES=$(GATE_SYN_CORES) > $(GATE_SYN_WORK).log 2>&1; code=$$?; \
 	netlist=$$(ls $(GATE_SYN_WORK)/results/asap7/*/*/1_synth.v \
@@ -42,7 +42,7 @@ $(GATE_SIM): dv/gate/atl_gate_tb.sv $(GATE_MACROS) $(GATE_NETLIST)
 	@test -n "$(GATE_MACROS)" || { echo "gate build: FAIL, no macro model in rtl/lib"; exit 1; }
 	@cells=$$(ls $(GATE_STDCELL)/*RVT*.v $(GATE_STDCELL)/empty.v) || { \
 	  echo "gate build: FAIL, ASAP7 cell models missing"; exit 1; }
-	@if grep -nwE 'initial' $(GATE_NETLIST) $(GATE_MACROS); then \
+	@if grep -nE '^\s*initial\b|^\s*(reg|logic)\b[^;(]*=' $(GATE_NETLIST) $(GATE_MACROS); then \
 	  echo "gate build: FAIL, initial values in the netlist or a macro model"; exit 1; fi
 	mkdir -p $(GATE_BUILD)
 	@start=$$(date +%s); \
