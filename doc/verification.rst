@@ -293,7 +293,7 @@ are not part of ``make test`` or CI:
    * - Target
      - What it does
    * - ``gate-synth``
-     - ``make synth`` of ``atl_top`` at ``GATE_PARAMS`` (default ``L_MAX=2 N_MAX=256``) on
+     - ``make synth`` of ``atl_top`` at ``GATE_PARAMS`` (default ``L_MAX=8 N_MAX=512``) on
        ``GATE_SYN_CORES`` cores (default 2), then counts the cells and macros of the netlist
    * - ``gate-build``
      - Compiles the testbench, the netlist and the models with ``iverilog -g2012``. It fails
@@ -323,30 +323,55 @@ mask of the top-level testbench, with sequence number 1. ``CNT_SLOTS_DONE`` must
 Every run ends with an ``N passed, N failed`` line, stops on a cycle watchdog, and the make
 target adds a wall-clock limit (``GATE_TIMEOUT``, one hour).
 
-We ran the checks on the reduced netlist, ``atl_top`` at L_MAX = 2 and N_MAX = 256, with an
-AL 2 candidate (A = 70, N = 256, L = 2). Times were taken on a shared machine with a load of
-about 28, and the ranges are over two runs:
+We ran the checks on two netlists. The full-size one, the default, is ``atl_top`` at
+L_MAX = 8 and N_MAX = 512 with an AL 4 candidate (A = 140, N = 512, L = 8). The reduced one
+is ``atl_top`` at L_MAX = 2 and N_MAX = 256 (``GATE_PARAMS="L_MAX=2 N_MAX=256" GATE_AL=1
+GATE_LSIZE=2``) with an AL 2 candidate (A = 70, N = 256, L = 2). Times were taken on a shared machine with a
+load of about 28, and the ranges of the reduced netlist are over two runs:
 
 .. list-table::
    :header-rows: 1
 
    * - Target
+     - Netlist
      - Result
      - Time
    * - ``gate-synth``
+     - reduced
      - 372,409 cells and 6 ``fakeram_256x128`` macros, 57,208 um2 (flow synthesis report)
      - 29 min on 2 cores, timed on the ``make synth`` run that ``gate-synth`` wraps
+   * - ``gate-synth``
+     - full size
+     - PASS, 754,556 cells and 6 ``fakeram_256x128`` macros, 104,568 um2
+     - 74 min on 2 cores
    * - ``gate-build``
+     - reduced
      - compiled with no error
      - 106 to 183 s
+   * - ``gate-build``
+     - full size
+     - compiled with no error
+     - 112 s
    * - ``gate-reset``
+     - reduced
      - PASS, 3 passed, 0 failed, no X or Z in 529 samples
      - 99 to 155 s
+   * - ``gate-reset``
+     - full size
+     - PASS, 3 passed, 0 failed, no X or Z in 529 samples
+     - 101 s
    * - ``gate-test``
+     - reduced
      - PASS, 8 passed, 0 failed, record equal to the model's, 613 cycles
      - 191 to 238 s
+   * - ``gate-test``
+     - full size
+     - PASS, 8 passed, 0 failed, record equal to the model's, 1,470 cycles
+     - 516 s
 
-The reset and record tests found no design problem.
+The full-size netlist simulates well within an hour, so it is the reference run. The reset
+and record tests found no design problem at either size. Each run decodes one candidate,
+and no multi-candidate slot, error case or Q-channel handshake has been run on a netlist.
 
 Not yet covered
 ---------------

@@ -472,7 +472,7 @@ module atl_gate_tb;
       note(0, "no case file given (+cases=FILE)");
       return;
     end
-    if (!$value$plusargs("al=%d", al_code)) al_code = 1;
+    if (!$value$plusargs("al=%d", al_code)) al_code = 2;
     read_case_file(path, al_code, found);
     if (!found) begin
       note(0, $sformatf("%s holds no single-candidate found slot at AL code %0d", path, al_code));

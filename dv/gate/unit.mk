@@ -1,5 +1,5 @@
 # Gate-level checks of the synthesized netlist, run by hand and kept out of make test and CI
-GATE_PARAMS ?= L_MAX=2 N_MAX=256
+GATE_PARAMS ?= L_MAX=8 N_MAX=512
 GATE_TAG := $(subst $(SPACE),,$(foreach param,$(GATE_PARAMS),_$(subst =,,$(param))))
 GATE_SYN_WORK := $(BUILD)/syn/atl_top$(GATE_TAG)
 # The flow writes its synthesized Verilog as 1_2_yosys.v next to 1_synth.odb
@@ -9,10 +9,10 @@ GATE_BUILD := $(BUILD)/gate$(GATE_TAG)
 GATE_SIM := $(GATE_BUILD)/atl_gate_tb.vvp
 GATE_STDCELL = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_MACROS = $(wildcard rtl/lib/atl_fake*.sv)
-# The slot's AL code and list size must fit the netlist. AL 2 gives N = 256, the N_MAX of the
-# reduced netlist, and the full size takes GATE_AL=2 GATE_LSIZE=8 (AL 4, N = 512, L = 8).
-GATE_AL ?= 1
-GATE_LSIZE ?= 2
+# The slot's AL code and list size must fit the netlist. AL 4 gives N = 512 at L = 8, and the
+# reduced netlist at L_MAX=2 N_MAX=256 takes GATE_AL=1 GATE_LSIZE=2 (AL 2, N = 256).
+GATE_AL ?= 2
+GATE_LSIZE ?= 8
 GATE_CASES := $(GATE_BUILD)/cases_l$(GATE_LSIZE).txt
 GATE_TIMEOUT ?= 3600
 GATE_SYN_CORES ?= 2
