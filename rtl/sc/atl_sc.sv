@@ -118,6 +118,7 @@ module atl_sc
 
   // POINTER ROWS
   row_t llr_ptr[L_MAX];
+  row_t llr_ptr_next[L_MAX];
   slot_t [L_MAX-1:0] parent;
 
   // RESULT
@@ -173,6 +174,7 @@ module atl_sc
   logic node_is_last;
   logic advance;
   leaf_t next_leaf;
+  stage_t op_stage_next;
 
   assign last_leaf = leaf_t'((1 << n_log2) - 1);
 
@@ -232,6 +234,14 @@ module atl_sc
   assign node_is_last = node_last == last_leaf;
   assign advance = commit && !node_is_last;
   assign next_leaf = node_last + leaf_t'(1);
+
+  // Walk, one level down per operation until a node or leaf
+  always_comb begin
+    op_stage_next = op_stage;
+    if (op_done && cmp_stage != stage_t'(1)) op_stage_next = cmp_stage - stage_t'(1);
+    if (advance) op_stage_next = trailing_ones(node_last) + stage_t'(1);
+    if (state == ST_IDLE && dec.start) op_stage_next = dec.n_log2;
+  end
 
   // CONTROLLER
   always_ff @(posedge clk) begin
@@ -300,11 +310,8 @@ module atl_sc
         rd_chunk   <= issue_chunk + chunk_t'(1);
       end
 
-      // Walk, one level down per operation until a node or leaf
-      if (op_done && cmp_stage != stage_t'(1)) begin
-        op_stage <= cmp_stage - stage_t'(1);
-        op_type  <= OP_F;
-      end
+      op_stage <= op_stage_next;
+      if (op_done && cmp_stage != stage_t'(1)) op_type <= OP_F;
 
       if (capture) begin
         node_stage <= child_of_op;
@@ -320,7 +327,6 @@ module atl_sc
 
       if (advance) begin
         walk_leaf <= next_leaf;
-        op_stage  <= trailing_ones(node_last) + stage_t'(1);
         op_type   <= OP_G;
       end
 
@@ -345,7 +351,6 @@ module atl_sc
             live <= L_MAX'(1);
             start_pulse <= 1'b1;
             walk_leaf <= '0;
-            op_stage <= dec.n_log2;
             op_type <= OP_F;
             walk_done <= 1'b0;
             node_wait <= 1'b0;
@@ -412,19 +417,60 @@ module atl_sc
   assign chan.addr_b = ChunkWidth'((1 << (n_log2 - stage_t'(DirectStage))) + issue_chunk);
 
   // DATAPATHS
-  logic [StageSelWidth-1:0] read_sel;
+  logic [StageSelWidth-1:0] read_sel_next;
   logic [StageSelWidth-1:0] write_sel;
-  llr_t [PeNum-1:0] owner_a[L_MAX];
-  llr_t [PeNum-1:0] owner_b[L_MAX];
-  llr_t [PeNum-1:0] alpha_a[L_MAX];
-  llr_t [PeNum-1:0] alpha_b[L_MAX];
+  logic [PeNumLog2:0] read_near;  // one-hot single-cycle stage, bit s - 1 for stage s
+  logic [L_MAX-1:0] read_owner[L_MAX];  // one-hot owner of each path's array at op_stage
+  llr_t [PeNum-1:0] near_a[L_MAX];
+  llr_t [PeNum-1:0] near_b[L_MAX];
+  llr_t [PeNum-1:0] far_a[L_MAX];
+  llr_t [PeNum-1:0] far_b[L_MAX];
+  llr_t [PeNum-1:0] alpha_near_a[L_MAX];
+  llr_t [PeNum-1:0] alpha_near_b[L_MAX];
+  llr_t [PeNum-1:0] alpha_far_a[L_MAX];
+  llr_t [PeNum-1:0] alpha_far_b[L_MAX];
   llr_t [PeNum-1:0] pe_a[L_MAX];
   llr_t [PeNum-1:0] pe_b[L_MAX];
   logic [L_MAX-1:0] gclk;
   logic [L_MAX-1:0] path_write;
 
-  assign read_sel  = op_stage < stage_t'(Stages) ? StageSelWidth'(op_stage) : '0;
+  assign read_sel_next = op_stage_next < stage_t'(Stages) ? StageSelWidth'(op_stage_next) : '0;
   assign write_sel = StageSelWidth'(cmp_stage - stage_t'(1));
+
+  // Read selects
+  // Decoded from the next walk stage and pointer rows, so the single-cycle f loop starts at
+  // flops that drive the stage and crossbar multiplexers without a decoder in between.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_near <= '0;
+      for (int unsigned p = 0; p < L_MAX; p++) read_owner[p] <= L_MAX'(1) << p;
+    end else begin
+      for (int unsigned s = 1; s <= DirectStage; s++) begin
+        read_near[s-1] <= op_stage_next == stage_t'(s);
+      end
+      for (int unsigned p = 0; p < L_MAX; p++) begin
+        read_owner[p] <= L_MAX'(1) << llr_ptr_next[p][read_sel_next];
+      end
+    end
+  end
+
+  // Crossbar
+  // The single-cycle stages and the wide stages have a crossbar each, so the chunk select
+  // stays out of the f loop. The unselected read of a path is zero.
+  always_comb begin
+    for (int unsigned p = 0; p < L_MAX; p++) begin
+      alpha_near_a[p] = '0;
+      alpha_near_b[p] = '0;
+      alpha_far_a[p]  = '0;
+      alpha_far_b[p]  = '0;
+      for (int unsigned q = 0; q < L_MAX; q++) begin
+        alpha_near_a[p] = alpha_near_a[p] | (near_a[q] & {PeNum * LlrWidth{read_owner[p][q]}});
+        alpha_near_b[p] = alpha_near_b[p] | (near_b[q] & {PeNum * LlrWidth{read_owner[p][q]}});
+        alpha_far_a[p]  = alpha_far_a[p] | (far_a[q] & {PeNum * LlrWidth{read_owner[p][q]}});
+        alpha_far_b[p]  = alpha_far_b[p] | (far_b[q] & {PeNum * LlrWidth{read_owner[p][q]}});
+      end
+    end
+  end
 
   for (genvar p = 0; p < L_MAX; p++) begin : g_path
     atl_clkgate u_gate (
@@ -439,21 +485,19 @@ module atl_sc
     atl_sc_mem #(
         .N_MAX(N_MAX)
     ) u_mem (
-        .gclk     (gclk[p]),
-        .wr_en    (path_write[p]),
-        .wr_stage (cmp_stage - stage_t'(1)),
-        .wr_chunk (cmp_chunk),
-        .wr_data  (pe_out[p]),
-        .rd_direct(op_stage <= stage_t'(DirectStage)),
-        .rd_stage (op_stage),
-        .rd_chunk (issue_chunk),
-        .rd_a     (owner_a[p]),
-        .rd_b     (owner_b[p])
+        .gclk      (gclk[p]),
+        .wr_en     (path_write[p]),
+        .wr_stage  (cmp_stage - stage_t'(1)),
+        .wr_chunk  (cmp_chunk),
+        .wr_data   (pe_out[p]),
+        .near_stage(read_near),
+        .near_a    (near_a[p]),
+        .near_b    (near_b[p]),
+        .far_stage (op_stage),
+        .far_chunk (issue_chunk),
+        .far_a     (far_a[p]),
+        .far_b     (far_b[p])
     );
-
-    // Crossbar, through the pointer row
-    assign alpha_a[p] = owner_a[llr_ptr[p][read_sel]];
-    assign alpha_b[p] = owner_b[llr_ptr[p][read_sel]];
 
     llr_t [PeNum-1:0] pipe_a;
     llr_t [PeNum-1:0] pipe_b;
@@ -461,16 +505,16 @@ module atl_sc
 
     always_ff @(posedge gclk[p]) begin
       if (rd_issue) begin
-        pipe_a <= alpha_a[p];
-        pipe_b <= alpha_b[p];
+        pipe_a <= alpha_near_a[p] | alpha_far_a[p];
+        pipe_b <= alpha_near_b[p] | alpha_far_b[p];
         pipe_beta <= ps.rd_bits[p];
       end
     end
 
     always_comb begin
       if (!pipe_valid) begin
-        pe_a[p] = alpha_a[p];
-        pe_b[p] = alpha_b[p];
+        pe_a[p] = alpha_near_a[p];
+        pe_b[p] = alpha_near_b[p];
       end else if (pipe_chan) begin
         pe_a[p] = chan.data_a;
         pe_b[p] = chan.data_b;
@@ -496,19 +540,30 @@ module atl_sc
     for (int unsigned p = 0; p < L_MAX; p++) parent[p] = surv.parent[p][SlotWidth-1:0];
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || start_pulse) begin
+  always_comb begin
+    llr_ptr_next = llr_ptr;
+    if (start_pulse) begin
       for (int unsigned p = 0; p < L_MAX; p++) begin
-        for (int unsigned s = 0; s < Stages; s++) llr_ptr[p][s] <= slot_t'(p);
+        for (int unsigned s = 0; s < Stages; s++) llr_ptr_next[p][s] = slot_t'(p);
       end
     end else if (surv.valid && surv.info) begin
       for (int unsigned p = 0; p < L_MAX; p++) begin
-        if (surv.live[p]) llr_ptr[p] <= llr_ptr[parent[p]];
+        if (surv.live[p]) llr_ptr_next[p] = llr_ptr[parent[p]];
       end
     end else if (cmp_valid) begin
       for (int unsigned p = 0; p < L_MAX; p++) begin
-        if (live[p]) llr_ptr[p][write_sel] <= slot_t'(p);
+        if (live[p]) llr_ptr_next[p][write_sel] = slot_t'(p);
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned p = 0; p < L_MAX; p++) begin
+        for (int unsigned s = 0; s < Stages; s++) llr_ptr[p][s] <= slot_t'(p);
+      end
+    end else begin
+      for (int unsigned p = 0; p < L_MAX; p++) llr_ptr[p] <= llr_ptr_next[p];
     end
   end
 

@@ -40,6 +40,8 @@ bind atl_sc atl_sc_chk #(
     .rd_issue(rd_issue),
     .op_stage(op_stage),
     .llr_ptr(llr_ptr),
+    .read_near(read_near),
+    .read_owner(read_owner),
     .node_wait(node_wait),
     .node_commit(node_commit),
     .zero_commit(zero_commit),

@@ -48,6 +48,8 @@ module atl_sc_chk
     input logic rd_issue,
     input logic [NLog2Width-1:0] op_stage,
     input logic [Stages-1:0][SlotWidth-1:0] llr_ptr[L_MAX],
+    input logic [PeNumLog2:0] read_near,
+    input logic [L_MAX-1:0] read_owner[L_MAX],
 
     // Node hand-off and node state
     input logic node_wait,
@@ -158,6 +160,22 @@ module atl_sc_chk
     end
   end
 
+  // READ SELECTS
+  // The registered selects equal the decode of the walk stage and the pointer rows
+  logic selects_match;
+
+  always_comb begin
+    logic [NLog2Width-1:0] stage;
+    selects_match = 1'b1;
+    stage = op_stage < NLog2Width'(Stages) ? op_stage : '0;
+    for (int unsigned s = 1; s <= PeNumLog2 + 1; s++) begin
+      if (read_near[s-1] != (op_stage == NLog2Width'(s))) selects_match = 1'b0;
+    end
+    for (int unsigned p = 0; p < L_MAX; p++) begin
+      if (read_owner[p] != L_MAX'(1) << llr_ptr[p][stage]) selects_match = 1'b0;
+    end
+  end
+
   logic origins_live;
 
   always_comb begin
@@ -251,5 +269,7 @@ module atl_sc_chk
   assert property (@(posedge clk) disable iff (!rst_n) busy && !leaf_start |-> pointers_live);
   a_read_fresh :
   assert property (@(posedge clk) disable iff (!rst_n) reading |-> fresh);
+  a_read_selects :
+  assert property (@(posedge clk) disable iff (!rst_n) selects_match);
 
 endmodule

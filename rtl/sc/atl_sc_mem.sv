@@ -12,12 +12,16 @@ module atl_sc_mem
     input logic [NMaxLog2-PeNumLog2-1:0] wr_chunk,
     input llr_t [PeNum-1:0] wr_data,
 
-    // Read of a node input, both halves
-    input logic rd_direct,
-    input logic [NLog2Width-1:0] rd_stage,
-    input logic [NMaxLog2-PeNumLog2-1:0] rd_chunk,
-    output llr_t [PeNum-1:0] rd_a,
-    output llr_t [PeNum-1:0] rd_b
+    // Read of a single-cycle node input, both halves
+    input  logic [PeNumLog2:0] near_stage,  // one-hot, bit s - 1 for stage s
+    output llr_t [  PeNum-1:0] near_a,
+    output llr_t [  PeNum-1:0] near_b,
+
+    // Read of a sixteen-output beat of a wider stage
+    input logic [NLog2Width-1:0] far_stage,
+    input logic [NMaxLog2-PeNumLog2-1:0] far_chunk,
+    output llr_t [PeNum-1:0] far_a,
+    output llr_t [PeNum-1:0] far_b
 );
 
   localparam int unsigned Stages = $clog2(N_MAX);
@@ -42,25 +46,26 @@ module atl_sc_mem
   end
 
   // READ
-  // Single-cycle operations read stages up to the direct limit, so they get their own short
-  // selector and the chunk selector of the large stages stays out of their loop.
-  llr_t [PeNum-1:0] near_a;
-  llr_t [PeNum-1:0] near_b;
-  llr_t [PeNum-1:0] far_a;
-  llr_t [PeNum-1:0] far_b;
-
+  // The two reads are separate so that the chunk select of the wide stages stays out of the
+  // single-cycle f loop. Both outputs are zero when their stage is not selected.
   always_comb begin
     near_a = '0;
     near_b = '0;
-    far_a  = '0;
-    far_b  = '0;
-    for (int unsigned s = 1; s < Stages; s++) begin
-      if (rd_stage == NLog2Width'(s)) begin
+    for (int unsigned s = 1; s <= DirectStage && s < Stages; s++) begin
+      for (int unsigned j = 0; j < (1 << (s - 1)); j++) begin
+        near_a[j] = near_a[j] | (mem[(1<<s)-1+j] & {LlrWidth{near_stage[s-1]}});
+        near_b[j] = near_b[j] | (mem[(1<<s)-1+(1<<(s-1))+j] & {LlrWidth{near_stage[s-1]}});
+      end
+    end
+  end
+
+  always_comb begin
+    far_a = '0;
+    far_b = '0;
+    for (int unsigned s = DirectStage + 1; s < Stages; s++) begin
+      if (far_stage == NLog2Width'(s)) begin
         for (int unsigned j = 0; j < (1 << (s - 1)); j++) begin
-          if (s <= DirectStage) begin
-            near_a[j] = mem[(1<<s)-1+j];
-            near_b[j] = mem[(1<<s)-1+(1<<(s-1))+j];
-          end else if (rd_chunk == chunk_t'(j / PeNum)) begin
+          if (far_chunk == chunk_t'(j / PeNum)) begin
             far_a[j%PeNum] = mem[(1<<s)-1+j];
             far_b[j%PeNum] = mem[(1<<s)-1+(1<<(s-1))+j];
           end
@@ -68,8 +73,5 @@ module atl_sc_mem
       end
     end
   end
-
-  assign rd_a = rd_direct ? near_a : far_a;
-  assign rd_b = rd_direct ? near_b : far_b;
 
 endmodule
