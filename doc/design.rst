@@ -167,6 +167,35 @@ L_MAX = 8. Wider stages are split into sixteen-output beats. Each path reads
 through its row of stage pointers and the path crossbar and writes only its own arrays. A
 clone copies its parent's pointer row and no data.
 
+The single-cycle f operation is the tightest loop of the core, so its read selects come
+straight from flops. Every cycle the controller decodes the walk stage of the next cycle into
+a one-hot select of the stages of up to sixteen outputs, and each path's next pointer row at
+that stage into a one-hot select of the array owner. The checker asserts that these flops
+always equal the decode of the current stage and pointer rows. The stages of up to sixteen
+outputs have a read and a crossbar of their own, which feed the processing elements directly
+and the pipeline registers of a g operation. The read of the wider stages, with its chunk
+select, has a second crossbar that feeds only the pipeline registers. The f loop is then
+select flop, stage multiplexer, crossbar, processing element and write. The registered selects
+cost no cycle, and the core test and the latency figures are unchanged.
+
+Setup slack before placement at the slow corner, 575 MHz:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Loop
+     - Before
+     - Now
+   * - ``make synth synth-report SYN_TOP=atl_sc_syn SYN_PARAMS="L_MAX=2 N_MAX=256"``
+     - worst register to register
+     - +392.5 ps
+     - +607.3 ps
+   * - ``make synth synth-report`` (full size)
+     - ``atl_sc`` f loop
+     - -28.4 ps
+     - +435.8 ps
+
 Before it computes a child of at most sixteen leaves, the walk looks up the child's class in
 the node word of the current group. A leaf or a classified node stops the descent. The
 operation that computes its input also hands the f or g outputs of every path to
