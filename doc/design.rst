@@ -192,9 +192,15 @@ Setup slack before placement at the slow corner, 575 MHz:
      - +392.5 ps
      - +607.3 ps
    * - ``make synth synth-report`` (full size)
-     - ``atl_sc`` f loop
-     - -28.4 ps
-     - +435.8 ps
+     - worst ``atl_sc`` path
+     - -28.4 ps (f loop)
+     - +408.7 ps (node datapath)
+
+In the same full-size netlist the f loop itself has +435.8 ps, from ``pipe_valid`` through the
+element input multiplexer to the write. The worst path of the block is now -44.5 ps in
+``atl_path``. It starts at the survivor-map flop of the path manager, passes the CRC commit
+and the CRC unit's fail flag to the step issue of ``atl_sc`` and ends in the path manager's
+sorter. It crosses three units and is not fixed yet.
 
 Before it computes a child of at most sixteen leaves, the walk looks up the child's class in
 the node word of the current group. A leaf or a classified node stops the descent. The
