@@ -126,6 +126,7 @@ module atl_sc_syn
     input logic crc_ready,
     input logic crc_fail_all,
     input logic crc_idle,
+    input logic crc_check_idle,
     input logic crc_final_valid,
     input logic crc_found,
     input rnti_idx_t crc_rnti_idx,
@@ -214,6 +215,7 @@ module atl_sc_syn
   assign crc.ready = crc_ready;
   assign crc.fail_all = crc_fail_all;
   assign crc.idle = crc_idle;
+  assign crc.check_idle = crc_check_idle;
   assign crc.final_valid = crc_final_valid;
   assign crc.found = crc_found;
   assign crc.rnti_idx = crc_rnti_idx;
@@ -273,6 +275,7 @@ module atl_crc_syn
     output logic ctl_ready,
     output logic ctl_fail_all,
     output logic ctl_idle,
+    output logic ctl_check_idle,
     output logic ctl_final_valid,
     output logic ctl_found,
     output rnti_idx_t ctl_rnti_idx,
@@ -292,8 +295,8 @@ module atl_crc_syn
     input metric_t metric_offset,
 
     output logic pi_en,
-    output k_t pi_addr,
-    input k_t pi_data
+    output k_t   pi_addr,
+    input  k_t   pi_data
 );
 
   atl_crc_ctl_if ctl ();
@@ -313,6 +316,7 @@ module atl_crc_syn
   assign ctl_ready = ctl.ready;
   assign ctl_fail_all = ctl.fail_all;
   assign ctl_idle = ctl.idle;
+  assign ctl_check_idle = ctl.check_idle;
   assign ctl_final_valid = ctl.final_valid;
   assign ctl_found = ctl.found;
   assign ctl_rnti_idx = ctl.rnti_idx;
@@ -643,7 +647,7 @@ module atl_sched_syn
     input logic esc_escalate,
 
     output logic pwr_sched_busy,
-    input logic pwr_hold,
+    input  logic pwr_hold,
 
     input logic [1:0][StoreCces-1:0] llr_written,
 

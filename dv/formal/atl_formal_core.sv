@@ -21,6 +21,7 @@ module atl_formal_core
     input logic             crc_ready_free,
     input logic             fail_all_free,
     input logic             crc_idle_free,
+    input logic             crc_check_idle_free,
     input logic             final_valid_free,
 
     // Survivor maps
@@ -129,6 +130,7 @@ module atl_formal_core
   assign crc.ready = crc_ready_free;
   assign crc.fail_all = fail_all_free;
   assign crc.idle = crc_idle_free;
+  assign crc.check_idle = crc_check_idle_free;
   assign crc.final_valid = final_valid_free;
   assign crc.found = 1'b0;
   assign crc.rnti_idx = '0;

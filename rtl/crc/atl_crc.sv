@@ -383,6 +383,7 @@ module atl_crc
   assign check_busy = check_q || take_one_q || take_two_q || take_three_q;
   assign busy = surv.valid || ctl.commit || check_busy;
   assign ctl.idle = !busy;
+  assign ctl.check_idle = !check_busy;
 
   // WINNER
   // Lower slots win ties at every node of the tree, which gives the lowest slot overall.

@@ -22,6 +22,9 @@ interface atl_crc_ctl_if;
 
   // CRC state has absorbed every map and commit so far and its checks are done
   logic idle;
+  // No check in progress. Equal to idle whenever no map or commit is in flight, and taken
+  // from flops only, so the step issue does not wait on the map and commit logic.
+  logic check_idle;
 
   // Last node done; final_valid follows with the result
   logic final_req;
@@ -35,13 +38,13 @@ interface atl_crc_ctl_if;
 
   modport sc(
       output start, a, k, rnti, rnti_mask, commit, commit_count, commit_bits, final_req,
-      input ready, fail_all, idle, final_valid, found, rnti_idx, payload, metric, esc_valid,
+      input ready, fail_all, idle, check_idle, final_valid, found, rnti_idx, payload, metric, esc_valid,
       input esc_metric
   );
 
   modport crc(
       input start, a, k, rnti, rnti_mask, commit, commit_count, commit_bits, final_req,
-      output ready, fail_all, idle, final_valid, found, rnti_idx, payload, metric, esc_valid,
+      output ready, fail_all, idle, check_idle, final_valid, found, rnti_idx, payload, metric, esc_valid,
       output esc_metric
   );
 endinterface

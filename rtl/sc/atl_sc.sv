@@ -195,7 +195,9 @@ module atl_sc
 
   assign stop_now = abort_seen || abort_q || (et_enable && crc.fail_all);
   assign at_boundary = !rd_active && !pipe_valid;
-  assign et_ok = !et_enable || (crc.idle && !crc.fail_all);
+  // A step issues only with no step in flight and no commit pending, when no map or commit
+  // can reach the CRC unit, so its check state alone decides.
+  assign et_ok = !et_enable || (crc.check_idle && !crc.fail_all);
   assign step_fire = state == ST_RUN && step_valid && !in_flight && !crc_pending && !stop_now &&
       et_ok;
 
