@@ -13,7 +13,7 @@ RTL_F := rtl/atl.f
 EMPTY :=
 SPACE := $(EMPTY) $(EMPTY)
 
-.PHONY: all lint test elab mutants model synth synth-report pnr clean
+.PHONY: all lint test elab mutants model synth synth-report pnr pnr-unit pnr-report clean
 
 all: lint test elab
 
@@ -75,6 +75,31 @@ synth-report:
 	@libs=$$($(ORFS) -s --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
 	$(PYTHON) scripts/synth_report.py --work $(SYN_WORK) --top $(SYN_TOP) \
 	  --sdc syn/constraint.sdc --libs "$$libs" --out "$(SYN_REPORT_DIR)"
+
+# Layout of one unit or block (SYN_TOP, SYN_PARAMS) through the whole flow, then its report.
+# make pnr runs every entry of the layout plan in syn/pnr_plan.txt, one after the other.
+PNR_PLAN ?= syn/pnr_plan.txt
+PNR_REPORT_OUT ?= $(BUILD)/pnr
+
+pnr-unit:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYN_WORK)
+	TMPDIR=/tmp $(ORFS) > $(SYN_WORK)/flow.log 2>&1 || { tail -n 40 $(SYN_WORK)/flow.log; exit 1; }
+	$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(PNR_REPORT_OUT)
+	@wc=$$($(ORFS) -s --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
+	bc=$$($(ORFS) -s --no-print-directory print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p'); \
+	$(PYTHON) scripts/pnr_report.py --work $(SYN_WORK) --top $(SYN_TOP) --name $(SYN_TOP)$(SYN_TAG) \
+	  --wc-libs "$$wc" --bc-libs "$$bc" | tee $(PNR_REPORT_OUT)/$(SYN_TOP)$(SYN_TAG).txt; \
+	test $${PIPESTATUS[0]} -eq 0
+
+pnr:
+	@grep -v -e '^\s*#' -e '^\s*$$' $(PNR_PLAN) | while read -r top params; do \
+	  $(MAKE) --no-print-directory pnr-unit SYN_TOP=$$top SYN_PARAMS="$$params" || exit 1; \
+	done
 
 # MUTANTS
 # Rows of dv/mutants.tsv for the units listed in dv/mutant_units.txt, each run on a copy

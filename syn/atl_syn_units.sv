@@ -292,8 +292,8 @@ module atl_crc_syn
     input metric_t metric_offset,
 
     output logic pi_en,
-    output k_t pi_addr,
-    input k_t pi_data
+    output k_t   pi_addr,
+    input  k_t   pi_data
 );
 
   atl_crc_ctl_if ctl ();
@@ -419,5 +419,281 @@ module atl_psum_syn
       .rst_n(rst_n),
       .ps   (ps),
       .surv (surv)
+  );
+endmodule
+
+// REGISTERS
+module atl_regs_syn
+  import atl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [  ApbAddrWidth-1:0] paddr,
+    input  logic                      psel,
+    input  logic                      penable,
+    input  logic                      pwrite,
+    input  logic [  ApbDataWidth-1:0] pwdata,
+    input  logic [ApbDataWidth/8-1:0] pstrb,
+    input  logic [               2:0] pprot,
+    output logic [  ApbDataWidth-1:0] prdata,
+    output logic                      pready,
+    output logic                      pslverr,
+
+    output logic                   slot_start,
+    output logic                   slot_start_ctx,
+    output logic                   slot_start_half,
+    output slot_ctx_t [CtxNum-1:0] slot_ctx,
+    input  logic      [CtxNum-1:0] slot_ctx_busy,
+    input  logic      [       1:0] slot_half_sealed,
+    input  logic                   slot_release_valid,
+    input  logic                   slot_release_ctx,
+
+    input logic evt_stream_err,
+    input logic evt_desc_err,
+    input logic evt_invalid,
+    input logic evt_llr_missing,
+    input logic evt_budget,
+    input logic evt_slot_done,
+    input logic evt_escalated,
+    input logic evt_dci_found,
+    input logic evt_result_err,
+    input logic evt_fifo_overflow,
+
+    output logic               stat_pop,
+    input  status_word_t       stat_data,
+    input  logic               stat_empty,
+    input  logic         [6:0] stat_level,
+
+    input  logic core_busy,
+    output logic policy_deny,
+    output logic irq
+);
+
+  atl_apb_if apb ();
+  atl_slot_if slot ();
+  atl_evt_if evt ();
+  atl_stat_if stat ();
+
+  assign apb.paddr = paddr;
+  assign apb.psel = psel;
+  assign apb.penable = penable;
+  assign apb.pwrite = pwrite;
+  assign apb.pwdata = pwdata;
+  assign apb.pstrb = pstrb;
+  assign apb.pprot = pprot;
+  assign prdata = apb.prdata;
+  assign pready = apb.pready;
+  assign pslverr = apb.pslverr;
+
+  assign slot_start = slot.start;
+  assign slot_start_ctx = slot.start_ctx;
+  assign slot_start_half = slot.start_half;
+  assign slot_ctx = slot.ctx;
+  assign slot.ctx_busy = slot_ctx_busy;
+  assign slot.half_sealed = slot_half_sealed;
+  assign slot.release_valid = slot_release_valid;
+  assign slot.release_ctx = slot_release_ctx;
+
+  assign evt.stream_err = evt_stream_err;
+  assign evt.desc_err = evt_desc_err;
+  assign evt.invalid = evt_invalid;
+  assign evt.llr_missing = evt_llr_missing;
+  assign evt.budget = evt_budget;
+  assign evt.slot_done = evt_slot_done;
+  assign evt.escalated = evt_escalated;
+  assign evt.dci_found = evt_dci_found;
+  assign evt.result_err = evt_result_err;
+  assign evt.fifo_overflow = evt_fifo_overflow;
+
+  assign stat_pop = stat.pop;
+  assign stat.data = stat_data;
+  assign stat.empty = stat_empty;
+  assign stat.level = stat_level;
+
+  atl_regs u_regs (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .apb        (apb),
+      .slot       (slot),
+      .evt        (evt),
+      .stat       (stat),
+      .core_busy  (core_busy),
+      .policy_deny(policy_deny),
+      .irq        (irq)
+  );
+endmodule
+
+// RESULT WRITER
+module atl_out_syn
+  import atl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                            res_valid,
+    output logic                            res_ready,
+    input  logic         [AxiAddrWidth-1:0] res_addr,
+    input  payload_t                        res_payload,
+    input  record_tail_t                    res_tail,
+    output logic                            res_idle,
+
+    output logic                    m_axi_awvalid,
+    input  logic                    m_axi_awready,
+    output logic [  AxiIdWidth-1:0] m_axi_awid,
+    output logic [AxiAddrWidth-1:0] m_axi_awaddr,
+    output logic [             7:0] m_axi_awlen,
+    output logic [             2:0] m_axi_awsize,
+    output logic [             1:0] m_axi_awburst,
+    output logic [             3:0] m_axi_awcache,
+    output logic [             2:0] m_axi_awprot,
+    output logic                    m_axi_wvalid,
+    input  logic                    m_axi_wready,
+    output logic [AxiDataWidth-1:0] m_axi_wdata,
+    output logic [AxiStrbWidth-1:0] m_axi_wstrb,
+    output logic                    m_axi_wlast,
+    input  logic                    m_axi_bvalid,
+    output logic                    m_axi_bready,
+    input  logic [  AxiIdWidth-1:0] m_axi_bid,
+    input  logic [             1:0] m_axi_bresp,
+
+    input  logic               stat_pop,
+    output status_word_t       stat_data,
+    output logic               stat_empty,
+    output logic         [6:0] stat_level,
+
+    output logic evt_dci_found,
+    output logic evt_result_err,
+    output logic evt_fifo_overflow,
+
+    output logic out_busy
+);
+
+  atl_res_if res ();
+  atl_axi_wr_if axi ();
+  atl_stat_if stat ();
+  atl_evt_if evt ();
+  atl_pwr_if pwr ();
+
+  assign res.valid = res_valid;
+  assign res_ready = res.ready;
+  assign res.addr = res_addr;
+  assign res.payload = res_payload;
+  assign res.tail = res_tail;
+  assign res_idle = res.idle;
+
+  assign m_axi_awvalid = axi.awvalid;
+  assign axi.awready = m_axi_awready;
+  assign m_axi_awid = axi.awid;
+  assign m_axi_awaddr = axi.awaddr;
+  assign m_axi_awlen = axi.awlen;
+  assign m_axi_awsize = axi.awsize;
+  assign m_axi_awburst = axi.awburst;
+  assign m_axi_awcache = axi.awcache;
+  assign m_axi_awprot = axi.awprot;
+  assign m_axi_wvalid = axi.wvalid;
+  assign axi.wready = m_axi_wready;
+  assign m_axi_wdata = axi.wdata;
+  assign m_axi_wstrb = axi.wstrb;
+  assign m_axi_wlast = axi.wlast;
+  assign axi.bvalid = m_axi_bvalid;
+  assign m_axi_bready = axi.bready;
+  assign axi.bid = m_axi_bid;
+  assign axi.bresp = m_axi_bresp;
+
+  assign stat.pop = stat_pop;
+  assign stat_data = stat.data;
+  assign stat_empty = stat.empty;
+  assign stat_level = stat.level;
+
+  assign evt_dci_found = evt.dci_found;
+  assign evt_result_err = evt.result_err;
+  assign evt_fifo_overflow = evt.fifo_overflow;
+
+  assign out_busy = pwr.out_busy;
+
+  atl_out u_out (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .res  (res),
+      .axi  (axi),
+      .stat (stat),
+      .evt  (evt),
+      .pwr  (pwr)
+  );
+endmodule
+
+// LLR STORE
+module atl_llrbuf_syn
+  import atl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                     s_axis_tvalid,
+    output logic                     s_axis_tready,
+    input  logic [ AxiDataWidth-1:0] s_axis_tdata,
+    input  logic [ AxiStrbWidth-1:0] s_axis_tkeep,
+    input  logic                     s_axis_tlast,
+    input  logic [AxisUserWidth-1:0] s_axis_tuser,
+
+    input  logic       slot_start,
+    input  logic       slot_start_half,
+    input  logic       slot_release_valid,
+    input  logic       slot_release_half,
+    output logic [1:0] slot_half_sealed,
+
+    input  logic                             rd_req,
+    input  logic                             rd_half,
+    input  store_addr_t                      rd_addr,
+    output logic                             rd_rvalid,
+    output reg_word_t                        rd_rdata,
+    output logic        [1:0][StoreCces-1:0] rd_written,
+
+    output logic evt_stream_err,
+
+    output logic llrbuf_busy,
+    input  logic hold
+);
+
+  atl_axis_if axis ();
+  atl_slot_if slot ();
+  atl_llr_rd_if rd ();
+  atl_evt_if evt ();
+  atl_pwr_if pwr ();
+
+  assign axis.tvalid = s_axis_tvalid;
+  assign s_axis_tready = axis.tready;
+  assign axis.tdata = s_axis_tdata;
+  assign axis.tkeep = s_axis_tkeep;
+  assign axis.tlast = s_axis_tlast;
+  assign axis.tuser = s_axis_tuser;
+
+  assign slot.start = slot_start;
+  assign slot.start_half = slot_start_half;
+  assign slot.release_valid = slot_release_valid;
+  assign slot.release_half = slot_release_half;
+  assign slot_half_sealed = slot.half_sealed;
+
+  assign rd.req = rd_req;
+  assign rd.half = rd_half;
+  assign rd.addr = rd_addr;
+  assign rd_rvalid = rd.rvalid;
+  assign rd_rdata = rd.rdata;
+  assign rd_written = rd.written;
+
+  assign evt_stream_err = evt.stream_err;
+
+  assign llrbuf_busy = pwr.llrbuf_busy;
+  assign pwr.hold = hold;
+
+  atl_llrbuf u_llrbuf (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .axis (axis),
+      .slot (slot),
+      .rd   (rd),
+      .evt  (evt),
+      .pwr  (pwr)
   );
 endmodule
