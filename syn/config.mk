@@ -38,6 +38,10 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
+# Hold is repaired with some margin, because the slack after detailed routing and extraction
+# moves by a few picoseconds from the estimate the repair works on.
+export HOLD_SLACK_MARGIN ?= 20
+
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export SKIP_LAST_GASP ?= 1
