@@ -438,10 +438,11 @@ the loaded machine, so the depths are the largest that finish well inside CI tim
 - ``formal-sched-safe_two`` (two entries, depth 19) covers complete slots of two entries.
   With prompt responders the cover ``c_full_slot`` ends a two-entry slot at step 18, and
   ``c_two_slots`` ends two slots by step 16.
-- ``formal-sched-live`` (one entry, ``GapCyclesMax`` = 13, depth 20) covers every gap that
-  starts by step 6, the cycle after the first descriptor can arrive. With a bound of 12 the
-  proof fails at step 18, so a one-entry slot can go 12 cycles without a handshake on the
-  scheduler's ports, and 13 is the smallest bound that the proof confirms. The cover
+- ``formal-sched-live`` (one entry, ``GapCyclesMax`` = 14, depth 21) covers every gap that
+  starts by step 6, the cycle after the first descriptor can arrive. With a bound of 13 the
+  proof fails at step 19, so a one-entry slot can go 13 cycles without a handshake on the
+  scheduler's ports, and 14 is the smallest bound that the proof confirms. The bound was 13
+  before the candidate entries moved into a macro, whose read adds a cycle to dispatch. The cover
   ``c_gap_near`` reaches a gap of 11 cycles at two entries.
 
 PDR did not converge on the four-entry model within 15 minutes, 6 of them spent converting

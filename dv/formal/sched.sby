@@ -10,7 +10,7 @@ safe: depth 17
 safe_two: mode bmc
 safe_two: depth 19
 live: mode bmc
-live: depth 20
+live: depth 21
 reach: mode cover
 reach: depth 24
 reach: vcd off
@@ -21,9 +21,9 @@ smtbmc bitwuzla
 
 [script]
 safe: read_slang --top atl_formal_sched -G TableCountMax=4 -G Fair=0 -f atl_formal_sched.f
-live: read_slang --top atl_formal_sched -G TableCountMax=1 -G Fair=1 -G StallMax=0 -G GapCyclesMax=13 -f atl_formal_sched.f
+live: read_slang --top atl_formal_sched -G TableCountMax=1 -G Fair=1 -G StallMax=0 -G GapCyclesMax=14 -f atl_formal_sched.f
 safe_two: read_slang --top atl_formal_sched -G TableCountMax=2 -G Fair=0 -f atl_formal_sched.f
-reach: read_slang --top atl_formal_sched -G TableCountMax=2 -G Fair=1 -G StallMax=0 -G GapCyclesMax=13 -f atl_formal_sched.f
+reach: read_slang --top atl_formal_sched -G TableCountMax=2 -G Fair=1 -G StallMax=0 -G GapCyclesMax=14 -f atl_formal_sched.f
 prep -top atl_formal_sched
 
 [files]
