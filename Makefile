@@ -101,9 +101,12 @@ pnr-report:
 	test $${PIPESTATUS[0]} -eq 0
 
 pnr:
-	@grep -v -e '^\s*#' -e '^\s*$$' $(PNR_PLAN) | while read -r top params; do \
-	  $(MAKE) --no-print-directory pnr-unit SYN_TOP=$$top SYN_PARAMS="$$params" || exit 1; \
-	done
+	@failed=0; \
+	while read -r top params; do \
+	  $(MAKE) --no-print-directory pnr-unit SYN_TOP=$$top SYN_PARAMS="$$params" < /dev/null \
+	    || failed=$$((failed + 1)); \
+	done < <(grep -v -e '^\s*#' -e '^\s*$$' $(PNR_PLAN)); \
+	echo "layout runs failed: $$failed"; test $$failed -eq 0
 
 # MUTANTS
 # Rows of dv/mutants.tsv for the units listed in dv/mutant_units.txt, each run on a copy
