@@ -543,10 +543,10 @@ what the proof needs on one free core. The wall times are longer because of the 
    * - ``formal-sched-live``
      - 1 entry, prompt responders
      - smtbmc bitwuzla
-     - 20
+     - 21
      - PASS
-     - 98 s
-     - 340 s
+     - 146 s
+     - 289 s
    * - ``formal-sched-reach``
      - 2 entries, prompt responders
      - smtbmc bitwuzla, cover

@@ -32,7 +32,8 @@ result record per candidate over AXI. It targets ASAP7 at 575 MHz on one clock.
 - LLR store of 2 x 128 CCEs at 6 bits per LLR in ASAP7 SRAM macros, filled over
   AXI4-Stream while the other half is decoded. The stream ready comes from flops.
 - Descriptor fetch over AXI4 in bursts that never cross 4 KB, with validation of every
-  descriptor and one 32-byte record per table entry.
+  descriptor and one 32-byte record per table entry. The validated entries of both slot
+  contexts sit in one SRAM macro, and the fields that merging changes stay in flops.
 - Merging of identical candidates across search spaces in one CAM compare per descriptor,
   so one decode serves all their RNTIs. Decoding starts once the table is merged and runs in
   descending AL, with a found map (an AL 16 DCI marks its first eight CCEs), an early stop on
@@ -40,14 +41,15 @@ result record per candidate over AXI. It targets ASAP7 at 575 MHz on one clock.
 - Rate recovery that rebuilds the 3GPP TS 38.211 REG order for interleaved and
   multi-symbol CORESETs, Gold-sequence descrambling, repetition combining, puncturing and
   shortening, and sub-block deinterleaving.
-- Code construction per (K, E) in 45 cycles into a four-entry cache, with the fast-node
-  classes of every tree node of up to 16 leaves.
+- Code construction per (K, E) in 45 cycles into a four-entry cache held in register-file
+  macros, with the fast-node classes of every tree node of up to 16 leaves.
 - SCL decoding with eight datapaths of sixteen processing elements, pointer-based lazy
   copy of path memories, rate-0, rate-1, repetition and single-parity-check nodes of up to
   16 leaves, a bitonic 2L-to-L selection, per-path distributed CRC checks taken a node at a
-  time with early termination, and escalation from L = 2 to L = 8.
-- Clock enables per unit and per SC path, following the list members the decode holds, and
-  the Q-channel with drain before acceptance.
+  time with early termination, and escalation from L = 2 to L = 8 on the growth of the best
+  metric since the last passing CRC check.
+- Clock enables per unit and per SC path, following the list members the decode holds and
+  dropped when the tree walk ends, and the Q-channel with drain before acceptance.
 
 The interface is specified in `doc/interface.rst`. The design is described in
 `doc/design.rst`, the verification in `doc/verification.rst` and the design review in
@@ -59,20 +61,26 @@ The interface is specified in `doc/interface.rst`. The design is described in
 make lint          # Verilator -Wall and slang on the full build and the reduced L_MAX = 2 build
 make elab          # Yosys reads the whole design: no unintended latch, loop, undriven or multiply driven net
 make test          # model, unit and top-level tests
+make coverage      # line, branch and cover-point coverage of the CI test set, per unit
+make formal        # SymbiYosys proofs of the scheduler and the decoder core (FORMAL_JOBS at a time)
 make mutants       # the mutant table, each row on a copy of the tree
-make formal        # SymbiYosys proofs of the scheduler and the decoder core
 make accuracy      # bit-exact model against the floating-point CA-SCL peer (about ten minutes)
 make energy        # both energy figures at the top level and in the model (about ten minutes)
+make energy-distributions  # capture point and metric distributions of failed L = 2 decodes
+make test-top-etinv TB_ETINV_COUNT=1000  # the early-termination invariant on 1,000 pairs
 make synth         # OpenROAD flow synthesis, SYN_TOP and SYN_PARAMS select a unit and its size
 make synth-report  # cells, flops, macros, area and slow-corner slack per unit of that netlist
+make pnr           # layout of every run in syn/pnr_plan.txt (make pnr-unit runs one)
+make gate-synth gate-reset gate-test  # the synthesized netlist in Icarus with the cell models
 ```
 
-The tests need Verilator 5.052, slang, Yosys with read_slang, eqy and Python 3.11 with numpy
-2.4.6, scipy 1.17.1, py3gpp 0.6.0 and pytest 8.3.4. `make elab`, `make mutants` and
-`make synth` need `FLOW_HOME` to point at the OpenROAD flow, for the ASAP7 SRAM macro views.
-CI runs `.ci/run`, which installs the Python packages and runs lint, elab, every test target
-and the mutants, and ends with the `N passed, N failed` line. Checks listed in
-`dv/known_failures.txt` are reported but do not fail the run.
+The tests need Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy and Python
+3.11 with numpy 2.4.6, scipy 1.17.1, py3gpp 0.6.0 and pytest 8.3.4. `make elab`,
+`make mutants`, `make synth` and `make pnr` need `FLOW_HOME` to point at the OpenROAD
+flow, for the ASAP7 macro views. The gate-level targets need Icarus Verilog. CI runs
+`.ci/run`, which installs the Python packages and runs lint, elab, every test target,
+coverage, the formal proofs and the mutants, and ends with the `N passed, N failed` line.
+Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 
 py3gpp 0.6.0 is the newest release served. It supplies the reliability sequence, the CRC
 and sub-block interleaver patterns, CRC24C with the RNTI mask and the Gold sequence, which
