@@ -189,9 +189,9 @@ cov-run-regs: $(COV_BUILD)/regs/tb_atl_regs
 cov-run-rrec: $(COV_BUILD)/rrec/Vtb_atl_rrec $(COV_BUILD)/rrec/cases.txt
 	$(call cov_run,rrec,cd $(COV_BUILD)/rrec && ./Vtb_atl_rrec +cases=cases.txt)
 
-cov-run-sched: $(COV_BUILD)/sched/Vtb_atl_sched
+cov-run-sched: $(COV_BUILD)/sched/Vtb_atl_sched $(SCHED_MERGE_CASE)
 	$(call cov_run,sched,cd $(COV_BUILD)/sched && ./Vtb_atl_sched +verilator+seed+1 \
-	  +verilator+rand+reset+2)
+	  +verilator+rand+reset+2 +merge_case=$(SCHED_MERGE_CASE))
 
 # TOP LEVEL
 # Built from the testbench's own file lists with coverage added. The case files are written
