@@ -189,9 +189,14 @@ cov-run-regs: $(COV_BUILD)/regs/tb_atl_regs
 cov-run-rrec: $(COV_BUILD)/rrec/Vtb_atl_rrec $(COV_BUILD)/rrec/cases.txt
 	$(call cov_run,rrec,cd $(COV_BUILD)/rrec && ./Vtb_atl_rrec +cases=cases.txt)
 
-cov-run-sched: $(COV_BUILD)/sched/Vtb_atl_sched $(SCHED_MERGE_CASE)
+# Its own copy of the merge case, so that coverage never races test-sched
+$(COV_BUILD)/sched/merge_case.txt: dv/unit/sched/merge_case.py $(wildcard dv/model/atl_model/*.py)
+	mkdir -p $(@D)
+	PYTHONPATH=dv/model $(PYTHON) dv/unit/sched/merge_case.py --out $@
+
+cov-run-sched: $(COV_BUILD)/sched/Vtb_atl_sched $(COV_BUILD)/sched/merge_case.txt
 	$(call cov_run,sched,cd $(COV_BUILD)/sched && ./Vtb_atl_sched +verilator+seed+1 \
-	  +verilator+rand+reset+2 +merge_case=$(SCHED_MERGE_CASE))
+	  +verilator+rand+reset+2 +merge_case=$(COV_BUILD)/sched/merge_case.txt)
 
 # TOP LEVEL
 # Built from the testbench's own file lists with coverage added. The case files are written
