@@ -345,10 +345,13 @@ Setup slack before placement at the slow corner, 575 MHz:
      - +408.7 ps (node datapath)
 
 In the same full-size netlist the f loop itself has +435.8 ps, from ``pipe_valid`` through the
-element input multiplexer to the write. The worst path of the block is now -44.5 ps in
-``atl_path``. It starts at the survivor-map flop of the path manager, passes the CRC commit
-and the CRC unit's fail flag to the step issue of ``atl_sc`` and ends in the path manager's
-sorter. It crosses three units and is not fixed yet.
+element input multiplexer to the write. The worst path of that netlist was -44.5 ps in
+``atl_path``. It started at the survivor-map flop of the path manager, passed the CRC commit
+and the CRC unit's idle to the step issue of ``atl_sc`` and ended in the path manager's
+sorter. The step issue now reads the CRC unit's ``check_idle``, which comes from flops,
+instead of ``idle``, which also follows the map and the commit of the same cycle. A step
+issues only with no step in flight and no commit pending, so the two agree whenever a step
+can issue, and the SC checker asserts it (``a_step_crc_idle``). A full-size run of the changed tree has not finished yet.
 
 Before it computes a child of at most sixteen leaves, the walk looks up the child's class in
 the node word of the current group. A leaf or a classified node stops the descent. The

@@ -275,7 +275,8 @@ We ran the ``build-top-cov`` testbench at seed 1 on the CI sets of ``test-top-mi
 ``-mergerate``, ``-budget``, ``-etinv``, ``-reset``, ``-errors``, ``-registers``,
 ``-qchannel``, ``-merge``, ``-bitexact`` and ``-multi``, and merged the data files with
 ``verilator_coverage``. Together they hit all 77 bins. The latency, 64-candidate and energy
-tests were not run with it.
+tests were not run with it. ``make coverage`` counts these bins over its own run set, which
+leaves out the early-termination pairs and so misses one of them (see Coverage).
 
 Energy
 ------
@@ -644,19 +645,18 @@ row holds the sub-block permutation functions of ``atl_rrec_fill``, which are ca
 cases stay counted as missed.
 
 Verilator 5.052 never counts a block whose only statement is ``return``, although the block
-runs. We keep such blocks as missed rather than exclude them.
-They are all eight missed branches of ``atl_regs`` (``ns_mask`` and the misaligned-address
-return of ``decode``), the ``times_small`` and ``divide_by_r`` arms of ``atl_rrec``,
+runs. We keep such blocks as missed rather than exclude them, and write functions with one
+exit where that matters. ``ns_mask`` and ``decode`` of ``atl_regs`` are written so, and the
+same effect remains in the ``times_small`` and ``divide_by_r`` arms of ``atl_rrec``,
 ``node_class`` in ``atl_sc``, ``atl_cons_node``, the saturation of ``atl_llrbuf`` and the
-pointer wrap of ``atl_fifo``. Written with one exit, these functions are measured. With
-``ns_mask`` and ``decode`` rewritten so, the register testbench alone reaches every branch
-of ``atl_regs``.
+pointer wrap of ``atl_fifo``.
 
-We build a coverage copy of every testbench and run the CI test set on it, less three
+We build a coverage copy of every testbench and run the CI test set on it, less four
 top-level runs. A coverage set of its own would need the same builds and would save only run
 time. On the tree measured here ``test-top-bitexact``, ``test-top-slot64`` and
 ``test-energy`` reached no line, branch or bin that the other runs missed, so
-``make coverage`` leaves them out. The build of the top-level testbench with coverage takes
+``make coverage`` leaves them out. ``test-top-etinv`` is left out too, because its case file
+needs the energy derivation, and it is the only run that reaches one top-level bin. The build of the top-level testbench with coverage takes
 most of the time.
 
 .. list-table:: Line and branch coverage, ``make coverage``
@@ -667,16 +667,16 @@ most of the time.
      - Branches
      - Excluded points
    * - cons
-     - 201/202 (99.5%)
-     - 111/118 (94.1%)
+     - 205/206 (99.5%)
+     - 130/136 (95.6%)
      - 0
    * - crc
-     - 109/109 (100%)
-     - 68/68 (100%)
+     - 118/118 (100%)
+     - 77/78 (98.7%)
      - 0
    * - lib
-     - 9/9 (100%)
-     - 21/22 (95.5%)
+     - 15/15 (100%)
+     - 35/36 (97.2%)
      - 0
    * - llrbuf
      - 36/36 (100%)
@@ -699,31 +699,29 @@ most of the time.
      - 18/18 (100%)
      - 0
    * - regs
-     - 114/114 (100%)
-     - 54/62 (87.1%), below 90%
+     - 123/123 (100%)
+     - 48/48 (100%)
      - 0
    * - rrec
      - 134/142 (94.4%)
      - 100/100 (100%)
      - 11
    * - sc
-     - 235/242 (97.1%)
-     - 169/170 (99.4%)
+     - 261/268 (97.4%)
+     - 177/178 (99.4%)
      - 0
    * - sched
-     - 213/213 (100%)
-     - 172/176 (97.7%)
+     - 215/218 (98.6%)
+     - 178/182 (97.8%)
      - 0
    * - core, if, pkg, top
      - no points
      - no points
      - 
 
-A clean ``make coverage COV_JOBS=2`` took 1,997 s (33 minutes) on the shared eight-core
-machine at a load average of about 25. The build of the top-level testbench with coverage
-took 1,201 s of it and the core testbench 331 s. We have not timed it on an idle machine,
-nor with the default ``COV_JOBS=4``. The target fails on the tree measured here, because
-``atl_regs`` is below 90% of its branches.
+In the CI run of this tree (``make coverage COV_JOBS=4`` beside the other checks on eight
+cores) the target took 1,934 s and passed. 148 of the 151 bins were hit, counting the
+top-level covergroups.
 
 .. list-table:: Cover points, ``make coverage``
    :header-rows: 1
@@ -757,7 +755,7 @@ nor with the default ``COV_JOBS=4``. The target fails on the tree measured here,
        validation rule broken by each invalid descriptor
      - sched
      - 21
-     - all hit
+     - 20 hit, ``interleaver`` missed
    * - ``cg_packet``: good packets and every malformed kind (early ``tlast``, missing
        ``tlast``, wrong ``tkeep``, ``tuser`` changed within the packet)
      - llrbuf
@@ -775,6 +773,12 @@ Missed bins and their reasons:
      - The interface specification (Fast nodes) gives single-parity-check nodes four to
        sixteen leaves. A node of two leaves with only its first leaf frozen is a repetition
        node.
+   * - ``cg_record.cp_rule.interleaver``
+     - A CORESET size that the interleaver does not divide was drawn by the random slots of
+       the scheduler testbench until the back-to-back merge test moved their seeds. It has
+       no directed case yet.
+   * - ``cg_escalation.cp_outcome.not_taken_failed`` (top level)
+     - Reached only by the early-termination pairs, which the coverage set leaves out.
 
 Gate-level checks
 -----------------

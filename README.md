@@ -95,95 +95,158 @@ metrics). sionna was not installed, to keep CI light.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Single candidate, N = 512, K = 164, L = 8, descriptor fetch to result | 1,400 cycles | 1,336 cycles | `make test-latency-target` |
+| Single candidate, N = 512, K = 164, L = 8, descriptor fetch to result | 1,400 cycles | 1,337 cycles | `make test-latency-target` |
 | Decode alone, N = 512, K = 164, L = 8 | | 1,189 cycles | `make test-core` |
-| 64 candidates at N = 512, L = 8, no early termination, first fetch to last record | 95,000 cycles | 77,056 cycles | `make test-top-slot64` |
+| 64 candidates at N = 512, L = 8, no early termination, first fetch to last record | 95,000 cycles | 77,059 cycles | `make test-top-slot64` |
 | Fork at L = 2, 4, 8 | at most 5 cycles at L = 8 | 3, 4, 5 cycles | `make test-path` |
 | Construction cache miss | about 100 cycles | 45 cycles | `make test-cons` |
-| Bit-exact against the model, single candidates | 2,000 codewords | 2,000 slots (every AL, A from 12 to 140, random list size, early termination and escalation) with every record equal; 200 per CI run | `make test-top-bitexact TB_COUNT=2000` |
-| Multi-candidate slots against the model | | every record equal, review cases R2, R3, R7 and S1 included | `make test-top-multi` |
+| Bit-exact against the model, single candidates | 2,000 codewords | 2,000 slots (every AL, A from 12 to 140, random list size, early termination and escalation) with every record equal, 200 per CI run | `make test-top-bitexact TB_COUNT=2000` |
+| Multi-candidate slots against the model | 64 candidates, zero to four DCIs | every record equal, review cases R2, R3, R7 and S1 included | `make test-top-multi` |
+| Merges at full descriptor rate | | jobs of 3 to 12 back-to-back entries from a memory without wait states, every record equal to the model | `make test-top-mergerate`, `make test-sched` |
+| Early termination never changes a successful result | invariant | 1,000 candidate pairs (334 noise-only, 333 at BLER 1e-2, 333 at BLER 1e-3), every list size, escalation on, no pair differs and every record equals the model, 36 pairs per CI run | `make test-top-etinv TB_ETINV_COUNT=1000` |
+| Reset in mid-decode | each reset alone, in mid-traffic, access in the first cycle after it | resets in the tree walk of an L = 8 decode, in an escalated second decode and in a Q-channel drain, each followed by a stream beat and an APB access in the first cycle and a slot equal to the model | `make test-top-midreset`, `make test-top-reset` |
 | Core against the model | | 213 decodes per CI run, 1,545 in the full set, every step equal | `make test-core CORE_COUNT=56` |
 | BLER at the float peer's 1e-2 SNR, A = 40, AL 1 | at most 1.5e-2 | 1.26e-2 | `make accuracy` |
 | Same, A = 40, AL 4 | at most 1.5e-2 | 1.17e-2 | `make accuracy` |
 | Same, A = 100, AL 8 | at most 1.5e-2 | 0.99e-2 | `make accuracy` |
-| Scheduler records and path-memory ownership | proved | 6 of 9 proofs pass (scheduler safety at depth 20 and 22, scheduler covers, core ownership unbounded at two sizes, core covers) | `make formal` |
-| Noise-only SC-datapath enabled cycles against a full decode | at most 50% | 14.1% (1,000 candidates) | `make energy` |
-| Escalation to L = 8 at the BLER 1e-3 SNR, A = 40 AL 1, A = 40 AL 4, A = 100 AL 8 | at most 10% | 0 of 1,000 at each point | `make energy` |
-| Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | 754,562 cells, 90,390 flops, 6 SRAM macros, 104,568 um2, worst setup slack -28.4 ps | `make synth synth-report` |
+| Noise-only SC-datapath enabled cycles against a full decode | at most 50% | 47.3% (1,000 candidates, 418 of them escalated) | `make energy` |
+| Escalation to L = 8 at the BLER 1e-3 SNR, A = 40 AL 1, A = 40 AL 4, A = 100 AL 8 | at most 10% | 7, 0 and 0 of 1,000 | `make energy` |
+| Scheduler records and path-memory ownership | proved | 7 of 7 proofs pass: core ownership unbounded with PDR at L_MAX = 4, N_MAX = 32 and at L_MAX = 2, N_MAX = 64, scheduler safety bounded at depth 17 (four entries) and 19 (two entries), progress at depth 21 (one entry), covers of both | `make formal` |
+| Line and branch coverage per unit | 90% each | every unit at or above 94.4% of lines and 95.6% of branches, 148 of 151 cover-point bins hit | `make coverage` |
+| Mutants | 30 rows, each killed or proved equivalent, at most two waived | 30 rows: 26 killed, 3 proved equivalent with eqy (rows 2, 21 and 30), 1 waived (row 12) | `make mutants` |
+| Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | not measured on this tree (see below). The last run: 740,267 cells, 90,459 flops, 6 SRAM macros, 104,246 um2, worst setup slack -44.5 ps | `make synth synth-report` |
+| Layout, `atl_path` at L_MAX = 8 | every net routed, no DRC violation, no negative slack at WC and BC | every one of 14,568 nets routed, no DRC violation, WC setup +20.2 ps and hold +53.7 ps, BC setup +498.3 ps and hold -1.6 ps, so the run fails. 2.38 h, 5.5 GB | `make pnr-unit SYN_TOP=atl_path_syn SYN_PARAMS="L_MAX=8"` |
+| Gate level, full-size netlist | one slot equal to the model, control outputs known after reset from X | pass on the full-size netlist before the memory and timing changes of this release: no X on a control output after reset, one AL 4 slot at N = 512, L = 8 equal to the model | `make gate-synth gate-reset gate-test` |
+| CI | about 30 minutes on eight cores | 44 minutes on eight cores shared with a layout run and a synthesis, 40 checks passed, 0 failed | `.ci/run` |
 
 The accuracy figures come from the bit-exact model, with fast nodes, on 4,000 codewords per
 point. The RTL matches the model on every vector tested, but the accuracy run itself does
-not simulate the RTL. Both energy figures use the escalation threshold 1 (`NS_ESC_THRESHOLD`),
-which `make energy-threshold` derives from the model as the 5th percentile of the noise-only
-L = 2 metrics. The noise figure counts the power unit's path enables in the top-level
-testbench, and every escalation decision there matched the model.
+not simulate the RTL. `make accuracy` was not run again after the escalation change, which
+does not touch the L = 8 decode. `make energy` gives the same L = 8 BLER at those points.
 
-## Synthesis and layout plan
+Both energy figures use the escalation threshold 7 (`NS_ESC_THRESHOLD`), which
+`make energy-threshold` derives from the model as the 40th percentile of the noise-only
+L = 2 escalation metrics. The escalation metric is the growth of the best metric since the
+last passing CRC check. The noise figure counts the power unit's path enables in the
+top-level testbench, and every escalation decision there matched the model. They were
+measured before the memory and SC timing changes were merged, and on this tree only the CI
+set of `make test-energy` has run again, with every decision equal to the model. Beside the
+targets, `make energy` reports how often escalation rescues an L = 2 failure. At the BLER
+1e-3 points it fires on 61 of the 74 AL 1 failures that L = 8 decodes, but on 1 of 31 at
+AL 4 and 6 of 15 at AL 8. At the float peer's 1e-2 SNR, list size 2 with escalation gives
+BLER 0.0177, 0.0808 and 0.0555 against 0.0126, 0.0117 and 0.0099 at L = 8.
+
+## Synthesis and layout
 
 `make synth` maps `atl_top` module by module, because the final ABC pass of the flat netlist
 did not finish within an hour. `make synth-report` then times the netlist with OpenSTA at
 the slow corner, data pins only, and prints counts, area and the worst path of every unit.
-All units meet 575 MHz before placement except two paths, listed below. The same run on
-the design before the fast nodes gave 568,130 cells, 76,176 flops, 81,868 um2 and a worst
-slack of -709.3 ps, on the g loop through the partial-sum read. Unit runs at the
-slow corner give +661.6 ps register to register for `atl_path` at L_MAX = 8, +392.5 ps for
-`atl_sc` at L_MAX = 2 and +566.0 ps for `atl_crc` at L_MAX = 8. Unit wrappers in
-`syn/atl_syn_units.sv` let the flow take one decoder unit at a chosen size
-(`make synth synth-report SYN_TOP=atl_sc_syn SYN_PARAMS="L_MAX=2 N_MAX=256"`).
+The last full-size run was made on the tree with the SC datapath's registered read
+selects, before the candidate and construction memories moved into macros and before the
+step-issue change. It gave 740,267 cells, 90,459 flops, 6 SRAM macros and 104,246 um2, with
+the f loop of `atl_sc` at +435.8 ps and the g loop at +707.5 ps, and two misses: -44.5 ps
+from the survivor-map flop of `atl_path` through the CRC unit's idle and the step issue of
+`atl_sc` into the path sorter, and -13.8 ps from `head_q` to the candidate CCE register of
+`atl_sched`. Both paths have since been changed. The step issue now reads a check state of
+the CRC unit that comes from flops, and the scheduler's candidate register now starts at the
+macro output (+786.6 ps in the unit run). A full-size run of this tree was started but had
+not finished when this release was written, so the block is not yet shown to meet 575 MHz.
+Unit runs at the slow corner give +661.6 ps register to register for `atl_path` at
+L_MAX = 8, +607.3 ps for `atl_sc` at L_MAX = 2, N_MAX = 256 and +545.3 ps for `atl_crc` at
+L_MAX = 8.
 
-The block is far over the 40,000 cells that one layout run takes, so `make pnr` will lay it
-out unit by unit from `syn/config.mk` and `syn/constraint.sdc`:
+Every array over 4,096 bits is an ASAP7 macro behind a RAM wrapper, except the channel
+memory of `atl_rrec` (18 writes per cycle), and every unit has elaboration parameters for a
+reduced size. `make pnr` lays out each run of `syn/pnr_plan.txt` from one `syn/config.mk` and
+one `syn/constraint.sdc`, and `scripts/pnr_report.py` prints cells, macros, area, routed
+nets, router DRC violations, the worst setup and hold slack at WC and BC, run time and peak
+memory, and fails the run on any miss. The SDC gives every port of a unit wrapper a minimum
+and a maximum delay. A port that meets a flop in the block takes 10% of the period, any
+other port 40%, and the reasons are in the SDC.
 
-| Unit | Cells at full size | Layout run |
-|---|---|---|
-| `atl_regs` | 8,518 | whole |
-| `atl_out` with its status FIFO | 10,576 | whole |
-| `atl_llrbuf` | 6,894 and 6 SRAM macros | whole |
-| `atl_path` | 15,866 | whole, L_MAX = 8 |
-| `atl_crc` | 72,515 | reduced L_MAX |
-| `atl_psum` | 57,034 | L_MAX = 4, N_MAX = 256 |
-| `atl_sc` with its memories, elements and node datapath | about 320,000 (70,652 at L_MAX = 2) | L_MAX = 2, N_MAX = 256 |
-| `atl_rrec` | 84,544 | over the limit at its only size |
-| `atl_sched` | 91,442 | over the limit at its only size |
-| `atl_cons` | 87,169 | over the limit at its only size |
+| Unit | Cells at full size (`make synth synth-report SYN_TOP=...`) | Layout run | Status |
+|---|---|---|---|
+| `atl_path` | 15,866 | whole, L_MAX = 8 | fails BC hold by 1.6 ps, see the known issues |
+| `atl_regs` | 8,518 | whole | not run |
+| `atl_out` with its status FIFO | 10,576 | whole | not run |
+| `atl_llrbuf` | 6,894 and 6 SRAM macros | whole | not run |
+| `atl_cons` | 19,081 and 3 register-file macros | whole | not run |
+| `atl_rrec` | 85,884 (33,834 at N_MAX = 128) | N_MAX = 128 | not run |
+| `atl_sched` | 72,589 and 1 SRAM macro (27,081 at CAND_MAX = 16) | CAND_MAX = 16 | not run |
+| `atl_crc` | 72,515 | L_MAX = 2 | not run, size at L_MAX = 2 not measured |
+| `atl_psum` | 57,034 | L_MAX = 4, N_MAX = 256 | not run, reduced size not measured |
+| `atl_sc` with its memories, elements and node datapath | about 320,000 (47,959 at L_MAX = 2, N_MAX = 256) | L_MAX = 2, N_MAX = 128 | not run, still over 40,000 at N_MAX = 256 |
 
-The channel memory of `atl_rrec`, the candidate tables of `atl_sched` and the construction
-cache entries of `atl_cons` are flops, and they make these three units too large. They must
-move into SRAM macros, or be laid out past the limit, before `make pnr` can take them.
+The gate-level targets simulate the synthesized `atl_top` in Icarus with the ASAP7 cell
+models and our macro models. The last run used the full-size netlist of the tree before the
+memory and timing changes of this release (754,556 cells). `make gate-reset` started every
+flop and net at X, held reset for 8 cycles and then found no X or Z on any control output
+over 264 cycles, with an ID read and an IRQ_ENABLE write and read. `make gate-test` decoded
+one AL 4 candidate (A = 140, N = 512, L = 8) in 1,470 cycles with its record equal to the
+model's. Synthesis took 74 minutes and the test 9 minutes on a loaded machine.
+
+## Release status
+
+This is not yet release 1.0. Between main and the release stand `make pnr` for every unit of
+the plan, the full-size timing at 575 MHz and the escalation rule's open review rows, all
+listed below.
 
 ## Known issues
 
-- The full-size netlist misses 575 MHz before placement on two paths. In `atl_sc` the
-  single-cycle f operation (read select of the stage arrays, path crossbar, processing
-  element, write) misses by 28.4 ps from the `rd_active` control flop. In `atl_sched` the
-  path from `head_q` to the candidate CCE register misses by 13.8 ps. Registering the g
-  operation took the core from -709.3 ps to -28.4 ps. The f loop and the scheduler path are
-  not yet pipelined, because a further cycle on every f operation would cost about 100
-  cycles of latency, and the read select can instead be decoded a cycle early.
-- `make pnr` does not exist yet, and the layout plan above leaves `atl_rrec`, `atl_sched` and
-  `atl_cons` over 40,000 cells.
-- The escalation threshold that meets both energy targets is 1, at which escalation almost
-  never fires (25 of 1,000 noise-only candidates and no codeword at the three operating
-  points). Noise-only candidates fail their first CRC check earlier than failed codewords,
-  so their escalation metric is lower, and no threshold on that metric separates them. The
-  rule as specified therefore gives no BLER gain from escalation, and it needs a review.
-- After the last leaf or an early stop, the live paths stay clocked for the few cycles of
-  the final CRC check.
-- `make formal` is not part of the per-landing CI. The core's exclusive-write, node-input and
-  partial-sum read properties are proved unbounded with PDR, but the two bounded core proofs
-  (`formal-core-bmc_l4_n32` to depth 36, `formal-core-bmc_l2_n64` to depth 48) no longer
-  finish in practical time with the node datapath and fail. They found no counterexample
-  through steps 29 and 36. The scheduler proofs are bounded (depth 20 and 22 with at most
-  four and two entries). The scheduler progress proof (`formal-sched-live`, depth 32) hit its
-  40-minute limit at step 29 on a loaded machine, with no counterexample, and counts as a
-  failure.
-- At unit level with 40 percent I/O budgets, the frozen read data of `atl_sc` reaches its
-  read enable in 605 ps (-307.6 ps), and `atl_crc` misses from `commit` to `idle` (-139.1 ps)
-  and from `commit_count` to the RNTI masks (-33.6 ps). In the block these inputs come from
-  flops, and the full-size run meets in both units.
-- Coverage is not measured.
+- 575 MHz at full size is not shown for this tree. The last full-size run missed by
+  44.5 ps and 13.8 ps on two paths that have since been changed (see Synthesis and layout),
+  and the run on this tree did not finish in time. The `atl_path` layout has only +20.2 ps
+  of setup slack at WC after routing, so the fork loop has little margin left.
+- `make pnr` has laid out one run of the plan, `atl_path` at L_MAX = 8. Every net routed with no DRC violation, but three register-to-register
+  paths into `pm_quad_min_q` miss hold at BC by up to 1.6 ps after extraction. A second run
+  with a hold repair margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`) was started
+  and had not finished. The
+  other nine runs of `syn/pnr_plan.txt` have not been run. `atl_sc` is still over 40,000 cells
+  at L_MAX = 2, N_MAX = 256 (47,959), and the reduced sizes of `atl_crc`, `atl_psum` and
+  `atl_sc` in the plan have not been synthesized to check them against that limit.
+- At the threshold that meets both energy targets, escalation fires on 61 of the 74 L = 2
+  failures that L = 8 decodes at the A = 40 AL 1 BLER 1e-3 point, but on 1 of 31 at AL 4 and
+  6 of 15 at AL 8 (review row E1). No measure compared in the design notes reaches most AL 4
+  failures, including the metric against the channel LLR magnitude sum. The rule's review
+  found four more open faults (rows E6 to E10): a first CRC check that fails at once gives
+  the whole metric, one threshold for every AL lets AL 1 noise alone reach 0.678 of a full
+  decode, a candidate of another DCI size on a real DCI's CCEs escalates in about half the
+  cases, a budget stop in the second decode leaves the record's fields unspecified, and jobs
+  that start at L = 4 escalate against an L = 2 threshold.
+- Since the candidate entries moved into a macro, the scheduler dispatches at most one job
+  every two cycles, and the progress bound of its proof grew from 13 to 14 cycles. The
+  64-candidate slot takes 3 cycles more than before.
+- The construction cache answers the decoder's reads from flops one cycle after the address
+  only when each sequence is read in order from address 0, one step at a time, on one entry.
+  `atl_sc` and `atl_crc` read that way and an assertion in `atl_cons` checks it, but the core
+  unit testbench uses its own cache model, so the order is checked in the construction unit
+  test and at the top level only.
+- The scheduler proofs are bounded (depth 17 at four entries, 19 at two, progress at depth
+  21 with one entry) and do not reach the end of a four-entry slot of decoded entries. PDR
+  did not converge on the scheduler. `formal-sched-reach` takes about 10 minutes, most of it
+  writing cover traces. The new path-checker twins `a_map_gap` and `a_idle_slots` and the
+  scheduler twin `a_record_head_busy` have not been shown to fire on a planted fault.
+- The node cover bin `spc_2` is never hit, because single-parity-check nodes start at four
+  leaves and a two-leaf node with its first leaf frozen is a repetition node. Two more bins are missed in `make coverage`. Escalation not taken
+  on a failed decode (`cg_escalation`, `not_taken_failed`) is reached only by the
+  early-termination pairs, which the coverage set leaves out to save their case generation.
+  The descriptor rule for a CORESET size that the interleaver does not divide
+  (`cg_record`, `interleaver`) was reached by the random scheduler slots before the
+  back-to-back merge test moved their seeds, and it has no directed case yet.
+- The gate-level checks ran on the full-size netlist from before the candidate and
+  construction memories moved into macros and before the SC timing change. They have not been run again on this tree, whose netlist has three more
+  macro types with models of our own.
+  Each gate-level run decodes one candidate. No multi-candidate slot, error, Q-channel
+  handshake or reset under traffic has run on a netlist.
+- At unit level with 40 percent I/O budgets, `atl_crc` misses from `commit_count` to its flags
+  (-68.4 ps), and before the SC timing change the frozen read data of `atl_sc` reached its
+  read enable in 605 ps (-307.6 ps). In the block these inputs come from flops. The SDC now
+  gives such ports the flop share, but neither unit has been timed with it.
 - One mutant is waived as an unobservable reset value (row 12 of `dv/mutants.tsv`), and three
   are proved equivalent with eqy during `make mutants` (rows 2, 21 and 30). The eqy proof of
-  row 30 splits `atl_psum` into about 16,600 one-bit partitions and is the longest step of CI.
-  A full `.ci/run` took 24 minutes on eight cores, shared with two formal proofs, and is
-  estimated at 65 to 70 minutes on two cores, most of it in that proof.
+  row 30 splits `atl_psum` into about 16,600 one-bit partitions and is the longest step of the
+  mutant run.
+- `.ci/run` took 44 minutes on eight cores shared with a layout run and a full
+  synthesis, against the aim of about 30. Coverage, which builds every testbench again with
+  coverage, is the longest step (32 minutes). On two cores the run is estimated at more than
+  two hours, past the CI limit, and it has not been measured there.
