@@ -117,7 +117,7 @@ metrics). sionna was not installed, to keep CI light.
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | not measured on this tree (see below). The last run: 740,267 cells, 90,459 flops, 6 SRAM macros, 104,246 um2, worst setup slack -44.5 ps | `make synth synth-report` |
 | Layout, `atl_path` at L_MAX = 8 | every net routed, no DRC violation, no negative slack at WC and BC | every one of 14,568 nets routed, no DRC violation, WC setup +20.2 ps and hold +53.7 ps, BC setup +498.3 ps and hold -1.6 ps, so the run fails. 2.38 h, 5.5 GB | `make pnr-unit SYN_TOP=atl_path_syn SYN_PARAMS="L_MAX=8"` |
 | Gate level, full-size netlist | one slot equal to the model, control outputs known after reset from X | pass on the full-size netlist before the memory and timing changes of this release: no X on a control output after reset, one AL 4 slot at N = 512, L = 8 equal to the model | `make gate-synth gate-reset gate-test` |
-| CI | about 30 minutes on eight cores | 44 minutes on eight cores shared with a layout run and a synthesis, 40 checks passed, 0 failed | `.ci/run` |
+| CI | about 30 minutes on eight cores | 48 minutes on eight cores shared with a layout run and a full synthesis, 40 checks passed, 0 failed | `.ci/run` |
 
 The accuracy figures come from the bit-exact model, with fast nodes, on 4,000 codewords per
 point. The RTL matches the model on every vector tested, but the accuracy run itself does
@@ -234,19 +234,20 @@ listed below.
   (`cg_record`, `interleaver`) was reached by the random scheduler slots before the
   back-to-back merge test moved their seeds, and it has no directed case yet.
 - The gate-level checks ran on the full-size netlist from before the candidate and
-  construction memories moved into macros and before the SC timing change. They have not been run again on this tree, whose netlist has three more
-  macro types with models of our own.
-  Each gate-level run decodes one candidate. No multi-candidate slot, error, Q-channel
+  construction memories moved into macros and before the SC timing change. They have not
+  been run again on this tree, whose netlist has three more macro types with models of our
+  own. Each gate-level run decodes one candidate. No multi-candidate slot, error, Q-channel
   handshake or reset under traffic has run on a netlist.
 - At unit level with 40 percent I/O budgets, `atl_crc` misses from `commit_count` to its flags
   (-68.4 ps), and before the SC timing change the frozen read data of `atl_sc` reached its
-  read enable in 605 ps (-307.6 ps). In the block these inputs come from flops. The SDC now
-  gives such ports the flop share, but neither unit has been timed with it.
+  read enable in 605 ps (-307.6 ps). In the block these inputs come from flops. The SDC
+  gives the flop share only to the ports listed for a wrapper, so far those of `atl_path`,
+  and neither unit has been timed with the per-port budgets.
 - One mutant is waived as an unobservable reset value (row 12 of `dv/mutants.tsv`), and three
   are proved equivalent with eqy during `make mutants` (rows 2, 21 and 30). The eqy proof of
   row 30 splits `atl_psum` into about 16,600 one-bit partitions and is the longest step of the
   mutant run.
-- `.ci/run` took 44 minutes on eight cores shared with a layout run and a full
+- `.ci/run` took 48 minutes on eight cores shared with a layout run and a full
   synthesis, against the aim of about 30. Coverage, which builds every testbench again with
   coverage, is the longest step (32 minutes). On two cores the run is estimated at more than
   two hours, past the CI limit, and it has not been measured there.
