@@ -150,19 +150,19 @@ from the survivor-map flop of `atl_path` through the CRC unit's idle and the ste
 `atl_sched`. Both paths have since been changed. The step issue now reads a check state of
 the CRC unit that comes from flops, and the scheduler's candidate register now starts at the
 macro output (+786.6 ps in the unit run). A full-size run of this tree was started but had
-not finished when this release was written, so the block is not yet shown to meet 575 MHz.
+not finished when these notes were written, so the block is not yet shown to meet 575 MHz.
 Unit runs at the slow corner give +661.6 ps register to register for `atl_path` at
 L_MAX = 8, +607.3 ps for `atl_sc` at L_MAX = 2, N_MAX = 256 and +545.3 ps for `atl_crc` at
 L_MAX = 8.
 
 Every array over 4,096 bits is an ASAP7 macro behind a RAM wrapper, except the channel
-memory of `atl_rrec` (18 writes per cycle), and every unit has elaboration parameters for a
-reduced size. `make pnr` lays out each run of `syn/pnr_plan.txt` from one `syn/config.mk` and
+memory of `atl_rrec` (18 writes per cycle), and every unit over 40,000 cells has elaboration
+parameters for a reduced size. `make pnr` lays out each run of `syn/pnr_plan.txt` from one `syn/config.mk` and
 one `syn/constraint.sdc`, and `scripts/pnr_report.py` prints cells, macros, area, routed
 nets, router DRC violations, the worst setup and hold slack at WC and BC, run time and peak
 memory, and fails the run on any miss. The SDC gives every port of a unit wrapper a minimum
-and a maximum delay. A port that meets a flop in the block takes 10% of the period, any
-other port 40%, and the reasons are in the SDC.
+and a maximum delay. A port listed as meeting a flop in the block takes 10% of the period,
+every other port 40%, and the reasons are in the SDC.
 
 | Unit | Cells at full size (`make synth synth-report SYN_TOP=...`) | Layout run | Status |
 |---|---|---|---|
