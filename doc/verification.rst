@@ -231,9 +231,9 @@ Cover points
 
 The top-level testbench holds the covergroups below. They are sampled from the records that
 the scoreboard matched, the case data of the slot, ``IRQ_STATUS`` reads, the path enables
-and the Q-channel ports. ``make build-top-cov`` builds the testbench with
-``--coverage-user``, and a run then writes the counts to ``coverage.dat``. Node class and node
-size are covered in the unit testbenches.
+and the Q-channel ports. ``make coverage`` builds the testbench with ``--coverage-user`` and
+reads their counts from its data files. Node class and node size are covered in the unit
+testbenches.
 
 .. list-table::
    :header-rows: 1
@@ -271,10 +271,10 @@ size are covered in the unit testbenches.
      - Each reset of ``test-top-reset`` and ``test-top-midreset`` whose phase the ports and
        enables confirm
 
-We ran the ``build-top-cov`` testbench at seed 1 on the CI sets of ``test-top-midreset``,
-``-mergerate``, ``-budget``, ``-etinv``, ``-reset``, ``-errors``, ``-registers``,
-``-qchannel``, ``-merge``, ``-bitexact`` and ``-multi``, and merged the data files with
-``verilator_coverage``. Together they hit all 77 bins. The latency, 64-candidate and energy
+We ran a ``--coverage-user`` build of the testbench at seed 1 on the CI sets of
+``test-top-midreset``, ``-mergerate``, ``-budget``, ``-etinv``, ``-reset``, ``-errors``,
+``-registers``, ``-qchannel``, ``-merge``, ``-bitexact`` and ``-multi``, and merged the data
+files with ``verilator_coverage``. Together they hit all 77 bins. The latency, 64-candidate and energy
 tests were not run with it. ``make coverage`` counts these bins over its own run set, which
 leaves out the early-termination pairs and so misses one of them (see Coverage).
 

@@ -18,7 +18,7 @@ TB_SLOT64_CASES := $(TB_BUILD)/slot64_1_$(TB_SEED).txt
 TB_SIM := $(TB_BUILD)/obj/Vatl_tb
 TB_RUN_ARGS = +seed=$(TB_SEED) +latency_file=$(TB_BUILD)/latency.txt
 
-.PHONY: test-top build-top build-top-cov latency test-latency-target test-top-slot64 $(TB_TARGETS) \
+.PHONY: test-top build-top latency test-latency-target test-top-slot64 $(TB_TARGETS) \
   $(TB_DECODE_TARGETS)
 
 TB_RTL := $(wildcard rtl/atl.f rtl/atl_chk.f $(shell cat rtl/atl.f rtl/atl_chk.f 2> /dev/null))
@@ -114,17 +114,6 @@ $(TB_DECODE_TARGETS): test-top-%: $(TB_SIM)
 	[ $$code -eq 0 ] && [ -n "$$summary" ]
 
 test-top: $(TB_DECODE_TARGETS)
-
-# The testbench with its cover points counted (coverage.dat in the working directory)
-TB_COV_SIM := $(BUILD)/tb_cov/obj/Vatl_tb
-
-$(TB_COV_SIM): $(TB_SOURCES) dv/tb/atl_tb.f $(TB_RTL)
-	mkdir -p $(BUILD)/tb_cov
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --coverage-user --timescale 1ns/1ps -j $(JOBS) \
-	  --top-module atl_tb -Mdir $(BUILD)/tb_cov/obj -Idv/tb -f rtl/atl.f -f rtl/atl_chk.f \
-	  -f dv/tb/atl_tb.f
-
-build-top-cov: $(TB_COV_SIM)
 
 # A 64-candidate table from the first descriptor read to the last record, against 95,000 cycles
 test-top-slot64: $(TB_SIM) $(TB_SLOT64_CASES)
