@@ -26,7 +26,9 @@ foreach cell [get_cells -quiet -hierarchical -filter "ref_name =~ ICG*"] {
 }
 
 # Units inside a wrapper instance (REPORT_SPLIT) are reported one by one
+# A flop that synthesis named itself (_123_/D) has no instance path and belongs to the top.
 proc unit_of {name} {
+  regsub {/[^/]*$} $name {} name
   if {![regexp {^\\?([A-Za-z_][A-Za-z0-9_]*)[./](.*)$} $name -> unit rest]} { return "top" }
   if {[lsearch -exact $::env(REPORT_SPLIT) $unit] >= 0
       && [regexp {^([A-Za-z_][A-Za-z0-9_]*)[./]} $rest -> inner]} {
