@@ -348,10 +348,18 @@ In the same full-size netlist the f loop itself has +435.8 ps, from ``pipe_valid
 element input multiplexer to the write. The worst path of that netlist was -44.5 ps in
 ``atl_path``. It started at the survivor-map flop of the path manager, passed the CRC commit
 and the CRC unit's idle to the step issue of ``atl_sc`` and ended in the path manager's
-sorter. The step issue now reads the CRC unit's ``check_idle``, which comes from flops,
-instead of ``idle``, which also follows the map and the commit of the same cycle. A step
-issues only with no step in flight and no commit pending, so the two agree whenever a step
-can issue, and the SC checker asserts it (``a_step_crc_idle``). A full-size run of the changed tree has not finished yet.
+sorter. The step issue now reads the CRC unit's ``check_idle``, which comes from flops. A
+step issues only with no step in flight and no commit pending, so no map or commit reaches
+the CRC unit in its cycle. A full-size run of the changed tree has not finished yet.
+
+The end of the decode reads the same flag. The CRC unit has no other idle output, because one
+that followed the commit strobe took it from ``atl_sc`` through the CRC unit and back, port to
+port in both unit netlists. ``atl_sc`` takes the CRC unit as settled when ``check_idle`` is
+high, no map arrives and no commit is pending. The commit strobe is raised only while a commit
+is pending, so the CRC unit's own busy term for it adds nothing here. The final state waits for
+it and the final request carries it. The SC checker asserts that no map or commit reaches the
+CRC unit in the cycle of an early-termination step (``a_step_crc_idle``) or of the final
+request (``a_final_crc_idle``).
 
 Before it computes a child of at most sixteen leaves, the walk looks up the child's class in
 the node word of the current group. A leaf or a classified node stops the descent. The

@@ -125,7 +125,6 @@ module atl_sc_syn
     output logic crc_final_req,
     input logic crc_ready,
     input logic crc_fail_all,
-    input logic crc_idle,
     input logic crc_check_idle,
     input logic crc_final_valid,
     input logic crc_found,
@@ -214,7 +213,6 @@ module atl_sc_syn
   assign crc_final_req = crc.final_req;
   assign crc.ready = crc_ready;
   assign crc.fail_all = crc_fail_all;
-  assign crc.idle = crc_idle;
   assign crc.check_idle = crc_check_idle;
   assign crc.final_valid = crc_final_valid;
   assign crc.found = crc_found;
@@ -274,7 +272,6 @@ module atl_crc_syn
     input logic ctl_final_req,
     output logic ctl_ready,
     output logic ctl_fail_all,
-    output logic ctl_idle,
     output logic ctl_check_idle,
     output logic ctl_final_valid,
     output logic ctl_found,
@@ -315,7 +312,6 @@ module atl_crc_syn
   assign ctl.final_req = ctl_final_req;
   assign ctl_ready = ctl.ready;
   assign ctl_fail_all = ctl.fail_all;
-  assign ctl_idle = ctl.idle;
   assign ctl_check_idle = ctl.check_idle;
   assign ctl_final_valid = ctl.final_valid;
   assign ctl_found = ctl.found;

@@ -20,7 +20,6 @@ module atl_formal_core
     input logic [PeNum-1:0] frozen_free,
     input logic             crc_ready_free,
     input logic             fail_all_free,
-    input logic             crc_idle_free,
     input logic             crc_check_idle_free,
     input logic             final_valid_free,
 
@@ -129,7 +128,6 @@ module atl_formal_core
 
   assign crc.ready = crc_ready_free;
   assign crc.fail_all = fail_all_free;
-  assign crc.idle = crc_idle_free;
   assign crc.check_idle = crc_check_idle_free;
   assign crc.final_valid = final_valid_free;
   assign crc.found = 1'b0;

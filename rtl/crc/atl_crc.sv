@@ -382,7 +382,6 @@ module atl_crc
 
   assign check_busy = check_q || take_one_q || take_two_q || take_three_q;
   assign busy = surv.valid || ctl.commit || check_busy;
-  assign ctl.idle = !busy;
   assign ctl.check_idle = !check_busy;
 
   // WINNER

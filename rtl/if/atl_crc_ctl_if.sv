@@ -20,10 +20,8 @@ interface atl_crc_ctl_if;
   // A CRC check has failed on every live path; held until the next start
   logic fail_all;
 
-  // CRC state has absorbed every map and commit so far and its checks are done
-  logic idle;
-  // No check in progress. Equal to idle whenever no map or commit is in flight, and taken
-  // from flops only, so the step issue does not wait on the map and commit logic.
+  // No check in progress, taken from flops only. In a cycle without a map or commit the CRC
+  // state has then absorbed every map and commit so far, and fail_all is settled.
   logic check_idle;
 
   // Last node done; final_valid follows with the result
@@ -38,13 +36,13 @@ interface atl_crc_ctl_if;
 
   modport sc(
       output start, a, k, rnti, rnti_mask, commit, commit_count, commit_bits, final_req,
-      input ready, fail_all, idle, check_idle, final_valid, found, rnti_idx, payload, metric, esc_valid,
+      input ready, fail_all, check_idle, final_valid, found, rnti_idx, payload, metric, esc_valid,
       input esc_metric
   );
 
   modport crc(
       input start, a, k, rnti, rnti_mask, commit, commit_count, commit_bits, final_req,
-      output ready, fail_all, idle, check_idle, final_valid, found, rnti_idx, payload, metric, esc_valid,
+      output ready, fail_all, check_idle, final_valid, found, rnti_idx, payload, metric, esc_valid,
       output esc_metric
   );
 endinterface

@@ -148,6 +148,7 @@ module atl_sc
   logic stop_now;
   logic at_boundary;
   logic et_ok;
+  logic crc_settled;  // every map and commit absorbed and every check done
   logic step_fire;
   logic op_direct;
   chunk_t op_chunks;
@@ -198,6 +199,10 @@ module atl_sc
   // A step issues only with no step in flight and no commit pending, when no map or commit
   // can reach the CRC unit, so its check state alone decides.
   assign et_ok = !et_enable || (crc.check_idle && !crc.fail_all);
+  // No commit leaves while crc_pending is low, so the CRC unit has then settled when no map
+  // arrives and its checks are done. Formed here to keep the commit strobe from looping
+  // through the CRC unit and back.
+  assign crc_settled = !surv.valid && crc.check_idle && !crc_pending;
   assign step_fire = state == ST_RUN && step_valid && !in_flight && !crc_pending && !stop_now &&
       et_ok;
 
@@ -378,7 +383,7 @@ module atl_sc
         end
 
         ST_FINAL: begin
-          if (crc.idle && !crc_pending) state <= ST_RESULT;
+          if (crc_settled) state <= ST_RESULT;
         end
 
         ST_RESULT: begin
@@ -648,7 +653,7 @@ module atl_sc
     crc.commit_bits = '0;
     for (int unsigned p = 0; p < L_MAX; p++) crc.commit_bits[p] = info_bits[p];
   end
-  assign crc.final_req = state == ST_FINAL && crc.idle && !crc_pending;
+  assign crc.final_req = state == ST_FINAL && crc_settled;
 
   // DECODE PORT
   assign dec.ready = state == ST_IDLE;

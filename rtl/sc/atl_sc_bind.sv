@@ -23,7 +23,7 @@ bind atl_sc atl_sc_chk #(
     .crc_commit(crc.commit),
     .crc_commit_count(crc.commit_count),
     .crc_fail_all(crc.fail_all),
-    .crc_idle(crc.idle),
+    .crc_check_idle(crc.check_idle),
     .crc_final_req(crc.final_req),
     .ps_commit(ps.commit),
     .ps_commit_size(ps.commit_size),

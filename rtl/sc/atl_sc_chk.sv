@@ -29,7 +29,7 @@ module atl_sc_chk
     input logic crc_commit,
     input logic [NodeCountWidth-1:0] crc_commit_count,
     input logic crc_fail_all,
-    input logic crc_idle,
+    input logic crc_check_idle,
     input logic crc_final_req,
     input logic ps_commit,
     input logic [NLog2Width-1:0] ps_commit_size,
@@ -221,9 +221,16 @@ module atl_sc_chk
   a_no_step_after_fail :
   assert property (@(posedge clk) disable iff (!rst_n) leaf_valid |-> !(et_enable && crc_fail_all));
 
-  // The step issue reads the CRC unit's check state only, which must agree with its idle
+  // The step issue and the final request read the CRC unit's check state, and no map or
+  // commit may reach the unit in their cycle
+  logic crc_idle;
+
+  assign crc_idle = crc_check_idle && !surv_valid && !crc_commit;
+
   a_step_crc_idle :
   assert property (@(posedge clk) disable iff (!rst_n) leaf_valid && et_enable |-> crc_idle);
+  a_final_crc_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) crc_final_req |-> crc_idle);
   a_no_step_before_crc :
   assert property (@(posedge clk) disable iff (!rst_n) leaf_valid |-> !crc_owed);
   a_final_after_steps :

@@ -61,21 +61,48 @@ module atl_crc_tb #(
     end
   end
 
-  // IDLE MONITOR
-  // A map or commit in flight has not been absorbed, so the unit must not look idle in its cycle.
-  int unsigned idle_violations;
+  // SETTLED MONITOR
+  // With check_idle high and no map or commit in the cycle, every check so far is done, so
+  // fail_all must show whether a commit of the job has failed, with the escalation metric out.
+  // The failing commit is read from the vectors at the end of the job.
   int unsigned maps_watched;
   int unsigned commits_watched;
+  int unsigned job_commits;  // commits since the start
+  int settled_pass_max;  // most commits seen settled with fail_all low, -1 for none
+  int settled_fail_min;  // fewest commits seen settled with fail_all high, -1 for none
+  int unsigned settled_cycles;
+  int unsigned settled_failing;
+  int unsigned esc_violations;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      idle_violations <= 0;
       maps_watched <= 0;
       commits_watched <= 0;
+      settled_cycles <= 0;
+      settled_failing <= 0;
+      esc_violations <= 0;
     end else begin
       if (surv.valid) maps_watched <= maps_watched + 1;
       if (ctl.commit) commits_watched <= commits_watched + 1;
-      if ((surv.valid || ctl.commit) && ctl.idle) idle_violations <= idle_violations + 1;
+      if (ctl.check_idle && !ctl.commit && !surv.valid) begin
+        settled_cycles <= settled_cycles + 1;
+        if (ctl.fail_all) settled_failing <= settled_failing + 1;
+        if (ctl.esc_valid != ctl.fail_all) esc_violations <= esc_violations + 1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || ctl.start) begin
+      job_commits <= 0;
+      settled_pass_max <= -1;
+      settled_fail_min <= -1;
+    end else begin
+      if (ctl.commit) job_commits <= job_commits + 1;
+      if (ctl.check_idle && !ctl.commit && !surv.valid) begin
+        if (!ctl.fail_all) settled_pass_max <= int'(job_commits);
+        else if (settled_fail_min < 0) settled_fail_min <= int'(job_commits);
+      end
     end
   end
 
@@ -122,7 +149,7 @@ module atl_crc_tb #(
   task automatic wait_idle(int unsigned job);
     int unsigned cycles;
     cycles = 0;
-    while (!ctl.idle) begin
+    while (!ctl.check_idle) begin
       @(negedge clk);
       cycles++;
       if (cycles > IdleTimeout) begin
@@ -255,7 +282,7 @@ module atl_crc_tb #(
           repeat (3) @(negedge clk);
           rst_n <= 1'b1;
           @(negedge clk);
-          if (ctl.fail_all || ctl.final_valid || !ctl.idle || ctl.esc_valid) begin
+          if (ctl.fail_all || ctl.final_valid || !ctl.check_idle || ctl.esc_valid) begin
             report(job, "state left after reset");
             failed++;
           end else passed++;
@@ -397,6 +424,16 @@ module atl_crc_tb #(
           report(job, $sformatf(
                  "first failing commit %0d, expected %0d", fail_seen_at, first_fail));
         end
+        if (first_fail >= 0 ? settled_pass_max > first_fail ||
+            (settled_fail_min >= 0 && settled_fail_min <= first_fail) : settled_fail_min >= 0) begin
+          ok = 1'b0;
+          report(job, $sformatf(
+                 "settled with fail_all low after %0d commits, high after %0d, first failing %0d",
+                 settled_pass_max,
+                 settled_fail_min,
+                 first_fail
+                 ));
+        end
         if (first_fail >= 0) checks_seen++;
         if (ok) passed++;
         else failed++;
@@ -415,10 +452,11 @@ module atl_crc_tb #(
     end
     $display("%0d commits: %0d single, %0d of sixteen, %0d held by ready, %0d after a map",
              commits_watched, commits_single, commits_full, commits_waited, commits_after_map);
-    if (maps_watched == 0 || commits_watched == 0 || idle_violations != 0) begin
+    $display("%0d settled cycles, %0d with fail_all high", settled_cycles, settled_failing);
+    if (maps_watched == 0 || commits_watched == 0 || settled_failing == 0 ||
+        settled_failing == settled_cycles || esc_violations != 0) begin
       failed++;
-      $display("idle high during %0d of %0d maps and %0d commits", idle_violations, maps_watched,
-               commits_watched);
+      $display("escalation flag apart from fail_all in %0d settled cycles", esc_violations);
     end else begin
       passed++;
     end
