@@ -361,6 +361,39 @@ it and the final request carries it. The SC checker asserts that no map or commi
 CRC unit in the cycle of an early-termination step (``a_step_crc_idle``) or of the final
 request (``a_final_crc_idle``).
 
+The unit runs below were made before and after this change, at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Figure
+     - Before
+     - Now
+   * - ``make synth synth-report SYN_TOP=atl_crc_syn SYN_PARAMS="L_MAX=2"``
+     - worst path
+     - -79.9 ps (``ctl_commit`` to ``ctl_idle``)
+     - +115.7 ps (``ctl_a`` to the interleaver window)
+   * -
+     - cells
+     - 25,584
+     - 24,983
+   * - ``make synth synth-report SYN_TOP=atl_sc_syn SYN_PARAMS="L_MAX=2 N_MAX=128"``
+     - worst path
+     - +221.0 ps (``crc_check_idle`` to ``leaf_valid``)
+     - +196.7 ps (the same ports)
+   * -
+     - worst register to register
+     - +580.4 ps
+     - +473.1 ps (node datapath)
+   * -
+     - cells
+     - 39,293
+     - 38,190
+
+The step issue and the node datapath of ``atl_sc`` are not changed, so their differences
+between the two runs come from the mapping.
+
 Before it computes a child of at most sixteen leaves, the walk looks up the child's class in
 the node word of the current group. A leaf or a classified node stops the descent. The
 operation that computes its input also hands the f or g outputs of every path to
