@@ -62,7 +62,9 @@ Tests
        from 12 to 140, with the information bits split into node commits of 1 to 16 bits,
        clones, bit errors, several RNTIs, back-to-back commits and maps. Of the 400 decodes
        at L_MAX = 8, the escalation metric is a growth from a passed check in 143, from zero
-       in 29, a refusal of an RNTI-only failure in 46 and of a saturated metric in 3.
+       in 29, a refusal of an RNTI-only failure in 46 and of a saturated metric in 3. In every
+       cycle with ``check_idle`` high and no map or commit, the fail flag is checked against
+       the first failing commit and the escalation flag against the fail flag.
      - py3gpp CRC vectors and a bit-serial reference
    * - ``test-psum``
      - Partial sums read for g after random maps and node commits of every size, at L_MAX = 8
@@ -458,7 +460,7 @@ path manager and the CRC unit are replaced by free inputs within their interface
 
 - A metric step is answered by the identity map. A fork step is answered by any list of one
   to L slots whose parents were live, at least three cycles after the previous map.
-- The CRC unit's ready, idle, fail and result inputs are free.
+- The CRC unit's ready, check_idle, fail and result inputs are free.
 - The frozen map is free, and the node classes read with it come from ``atl_cons_node``.
 - The decode parameters are held from the start to the result, with N from 32 to N_MAX.
 

@@ -33,7 +33,7 @@ dict set flop_outputs atl_path_syn {metric_pm metric_offset}
 # Scheduler job registers, the output registers of rate recovery and of the construction
 # reads, and the result flops of the path manager and the CRC unit. The scheduler selects the
 # RNTI list and early-termination flag and decodes start and abort, the power unit gates the
-# path enables, and the CRC idle flags and partial sum reads are logic.
+# path enables, and the CRC check-idle flag and partial sum reads are logic.
 dict set flop_inputs atl_sc_syn {
   dec_n_log2 dec_a dec_k dec_lsize dec_chan_half dec_cons_entry dec_rnti_mask
   chan_data_a chan_data_b
