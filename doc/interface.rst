@@ -115,7 +115,8 @@ The block has one clock and one synchronous, active-low reset. Every port except
      - Q-channel response and activity
 
 Every AXI transaction uses ID 0, ``awsize``/``arsize`` 4 (16 bytes), ``INCR`` bursts,
-``cache`` ``4'b0011`` and ``prot`` ``3'b000``. Write strobes are all ones.
+``cache`` ``4'b0011`` and ``prot`` ``3'b000``. Write strobes are all ones. An error response
+is ``SLVERR`` or ``DECERR`` (``resp[1]`` set). ``EXOKAY`` is taken as ``OKAY``.
 
 Reset
 -----
@@ -128,9 +129,10 @@ starts at that edge the ports work normally, so an APB access or a stream beat p
 it is taken at the next edge.
 
 Reset clears every register to the value in the register map, both slot contexts, both LLR
-store written maps, the status FIFO, the construction cache and every counter. A reset during
-traffic abandons every slot and every AXI transaction, so the AXI subordinate must be reset
-with the block. There is one clock domain, so there is no partial reset.
+store written maps, the stream beats held for a sealed half, the status FIFO, the
+construction cache and every counter. A reset during traffic abandons every slot and every
+AXI transaction, so the AXI subordinate must be reset with the block. A packet cut by the
+reset is dropped without a count. There is one clock domain, so there is no partial reset.
 
 LLR stream
 ----------
@@ -154,8 +156,13 @@ Each LLR is saturated to 6 bits (symmetric, -31 to +31) and stored. ``s_axis_tre
 from flops and never depends on the beat presented. A steady stream to a filling half is
 taken at one beat per cycle. The block holds up to two beats that it cannot store yet, so a
 beat for a sealed half and the beat after it are taken and held, and later beats wait with
-``s_axis_tready`` low. The held beats are stored in order once the half is released. A CCE
-may be written again while its half fills, and the last packet wins.
+``s_axis_tready`` low, whatever half they name. The held beats are stored in order once the
+half is released. A CCE may be written again while its half fills, and the last packet wins.
+
+A packet belongs to the fill of its half in which its last beat is taken, and it is stored
+whole or not at all. A packet whose last beat is taken after the start that seals its half
+is therefore stored after the half is released, in its next fill, and the slot just started
+sees none of it. A last beat taken in the same cycle as that start belongs to the slot.
 
 A packet is malformed when ``tlast`` comes on a beat other than beat 6, ``tlast`` is missing on
 beat 6, ``tkeep`` differs from the value above, or ``tuser`` changes inside the packet. A
@@ -171,7 +178,8 @@ Software writes the next-slot registers and then ``SLOT_START``. An accepted sta
 the next-slot registers into a free slot context, seals the named LLR half and increments the
 slot sequence number, which is carried into every record and status word of the slot. The
 next-slot registers may be rewritten at once, and the change reaches only later slots. An
-RNTI written while a slot decodes therefore never affects that slot.
+RNTI written while a slot decodes therefore never affects that slot. A slot is pending from
+its accepted start until it ends.
 
 A start is refused in the following cases, checked in this order:
 
@@ -471,7 +479,9 @@ Entries with the same CORESET, first CCE, AL, A and ``c_init`` are one job. The 
 of their RNTI masks, starts at the largest list size among their search spaces, and
 escalates when any of them starts at ``L = 2``. Each of its entries reports ``FOUND`` when the
 winning RNTI is in the entry's own mask and ``NOT_FOUND`` otherwise. Invalid entries,
-``LLR_MISSING`` entries and entries with a descriptor error never merge.
+``LLR_MISSING`` entries and entries with a descriptor error never merge. When one descriptor
+read of a set of copies fails, the other copies form the job without that entry's RNTI mask
+and search space.
 
 A slot's first job is decoded only after its last descriptor beat has arrived. Jobs are
 decoded in descending AL, and in table order of their first entry within an AL.
@@ -486,7 +496,9 @@ not yet decoded report ``SKIPPED``.
 
 When the budget is nonzero and that many cycles have passed since the slot's start was
 accepted, the job in the decoder is aborted and it and every entry not yet decoded report
-``BUDGET``. ``CNT_BUDGET`` counts the slot and ``BUDGET`` is raised.
+``BUDGET``. ``CNT_BUDGET`` counts the slot and ``BUDGET`` is raised. Cycles spent stopped by
+the Q-channel count too, so a budget can run out while the block is stopped. Its records are
+then written after the return to run.
 
 Results
 -------
@@ -588,9 +600,11 @@ Registers
 ---------
 
 Registers are 32 bits wide at word addresses. ``pready`` is high in the access phase of every
-transfer, so there are no wait states. ``pstrb`` selects the bytes written. Reserved bits
-read as zero. A write to a read-only register is ignored without error. An access to an
-address not listed, or not a multiple of four, returns ``pslverr`` and reads zero.
+transfer, so there are no wait states. ``pstrb`` selects the bytes written, also for the W1C
+bits of ``IRQ_STATUS`` and the start bit of ``SLOT_START``. Reserved bits read as zero. A
+write to a read-only register is ignored without error, and a write to ``STATUS_POP``
+removes nothing. An access to an address not listed, or not a multiple of four, returns
+``pslverr`` and reads zero.
 
 The first accepted start gets sequence number 1. The context keeps the table address with
 its low four bits cleared and the result address with its low five bits cleared. Any write
@@ -624,7 +638,7 @@ to a counter clears it, whatever ``pstrb`` holds.
      - ``SLOT_START``
      - WO
      - 
-     - Writing ``[0] = 1`` requests a slot start. Reads return zero.
+     - Writing ``[0] = 1`` with ``pstrb[0]`` set requests a slot start. Reads return zero.
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -764,28 +778,47 @@ cycle, the bit stays set.
 Requests that meet
 ------------------
 
-- APB write to a next-slot register and ``SLOT_START`` in consecutive cycles: the start copies
-  the value written before it. Only one APB transfer completes per two cycles, so they never
-  meet in one cycle.
+Only one APB transfer completes per two cycles, so two register accesses never meet in one
+cycle. The outcome of every other meeting is below.
+
+- A next-slot register write and ``SLOT_START`` in consecutive transfers: the start copies the
+  value written before it. A next-slot write in the transfer right after ``SLOT_START``
+  reaches only later slots.
+- Next-slot register writes, the RNTI table included, while a slot is pending: the slot keeps
+  the copy taken at its start.
+- Two ``SLOT_START`` writes in consecutive transfers: the first is decided before the second.
+  With ``NS_SLOT_CFG`` unchanged the second names the half that the first sealed and is
+  refused with ``HALF_REFUSED``.
+- ``SLOT_START`` with both contexts busy: refused with ``HALF_REFUSED``, whichever half it
+  names (see Slots).
 - ``SLOT_START`` and a slot end in one cycle: the end is applied first, so a context or half
   freed in that cycle is available to the start.
-- Stream beat for a half and ``SLOT_START`` sealing that half in one cycle: the beat is
-  written and the half is sealed after it. A packet in progress when its half is sealed
-  stores its remaining beats only after the half is released, so a packet never straddles
-  a start. Software must not start a slot before its LLRs are sent.
-- Two records of one slot: the order of record writes and of status words is free.
+- Stream beats and ``SLOT_START`` sealing their half: the packet belongs to the fill in which
+  its last beat is taken, a last beat in the start's cycle included (see LLR stream).
+  Software must not start a slot before its LLRs are sent.
+- Stream beats for a sealed half: two are taken and held, the stream then waits until the
+  half is released, and the packets land in the next fill.
+- A descriptor error on one of a set of copies: that entry reports ``DESC_ERROR`` and the
+  other copies form the job without it.
+- Two records of one slot, or records of two pending slots: the order of record writes and
+  of status words is free.
 - A cause event and a W1C write to its bit: the bit stays set.
 - A counter increment and a clearing write in one cycle: the counter reads 0 afterwards and
   the event is lost.
 - Status FIFO push and ``STATUS_POP`` read in one cycle: both happen, also when the FIFO is
-  full. A pop of an empty FIFO reads zero and changes nothing.
+  full, so no word is dropped. A pop of an empty FIFO reads zero and changes nothing.
+- A Q-channel request and ``SLOT_START``: see Q-channel.
+- The budget and a Q-channel stop: the budget counts on (see Search order, merging and early
+  stop).
+- Reset and anything else: reset wins (see Reset).
 
 Q-channel
 ---------
 
 ``qreq_n`` is asynchronous and passes a two-flop synchronizer before use. ``qaccept_n``,
 ``qdeny`` and ``qactive`` come from flops. ``qactive`` is high while any slot is pending,
-``s_axis_tvalid`` is high or ``psel`` is high.
+``s_axis_tvalid`` is high or ``psel`` is high. A request that finds nothing pending is
+accepted under either policy.
 
 With ``CTRL[0] = 0`` a request is accepted after a drain. No new job is prepared and no
 descriptor is fetched, the job in the decoder and the prepared job are decoded and their
@@ -798,3 +831,13 @@ all the same ends the drain without an acceptance, the construction cache is kep
 resumes. With ``CTRL[0] = 1`` a request
 that finds a slot pending, or sees one become pending before it is accepted, is denied
 with ``qdeny``, which falls after ``qreq_n`` rises.
+
+A descriptor read whose address is already presented when the drain begins is completed
+before the acceptance, because AXI does not allow ``arvalid`` to be withdrawn. Its entries
+are not prepared. ``SLOT_START`` is decided by the usual rules during a drain and while
+stopped, and ``STATUS`` and the counters show the outcome at once. An accepted slot stays
+pending without AXI traffic until the return to run. A start and a request that reach the
+block within a few cycles of each other under ``CTRL[0] = 1`` may give either outcome. When
+the request is accepted first, the start is a start while stopped. Software changes
+``CTRL[0]`` only while ``qreq_n`` is high and the channel runs. A request that meets a change
+gets the outcome of one of the two policies.
