@@ -243,6 +243,164 @@ def mergerate(args):
             raise ValueError(f"{name}: the model finds entries {found}, expected {sorted(wanted)}")
 
 
+# REQUESTS THAT MEET
+# Slots for the top-level test of requests that meet on one address or resource. Entries whose
+# descriptor read the testbench fails (MEET_ERROR_ENTRIES) are modelled as invalid entries,
+# because an entry with a descriptor error never joins a job.
+MEET_ERROR_ENTRIES = (0, 6, 16)
+MEET_INFLIGHT_CCE = 12
+SMALL_CORESET = coreset.Coreset(0, 16, 1, 6, False, 2, 0)
+WIDE_CORESET = coreset.Coreset(0, 32, 1, 6, False, 2, 0)
+
+
+def on_half(case, half):
+    case.config.half = half
+    case.packets = [(half, cce, llrs) for _, cce, llrs in case.packets]
+    return case
+
+
+def moved(rng, case, others):
+    """The slot at fresh table and result addresses, away from every other slot's."""
+    for _ in range(100):
+        fresh = vectors.finish_case(rng, case.config, case.descriptors, case.packets)
+        pages = {other.config.table_addr >> 16 for other in others}
+        if fresh.config.table_addr >> 16 not in pages:
+            fresh.sent = case.sent
+            return fresh
+    raise ValueError("no free table page")
+
+
+def rnti_pair(rng):
+    """A slot on half 0, and the same LLRs and table on half 1 under a changed RNTI table,
+    list size and early termination. The AL 8 DCI moves to another RNTI index and the AL 4
+    DCI's RNTI leaves the table."""
+    descriptors = [
+        slot.Descriptor(0, 0, 3, 60, 1111, 0xFF, 0),
+        slot.Descriptor(0, 16, 2, 40, 2222, 0xFF, 1),
+        slot.Descriptor(0, 8, 2, 40, 3333, 0x0F, 2),
+        slot.Descriptor(0, 24, 1, 30, 4444, 0x81, 3),
+        slot.Descriptor(0, 28, 0, 20, 5555, 0xFF, 4),
+    ]
+    first = vectors.directed_slot(rng, WIDE_CORESET, [(0, 3, 60, 1111, 2), (16, 2, 40, 2222, 5)],
+                                  descriptors, ss_lsize=[3] * 16)
+    on_half(first, 0)
+    second = moved(rng, on_half(copy.deepcopy(first), 1), [first])
+    rntis = first.config.rnti
+    replacement = next(value for value in range(0x4000, 0x10000, 0x111) if value not in rntis)
+    second.config.rnti = rntis[3:] + rntis[:3]
+    second.config.rnti[second.config.rnti.index(rntis[5])] = replacement
+    second.config.ss_lsize = [2] * 16
+    second.config.et = 1
+    return first, second
+
+
+def sealed_pair(rng):
+    """A slot on half 0 with an AL 8 DCI over CCEs 0 to 7, and the next slot on the same half,
+    whose packets rewrite CCEs 0 to 7 only. Its entries on CCEs 8 to 15 were written for the
+    first slot alone, so they find their LLRs missing."""
+    first = vectors.directed_slot(
+        rng, SMALL_CORESET, [(0, 3, 50, 7777, 1)],
+        [slot.Descriptor(0, 0, 3, 50, 7777, 0x03, 0), slot.Descriptor(0, 8, 2, 40, 8888, 0xFF, 1),
+         slot.Descriptor(0, 12, 1, 30, 9999, 0xFF, 2)], ss_lsize=[3] * 16)
+    second = vectors.directed_slot(
+        rng, SMALL_CORESET, [(4, 2, 36, 6666, 3)],
+        [slot.Descriptor(0, 4, 2, 36, 6666, 0x08, 0), slot.Descriptor(0, 0, 2, 36, 5151, 0xFF, 1),
+         slot.Descriptor(0, 8, 2, 40, 8888, 0xFF, 2), slot.Descriptor(0, 8, 3, 50, 7777, 0x03, 3),
+         slot.Descriptor(0, 0, 3, 50, 4242, 0xFF, 4)], ss_lsize=[3] * 16)
+    second.packets = [packet for packet in second.packets if packet[1] < 8]
+    second = moved(rng, second, [first])
+    return on_half(first, 0), on_half(second, 0)
+
+
+def inflight_slots(rng, first):
+    """For a packet that meets the start sealing its half: the first slot with CCE 12 taken
+    from that packet, and a later slot on the same half that reads CCEs 12 and 13, with and
+    without the packet in its fill. The packet is the negated copy of CCE 12, which lies
+    under an empty AL 2 candidate."""
+    original = dict((cce, llrs) for _, cce, llrs in first.packets)
+    packet = -np.asarray(original[MEET_INFLIGHT_CCE])
+    with_packet = copy.deepcopy(first)
+    with_packet.packets = [(half, cce, packet if cce == MEET_INFLIGHT_CCE else llrs)
+                           for half, cce, llrs in first.packets]
+    later = copy.deepcopy(first)
+    later.descriptors = [slot.Descriptor(0, MEET_INFLIGHT_CCE, 0, 20, 1212, 0xFF, 0),
+                         slot.Descriptor(0, MEET_INFLIGHT_CCE + 1, 0, 20, 3434, 0xFF, 0)]
+    later.config.table_count = 2
+    later.sent = []
+    later = moved(rng, later, [first])
+    later.packets = [(first.config.half, MEET_INFLIGHT_CCE, packet)]
+    later_empty = copy.deepcopy(later)
+    later_empty.packets = []
+    return with_packet, later, later_empty
+
+
+def merge_error_slot(rng):
+    """Three jobs of copies, each with one entry whose descriptor read fails: the first entry
+    of a job, the only entry listing the DCI's RNTI, and the first entry of the second burst."""
+    real = []
+    groups = [(0, 0, 2, 40, 4, [0x10, 0x01, 0x10, 0x02]),
+              (4, 8, 3, 70, 6, [0x20, 0x20, 0x40, 0x20, 0x02]),
+              (9, 16, 2, 36, 1, [0x01, 0x04, 0x02, 0x08, 0x10, 0x02, 0x04, 0x20, 0x02, 0x01])]
+    dcis = []
+    for start, first_cce, al_code, a, rnti_index, masks in groups:
+        c_init = int(rng.integers(0, 1 << 31))
+        real += [slot.Descriptor(0, first_cce, al_code, a, c_init, mask, len(real) % 16)
+                 for mask in masks]
+        dcis.append((first_cce, al_code, a, c_init, rnti_index))
+    case = vectors.directed_slot(rng, WIDE_CORESET, dcis, real, ss_lsize=[3] * 16)
+    modelled = copy.deepcopy(case)
+    for entry in MEET_ERROR_ENTRIES:
+        modelled.descriptors[entry] = slot.Descriptor(0, 0, 7, 40, 1, 0x01, 0)
+    return case, modelled
+
+
+def meet(args):
+    rng = np.random.default_rng(args.seed)
+    rnti_first, rnti_second = rnti_pair(rng)
+    sealed_first, sealed_second = sealed_pair(rng)
+    inflight_with, inflight_later, inflight_later_empty = inflight_slots(rng, sealed_first)
+    merge_real, merge_modelled = merge_error_slot(rng)
+    cases = [rnti_first, rnti_second, sealed_first, sealed_second, inflight_with,
+             inflight_later, inflight_later_empty, merge_modelled]
+    names = ["meet_rnti_first", "meet_rnti_second", "meet_sealed_first", "meet_sealed_second",
+             "meet_inflight_first", "meet_inflight_later", "meet_inflight_later_empty",
+             "meet_merge_error"]
+    for number, case in enumerate(cases):
+        case.config.seq = (number + 1) & 0xFF
+    records = records_of(cases)
+    cases[-1] = merge_real
+    with open(args.out, "w") as out:
+        out.write(f"# Generated by python3 -m atl_model.topcases {args.command_line}\n")
+        for name, case, slot_records in zip(names, cases, records):
+            vectors.write_slot(out, name, case, slot_records)
+
+    # Each slot must carry the outcome its test relies on
+    statuses = {name: {entry: record.status for entry, record in slot_records.items()}
+                for name, slot_records in zip(names, records)}
+    for name in names:
+        print(f"{name}: statuses {[statuses[name][e] for e in sorted(statuses[name])]}")
+    wanted = {
+        "meet_rnti_first": {0: slot.FOUND, 1: slot.FOUND},
+        "meet_rnti_second": {0: slot.FOUND, 1: slot.NOT_FOUND},
+        "meet_sealed_first": {0: slot.FOUND},
+        "meet_sealed_second": {0: slot.FOUND, 2: slot.LLR_MISSING, 3: slot.LLR_MISSING},
+        "meet_inflight_later": {0: slot.NOT_FOUND, 1: slot.LLR_MISSING},
+        "meet_inflight_later_empty": {0: slot.LLR_MISSING, 1: slot.LLR_MISSING},
+        "meet_merge_error": {1: slot.NOT_FOUND, 2: slot.FOUND, 7: slot.NOT_FOUND,
+                             8: slot.NOT_FOUND},
+    }
+    for name, entries in wanted.items():
+        for entry, status in entries.items():
+            if statuses[name][entry] != status:
+                raise ValueError(f"{name} entry {entry}: status {statuses[name][entry]}, "
+                                 f"the test needs {status}")
+    if records[0][0].rnti_idx == records[1][0].rnti_idx:
+        raise ValueError("the RNTI table change does not move the AL 8 DCI")
+    if records[2][2].pack() == records[4][2].pack():
+        raise ValueError("the in-flight packet does not change the first slot's record")
+    print(f"wrote {len(cases)} slots to {args.out}")
+
+
 # COMMAND LINE
 
 def main(argv=None):
@@ -267,6 +425,11 @@ def main(argv=None):
     command.add_argument("--out", required=True)
     command.add_argument("--seed", type=int, default=1)
     command.set_defaults(handler=mergerate)
+
+    command = commands.add_parser("meet", help="slots for requests that meet")
+    command.add_argument("--out", required=True)
+    command.add_argument("--seed", type=int, default=1)
+    command.set_defaults(handler=meet)
 
     if argv is None:
         argv = sys.argv[1:]
