@@ -65,6 +65,7 @@ module atl_tb;
   logic qaccept_n;
   logic qdeny;
   logic qactive;
+  bit resp_low_set;  // turns OKAY into EXOKAY and SLVERR into DECERR at the block's inputs
 
   // DESIGN UNDER TEST
   atl_top #(
@@ -106,7 +107,7 @@ module atl_tb;
       .m_axi_bvalid(m_axi_bvalid),
       .m_axi_bready(m_axi_bready),
       .m_axi_bid(m_axi_bid),
-      .m_axi_bresp(m_axi_bresp),
+      .m_axi_bresp(m_axi_bresp | {1'b0, resp_low_set}),
       .m_axi_arvalid(m_axi_arvalid),
       .m_axi_arready(m_axi_arready),
       .m_axi_arid(m_axi_arid),
@@ -120,7 +121,7 @@ module atl_tb;
       .m_axi_rready(m_axi_rready),
       .m_axi_rid(m_axi_rid),
       .m_axi_rdata(m_axi_rdata),
-      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rresp(m_axi_rresp | {1'b0, resp_low_set}),
       .m_axi_rlast(m_axi_rlast),
       .irq(irq),
       .qreq_n(qreq_n),
@@ -689,6 +690,7 @@ module atl_tb;
   `include "atl_tb_cover.svh"
   `include "atl_tb_tests.svh"
   `include "atl_tb_tests_decode.svh"
+  `include "atl_tb_tests_meet.svh"
   `include "atl_tb_energy.svh"
 
   bit test_go = 1'b0;
@@ -720,7 +722,7 @@ module atl_tb;
     wait (test_go);
     if (!(test_name inside {"bitexact", "latency", "reset", "errors", "registers", "qchannel",
                             "merge", "budget", "multi", "slot64", "energy", "etinv", "midreset",
-                            "mergerate"})) begin
+                            "mergerate", "meet"})) begin
       note(0, $sformatf("unknown test %s", test_name));
       test_done = 1'b1;
     end
@@ -834,6 +836,14 @@ module atl_tb;
     wait (test_go);
     if (test_name == "mergerate") begin
       test_mergerate();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "meet") begin
+      test_meet();
       test_done = 1'b1;
     end
   end

@@ -1,7 +1,7 @@
 # Top-level testbench
 TB_BUILD := $(BUILD)/tb
 TB_SOURCES := $(shell cat dv/tb/atl_tb.f) dv/tb/atl_tb_tests.svh dv/tb/atl_tb_energy.svh \
-  dv/tb/atl_tb_cover.svh dv/tb/atl_tb_tests_decode.svh
+  dv/tb/atl_tb_cover.svh dv/tb/atl_tb_tests_decode.svh dv/tb/atl_tb_tests_meet.svh
 TB_SEED ?= 1
 # Single-candidate slots; CI runs 200 and the full bit-exact set is TB_COUNT=2000
 TB_COUNT ?= 200
@@ -68,7 +68,7 @@ test-top: $(TB_TARGETS)
 
 # Simulator and case files alone, so the tests can run one by one afterwards
 build-top: $(TB_SIM) $(TB_CASES) $(TB_BITEXACT_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_CASES) \
-  $(TB_SLOT64_CASES) $(TB_MIDRESET_CASES) $(TB_MERGERATE_CASES)
+  $(TB_SLOT64_CASES) $(TB_MIDRESET_CASES) $(TB_MERGERATE_CASES) $(TB_MEET_CASES)
 
 # DECODE TESTS
 # Early-termination pairs at the BLER 1e-2 and 1e-3 points and on noise. CI runs the default
@@ -79,7 +79,9 @@ TB_ETINV_DERIVED := $(TB_BUILD)/etinv_derived.txt
 TB_ETINV_CASES := $(TB_BUILD)/etinv_$(TB_ETINV_COUNT)_$(TB_SEED).txt
 TB_MIDRESET_CASES := $(TB_BUILD)/midreset_$(TB_SEED).txt
 TB_MERGERATE_CASES := $(TB_BUILD)/mergerate_$(TB_SEED).txt
-TB_DECODE_TESTS := etinv midreset mergerate
+# Slots for requests that meet on one address or resource
+TB_MEET_CASES := $(TB_BUILD)/meet_$(TB_SEED).txt
+TB_DECODE_TESTS := etinv midreset mergerate meet
 TB_DECODE_TARGETS := $(addprefix test-top-,$(TB_DECODE_TESTS))
 TB_TOPCASES := PYTHONPATH=dv/model $(PYTHON) -m atl_model.topcases
 
@@ -99,12 +101,18 @@ $(TB_BUILD)/mergerate_%.txt: $(wildcard dv/model/atl_model/*.py)
 	mkdir -p $(TB_BUILD)
 	$(TB_TOPCASES) mergerate --out $@ --seed $*
 
+$(TB_BUILD)/meet_%.txt: $(wildcard dv/model/atl_model/*.py)
+	mkdir -p $(TB_BUILD)
+	$(TB_TOPCASES) meet --out $@ --seed $*
+
 test-top-etinv: TB_DECODE_CASES = $(TB_ETINV_CASES)
 test-top-etinv: $(TB_ETINV_CASES)
 test-top-midreset: TB_DECODE_CASES = $(TB_MIDRESET_CASES)
 test-top-midreset: $(TB_MIDRESET_CASES)
 test-top-mergerate: TB_DECODE_CASES = $(TB_MERGERATE_CASES)
 test-top-mergerate: $(TB_MERGERATE_CASES)
+test-top-meet: TB_DECODE_CASES = $(TB_MEET_CASES)
+test-top-meet: $(TB_MEET_CASES)
 
 $(TB_DECODE_TARGETS): test-top-%: $(TB_SIM)
 	@$(TB_SIM) +test=$* +cases=$(TB_DECODE_CASES) $(TB_RUN_ARGS) > $(TB_BUILD)/$*.log 2>&1; \
