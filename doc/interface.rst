@@ -159,10 +159,11 @@ beat for a sealed half and the beat after it are taken and held, and later beats
 ``s_axis_tready`` low, whatever half they name. The held beats are stored in order once the
 half is released. A CCE may be written again while its half fills, and the last packet wins.
 
-A packet belongs to the fill of its half in which its last beat is taken, and it is stored
-whole or not at all. A packet whose last beat is taken after the start that seals its half
-is therefore stored after the half is released, in its next fill, and the slot just started
-sees none of it. A last beat taken in the same cycle as that start belongs to the slot.
+A packet belongs to one fill of its half, whole. A packet whose last beat is taken at or
+before the edge that completes the ``SLOT_START`` write sealing its half belongs to the slot
+started. One whose last beat is taken two or more cycles after that edge is stored after the
+half is released, in its next fill, and the slot sees none of it. A last beat taken one
+cycle after the edge may go either way.
 
 A packet is malformed when ``tlast`` comes on a beat other than beat 6, ``tlast`` is missing on
 beat 6, ``tkeep`` differs from the value above, or ``tuser`` changes inside the packet. A
@@ -498,7 +499,9 @@ When the budget is nonzero and that many cycles have passed since the slot's sta
 accepted, the job in the decoder is aborted and it and every entry not yet decoded report
 ``BUDGET``. ``CNT_BUDGET`` counts the slot and ``BUDGET`` is raised. Cycles spent stopped by
 the Q-channel count too, so a budget can run out while the block is stopped. Its records are
-then written after the return to run.
+then written after the return to run. A budget that runs out before the slot ends counts the slot and
+raises ``BUDGET`` even when every job has already been decoded or skipped. No record changes
+then.
 
 Results
 -------
@@ -793,9 +796,10 @@ cycle. The outcome of every other meeting is below.
   names (see Slots).
 - ``SLOT_START`` and a slot end in one cycle: the end is applied first, so a context or half
   freed in that cycle is available to the start.
-- Stream beats and ``SLOT_START`` sealing their half: the packet belongs to the fill in which
-  its last beat is taken, a last beat in the start's cycle included (see LLR stream).
-  Software must not start a slot before its LLRs are sent.
+- Stream beats and ``SLOT_START`` sealing their half: the packet belongs to the slot when its
+  last beat is taken by the edge that completes the write, and to the next fill when it is
+  taken two or more cycles later (see LLR stream). Software must not start a slot before its
+  LLRs are sent.
 - Stream beats for a sealed half: two are taken and held, the stream then waits until the
   half is released, and the packets land in the next fill.
 - A descriptor error on one of a set of copies: that entry reports ``DESC_ERROR`` and the
@@ -808,8 +812,8 @@ cycle. The outcome of every other meeting is below.
 - Status FIFO push and ``STATUS_POP`` read in one cycle: both happen, also when the FIFO is
   full, so no word is dropped. A pop of an empty FIFO reads zero and changes nothing.
 - A Q-channel request and ``SLOT_START``: see Q-channel.
-- The budget and a Q-channel stop: the budget counts on (see Search order, merging and early
-  stop).
+- The budget and a Q-channel stop: the budget counts on. The budget and the end of the last
+  job: the slot is counted and no record changes (see Search order, merging and early stop).
 - Reset and anything else: reset wins (see Reset).
 
 Q-channel

@@ -4,11 +4,13 @@
 // expectation from the register map and the descriptor rules.
 localparam int MeetErrorEntries[3] = '{0, 6, 16};  // descriptor reads failed on purpose
 localparam int MeetInflightEntry = 2;  // entry over the CCE of the racing packet
-localparam int PopGaps[10] = '{0, 1, 2, 3, 4, 5, 6, 8, 12, 40};  // pop after a push, cycles
+localparam int PopGaps[14] = '{0, 12, 16, 18, 19, 20, 21, 22, 23, 24, 25, 26, 28, 60};
 
 longint meet_start_edge;  // last SLOT_START write that requested a start
 longint meet_last_edge;  // last stream beat with tlast
 longint meet_response_edge;  // last write response
+longint meet_address_edge;  // last write address
+longint meet_pop_edge;  // last STATUS_POP read
 
 always @(posedge clk) begin
   if (rst_n) begin
@@ -16,6 +18,8 @@ always @(posedge clk) begin
       meet_start_edge = cycle;
     if (s_axis_tvalid && s_axis_tready && s_axis_tlast) meet_last_edge = cycle;
     if (m_axi_bvalid && m_axi_bready) meet_response_edge = cycle;
+    if (m_axi_awvalid && m_axi_awready) meet_address_edge = cycle;
+    if (psel && penable && pready && !pwrite && paddr == RegStatusPop) meet_pop_edge = cycle;
   end
 end
 
@@ -643,8 +647,10 @@ task automatic meet_clear_races();
 endtask
 
 // A POP OF A FULL STATUS FIFO AGAINST A PUSH
-// The FIFO holds 64 words and one more record is answered. A pop moves a cycle at a time
-// across that push. Every word is either read once or dropped and counted, never both.
+// The FIFO holds 64 words and one more record is written, answered 20 cycles after its data.
+// A pop moves a cycle at a time from the record's write address across the push that follows
+// the write response. Every word is either read once or dropped and counted, never both, and
+// a pop at or before the response edge leaves room for the push.
 task automatic meet_full_fifo();
   entry_plan_t plan[$];
   entry_plan_t single[$];
@@ -660,6 +666,8 @@ task automatic meet_full_fifo();
   single.push_back(invalid_entry(4));
   foreach (PopGaps[g]) begin
     int gap;
+    longint pop_edge;
+    longint response_edge;
     logic [7:0] full_seq;
     int overflow;
     int valid_words;
@@ -676,11 +684,17 @@ task automatic meet_full_fifo();
     apb.write(RegStatusPop, 32'hFFFF_FFFF, 4'hF, error);
     reg_expect(RegStatus, 32'd64 << 8, 32'h0000_7F00, "status FIFO after a write to STATUS_POP");
 
+    meet_address_edge  = -1;
     meet_response_edge = -1;
+    mem.set_profile(20, 20, 100, 0);
     program_plan(single, ScratchTable + 40'h1000, ScratchResult + 40'h1000, 1, 1'b1, 1'b1,
                  single_expects);
-    while (meet_response_edge < 0) @(posedge clk);
+    while (meet_address_edge < 0) @(posedge clk);
     apb.transfer(1'b0, RegStatusPop, '0, '0, gap, value, error);
+    pop_edge = meet_pop_edge;
+    while (meet_response_edge < 0) @(posedge clk);
+    response_edge = meet_response_edge;
+    mem.set_profile(0, 0, 100, 0);
     valid_words = 0;
     if (value[31]) begin
       valid_words++;
@@ -699,19 +713,22 @@ task automatic meet_full_fifo();
       valid_words++;
     end
     counter_read(CNT_FIFO_OVERFLOW, overflow);
+    $display("meet: pop %0d cycles after the write response, %0d words dropped",
+             pop_edge - response_edge, overflow);
+    note(pop_edge > response_edge || overflow == 0, $sformatf(
+         "pop %0d cycles before the write response of a record, its status word was dropped",
+         response_edge - pop_edge));
     note(valid_words + overflow == 65 && overflow <= 1, $sformatf(
          "pop %0d cycles after a push to a full FIFO: %0d words read, %0d dropped, expected 65 in all",
          gap, valid_words, overflow));
     overflow_at.push_back(overflow);
     reg_write(RegIrqStatus, IrqMask);
   end
-  $display("meet: words dropped with a pop %p cycles after a write response %p", PopGaps,
-           overflow_at);
   crossings = 0;
   for (int i = 1; i < overflow_at.size(); i++)
     crossings += int'(overflow_at[i] != overflow_at[i-1]);
-  note(crossings <= 1 && overflow_at[overflow_at.size()-1] == 1, $sformatf(
-       "pop moved across a push to a full FIFO: overflow %p, expected 0 then 1 at most once",
+  note(crossings == 1 && overflow_at[overflow_at.size()-1] == 1, $sformatf(
+       "pop moved across a push to a full FIFO: overflow %p, expected 0 then 1 with one crossing",
        overflow_at));
 endtask
 
@@ -771,6 +788,114 @@ task automatic meet_reset();
   reg_write(RegIrqStatus, IrqMask);
 endtask
 
+// THE BUDGET AGAINST THE END OF THE SLOT
+// The budget moves in steps of 20 cycles, then of one over the last 60, across the end of a
+// three-job slot. The jobs decode in entry order, so the BUDGET records must form a tail of
+// that order. The counter and the cause move together, with every cut and with no budget
+// that runs out after the last write response.
+task automatic meet_budget_end();
+  localparam record_t KeptFields = (record_t'(4'hF) << RecStatusLsb) | (record_t'(6'h3F) <<
+      RecEntryLsb) | RecAMask;
+  slot_case slot;
+  longint length;
+  int cut_runs;
+  int whole_runs;
+  longint last_counted;
+  slot = meet_case("meet_sealed_first");
+  apb.max_gap = 0;
+  axis.gap_percent = 0;
+  mem.set_profile(0, 0, 100, 0);
+  reg_write(RegIrqStatus, IrqMask);
+  meet_response_edge = -1;
+  start_timed(slot);
+  finish_slot(slot, seq);
+  timing_armed = 1'b0;
+  length = meet_response_edge - start_cycle;
+  $display("meet: slot %s takes %0d cycles from its start to the last write response", slot.id,
+           length);
+  cut_runs = 0;
+  whole_runs = 0;
+  last_counted = -1;
+  for (longint budget = length - 400; budget <= length + 5;
+       budget += budget < length - 60 ? 20 : 1) begin
+    slot_case budgeted;
+    case_expect_t expects[$];
+    int baseline[CounterNum];
+    int changes[int];
+    logic [31:0] causes;
+    bit cut;
+    bit tail;
+    budgeted = new;
+    budgeted.id = $sformatf("%s with a budget of %0d cycles", slot.id, budget);
+    budgeted.pkts = slot.pkts;
+    budgeted.mems = slot.mems;
+    budgeted.regs = slot.regs;
+    budgeted.regs.insert(budgeted.regs.size() - 1, '{RegBudget, 32'(budget)});
+    counters_read(baseline);
+    mem.clear();
+    load_tables(budgeted);
+    send_packets(budgeted);
+    program_slot(budgeted);
+    slots_done++;
+    wait_slots_done(slots_done, budgeted.id);
+    cut = 1'b0;
+    tail = 1'b1;
+    foreach (slot.expects[e]) begin
+      case_expect_t expected;
+      bit budget_record;
+      expected = slot.expects[e];
+      budget_record = 1'b0;
+      foreach (sb.writes[w])
+      if (sb.writes[w].addr == {slot.result_addr() [39:5], 5'd0} + 40'(32 * expected.entry))
+        budget_record = rec_status(sb.writes[w].record) == StBudget;
+      if (budget_record) begin
+        expected.record = plain_record(StBudget, expected.entry, expected.record[RecALsb+:8],
+                                       8'd0);
+        expected.mask = KeptFields;
+      end
+      tail &= budget_record || !cut;
+      cut |= budget_record;
+      expects.push_back(expected);
+    end
+    note(tail, $sformatf("%s: BUDGET records are not a tail of the decode order",
+                         budgeted.id));
+    sb.check_slot(budgeted.id, budgeted.result_addr(), expects, seq);
+    cover_outcomes();
+    sb.check_leftover(budgeted.id);
+    begin
+      word_expect_t words[$];
+      expect_words(expects, seq, words);
+      check_status_words(budgeted.id, words);
+    end
+    begin
+      int counted;
+      counter_read(CNT_BUDGET, counted);
+      counted -= baseline[CNT_BUDGET];
+      reg_read(RegIrqStatus, causes);
+      note(counted == int'(causes[IrqBudget]) && counted <= 1 && (counted == 1 || !cut) &&
+           (counted == 0 || budget <= length), $sformatf(
+           "%s: CNT_BUDGET moved by %0d, BUDGET cause %b, a record reports BUDGET %b, the slot ends after %0d cycles",
+           budgeted.id, counted, causes[IrqBudget], cut, length));
+      if (counted == 1) begin
+        note(last_counted == budget - (budget <= length - 60 ? 20 : 1) || budget == length - 400,
+             $sformatf("%s: the slot is counted again after a budget that was not", budgeted.id
+             ));
+        last_counted = budget;
+      end
+      changes[CNT_BUDGET] = counted;
+      $display("meet: budget %0d cycles, BUDGET records %s, slot %s", budget,
+               cut ? "seen" : "none", counted == 1 ? "counted" : "not counted");
+    end
+    counters_expect(baseline, changes, budgeted.id);
+    reg_write(RegIrqStatus, IrqMask);
+    cut_runs += int'(cut);
+    whole_runs += int'(!cut);
+  end
+  note(cut_runs > 0 && whole_runs > 0, $sformatf(
+       "budget against the slot end: %0d runs cut, %0d whole, expected both", cut_runs,
+       whole_runs));
+endtask
+
 task automatic test_meet();
   read_cases(8);
   mem.set_profile(0, 0, 100, 0);
@@ -792,6 +917,8 @@ task automatic test_meet();
   meet_clear_races();
   $display("cycle %0d: pop of a full status FIFO", cycle);
   meet_full_fifo();
+  $display("cycle %0d: budget against the end of the slot", cycle);
+  meet_budget_end();
   $display("cycle %0d: reset with both contexts busy", cycle);
   meet_reset();
 endtask
