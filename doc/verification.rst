@@ -104,6 +104,13 @@ Tests
      - Jobs of three to twelve entries back to back with one RNTI each, read from a memory
        without wait states, the DCI under the RNTI of the middle entry
      - Model case files
+   * - ``test-top-meet``
+     - Requests that meet on one address or resource: back-to-back starts, next-slot writes
+       during a decode, stream beats for a sealed half, a packet racing its half's seal, a
+       descriptor error inside a job, Q-channel requests against starts, clearing writes
+       against events, a pop of a full status FIFO against a push, reset with both contexts
+       busy
+     - Model case files, the Requests that meet section of the specification
    * - ``test-energy``
      - Enabled path cycles of noise-only candidates against full decodes, escalation share at
        the BLER 1e-3 operating points, other-RNTI DCIs and all-saturated AL 16 noise with
@@ -225,6 +232,58 @@ Budget in mid-decode
 decode as above and sets the budget to end half way through it. The record must report
 ``BUDGET`` with the list size of the aborted decode and fewer cycles than the whole decode,
 ``CNT_BUDGET`` must count the slot and the ``BUDGET`` cause must be raised.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+``make test-top-meet`` drives two requests onto one address or resource and checks the
+outcome that the specification gives for it. The decoded slots come from
+``atl_model.topcases meet``, and the other expectations from the register map and the
+descriptor rules. The memory answers without wait states and the stream and APB models leave
+no gaps, so every run repeats with the same timing. The directed cases are:
+
+- Two ``SLOT_START`` writes back to back, a start without ``pstrb[0]``, and a change of half
+  with a start followed by a start on each half while both contexts are busy.
+- The next slot's registers written while a slot decodes, its RNTIs last, ``SLOT_START``
+  right behind them and junk in the next transfers. The second slot moves the AL 8 DCI to
+  another RNTI index, drops the AL 4 DCI's RNTI and changes list size and early termination.
+- A slot whose half is rewritten while it is sealed: two beats taken, the stream held, and the
+  next slot seeing only the new packets.
+- Descriptor errors on the first entry of a job, on the only entry listing the DCI's RNTI and
+  on the first beat of the second burst, with every response turned to ``DECERR`` or
+  ``EXOKAY`` at the block's inputs and one record write failing.
+- Q-channel requests with a start pending under both ``CTRL[0]`` settings, a start during a
+  drain and while stopped, and a budget that runs out while stopped.
+- Reset with both contexts busy and two beats held, followed by the register reset values and
+  a start on each half.
+
+Where the meeting cycle cannot be placed from the ports, one request moves a cycle at a time
+across the other. Each run is checked against the rule for the order that the ports show,
+nothing may be lost or counted twice, and the outcome must change once. At seed 1:
+
+- A packet racing the start that seals its half, with the start moved over ten cycles. The
+  packet belongs to the slot when its last beat is taken up to one cycle after the start's
+  edge, and to the next fill from two cycles on.
+- A W1C of ``STREAM_ERR`` and a clear of ``CNT_STREAM_ERR`` moved over 21 cycles across the
+  error of a packet without ``tlast``. The cause survives a W1C issued one cycle later than
+  the last clear that the count survives. That is the specified order if the error moves both
+  at one edge, because the cause wins its meeting and the clear wins the other.
+- A ``STATUS_POP`` of a full FIFO moved from 19 cycles before to 41 cycles after the write
+  response of one more record. Pops up to the response edge leave room for the word, and
+  later pops find it dropped and counted.
+- The budget moved across the end of a three-job slot of 2,105 cycles, by one cycle over the
+  last 60. The last ``BUDGET`` record comes with a budget of 2,094 cycles and the slot is
+  counted up to 2,102 cycles, so for eight budgets the slot is counted with no record
+  changed.
+- A second start on the half of an empty slot, moved over 24 cycles. It is accepted from two
+  cycles after the first.
+
+The sweeps cannot tell which side of the crossing the meeting cycle itself falls on, because
+the latency from a port event to a cause, a counter or the FIFO is not specified. The run
+takes 249,658 cycles and passes 11,965 checks. We ran it on a build of the testbench whose
+C++ was compiled at ``-O0`` instead of the Makefile's default, to save build time on a loaded
+machine, and ran ``test-top-registers`` and ``test-top-qchannel`` on the same build after
+adding the response hook.
 
 Cover points
 ~~~~~~~~~~~~
