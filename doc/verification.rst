@@ -253,7 +253,8 @@ no gaps, so every run repeats with the same timing. The directed cases are:
   on the first beat of the second burst, with every response turned to ``DECERR`` or
   ``EXOKAY`` at the block's inputs and one record write failing.
 - Q-channel requests with a start pending under both ``CTRL[0]`` settings, a start during a
-  drain and while stopped, and a budget that runs out while stopped.
+  drain and while stopped, a request withdrawn during a drain that a descriptor read holds
+  open, and a budget that runs out while stopped.
 - Reset with both contexts busy and two beats held, followed by the register reset values and
   a start on each half.
 
@@ -280,7 +281,7 @@ nothing may be lost or counted twice, and the outcome must change once. At seed 
 
 The sweeps cannot tell which side of the crossing the meeting cycle itself falls on, because
 the latency from a port event to a cause, a counter or the FIFO is not specified. The run
-takes 249,658 cycles and passes 11,965 checks. We ran it on a build of the testbench whose
+takes 252,203 cycles and passes 12,021 checks. We ran it on a build of the testbench whose
 C++ was compiled at ``-O0`` instead of the Makefile's default, to save build time on a loaded
 machine, and ran ``test-top-registers`` and ``test-top-qchannel`` on the same build after
 adding the response hook.

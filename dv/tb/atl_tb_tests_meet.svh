@@ -11,6 +11,8 @@ longint meet_last_edge;  // last stream beat with tlast
 longint meet_response_edge;  // last write response
 longint meet_address_edge;  // last write address
 longint meet_pop_edge;  // last STATUS_POP read
+bit meet_q_watch;
+bit meet_q_answered;  // qaccept_n or qdeny seen while watched
 
 always @(posedge clk) begin
   if (rst_n) begin
@@ -20,6 +22,7 @@ always @(posedge clk) begin
     if (m_axi_bvalid && m_axi_bready) meet_response_edge = cycle;
     if (m_axi_awvalid && m_axi_awready) meet_address_edge = cycle;
     if (psel && penable && pready && !pwrite && paddr == RegStatusPop) meet_pop_edge = cycle;
+    if (meet_q_watch && (!qaccept_n || qdeny)) meet_q_answered = 1'b1;
   end
 end
 
@@ -559,6 +562,29 @@ task automatic meet_qchannel();
   note(ok, "no return to run after a drain with a start in it");
   check_both("start during a drain", slot.result_addr(), slot.expects, first_seq,
              ScratchResult + 40'h1000, expects);
+
+  // A request withdrawn during a drain, held open by a descriptor read, ends it unanswered
+  slot = meet_case("meet_sealed_first");
+  mem.clear();
+  load_tables(slot);
+  send_packets(slot);
+  mem.hold_reads = 1'b1;
+  program_slot(slot);
+  first_seq = seq;
+  wait_read_request("withdrawn request");
+  meet_q_answered = 1'b0;
+  meet_q_watch = 1'b1;
+  qch.drive(1'b0);
+  repeat (20) @(posedge clk);
+  program_plan(plan, ScratchTable + 40'h1000, ScratchResult + 40'h1000, 2, 1'b1, 1'b1, expects);
+  repeat (100) @(posedge clk);
+  qch.drive(1'b1);
+  repeat (100) @(posedge clk);
+  mem.hold_reads = 1'b0;
+  check_both("slots after a withdrawn request", slot.result_addr(), slot.expects, first_seq,
+             ScratchResult + 40'h1000, expects);
+  meet_q_watch = 1'b0;
+  note(!meet_q_answered, "request withdrawn in a drain was answered");
 
   // Request and start close together under CTRL[0] = 1: denied, or accepted with the slot held
   reg_write(RegCtrl, 32'd1);
