@@ -499,9 +499,9 @@ When the budget is nonzero and that many cycles have passed since the slot's sta
 accepted, the job in the decoder is aborted and it and every entry not yet decoded report
 ``BUDGET``. ``CNT_BUDGET`` counts the slot and ``BUDGET`` is raised. Cycles spent stopped by
 the Q-channel count too, so a budget can run out while the block is stopped. Its records are
-then written after the return to run. A budget that runs out before the slot ends counts the slot and
-raises ``BUDGET`` even when every job has already been decoded or skipped. No record changes
-then.
+then written after the return to run. A budget that runs out before the slot ends counts the
+slot and raises ``BUDGET`` even when every job has already been decoded or skipped, and then
+no record changes.
 
 Results
 -------
@@ -800,8 +800,8 @@ cycle. The outcome of every other meeting is below.
   last beat is taken by the edge that completes the write, and to the next fill when it is
   taken two or more cycles later (see LLR stream). Software must not start a slot before its
   LLRs are sent.
-- Stream beats for a sealed half: two are taken and held, the stream then waits until the
-  half is released, and the packets land in the next fill.
+- Stream beats for a sealed half: the first two are taken and held, the stream then waits
+  until the half is released, and the packets land in the next fill.
 - A descriptor error on one of a set of copies: that entry reports ``DESC_ERROR`` and the
   other copies form the job without it.
 - Two records of one slot, or records of two pending slots: the order of record writes and
@@ -812,8 +812,9 @@ cycle. The outcome of every other meeting is below.
 - Status FIFO push and ``STATUS_POP`` read in one cycle: both happen, also when the FIFO is
   full, so no word is dropped. A pop of an empty FIFO reads zero and changes nothing.
 - A Q-channel request and ``SLOT_START``: see Q-channel.
-- The budget and a Q-channel stop: the budget counts on. The budget and the end of the last
-  job: the slot is counted and no record changes (see Search order, merging and early stop).
+- The budget and a Q-channel stop: the budget counts on. The budget and the slot end: a budget
+  that runs out after the last job but before the slot ends counts the slot and changes no
+  record (see Search order, merging and early stop).
 - Reset and anything else: reset wins (see Reset).
 
 Q-channel
@@ -840,8 +841,8 @@ A descriptor read whose address is already presented when the drain begins is co
 before the acceptance, because AXI does not allow ``arvalid`` to be withdrawn. Its entries
 are not prepared. ``SLOT_START`` is decided by the usual rules during a drain and while
 stopped, and ``STATUS`` and the counters show the outcome at once. An accepted slot stays
-pending without AXI traffic until the return to run. A start and a request that reach the
-block within a few cycles of each other under ``CTRL[0] = 1`` may give either outcome. When
-the request is accepted first, the start is a start while stopped. Software changes
+pending without AXI traffic until the return to run. Under ``CTRL[0] = 1``, a request
+accepted before a start is decided makes that start a start while stopped, so a request and a
+start close together may give either outcome. Software changes
 ``CTRL[0]`` only while ``qreq_n`` is high and the channel runs. A request that meets a change
 gets the outcome of one of the two policies.
