@@ -1,7 +1,4 @@
 // REQUESTS THAT MEET
-// Each part drives two requests onto one address or resource and checks the outcome that the
-// specification states. Decoded slots come from the model's meet case file, every other
-// expectation from the register map and the descriptor rules.
 localparam int MeetErrorEntries[3] = '{0, 6, 16};  // descriptor reads failed on purpose
 localparam int MeetInflightEntry = 2;  // entry over the CCE of the racing packet
 localparam int PopGaps[14] = '{0, 12, 16, 18, 19, 20, 21, 22, 23, 24, 25, 26, 28, 60};
@@ -35,7 +32,7 @@ endfunction
 // Every register write of a case slot but its SLOT_START
 task automatic program_registers(slot_case slot);
   foreach (slot.regs[i])
-  if (slot.regs[i].offset != RegSlotStart) reg_write(slot.regs[i].offset, slot.regs[i].value);
+    if (slot.regs[i].offset != RegSlotStart) reg_write(slot.regs[i].offset, slot.regs[i].value);
 endtask
 
 task automatic wait_read_request(input string what);
@@ -65,7 +62,8 @@ task automatic program_table(input logic [39:0] table_addr, input logic [39:0] r
 endtask
 
 function automatic desc_fields_t plain_desc(int first_cce, int al, int a);
-  return '{
+  return
+  '{
       coreset: 0,
       first_cce: 7'(first_cce),
       al: 3'(al),
@@ -73,7 +71,8 @@ function automatic desc_fields_t plain_desc(int first_cce, int al, int a);
       c_init: 31'($urandom),
       rnti_mask: 8'h01,
       ss: 0
-  };
+  }
+  ;
 endfunction
 
 function automatic entry_plan_t missing_entry(int first_cce);
@@ -128,8 +127,8 @@ task automatic meet_starts();
   plan.push_back(invalid_entry(5));
   foreach (plan[i]) begin
     mem.load(ScratchTable + 40'(16 * i), plan[i].beat);
-    first_expects.push_back('{i, plain_record(StInvalid, i, unpack_desc(plan[i].beat).a, 8'd0),
-                              '1});
+    first_expects.push_back('{i, plain_record(StInvalid, i, unpack_desc(plan[i].beat).a, 8'd0), '1
+                            });
   end
   mem.hold_reads = 1'b1;
   program_table(ScratchTable, ScratchResult, 2, 1'b0);
@@ -141,13 +140,15 @@ task automatic meet_starts();
   reg_read(RegStatus, status);
   note(status[23:16] == seq && status[3:2] == 2'b01 && ^status[1:0], $sformatf(
        "two starts back to back: STATUS %h, expected sequence %0d, one context and half 0 taken",
-       status, seq));
+       status,
+       seq
+       ));
   changes[CNT_HALF_REFUSED] = 1;
   counters_expect(baseline, changes, "starts on a sealed half");
   reg_read(RegIrqStatus, status);
   note(status[IrqHalfRefused] && !status[IrqTableOverrun], $sformatf(
-       "starts on a sealed half: IRQ_STATUS %h, expected HALF_REFUSED without TABLE_OVERRUN",
-       status));
+       "starts on a sealed half: IRQ_STATUS %h, expected HALF_REFUSED without TABLE_OVERRUN", status
+       ));
   reg_write(RegIrqStatus, IrqMask);
 
   // A change of half and a start back to back, then a start on each half with both busy
@@ -155,8 +156,7 @@ task automatic meet_starts();
   plan.push_back(invalid_entry(2));
   for (int i = 0; i < 2; i++) mem.load(ScratchTable + 40'h1000 + 40'(16 * i), plan[0].beat);
   second_expects.delete();
-  second_expects.push_back('{0, plain_record(StInvalid, 0, unpack_desc(plan[0].beat).a, 8'd0),
-                             '1});
+  second_expects.push_back('{0, plain_record(StInvalid, 0, unpack_desc(plan[0].beat).a, 8'd0), '1});
   program_table(ScratchTable + 40'h1000, ScratchResult + 40'h1000, 1, 1'b0);
   counters_read(baseline);
   reg_write(RegSlotCfg, 32'd1);
@@ -169,7 +169,9 @@ task automatic meet_starts();
   reg_read(RegStatus, status);
   note(status[23:16] == seq && status[3:0] == 4'hF, $sformatf(
        "start on half 1, then on each half with both busy: STATUS %h, expected sequence %0d and 0xF in [3:0]",
-       status, seq));
+       status,
+       seq
+       ));
   changes.delete();
   changes[CNT_HALF_REFUSED] = 2;
   counters_expect(baseline, changes, "starts with both contexts busy");
@@ -182,7 +184,7 @@ task automatic meet_starts();
 
   // A start that meets the end of an empty slot on its half is taken or refused, never both
   begin
-    bit accepted_at[int];
+    bit accepted_at [int];
     int first_taken;
     first_taken = -1;
     for (int gap = 0; gap <= 24; gap += (gap < 8 ? 1 : 4)) begin
@@ -198,7 +200,11 @@ task automatic meet_starts();
       accepted = status[23:16] == before_seq + 8'd1;
       note(status[23:16] == before_seq || accepted, $sformatf(
            "start %0d cycles after an empty slot's start: sequence %0d, expected %0d or %0d",
-           gap, status[23:16], before_seq, before_seq + 8'd1));
+           gap,
+           status[23:16],
+           before_seq,
+           before_seq + 8'd1
+           ));
       seq = status[23:16];
       slots_done += accepted ? 2 : 1;
       wait_slots_done(slots_done, "empty slots");
@@ -211,7 +217,9 @@ task automatic meet_starts();
       if (first_taken >= 0)
         note(accepted, $sformatf(
              "start %0d cycles after an empty slot refused, one %0d cycles after was accepted",
-             gap, first_taken));
+             gap,
+             first_taken
+             ));
     end
     note(accepted_at[24], "start 24 cycles after an empty slot's start was refused");
     $display("meet: a second start on the half of an empty slot is first taken %0d cycles after",
@@ -229,7 +237,7 @@ task automatic meet_rnti_update();
   slot_case second;
   logic [31:0] status;
   logic [7:0] first_seq;
-  first  = meet_case("meet_rnti_first");
+  first = meet_case("meet_rnti_first");
   second = meet_case("meet_rnti_second");
   apb.max_gap = 0;
   axis.gap_percent = 0;
@@ -250,12 +258,12 @@ task automatic meet_rnti_update();
   require(status[4], $sformatf("RNTI update: decoder idle (STATUS %h) before the update", status));
 
   foreach (second.regs[i])
-  if (second.regs[i].offset != RegSlotStart &&
+    if (second.regs[i].offset != RegSlotStart &&
       !(second.regs[i].offset inside {[RegRnti : RegRnti + 12'h01C]}))
-    reg_write(second.regs[i].offset, second.regs[i].value);
+      reg_write(second.regs[i].offset, second.regs[i].value);
   foreach (second.regs[i])
-  if (second.regs[i].offset inside {[RegRnti : RegRnti + 12'h01C]})
-    reg_write(second.regs[i].offset, second.regs[i].value);
+    if (second.regs[i].offset inside {[RegRnti : RegRnti + 12'h01C]})
+      reg_write(second.regs[i].offset, second.regs[i].value);
   reg_write(RegSlotStart, 32'd1);
   seq = seq + 8'd1;
   for (int k = 0; k < 8; k++) reg_write(RegRnti + 12'(4 * k), $urandom);
@@ -281,7 +289,7 @@ task automatic meet_sealed_half();
   logic [7:0] first_seq;
   int base;
   bit sender_done;
-  first  = meet_case("meet_sealed_first");
+  first = meet_case("meet_sealed_first");
   second = meet_case("meet_sealed_second");
   apb.max_gap = 0;
   axis.gap_percent = 0;
@@ -303,7 +311,10 @@ task automatic meet_sealed_half();
   repeat (300) @(posedge clk);
   note(axis.beats_sent - base == 2 && !s_axis_tready && s_axis_tvalid && qactive, $sformatf(
        "stream to a sealed half: %0d beats taken, tready %b, qactive %b, expected 2 beats, tready low and qactive high",
-       axis.beats_sent - base, s_axis_tready, qactive));
+       axis.beats_sent - base,
+       s_axis_tready,
+       qactive
+       ));
   mem.hold_reads = 1'b0;
   wait (sender_done);
   program_slot(second);
@@ -372,9 +383,10 @@ task automatic meet_inflight();
     after_slot += int'(!in_first);
     $display("meet: packet end at cycle %0d, start at %0d, packet %s the slot", meet_last_edge,
              meet_start_edge, in_first ? "in" : "after");
-    sb.check_slot($sformatf("%s, packet end %0d cycles from the start", first.id,
-                            meet_last_edge - meet_start_edge), first.result_addr(),
-                  in_first ? first_with.expects : first.expects, first_seq);
+    sb.check_slot(
+        $sformatf(
+        "%s, packet end %0d cycles from the start", first.id, meet_last_edge - meet_start_edge),
+        first.result_addr(), in_first ? first_with.expects : first.expects, first_seq);
     cover_outcomes();
     sb.check_leftover("slot meeting a packet");
     expect_words(first.expects, first_seq, words);
@@ -384,7 +396,9 @@ task automatic meet_inflight();
   end
   note(inside_slot > 0 && after_slot > 0, $sformatf(
        "packet and start: %0d runs with the packet in the slot, %0d after, expected both",
-       inside_slot, after_slot));
+       inside_slot,
+       after_slot
+       ));
 endtask
 
 // A DESCRIPTOR ERROR INSIDE A JOB OF COPIES
@@ -451,15 +465,20 @@ task automatic meet_qchannel();
     reg_write(RegCtrl, 32'(policy));
     quiet_qactive("idle before a request");
     qch.request(4000, outcome);
-    note(outcome == Q_ACCEPTED, $sformatf("idle request with CTRL[0] = %0d was %s", policy,
-                                          outcome.name()));
+    note(outcome == Q_ACCEPTED, $sformatf(
+         "idle request with CTRL[0] = %0d was %s", policy, outcome.name()));
     mem.clear();
     bursts = mem.read_bursts;
     program_plan(plan, ScratchTable, ScratchResult, 2, 1'(policy), 1'b1, expects);
     repeat (300) @(posedge clk);
     note(qactive && !qaccept_n && !qdeny && mem.read_bursts == bursts, $sformatf(
          "start while stopped, CTRL[0] = %0d: qactive %b, qaccept_n %b, qdeny %b, %0d bursts read",
-         policy, qactive, qaccept_n, qdeny, mem.read_bursts - bursts));
+         policy,
+         qactive,
+         qaccept_n,
+         qdeny,
+         mem.read_bursts - bursts
+         ));
     qch.release_request(4000, ok);
     note(ok, "no return to run after a start while stopped");
     finish_plan("start while stopped", ScratchResult, expects, seq);
@@ -513,13 +532,14 @@ task automatic meet_qchannel();
       repeat (400) @(posedge clk);
       note(qaccept_n && !qdeny, $sformatf(
            "request with a descriptor read waiting: qaccept_n %b, qdeny %b before the read ends",
-           qaccept_n, qdeny));
+           qaccept_n,
+           qdeny
+           ));
       mem.hold_reads = 1'b0;
     end
   join
   note(outcome == Q_ACCEPTED, $sformatf(
-       "request with CTRL[0] = 0 and a start pending was %s, expected Q_ACCEPTED",
-       outcome.name()));
+       "request with CTRL[0] = 0 and a start pending was %s, expected Q_ACCEPTED", outcome.name()));
   reg_write(RegBudget, 32'd0);
   program_plan(plan, ScratchTable + 40'h1000, ScratchResult + 40'h1000, 2, 1'b1, 1'b1, expects);
   repeat (3000) @(posedge clk);
@@ -529,7 +549,7 @@ task automatic meet_qchannel();
   note(ok, "no return to run after a drain with a start pending");
   check_both("budget while stopped", budgeted.result_addr(), budget_expects, first_seq,
              ScratchResult + 40'h1000, expects);
-  changes[CNT_BUDGET] = 1;
+  changes[CNT_BUDGET]  = 1;
   changes[CNT_INVALID] = 2;
   counters_expect(baseline, changes, "budget while stopped");
 
@@ -547,17 +567,17 @@ task automatic meet_qchannel();
     qch.request(100_000, outcome);
     begin
       repeat (20) @(posedge clk);
-      program_plan(plan, ScratchTable + 40'h1000, ScratchResult + 40'h1000, 2, 1'b1, 1'b1,
-                   expects);
+      program_plan(plan, ScratchTable + 40'h1000, ScratchResult + 40'h1000, 2, 1'b1, 1'b1, expects);
       bursts = mem.read_bursts;
     end
   join
-  note(outcome == Q_ACCEPTED, $sformatf("request in mid-decode with CTRL[0] = 0 was %s",
-                                        outcome.name()));
+  note(outcome == Q_ACCEPTED, $sformatf(
+       "request in mid-decode with CTRL[0] = 0 was %s", outcome.name()));
   repeat (100) @(posedge clk);
   note(mem.read_bursts == bursts, $sformatf(
        "start during a drain: %0d descriptor bursts read before the return to run",
-       mem.read_bursts - bursts));
+       mem.read_bursts - bursts
+       ));
   qch.release_request(4000, ok);
   note(ok, "no return to run after a drain with a start in it");
   check_both("start during a drain", slot.result_addr(), slot.expects, first_seq,
@@ -596,7 +616,7 @@ task automatic meet_qchannel();
     program_table(ScratchTable, ScratchResult, 2, 1'(gap % 2));
     expects.delete();
     foreach (plan[i])
-      expects.push_back('{i, plain_record(StInvalid, i, unpack_desc(plan[i].beat).a, 8'd0), '1});
+    expects.push_back('{i, plain_record(StInvalid, i, unpack_desc(plan[i].beat).a, 8'd0), '1});
     fork
       qch.request(4000, outcome);
       begin
@@ -661,14 +681,16 @@ task automatic meet_clear_races();
            cause_set, counted);
   crossings = 0;
   for (int i = 1; i < cause_set.size(); i++) crossings += int'(cause_set[i] != cause_set[i-1]);
-  note(cause_set[0] && !cause_set[cause_set.size()-1] && crossings == 1, $sformatf(
-       "W1C moved across a cause event: bit %p, expected set then clear with one crossing",
-       cause_set));
+  note(
+      cause_set[0] && !cause_set[cause_set.size()-1] && crossings == 1, $sformatf(
+      "W1C moved across a cause event: bit %p, expected set then clear with one crossing", cause_set
+      ));
   crossings = 0;
   for (int i = 1; i < counted.size(); i++) crossings += int'(counted[i] != counted[i-1]);
   note(counted[0] && !counted[counted.size()-1] && crossings == 1, $sformatf(
        "counter clear moved across an increment: counted %p, expected 1 then 0 with one crossing",
-       counted));
+       counted
+       ));
   reg_write(RegIrqStatus, IrqMask);
 endtask
 
@@ -732,9 +754,10 @@ task automatic meet_full_fifo();
       if (!value[31]) break;
       note(!seen.exists(int'({value[23:16], value[5:0]})), $sformatf(
            "pop meeting a push: status word %h read twice", value));
-      note(value[23:16] == full_seq && value[9:6] == StInvalid ||
-           value[23:16] == seq && value[5:0] == 6'd0, $sformatf(
-           "pop meeting a push: status word %h belongs to no slot", value));
+      note(
+          value[23:16] == full_seq && value[9:6] == StInvalid ||
+           value[23:16] == seq && value[5:0] == 6'd0,
+          $sformatf("pop meeting a push: status word %h belongs to no slot", value));
       seen[int'({value[23:16], value[5:0]})] = 1'b1;
       valid_words++;
     end
@@ -743,10 +766,14 @@ task automatic meet_full_fifo();
              pop_edge - response_edge, overflow);
     note(pop_edge > response_edge || overflow == 0, $sformatf(
          "pop %0d cycles before the write response of a record, its status word was dropped",
-         response_edge - pop_edge));
+         response_edge - pop_edge
+         ));
     note(valid_words + overflow == 65 && overflow <= 1, $sformatf(
          "pop %0d cycles after a push to a full FIFO: %0d words read, %0d dropped, expected 65 in all",
-         gap, valid_words, overflow));
+         gap,
+         valid_words,
+         overflow
+         ));
     overflow_at.push_back(overflow);
     reg_write(RegIrqStatus, IrqMask);
   end
@@ -755,7 +782,8 @@ task automatic meet_full_fifo();
     crossings += int'(overflow_at[i] != overflow_at[i-1]);
   note(crossings == 1 && overflow_at[overflow_at.size()-1] == 1, $sformatf(
        "pop moved across a push to a full FIFO: overflow %p, expected 0 then 1 with one crossing",
-       overflow_at));
+       overflow_at
+       ));
 endtask
 
 // RESET WITH BOTH CONTEXTS BUSY AND BEATS HELD
@@ -790,7 +818,7 @@ task automatic meet_reset();
   mem.hold_reads = 1'b0;
   wait (sender_done);
   packet.half = 1'b1;
-  packet.cce = 9;
+  packet.cce  = 9;
   packet.llrs = random_llrs();
   first_cycle_access(packet, "reset with both contexts busy");
   expect_reset_state("after reset with both contexts busy");
@@ -842,8 +870,9 @@ task automatic meet_budget_end();
   cut_runs = 0;
   whole_runs = 0;
   last_counted = -1;
-  for (longint budget = length - 400; budget <= length + 5;
-       budget += budget < length - 60 ? 20 : 1) begin
+  for (
+      longint budget = length - 400; budget <= length + 5; budget += budget < length - 60 ? 20 : 1
+  ) begin
     slot_case budgeted;
     case_expect_t expects[$];
     int baseline[CounterNum];
@@ -864,7 +893,7 @@ task automatic meet_budget_end();
     program_slot(budgeted);
     slots_done++;
     wait_slots_done(slots_done, budgeted.id);
-    cut = 1'b0;
+    cut  = 1'b0;
     tail = 1'b1;
     foreach (slot.expects[e]) begin
       case_expect_t expected;
@@ -875,16 +904,14 @@ task automatic meet_budget_end();
       if (sb.writes[w].addr == {slot.result_addr() [39:5], 5'd0} + 40'(32 * expected.entry))
         budget_record = rec_status(sb.writes[w].record) == StBudget;
       if (budget_record) begin
-        expected.record = plain_record(StBudget, expected.entry, expected.record[RecALsb+:8],
-                                       8'd0);
+        expected.record = plain_record(StBudget, expected.entry, expected.record[RecALsb+:8], 8'd0);
         expected.mask = KeptFields;
       end
       tail &= budget_record || !cut;
       cut |= budget_record;
       expects.push_back(expected);
     end
-    note(tail, $sformatf("%s: BUDGET records are not a tail of the decode order",
-                         budgeted.id));
+    note(tail, $sformatf("%s: BUDGET records are not a tail of the decode order", budgeted.id));
     sb.check_slot(budgeted.id, budgeted.result_addr(), expects, seq);
     cover_outcomes();
     sb.check_leftover(budgeted.id);
@@ -898,14 +925,20 @@ task automatic meet_budget_end();
       counter_read(CNT_BUDGET, counted);
       counted -= baseline[CNT_BUDGET];
       reg_read(RegIrqStatus, causes);
-      note(counted == int'(causes[IrqBudget]) && counted <= 1 && (counted == 1 || !cut) &&
-           (counted == 0 || budget <= length), $sformatf(
-           "%s: CNT_BUDGET moved by %0d, BUDGET cause %b, a record reports BUDGET %b, the slot ends after %0d cycles",
-           budgeted.id, counted, causes[IrqBudget], cut, length));
+      note(
+          counted == int'(causes[IrqBudget]) && counted <= 1 && (counted == 1 || !cut) &&
+           (counted == 0 || budget <= length),
+          $sformatf(
+          "%s: CNT_BUDGET moved by %0d, BUDGET cause %b, a record reports BUDGET %b, the slot ends after %0d cycles",
+          budgeted.id,
+          counted,
+          causes[IrqBudget],
+          cut,
+          length
+          ));
       if (counted == 1) begin
         note(last_counted == budget - (budget <= length - 60 ? 20 : 1) || budget == length - 400,
-             $sformatf("%s: the slot is counted again after a budget that was not", budgeted.id
-             ));
+             $sformatf("%s: the slot is counted again after a budget that was not", budgeted.id));
         last_counted = budget;
       end
       changes[CNT_BUDGET] = counted;
@@ -918,8 +951,8 @@ task automatic meet_budget_end();
     whole_runs += int'(!cut);
   end
   note(cut_runs > 0 && whole_runs > 0, $sformatf(
-       "budget against the slot end: %0d runs cut, %0d whole, expected both", cut_runs,
-       whole_runs));
+       "budget against the slot end: %0d runs cut, %0d whole, expected both", cut_runs, whole_runs
+       ));
 endtask
 
 task automatic test_meet();
