@@ -850,6 +850,7 @@ module tb_atl_sched;
   endgroup
 
   cg_record record_cover = new();
+  int interleaver_records = 0;
 
   always @(posedge clk) begin
     if (rst_n && res.valid && res.ready && head_slot < slots.size()) begin
@@ -866,6 +867,7 @@ module tb_atl_sched;
         if (s.leader[e] >= 0 && s.leader[i] == s.leader[e]) members++;
         if (res.tail.status == ST_INVALID)
           rule = invalid_rule(s.plan[e].desc, s.cfg.coreset[s.plan[e].desc.coreset]);
+        if (rule == RULE_INTERLEAVER) interleaver_records++;
         record_cover.sample(res.tail.status, members > 1,
                             res.tail.status == ST_SKIPPED ? s.x_skip[e] : 0, res.tail.escalated,
                             rule);
@@ -970,13 +972,13 @@ module tb_atl_sched;
     return c;
   endfunction
 
-  // A descriptor that passes validation
-  function automatic desc_t make_good_desc(slot_ctx_t cfg);
+  // A descriptor that passes validation, on a random CORESET or the one given
+  function automatic desc_t make_good_desc(slot_ctx_t cfg, int coreset = -1);
     desc_t d;
     int al;
     int count;
     d = desc_t'({rnd(), rnd(), rnd(), rnd()});
-    d.coreset = 2'(rnd_range(0, 3));
+    d.coreset = 2'(coreset < 0 ? rnd_range(0, 3) : coreset);
     count = int'(cfg.coreset[d.coreset].cce_count);
     al = rnd_range(0, 4);
     while ((1 << al) > count) al--;
@@ -1615,6 +1617,69 @@ module tb_atl_sched;
     finish_case("descriptors on an empty CORESET");
   endtask
 
+  // Interleaved CORESETs of every bundle size and R whose product can fail to divide six times
+  // the CCE count, each with a count it rejects, and counts just accepted. Bundle sizes follow
+  // the duration as the specification requires, so only the interleaver rule decides.
+  task automatic case_interleaver();
+    localparam int Variants = 16;
+    localparam int EntriesPerCoreset = 3;
+    int bundle[Variants] = '{2, 2, 6, 3, 3, 6, 6, 6, 6, 6, 2, 3, 2, 3, 6, 2};
+    int duration[Variants] = '{1, 2, 1, 3, 3, 2, 3, 1, 2, 1, 1, 3, 1, 3, 2, 2};
+    int r[Variants] = '{2, 6, 2, 3, 6, 3, 6, 6, 6, 6, 3, 2, 2, 3, 3, 6};
+    int count[Variants] = '{35, 9, 15, 16, 35, 10, 35, 16, 9, 36, 35, 16, 36, 15, 12, 10};
+    bit rejected[Variants] = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 0, 0, 0, 0, 0};
+    int first_slot;
+    int expected_records;
+    int records_before;
+
+    first_slot = slots.size();
+    expected_records = 0;
+    records_before = interleaver_records;
+    for (int k = 0; k < Variants / CoresetNum; k++) begin
+      slot_ctx_t cfg;
+      plan_t plan[CandMax];
+      int base;
+      cfg = make_cfg(CoresetNum * EntriesPerCoreset, next_table(rnd_range(0, 200)),
+                     40'h80_00b0_0000 + 40'(k) * 40'h1000, k % 2, seq_next++);
+      base = 0;
+      for (int c = 0; c < CoresetNum; c++) begin
+        int v;
+        v = CoresetNum * k + c;
+        cfg.coreset[c] = make_coreset(base, count[v], 1'b1);
+        cfg.coreset[c].bundle = 3'(bundle[v]);
+        cfg.coreset[c].duration = 2'(duration[v]);
+        cfg.coreset[c].r = 3'(r[v]);
+        base += count[v];
+      end
+      for (int i = 0; i < CoresetNum * EntriesPerCoreset; i++) begin
+        plan[i] = make_plan(make_good_desc(cfg, i % CoresetNum));
+        if (rejected[CoresetNum*k+i%CoresetNum]) expected_records++;
+      end
+      add_slot(cfg, plan, 0);
+    end
+    wait_slots_done("interleaver");
+
+    // The testbench's rules must agree with the table, and the records with the rules
+    for (int k = 0; k < Variants / CoresetNum; k++) begin
+      slot_t s;
+      s = slots[first_slot+k];
+      for (int e = 0; e < int'(s.cfg.table_count); e++) begin
+        int v;
+        bit invalid;
+        v = CoresetNum * k + int'(s.plan[e].desc.coreset);
+        invalid = ref_invalid(s.plan[e].desc, s.cfg.coreset[s.plan[e].desc.coreset]);
+        if (invalid != rejected[v] || (s.x_tail[e].status == ST_INVALID) != rejected[v])
+          fail($sformatf("B %0d, R %0d, %0d CCEs: entry %0d %s, expected %s", bundle[v], r[v],
+                         count[v], e, invalid ? "invalid" : "valid",
+                         rejected[v] ? "invalid" : "valid"));
+      end
+    end
+    if (interleaver_records - records_before != expected_records)
+      fail($sformatf("%0d records for the interleaver rule, expected %0d",
+                     interleaver_records - records_before, expected_records));
+    finish_case("CORESET sizes that the interleaver does not divide");
+  endtask
+
   // MAIN
   initial begin
     start_pending = 1'b0;
@@ -1641,6 +1706,7 @@ module tb_atl_sched;
     case_random(12);
     case_early_stop_first();
     case_empty_coreset();
+    case_interleaver();
     if (starts_held == 0) begin
       fail("no slot start had to wait for the scheduler clock");
       cases_failed++;
