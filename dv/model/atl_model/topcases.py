@@ -199,6 +199,28 @@ def merge_slot(rng, layout, filler):
     return vectors.directed_slot(rng, PLAIN_CORESET, dcis, descriptors), middles
 
 
+def threshold_slot(rng):
+    """A noise-only job of three entries at L = 2 whose escalation metric equals the threshold,
+    so it is not escalated, and a lone noise-only candidate of the same AL whose metric lies
+    below it, which is. Both jobs are at AL 2, so a threshold per AL would keep the case."""
+    for _ in range(50):
+        c_inits = [int(value) for value in rng.integers(0, 1 << 31, size=2)]
+        descriptors = [slot.Descriptor(0, 0, 1, 40, c_inits[0], 1 << int(bit),
+                                       int(rng.integers(0, 16)))
+                       for bit in rng.permutation(8)[:3]]
+        descriptors.append(slot.Descriptor(0, 8, 1, 40, c_inits[1], 0x08, int(rng.integers(0, 16))))
+        case = vectors.directed_slot(rng, PLAIN_CORESET, [], descriptors, ss_lsize=[1] * 16,
+                                     esc=1, threshold=0)
+        records = records_of([case])[0]
+        if any(record.status != slot.NOT_FOUND for record in records.values()):
+            continue
+        held, lone = records[0].metric, records[3].metric
+        if lone < held:
+            case.config.esc_threshold = held
+            return case
+    raise ValueError("no noise-only pair with the lone job's metric below the held one's")
+
+
 def mergerate(args):
     rng = np.random.default_rng(args.seed)
 
@@ -228,10 +250,29 @@ def mergerate(args):
     # Jobs of more than eight entries, where entries share RNTIs
     wide = merge_slot(rng, [(0, 0, 2, 40, 12), (12, 8, 3, 60, 9)], near_miss)
 
-    cases = [sparse[0], dense[0], packed[0], wide[0]]
+    # A merged job that fails at L = 2 with its metric at the threshold
+    held = threshold_slot(rng)
+
+    cases = [sparse[0], dense[0], packed[0], wide[0], held]
     middles = [sparse[1], dense[1], packed[1], wide[1]]
-    names = ["merge_rate_sparse", "merge_rate_dense", "merge_rate_packed", "merge_rate_wide"]
+    names = ["merge_rate_sparse", "merge_rate_dense", "merge_rate_packed", "merge_rate_wide",
+             "merge_rate_threshold"]
     records = write_cases(args.out, args.command_line, cases, names)
+
+    # The held job stays at L = 2, the lone one escalates, and one more unit of threshold
+    # escalates the held job too, so its metric is what keeps it from escalating.
+    threshold = held.config.esc_threshold
+    outcome = [(record.status, record.lsize, record.escalated) for _, record in
+               sorted(records[4].items())]
+    raised = copy.deepcopy(held)
+    raised.config.esc_threshold = threshold + 1
+    raised_records = records_of([raised])[0]
+    print(f"merge_rate_threshold: threshold {threshold}, held job metric "
+          f"{records[4][0].metric}, lone job metric {records[4][3].metric}")
+    if (outcome != [(slot.NOT_FOUND, 1, 0)] * 3 + [(slot.NOT_FOUND, 3, 1)]
+            or records[4][0].metric != threshold or not raised_records[0].escalated):
+        raise ValueError(f"merge_rate_threshold: the model gives {outcome} at threshold "
+                         f"{threshold}, escalated {raised_records[0].escalated} above it")
 
     # The middle entry of every job must be found, or the slot does not test the merge. Up to
     # eight entries it is the only one.
