@@ -620,6 +620,15 @@ The core harness assumes the survivor-map rules of the path manager. ``atl_path_
 asserts them: the map kinds, live parents and list sizes above, and ``a_map_gap`` and
 ``a_idle_slots`` for the map spacing and the slots that are not live.
 
+``dv/planted.tsv`` holds one deliberate fault for each of ``a_idle_slots``, ``a_map_gap`` and
+``a_record_head_busy`` with the test that must stop on it, and ``make planted`` (not in CI)
+applies each row to a copy of the tree and passes only when that test fails first on the
+named assertion. A fault in the path manager that breaks the map spacing stops on
+``a_map_latency`` or ``a_surv_after_step`` first, so the ``a_map_gap`` row starts a decode in
+the SC controller on a map cycle (``test-core``). The ``a_record_head_busy`` row stops
+``test-sched`` on ``a_release_in_order``, because that testbench starts its next slot before
+the stray record arrives, so the row runs ``test-top-mergerate``.
+
 Coverage
 --------
 

@@ -181,3 +181,8 @@ test-energy: $(TB_SIM)
 	  [ $$code -eq 0 ] && [ -n "$$summary" ]
 
 TESTS += test-energy
+
+# Deliberate faults for the checker twins, each on a copy of the tree. Not part of CI.
+.PHONY: planted
+planted:
+	$(PYTHON) scripts/planted.py --build $(BUILD)/planted --jobs 2
