@@ -140,6 +140,22 @@ module tb_atl_sched;
     return p;
   endfunction
 
+  // CORESET geometry rules of the Descriptors section, duration and sizes as values
+  function automatic bit ref_bundle_allowed(int duration, int bundle);
+    if (duration == 1) return bundle == 2 || bundle == 6;
+    return bundle == duration || bundle == 6;
+  endfunction
+
+  function automatic bit ref_bad_geometry(coreset_t g);
+    if (g.cce_count == 0) return 1;
+    if (g.store_base + g.cce_count > 128) return 1;
+    if (!(int'(g.duration) inside {[1 : 3]})) return 1;
+    if (!g.interleaved) return 0;
+    if (!(int'(g.r) inside {2, 3, 6})) return 1;
+    if (!ref_bundle_allowed(int'(g.duration), int'(g.bundle))) return 1;
+    return ((6 * g.cce_count) % (g.bundle * g.r)) != 0;
+  endfunction
+
   function automatic bit ref_invalid(desc_t d, coreset_t g);
     int al_n;
     if (d.al > 4) return 1;
@@ -148,10 +164,7 @@ module tb_atl_sched;
     if (d.a + 24 > 108 * al_n) return 1;
     if (d.rnti_mask == 0) return 1;
     if (d.first_cce + al_n > g.cce_count) return 1;
-    if (g.cce_count == 0) return 1;
-    if (g.store_base + g.cce_count > 128) return 1;
-    if (g.interleaved && ((6 * g.cce_count) % (g.bundle * g.r)) != 0) return 1;
-    return 0;
+    return ref_bad_geometry(g);
   endfunction
 
   function automatic int lsize_code(lsize_e l);
@@ -799,8 +812,13 @@ module tb_atl_sched;
     RULE_CCE_RANGE,
     RULE_EMPTY_CORESET,
     RULE_STORE_RANGE,
+    RULE_DURATION,
+    RULE_R_SIZE,
+    RULE_BUNDLE_SIZE,
     RULE_INTERLEAVER
   } rule_e;
+
+  localparam int RuleNum = RULE_INTERLEAVER + 1;
 
   function automatic rule_e invalid_rule(desc_t d, coreset_t g);
     if (d.al > 4) return RULE_AL;
@@ -810,7 +828,11 @@ module tb_atl_sched;
     if (g.cce_count == 0) return RULE_EMPTY_CORESET;
     if (d.first_cce + (1 << d.al) > g.cce_count) return RULE_CCE_RANGE;
     if (g.store_base + g.cce_count > 128) return RULE_STORE_RANGE;
-    if (g.interleaved && ((6 * g.cce_count) % (g.bundle * g.r)) != 0) return RULE_INTERLEAVER;
+    if (!(int'(g.duration) inside {[1 : 3]})) return RULE_DURATION;
+    if (!g.interleaved) return RULE_NONE;
+    if (!(int'(g.r) inside {2, 3, 6})) return RULE_R_SIZE;
+    if (!ref_bundle_allowed(int'(g.duration), int'(g.bundle))) return RULE_BUNDLE_SIZE;
+    if (((6 * g.cce_count) % (g.bundle * g.r)) != 0) return RULE_INTERLEAVER;
     return RULE_NONE;
   endfunction
 
@@ -845,12 +867,16 @@ module tb_atl_sched;
       bins cce_range = {RULE_CCE_RANGE};
       bins empty_coreset = {RULE_EMPTY_CORESET};
       bins store_range = {RULE_STORE_RANGE};
+      bins duration = {RULE_DURATION};
+      bins r_size = {RULE_R_SIZE};
+      bins bundle_size = {RULE_BUNDLE_SIZE};
       bins interleaver = {RULE_INTERLEAVER};
     }
   endgroup
 
   cg_record record_cover = new();
   int interleaver_records = 0;
+  int rule_records[RuleNum] = '{default: 0};
 
   always @(posedge clk) begin
     if (rst_n && res.valid && res.ready && head_slot < slots.size()) begin
@@ -868,6 +894,7 @@ module tb_atl_sched;
         if (res.tail.status == ST_INVALID)
           rule = invalid_rule(s.plan[e].desc, s.cfg.coreset[s.plan[e].desc.coreset]);
         if (rule == RULE_INTERLEAVER) interleaver_records++;
+        rule_records[rule]++;
         record_cover.sample(res.tail.status, members > 1,
                             res.tail.status == ST_SKIPPED ? s.x_skip[e] : 0, res.tail.escalated,
                             rule);
@@ -944,7 +971,8 @@ module tb_atl_sched;
     g.cce_count = 8'(count);
     g.duration = 2'(rnd_range(1, 3));
     g.interleaved = interleaved;
-    g.bundle = interleaved ? 3'(b_opts[rnd_range(0, 2)]) : 3'd6;
+    g.bundle = 3'd6;
+    if (interleaved) g.bundle = 3'(rnd_range(0, 1) != 0 ? 6 : (g.duration == 3 ? 3 : 2));
     g.r = 3'(b_opts[rnd_range(0, 2)]);
     g.shift = 9'(rnd_range(0, 274));
     return g;
@@ -1680,6 +1708,90 @@ module tb_atl_sched;
     finish_case("CORESET sizes that the interleaver does not divide");
   endtask
 
+  // CORESETs that break one geometry rule each, next to a neighbour that passes. The
+  // duration field has two bits, so 0 is the only duration out of range and 3 the largest.
+  task automatic case_geometry();
+    localparam int Variants = 28;
+    localparam int EntriesPerCoreset = 3;
+    localparam int Cces = 24;  // 6 x 24 is a multiple of every allowed B x R
+    bit interleaved[Variants] = '{
+        0, 0, 1, 1, 0, 1, 1, 1, 1, 1, 1, 1, 1, 1,
+        1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 0, 1, 1, 1
+    };
+    int duration[Variants] = '{
+        0, 1, 0, 1, 3, 3, 1, 1, 2, 2, 3, 3, 1, 1,
+        2, 2, 1, 1, 3, 3, 1, 1, 1, 2, 3, 0, 2, 1
+    };
+    int bundle[Variants] = '{
+        6, 6, 6, 6, 6, 6, 3, 2, 3, 2, 2, 3, 4, 0,
+        7, 6, 2, 2, 3, 3, 6, 2, 3, 0, 2, 3, 5, 1
+    };
+    int r[Variants] = '{
+        2, 2, 2, 2, 3, 3, 2, 2, 3, 3, 2, 2, 2, 2,
+        6, 6, 4, 0, 7, 6, 1, 3, 2, 0, 5, 3, 2, 6
+    };
+    rule_e rule[Variants] = '{
+        RULE_DURATION, RULE_NONE, RULE_DURATION, RULE_NONE,
+        RULE_NONE, RULE_NONE, RULE_BUNDLE_SIZE, RULE_NONE,
+        RULE_BUNDLE_SIZE, RULE_NONE, RULE_BUNDLE_SIZE, RULE_NONE,
+        RULE_BUNDLE_SIZE, RULE_BUNDLE_SIZE, RULE_BUNDLE_SIZE, RULE_NONE,
+        RULE_R_SIZE, RULE_R_SIZE, RULE_R_SIZE, RULE_NONE,
+        RULE_R_SIZE, RULE_NONE, RULE_NONE, RULE_NONE,
+        RULE_NONE, RULE_DURATION, RULE_BUNDLE_SIZE, RULE_BUNDLE_SIZE
+    };
+    int first_slot;
+    int expected[RuleNum];
+    int earlier[RuleNum];
+
+    first_slot = slots.size();
+    expected = '{default: 0};
+    earlier = rule_records;
+    for (int k = 0; k < Variants / CoresetNum; k++) begin
+      slot_ctx_t cfg;
+      plan_t plan[CandMax];
+      cfg = make_cfg(CoresetNum * EntriesPerCoreset, next_table(rnd_range(0, 200)),
+                     40'h80_00c0_0000 + 40'(k) * 40'h1000, k % 2, seq_next++);
+      for (int c = 0; c < CoresetNum; c++) begin
+        int v;
+        v = CoresetNum * k + c;
+        cfg.coreset[c] = make_coreset(Cces * c, Cces, interleaved[v]);
+        cfg.coreset[c].duration = 2'(duration[v]);
+        cfg.coreset[c].bundle = 3'(bundle[v]);
+        cfg.coreset[c].r = 3'(r[v]);
+      end
+      for (int i = 0; i < CoresetNum * EntriesPerCoreset; i++) begin
+        plan[i] = make_plan(make_good_desc(cfg, i % CoresetNum));
+        expected[rule[CoresetNum*k+i%CoresetNum]]++;
+      end
+      add_slot(cfg, plan, 0);
+    end
+    wait_slots_done("geometry");
+
+    // The testbench's rules must agree with the table, and the records with the rules
+    for (int k = 0; k < Variants / CoresetNum; k++) begin
+      slot_t s;
+      s = slots[first_slot+k];
+      for (int e = 0; e < int'(s.cfg.table_count); e++) begin
+        int v;
+        rule_e found;
+        v = CoresetNum * k + int'(s.plan[e].desc.coreset);
+        found = invalid_rule(s.plan[e].desc, s.cfg.coreset[s.plan[e].desc.coreset]);
+        if (found != rule[v] || (s.x_tail[e].status == ST_INVALID) != (rule[v] != RULE_NONE))
+          fail($sformatf("%s duration %0d, B %0d, R %0d: entry %0d breaks %s, expected %s",
+                         interleaved[v] ? "interleaved" : "plain", duration[v], bundle[v], r[v],
+                         e, found.name(), rule[v].name()));
+      end
+    end
+    for (int k = RULE_AL; k < RuleNum; k++) begin
+      rule_e named;
+      named = rule_e'(k);
+      if (rule_records[k] - earlier[k] != expected[k])
+        fail($sformatf("%0d records for %s, expected %0d", rule_records[k] - earlier[k],
+                       named.name(), expected[k]));
+    end
+    finish_case("CORESET duration, bundle size and R");
+  endtask
+
   // MAIN
   initial begin
     start_pending = 1'b0;
@@ -1707,6 +1819,7 @@ module tb_atl_sched;
     case_early_stop_first();
     case_empty_coreset();
     case_interleaver();
+    case_geometry();
     if (starts_held == 0) begin
       fail("no slot start had to wait for the scheduler clock");
       cases_failed++;
