@@ -236,9 +236,15 @@ section 7.3.2.2 does not allow. The geometry is invalid when the CCE count is ze
 range ends above CCE 128 or the duration is outside 1 to 3. An interleaved CORESET is also
 invalid when ``R`` is not 2, 3 or 6, ``B`` is not 2 or 6 at duration 1 or not the duration or
 6 at durations 2 and 3, or ``6 x CCE count`` is not a multiple of ``B x R``. A
-non-interleaved CORESET ignores its bundle size, ``R`` and shift fields. An entry whose store CCEs are not all written in the slot's half is
-``LLR_MISSING`` and is not decoded. A descriptor beat returned with an error response makes
-its entry ``DESC_ERROR``.
+non-interleaved CORESET ignores its bundle size, ``R`` and shift fields.
+
+The geometry is the slot's copy of ``NS_CORESET_GEOM``. The registers hold any value and
+``SLOT_START`` does not check it, so an invalid geometry makes every entry of the slot that
+names that CORESET ``INVALID`` and leaves the entries on the other CORESETs as they are.
+
+An entry whose store CCEs are not all written in the slot's half is ``LLR_MISSING`` and is
+not decoded. A descriptor beat returned with an error response makes its entry
+``DESC_ERROR``.
 
 Candidate processing
 --------------------

@@ -101,6 +101,12 @@ package atl_sched_pkg;
     return legal && (!need_2 || !cce_count[0]) && (!need_3 || multiple_of_3(cce_count));
   endfunction
 
+  // REG bundle size of an interleaved CORESET, 2 or 6 at one symbol, else the duration or 6
+  function automatic logic bundle_allowed(logic [1:0] duration, logic [2:0] bundle);
+    if (duration == 2'd1) return bundle == 3'd2 || bundle == 3'd6;
+    return bundle == 3'(duration) || bundle == 3'd6;
+  endfunction
+
   // Descriptor checks against the slot's CORESET geometry
   function automatic logic desc_invalid(desc_t desc, coreset_t geom);
     logic [8:0] k;
@@ -119,6 +125,8 @@ package atl_sched_pkg;
     bad |= last_cce > 9'(geom.cce_count);
     bad |= geom.cce_count == '0;
     bad |= store_end > 9'(StoreCces);
+    bad |= geom.duration == 2'd0;
+    bad |= geom.interleaved && !bundle_allowed(geom.duration, geom.bundle);
     bad |= geom.interleaved && !interleaver_fits(geom.cce_count, geom.bundle, geom.r);
     return bad;
   endfunction
