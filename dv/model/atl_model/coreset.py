@@ -21,6 +21,10 @@ class Coreset:
     shift: int = 0
 
     def geom_register(self):
+        fields = ((self.store_base, 0x7F), (self.cce_count, 0xFF), (self.duration, 0x3),
+                  (self.bundle, 0x7), (self.r, 0x7))
+        if any(value < 0 or value > limit for value, limit in fields):
+            raise ValueError(f"CORESET field outside its register bits: {self}")
         return (
             (self.store_base & 0x7F)
             | (self.cce_count & 0xFF) << 8
@@ -42,9 +46,14 @@ class Coreset:
         """The CORESET checks that make an entry INVALID."""
         if self.cce_count == 0 or self.store_base + self.cce_count > STORE_CCES:
             return False
-        if self.interleaved and self.reg_count % (self.bundle * self.r) != 0:
+        if not 1 <= self.duration <= 3:
             return False
-        return True
+        if not self.interleaved:
+            return True
+        bundles = (2, 6) if self.duration == 1 else (self.duration, 6)
+        if self.r not in (2, 3, 6) or self.bundle not in bundles:
+            return False
+        return self.reg_count % (self.bundle * self.r) == 0
 
     def bundle_map(self, x):
         """CCE-to-REG bundle mapping f(x) of 3GPP TS 38.211 section 7.3.2.2."""
