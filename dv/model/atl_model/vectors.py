@@ -556,6 +556,49 @@ def directed_slots(rng):
     return cases
 
 
+def geometry_slot(rng):
+    """Candidates on two good CORESETs, one entry on a CORESET whose bundle size its duration
+    does not allow and one on a CORESET of duration 0. Both bad CORESETs have their CCEs
+    written, so only the geometry check keeps those entries from being decoded."""
+    good = [coreset.Coreset(0, 24, 2, 6, False, 2, 0),
+            coreset.Coreset(24, 24, 2, 2, True, 3, int(rng.integers(0, 275)))]
+    config = slot.SlotConfig()
+    config.half = int(rng.integers(0, 2))
+    config.rnti = stimulus.random_rntis(rng)
+    config.coresets = good + [coreset.Coreset(48, 24, 1, 3, True, 2, 5),
+                              coreset.Coreset(72, 8, 0, 6, False, 2, 0)]
+    config.ss_lsize = [slot.LSIZE_CODES[8]] * 16
+    # (CORESET, first CCE, AL code, A, c_init, RNTI index) of each DCI
+    dcis = [(0, 0, 2, 40, 101, 0), (1, 8, 3, 60, 202, 1), (0, 12, 0, 20, 303, 2)]
+    descriptors = [
+        slot.Descriptor(0, 0, 2, 40, 101, 0x01, 0),
+        slot.Descriptor(1, 0, 2, 40, 404, 0x03, 1),
+        slot.Descriptor(2, 0, 3, 40, 101, 0x01, 2),
+        slot.Descriptor(1, 8, 3, 60, 202, 0x02, 3),
+        slot.Descriptor(3, 0, 1, 30, 505, 0x04, 4),
+        slot.Descriptor(0, 12, 0, 20, 303, 0x04, 5),
+        slot.Descriptor(0, 16, 3, 60, 606, 0x07, 6),
+    ]
+    config.table_count = len(descriptors)
+    grids = [coreset.ResourceGrid(geometry, rng, noise=2.0) for geometry in good]
+    sent = []
+    for index, first, al_code, a, c_init, rnti_index in dcis:
+        code = polar.construct(a, 108 << al_code)
+        payload = stimulus.random_payload(rng, a)
+        llrs = transmit(rng, code, payload, config.rnti[rnti_index], c_init, "noiseless", None)
+        grids[index].place(first, 1 << al_code, llrs)
+        sent.append((config.rnti[rnti_index], payload))
+    packets = [(config.half, geometry.store_base + cce, grid.packet(cce))
+               for geometry, grid in zip(good, grids) for cce in range(geometry.cce_count)]
+    for geometry in config.coresets[2:]:
+        packets += [(config.half, geometry.store_base + cce,
+                     rng.integers(-127, 128, coreset.LLRS_PER_CCE))
+                    for cce in range(geometry.cce_count)]
+    case = finish_case(rng, config, descriptors, packets)
+    case.sent = sent
+    return case
+
+
 def slot64_slot(rng):
     """64 AL 8 candidates at A = 140 over 128 CCEs of noise, every one decoded at N = 512
     and L = 8 without early termination."""
@@ -644,6 +687,9 @@ def generate_top(args):
     if args.kind in ("multi", "mixed"):
         while len(cases) < args.count:
             cases.append(multi_slot(rng, args))
+    if args.kind == "multi":
+        # Drawn last and from its own generator, so the slots before it do not change
+        cases.append(geometry_slot(np.random.default_rng([args.seed, 1])))
 
     for number, case in enumerate(cases):
         case.config.seq = (args.first_seq + number) & 0xFF
