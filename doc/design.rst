@@ -461,6 +461,11 @@ metric since the last passing check, and 65535 (never below the threshold) when 
 failed only on RNTI-masked bits or its metric is saturated. The CRC unit forms it and the
 power unit only compares.
 
+The scheduler takes the decision whether or not the budget has run out. An escalating job
+whose budget has run out goes back to the start state of its second decode, which reports
+``BUDGET`` without starting the decoder, so the record shows list size 8 and the escalated
+flag, and the escalation pulse has already reached ``CNT_ESCALATED``.
+
 We chose the measure from the model's distributions (``make energy-distributions``). The
 best metric at the first failing check, used before, is lower on noise than on failed
 codewords of the same size, and lowest on the small codes, so no threshold on it escalates

@@ -253,8 +253,14 @@ model (rows E6 to E12). Row E5 comes from the review of the memory changes.
      - A budget stop during the L = 8 second decode leaves the record's escalated flag,
        metric and cycle count and the ``CNT_ESCALATED`` count unspecified.
      - medium
-     - None yet. The specification must state every field for a stop in either decode.
-     - Not covered. Listed in the known issues.
+     - The escalation decision ignores the budget. A job stopped in its second decode, or
+       before that decode starts, reports ``BUDGET`` with list size 8, the escalated flag,
+       metric zero and the cycles from its first decode start to the stop, and
+       ``CNT_ESCALATED`` counts it. A stop in the first decode gives that decode's list size
+       and no flag.
+     - ``make test-top-budget`` (budgets ending 2%, 50% and 95% into the second decode of an
+       escalated AL 2 job, and a sweep that stops it in the first decode and between the
+       decodes, records from the model), ``make test-model``
    * - E10
      - A job whose entries start at L = 2 and L = 4 runs at L = 4 and escalates (row R7)
        against a threshold derived from L = 2 metrics. On noise such jobs escalate in 27%

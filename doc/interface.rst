@@ -464,6 +464,11 @@ as well as the paths that passed the check before, and it grows with the leaves 
 between the two checks. A job whose escalation metric
 is 65535 never escalates, whatever the threshold.
 
+The escalation decision does not depend on the cycle budget. When the budget runs out after
+the first decode of a job has ended, a job that does not escalate reports that decode's
+outcome. A job that escalates reports ``BUDGET`` from its second decode, whether the budget
+ran out before that decode started or during it, and ``CNT_ESCALATED`` counts it.
+
 Search order, merging and early stop
 ------------------------------------
 
@@ -494,9 +499,14 @@ Results
 Every table entry gets exactly one record of 32 bytes at result address ``+ 32 x entry``,
 written as one burst of two beats. The low five bits of the result address are taken as
 zero. Records may be written in any order. A ``DESC_ERROR`` record carries zero in every field but
-``status``, ``entry`` and ``seq``. A ``BUDGET`` record of the aborted job carries the list size
-and cycles of the aborted decode. Entries found ``INVALID``, ``LLR_MISSING`` or ``DESC_ERROR``
+``status``, ``entry`` and ``seq``. Entries found ``INVALID``, ``LLR_MISSING`` or ``DESC_ERROR``
 keep that status when the budget runs out.
+
+A ``BUDGET`` record carries zero ``payload``, ``rnti_idx``, ``metric`` and ``rnti``. The
+entries of the job that the budget stopped in the decoder carry the list size of the decode
+that was stopped, which is 8 with the ``escalated`` flag set when the job had escalated, and
+the cycles from the job's first decode start to the stop. Entries not yet decoded carry zero
+list size, flag and cycles.
 
 .. list-table::
    :header-rows: 1
@@ -518,8 +528,8 @@ keep that status when the budget runs out.
      - Winning RNTI index when found, else zero
    * - 151
      - ``escalated``
-     - The job was decoded again at L = 8 (also set on entries of that job reporting
-       ``NOT_FOUND``)
+     - The job escalated to L = 8 (also set on entries of that job reporting ``NOT_FOUND``,
+       and on ``BUDGET`` entries of a job stopped in its second decode)
    * - 153:152
      - ``lsize``
      - List size of the decode that gave the result (1, 2, 3 for L = 2, 4, 8), zero when
@@ -712,8 +722,9 @@ The counters are, in address order from 0x200: ``CNT_STREAM_ERR``, ``CNT_START_R
 ``CNT_LLR_MISSING``, ``CNT_RESULT_ERR``, ``CNT_FIFO_OVERFLOW``, ``CNT_BUDGET``,
 ``CNT_ESCALATED``, ``CNT_DCI_FOUND`` (one per ``FOUND`` record) and ``CNT_SLOTS_DONE``.
 ``CNT_DESC_ERR`` counts descriptor beats with an error response, ``CNT_INVALID`` and
-``CNT_LLR_MISSING`` count entries, ``CNT_ESCALATED`` counts jobs decoded again at L = 8 (one
-per merged job, whatever its number of entries) and ``CNT_BUDGET`` counts slots whose budget
+``CNT_LLR_MISSING`` count entries, ``CNT_ESCALATED`` counts jobs that escalated to L = 8 (one
+per merged job, whatever its number of entries, and also when the budget stopped the second
+decode) and ``CNT_BUDGET`` counts slots whose budget
 ran out.
 
 Interrupts

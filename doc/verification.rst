@@ -85,8 +85,8 @@ Tests
    * - ``test-top-*``
      - Top level through the ports: bit-exact single candidates, latency, reset in
        mid-traffic, error handling, registers, Q-channel, merge (one decode for four copies,
-       from the record cycles and write responses), budget before any decode and in the
-       middle of an L = 8 decode, and multi-candidate slots
+       from the record cycles and write responses), budget before any decode, in the
+       middle of an L = 8 decode and in an escalated second decode, and multi-candidate slots
        (review cases R2, R3, R7 and S1, random slots, slots on both contexts and a budget
        stop in mid-slot checked against the decode order)
      - Model case files
@@ -225,6 +225,19 @@ Budget in mid-decode
 decode as above and sets the budget to end half way through it. The record must report
 ``BUDGET`` with the list size of the aborted decode and fewer cycles than the whole decode,
 ``CNT_BUDGET`` must count the slot and the ``BUDGET`` cause must be raised.
+
+The same target then stops an escalated job (review row E9). The model writes an AL 2,
+A = 40 candidate that escalates from L = 2 and is found at L = 8, once with escalation off and
+once on, and the records of a budget stop in its second and in its first decode. The
+testbench times both slots and sets budgets that end 2%, 50% and 95% of the way through the
+second decode. Each record must equal the model's (``BUDGET``, list size 8, escalated flag
+set, metric zero), the decoder must have started twice, and the cycles must lie between those
+of the first decode and those of the whole job. A sweep of 33 budgets, one cycle apart around
+the end of the first decode, then stops the job in its first decode (the model's record with
+list size 2 and no flag) or later (list size 8 and the flag). The sweep must stop at least
+one job in its first decode and at least one between its decodes, where the decoder started
+once and the record still shows the escalation. ``CNT_BUDGET`` must count every slot and
+``CNT_ESCALATED`` every job whose record shows the flag.
 
 Cover points
 ~~~~~~~~~~~~

@@ -687,9 +687,9 @@ module atl_tb;
 
   // TESTS
   `include "atl_tb_cover.svh"
+  `include "atl_tb_energy.svh"
   `include "atl_tb_tests.svh"
   `include "atl_tb_tests_decode.svh"
-  `include "atl_tb_energy.svh"
 
   bit test_go = 1'b0;
   bit test_done = 1'b0;

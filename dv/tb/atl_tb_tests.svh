@@ -1024,4 +1024,5 @@ task automatic test_budget();
     if (pick < 0) note(0, "budget: no single-candidate slot at AL 8 or 16 and L = 8");
     else budget_in_decode(cases[pick]);
   end
+  budget_in_escalation();
 endtask

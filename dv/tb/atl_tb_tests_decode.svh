@@ -408,3 +408,122 @@ task automatic budget_in_decode(slot_case slot);
   irq_expect(IrqBudget, budgeted.id);
   reg_write(RegIrqStatus, IrqMask);
 endtask
+
+// BUDGET IN AN ESCALATED JOB
+// The first slot times the first decode alone, the second both decodes. Budgets that run out
+// early, half way and late in the second decode must give the model's record of a stop in that
+// decode. A sweep of budgets around the end of the first decode stops the job in its first
+// decode, between its decodes or early in the second, and must reach the gap between them.
+localparam real EscalatedStopFractions[3] = '{0.02, 0.50, 0.95};
+localparam int EscalationGapSweep = 16;
+
+// The stopped job's record, taken from the writes before they are checked
+function automatic record_t escalation_record(slot_case slot);
+  logic [39:0] base;
+  base = {slot.result_addr() [39:5], 5'd0};
+  foreach (sb.writes[w])
+    if (sb.writes[w].addr == base + 40'(32 * slot.expects[0].entry)) return sb.writes[w].record;
+  return '0;
+endfunction
+
+task automatic escalation_budget_run(input slot_case stopped_second, input slot_case stopped_first,
+                                     input logic [31:0] budget, input string what,
+                                     output int decodes, output record_t record);
+  slot_case budgeted;
+  int baseline[CounterNum];
+  int changes[int];
+  budgeted = new;
+  budgeted.pkts = stopped_second.pkts;
+  budgeted.mems = stopped_second.mems;
+  budgeted.regs = stopped_second.regs;
+  budgeted.regs.insert(budgeted.regs.size() - 1, '{RegBudget, budget});
+  budgeted.id = $sformatf("%s with a budget of %0d cycles, %s", stopped_second.id, budget, what);
+
+  counters_read(baseline);
+  mem.clear();
+  load_tables(budgeted);
+  send_packets(budgeted);
+  energy_decodes = 0;
+  program_slot(budgeted);
+  slots_done++;
+  wait_slots_done(slots_done, budgeted.id);
+  decodes = energy_decodes;
+  record = escalation_record(budgeted);
+
+  // A job stopped in its first decode shows that decode's list size
+  budgeted.expects = record[RecLsizeLsb+:2] == stopped_first.expects[0].record[RecLsizeLsb+:2] ?
+      stopped_first.expects : stopped_second.expects;
+  sb.check_slot(budgeted.id, budgeted.result_addr(), budgeted.expects, seq);
+  cover_slot(budgeted);
+  sb.check_leftover(budgeted.id);
+  begin
+    word_expect_t words[$];
+    expect_words(budgeted.expects, seq, words);
+    check_status_words(budgeted.id, words);
+  end
+  changes[CNT_BUDGET] = 1;
+  changes[CNT_ESCALATED] = int'(budgeted.expects[0].record[RecEscalatedBit]);
+  counters_expect(baseline, changes, budgeted.id);
+  irq_expect(IrqBudget, budgeted.id);
+  reg_write(RegIrqStatus, IrqMask);
+endtask
+
+task automatic budget_in_escalation();
+  slot_case budget_cases[$];
+  window_t first_window;
+  window_t both_window;
+  string path;
+  int decodes;
+  int between;
+  int in_first;
+  record_t record;
+  if (!$value$plusargs("budget_cases=%s", path)) begin
+    note(0, "budget: no escalation case file given (+budget_cases=FILE)");
+    return;
+  end
+  if (read_case_file(path, budget_cases) < 4) begin
+    note(0, $sformatf("budget: case file %s cannot be read or holds fewer than four slots", path));
+    return;
+  end
+  mem.set_profile(0, 0, 100, 0);
+  axis.gap_percent = 0;
+  apb.max_gap = 0;
+  for (int pass = 0; pass < 2; pass++) begin
+    measure_window(budget_cases[0], first_window);
+    measure_window(budget_cases[1], both_window);
+  end
+  note(both_window.from_start == first_window.from_start &&
+       both_window.cycles > first_window.cycles, $sformatf(
+       "budget: escalated job starts at %0d and takes %0d cycles, its first decode %0d and %0d",
+       both_window.from_start, both_window.cycles, first_window.from_start, first_window.cycles));
+
+  foreach (EscalatedStopFractions[i]) begin
+    longint into;
+    into = longint'(first_window.cycles) + longint'(EscalatedStopFractions[i] *
+                                                    (both_window.cycles - first_window.cycles));
+    escalation_budget_run(budget_cases[2], budget_cases[3], 32'(both_window.from_start + into),
+                          $sformatf("%0d cycles into the escalated job", into), decodes, record);
+    note(decodes == 2 && record[RecEscalatedBit] &&
+         int'(record[RecCyclesLsb+:16]) > first_window.cycles &&
+         int'(record[RecCyclesLsb+:16]) < both_window.cycles, $sformatf(
+         "budget %0d cycles into the escalated job: %0d decodes, escalated %b, %0d cycles, the first decode takes %0d and both %0d",
+         into, decodes, record[RecEscalatedBit], record[RecCyclesLsb+:16], first_window.cycles,
+         both_window.cycles));
+  end
+
+  between = 0;
+  in_first = 0;
+  for (int offset = -EscalationGapSweep; offset <= EscalationGapSweep; offset++) begin
+    longint into;
+    into = longint'(first_window.cycles) + longint'(offset);
+    escalation_budget_run(budget_cases[2], budget_cases[3], 32'(both_window.from_start + into),
+                          $sformatf("%0d cycles into the escalated job", into), decodes, record);
+    if (record[RecEscalatedBit] && decodes == 1) between++;
+    if (!record[RecEscalatedBit]) in_first++;
+  end
+  $display("budget: of %0d budgets around the end of the first decode, %0d stopped it and %0d stopped the job between its decodes",
+           2 * EscalationGapSweep + 1, in_first, between);
+  note(between > 0 && in_first > 0, $sformatf(
+       "budget: the sweep stopped %0d jobs in the first decode and %0d between the decodes",
+       in_first, between));
+endtask

@@ -56,8 +56,17 @@ $(TB_BUILD)/slot64_%.txt: $(wildcard dv/model/atl_model/*.py)
 TB_CASES_FOR = $(if $(filter latency,$1),$(TB_LATENCY_CASES),$(if $(filter multi,$1),$(TB_MULTI_CASES),$(if $(filter bitexact,$1),$(TB_BITEXACT_CASES),$(TB_CASES))))
 TB_TARGETS := $(addprefix test-top-,$(TB_TOP_TESTS))
 
+# The budget test also stops an escalated job in its second decode
+TB_BUDGET_CASES := $(TB_BUILD)/budget_$(TB_SEED).txt
+test-top-budget: TB_EXTRA_ARGS = +budget_cases=$(TB_BUDGET_CASES)
+test-top-budget: $(TB_BUDGET_CASES)
+
+$(TB_BUILD)/budget_%.txt: $(wildcard dv/model/atl_model/*.py)
+	mkdir -p $(TB_BUILD)
+	PYTHONPATH=dv/model $(PYTHON) -m atl_model.topcases budget --out $@ --seed $*
+
 $(TB_TARGETS): test-top-%: $(TB_SIM) $(TB_CASES) $(TB_BITEXACT_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_CASES)
-	@$(TB_SIM) +test=$* +cases=$(call TB_CASES_FOR,$*) $(TB_RUN_ARGS) \
+	@$(TB_SIM) +test=$* +cases=$(call TB_CASES_FOR,$*) $(TB_RUN_ARGS) $(TB_EXTRA_ARGS) \
 	  > $(TB_BUILD)/$*.log 2>&1; \
 	code=$$?; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TB_BUILD)/$*.log | tail -n 1); \
@@ -68,7 +77,7 @@ test-top: $(TB_TARGETS)
 
 # Simulator and case files alone, so the tests can run one by one afterwards
 build-top: $(TB_SIM) $(TB_CASES) $(TB_BITEXACT_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_CASES) \
-  $(TB_SLOT64_CASES) $(TB_MIDRESET_CASES) $(TB_MERGERATE_CASES)
+  $(TB_SLOT64_CASES) $(TB_MIDRESET_CASES) $(TB_MERGERATE_CASES) $(TB_BUDGET_CASES)
 
 # DECODE TESTS
 # Early-termination pairs at the BLER 1e-2 and 1e-3 points and on noise. CI runs the default

@@ -89,8 +89,10 @@ module atl_sched_dec
   lsize_e job_lsize;
 
   assign dec_start = dec_valid_q && dec_state_q == DEC_START && !expired && dec.ready;
+  // The decision ignores the budget. A job whose budget runs out here escalates and reports
+  // BUDGET from the second decode's start state, so its record shows L = 8 and the flag.
   assign escalate_now = dec_state_q == DEC_DECIDE && !res_found_q && !res_aborted_q &&
-      !dec_escalated_q && dec_job_q.lsize != LSIZE_8 && !expired && esc.escalate;
+      !dec_escalated_q && dec_job_q.lsize != LSIZE_8 && esc.escalate;
   assign dec_final = dec_valid_q && dec_state_q == DEC_DECIDE && !escalate_now;
 
   always_comb begin
@@ -134,6 +136,7 @@ module atl_sched_dec
             if (expired) begin
               dec_status_q <= ST_BUDGET;
               dec_state_q  <= DEC_REPORT;
+              res_cycles_q <= dec_cycles_q;
             end else if (dec.ready) begin
               dec_state_q <= DEC_RUN;
               if (!dec_started_q) begin

@@ -224,8 +224,24 @@ def run_requests(items):
     ]
 
 
-def finish_slot(config, descriptors, statuses, jobs, results):
-    """Records of every entry, given decode results keyed by (id(job), lsize)."""
+def escalates(config, job, outcome):
+    return (not outcome["found"] and job.lsize < 8 and config.esc and job.escalate
+            and outcome["metric"] < config.esc_threshold)
+
+
+def budget_job_records(config, job, stop, outcome):
+    """Records of a job that the budget stopped in its first decode (stop 1), in its second
+    decode or before it (stop 2), or before it reached the decoder (stop 0)."""
+    if stop == 2 and not escalates(config, job, outcome):
+        raise ValueError("a budget stop in the second decode of a job that does not escalate")
+    lsize = {0: 0, 1: LSIZE_CODES[job.lsize], 2: LSIZE_CODES[8]}[stop]
+    return [Record(entry, BUDGET, job.a, config.seq, escalated=int(stop == 2), lsize=lsize)
+            for entry in job.entries]
+
+
+def finish_slot(config, descriptors, statuses, jobs, results, budget_stop=None):
+    """Records of every entry, given decode results keyed by (id(job), lsize). A budget stop
+    (position in decode order, decode 1 or 2) cuts the slot at that job."""
     count = min(config.table_count, TABLE_MAX)
     records = {}
     for entry, status in statuses.items():
@@ -234,8 +250,13 @@ def finish_slot(config, descriptors, statuses, jobs, results):
     found_map = np.zeros(coreset_module.STORE_CCES, dtype=bool)
     found_count = [0] * 8
     stopped = False
-    for job in decode_order(jobs):
+    for position, job in enumerate(decode_order(jobs)):
         cces = range(job.store_cce, job.store_cce + (1 << job.al))
+        if budget_stop is not None and position >= budget_stop[0]:
+            stop = budget_stop[1] if position == budget_stop[0] else 0
+            for record in budget_job_records(config, job, stop, results[(id(job), job.lsize)]):
+                records[record.entry] = record
+            continue
         if stopped or found_map[list(cces)].any():
             for entry in job.entries:
                 records[entry] = Record(entry, SKIPPED, job.a, config.seq)
@@ -244,8 +265,7 @@ def finish_slot(config, descriptors, statuses, jobs, results):
         outcome = results[(id(job), job.lsize)]
         lsize = job.lsize
         escalated = 0
-        if (not outcome["found"] and lsize < 8 and config.esc and job.escalate
-                and outcome["metric"] < config.esc_threshold):
+        if escalates(config, job, outcome):
             outcome = results[(id(job), 8)]
             lsize = 8
             escalated = 1
@@ -278,8 +298,9 @@ def finish_slot(config, descriptors, statuses, jobs, results):
     return records
 
 
-def run_slots(slots):
-    """Records of a list of (config, descriptors, store) slots, decoded in one batch."""
+def run_slots(slots, budget_stops=None):
+    """Records of a list of (config, descriptors, store) slots, decoded in one batch, with an
+    optional budget stop per slot (see finish_slot)."""
     prepared = []
     items = []
     for config, descriptors, store in slots:
@@ -289,7 +310,9 @@ def run_slots(slots):
             items.append((config, job, lsize))
     outcomes = run_requests(items)
     results = {(id(job), lsize): outcome for (_, job, lsize), outcome in zip(items, outcomes)}
+    if budget_stops is None:
+        budget_stops = [None] * len(slots)
     return [
-        finish_slot(config, descriptors, statuses, jobs, results)
-        for (config, descriptors, _), (statuses, jobs) in zip(slots, prepared)
+        finish_slot(config, descriptors, statuses, jobs, results, stop)
+        for (config, descriptors, _), (statuses, jobs), stop in zip(slots, prepared, budget_stops)
     ]

@@ -65,3 +65,29 @@ def test_record_escalates_only_below_threshold():
             results = {(id(job), 2): outcome, (id(job), 8): outcome}
             records = slot.finish_slot(config, descriptors, {}, [job], results)
             assert records[0].escalated == int(value < threshold)
+
+
+def test_budget_stop_in_second_decode():
+    code = polar.construct(40, 432)
+    job = slot.Job([0, 1], 0, 2, 40, 0, 3, 2, True, code, None)
+    config = slot.SlotConfig()
+    config.esc = 1
+    config.esc_threshold = 10
+    config.table_count = 2
+    descriptors = [slot.Descriptor(0, 0, 2, 40, 0, 1, 0), slot.Descriptor(0, 0, 2, 40, 0, 2, 1)]
+    failed = dict(found=False, rnti_idx=0, payload=np.zeros(140, np.uint8), metric=9)
+    results = {(id(job), 2): failed, (id(job), 8): failed}
+    for stop, lsize, escalated in ((1, 1, 0), (2, 3, 1)):
+        records = slot.finish_slot(config, descriptors, {}, [job], results, (0, stop))
+        for entry in (0, 1):
+            record = records[entry]
+            assert (record.status, record.lsize, record.escalated) == (slot.BUDGET, lsize,
+                                                                      escalated)
+            assert record.metric == 0 and record.payload is None and record.rnti == 0
+    config.esc_threshold = 9
+    try:
+        slot.finish_slot(config, descriptors, {}, [job], results, (0, 2))
+    except ValueError:
+        pass
+    else:
+        raise AssertionError("a job below no threshold was stopped in a second decode")
