@@ -455,11 +455,19 @@ Escalation
 ~~~~~~~~~~
 
 A job that fails at L = 2 is decoded again at L = 8 when its escalation metric is below the
-slot's threshold. The escalation metric is taken at the first CRC check that no live path
+slot's threshold for the job's AL. The escalation metric is taken at the first CRC check that no live path
 passes, the same leaf or node with early termination on or off. It is the growth of the best
 metric since the last passing check, and 65535 (never below the threshold) when the best path
-failed only on RNTI-masked bits or its metric is saturated. The CRC unit forms it and the
-power unit only compares.
+failed only on RNTI-masked bits or its metric is saturated. The CRC unit forms it. The
+scheduler passes the decoding job's AL and the head slot's five thresholds to the power unit,
+which selects the threshold of that AL and compares. Both come from registers, so the select
+adds a 5-to-1 multiplexer of 16 bits in front of the compare and no pipeline stage.
+
+Each threshold is the 40th percentile of the model's L = 2 escalation metrics of that AL's
+noise-only candidates (``make energy-threshold``). A single threshold let AL 1 noise escalate
+in 82.5% of cases, because short codes fail with small growth, while AL 16 noise escalated far
+less often. More than 40% of the AL 1 noise metrics are 0, so the AL 1 threshold is 0 and
+AL 1 jobs never escalate.
 
 The scheduler takes the decision whether or not the budget has run out. An escalating job
 whose budget has run out goes back to the start state of its second decode, which reports
@@ -473,7 +481,8 @@ the failed codewords of N = 512 without escalating most noise. At N = 512 the fa
 decodes are captured between about leaf 415 and 511, within the first eight CRC checks, so a
 bound per leaf, information bit or CRC check moves too little to separate them.
 
-Results of ``make energy-distributions`` at threshold 7, 2,000 noise-only candidates, 200
+Results of ``make energy-distributions`` at the single threshold 7 used before the thresholds
+were split by AL (not run again since), 2,000 noise-only candidates, 200
 all-saturated AL 16 candidates and 20,000 codewords per point at the BLER 1e-3 Es/N0. Ranges
 are the 10th, 50th and 90th percentiles over the failed L = 2 decodes.
 

@@ -455,8 +455,9 @@ List size and escalation
 The starting list size of a job is the list size of its search space, from the slot's
 ``SS_LSIZE`` register. When a job is not found at ``L < 8``, escalation is enabled in the slot,
 the search space starts at ``L = 2`` and the escalation metric is strictly below the slot's
-``NS_ESC_THRESHOLD``, the job is decoded again at ``L = 8`` from the same LLRs. The second decode
-gives the record, which then shows list size 8 and the escalated flag.
+threshold for the job's AL (``NS_ESC_THRESHOLD[a]`` for AL ``2^a``), the job is decoded again
+at ``L = 8`` from the same LLRs. The second decode gives the record, which then shows list
+size 8 and the escalated flag.
 
 The escalation metric is the growth of the best metric from the last passing CRC check to the
 first failing one. It is small when the paths left after the failing check fit the LLRs about
@@ -680,11 +681,6 @@ to a counter clears it, whatever ``pstrb`` holds.
      - RW
      - 0
      - ``[0]`` LLR half, ``[1]`` early termination, ``[2]`` escalation
-   * - 0x118
-     - ``NS_ESC_THRESHOLD``
-     - RW
-     - 0
-     - ``[15:0]`` escalation threshold, compared with the escalation metric
    * - 0x11C
      - ``NS_BUDGET``
      - RW
@@ -695,6 +691,12 @@ to a counter clears it, whatever ``pstrb`` holds.
      - RW
      - 0
      - Two bits per search space ``s`` in ``[2s+1:2s]``: 1, 2, 3 for L = 2, 4, 8; 0 means 8
+   * - 0x124 + 4a
+     - ``NS_ESC_THRESHOLD[a]``
+     - RW
+     - 0
+     - ``[15:0]`` escalation threshold of AL ``2^a``, compared with the escalation metric of a
+       job at that AL, a from 0 to 4
    * - 0x140 + 4k
      - ``NS_RNTI[k]``
      - RW

@@ -16,9 +16,9 @@
 #define ATL_NS_RESULT_ADDR_LO     0x10Cu
 #define ATL_NS_RESULT_ADDR_HI     0x110u
 #define ATL_NS_SLOT_CFG           0x114u
-#define ATL_NS_ESC_THRESHOLD      0x118u
 #define ATL_NS_BUDGET             0x11Cu
 #define ATL_NS_SS_LSIZE           0x120u
+#define ATL_NS_ESC_THRESHOLD(a)   (0x124u + 4u * (unsigned)(a))  /* a = log2(AL), 0 to 4 */
 #define ATL_NS_RNTI(k)            (0x140u + 4u * (unsigned)(k))
 #define ATL_NS_CORESET_GEOM(c)    (0x180u + 8u * (unsigned)(c))
 #define ATL_NS_CORESET_SHIFT(c)   (0x184u + 8u * (unsigned)(c))
@@ -42,6 +42,7 @@
 #define ATL_ID_VALUE              0x41544C01u
 #define ATL_RNTI_NUM              8u
 #define ATL_CORESET_NUM           4u
+#define ATL_AL_NUM                5u
 #define ATL_SS_NUM                16u
 #define ATL_TABLE_MAX             64u
 #define ATL_STATUS_FIFO_DEPTH     64u

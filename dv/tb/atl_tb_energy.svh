@@ -27,9 +27,17 @@ function automatic bit energy_share_set(string name);
   return name.len() > 1 && name[0] == "a" && name[1] >= "0" && name[1] <= "9";
 endfunction
 
+function automatic int energy_al_code(slot_case slot);
+  logic [127:0] beat;
+  if (!slot.find_mem({slot.table_addr() [39:4], 4'd0}, beat)) return -1;
+  return int'(unpack_desc(beat).al);
+endfunction
+
 task automatic test_energy();
   longint noise_cycles[int];
   longint full_cycles[int];
+  int noise_al[int];  // AL code of each noise candidate
+  bit noise_up[int];
   int noise_escalated;
   int set_count[string];
   int set_escalated[string];
@@ -67,6 +75,8 @@ task automatic test_energy();
     case (slot.energy_set)
       "noise": begin
         noise_cycles[slot.energy_candidate] = energy_path_cycles;
+        noise_al[slot.energy_candidate] = energy_al_code(slot);
+        noise_up[slot.energy_candidate] = escalated;
         noise_escalated += int'(escalated);
       end
       "full": full_cycles[slot.energy_candidate] = energy_path_cycles;
@@ -108,6 +118,30 @@ task automatic test_energy();
     if (fd != 0) $fdisplay(fd, "%s", line);
     note(ratio_sum / pairs <= EnergyRatioTarget, {"energy ", line});
     note(pairs >= minimum, $sformatf("energy: %0d noise candidates, %0d needed", pairs, minimum));
+  end
+
+  // The same ratio for each AL alone. The full run holds it to the same target, while the few
+  // candidates per AL of the CI set give no stable mean.
+  for (int al = 0; al < 5; al++) begin
+    real al_ratio_sum;
+    int al_pairs;
+    int al_escalated;
+    al_ratio_sum = 0.0;
+    al_pairs = 0;
+    al_escalated = 0;
+    foreach (noise_cycles[c]) begin
+      if (noise_al[c] != al || !full_cycles.exists(c) || full_cycles[c] == 0) continue;
+      al_ratio_sum += real'(noise_cycles[c]) / real'(full_cycles[c]);
+      al_escalated += int'(noise_up[c]);
+      al_pairs++;
+    end
+    if (al_pairs == 0) continue;
+    line = $sformatf("noise AL %0d: %0d candidates, mean ratio %.4f (target %.2f), escalated %0d",
+                     1 << al, al_pairs, al_ratio_sum / al_pairs, EnergyRatioTarget, al_escalated);
+    $display("energy %s", line);
+    if (fd != 0) $fdisplay(fd, "%s", line);
+    if ($test$plusargs("energy_per_al"))
+      note(al_ratio_sum / al_pairs <= EnergyRatioTarget, {"energy ", line});
   end
 
   // Escalation share per codeword set

@@ -14,7 +14,7 @@ package atl_tb_pkg;
   localparam logic [11:0] RegResultAddrLo = 12'h10C;
   localparam logic [11:0] RegResultAddrHi = 12'h110;
   localparam logic [11:0] RegSlotCfg = 12'h114;
-  localparam logic [11:0] RegEscThreshold = 12'h118;
+  localparam logic [11:0] RegEscThreshold = 12'h124;  // AL 1, then one word per AL
   localparam logic [11:0] RegBudget = 12'h11C;
   localparam logic [11:0] RegSsLsize = 12'h120;
   localparam logic [11:0] RegRnti = 12'h140;  // plus 4k

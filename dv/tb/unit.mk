@@ -169,14 +169,17 @@ energy-distributions: $(ENERGY_DERIVED)
 	$(ENERGY_MODEL) distributions --derived $(ENERGY_DERIVED) \
 	  --out $(ENERGY_BUILD)/distributions.txt
 
+# The model figures and the top level both run before either result fails the target
 energy: $(TB_SIM) $(ENERGY_DERIVED)
 	$(ENERGY_MODEL) cases --derived $(ENERGY_DERIVED) --out $(ENERGY_BUILD)/cases.txt
-	$(ENERGY_MODEL) figures --derived $(ENERGY_DERIVED) --out $(ENERGY_BUILD)/model.txt
 	$(ENERGY_MODEL) bler --derived $(ENERGY_DERIVED) --out $(ENERGY_BUILD)/bler.txt
-	@$(TB_SIM) +test=energy +cases=$(ENERGY_BUILD)/cases.txt +energy_min=1000 \
+	@$(ENERGY_MODEL) figures --derived $(ENERGY_DERIVED) --out $(ENERGY_BUILD)/model.txt; \
+	  model=$$?; \
+	  $(TB_SIM) +test=energy +cases=$(ENERGY_BUILD)/cases.txt +energy_min=1000 +energy_per_al \
 	  +energy_file=$(ENERGY_BUILD)/top.txt $(TB_RUN_ARGS) +max_cycles=200000000 \
 	  > $(ENERGY_BUILD)/top.log 2>&1; code=$$?; cat $(ENERGY_BUILD)/top.txt; \
-	  grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(ENERGY_BUILD)/top.log | tail -n 1; exit $$code
+	  grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(ENERGY_BUILD)/top.log | tail -n 1; \
+	  [ $$model -eq 0 ] && [ $$code -eq 0 ]
 
 test-energy: $(TB_SIM)
 	mkdir -p $(ENERGY_CI)

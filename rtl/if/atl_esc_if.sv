@@ -9,19 +9,22 @@ interface atl_esc_if;
 
   // Escalation of a job that was not found
   lsize_e dec_lsize;
+  al_e dec_al;
   logic esc_enable;
   logic esc_valid;
   metric_t esc_metric;
-  metric_t esc_threshold;
+  metric_t [AlNum-1:0] esc_threshold;  // by AL code
   logic escalate;
 
   modport sched(
-      output ss_lsize, starts_at_2, dec_lsize, esc_enable, esc_valid, esc_metric, esc_threshold,
+      output ss_lsize, starts_at_2, dec_lsize, dec_al, esc_enable, esc_valid, esc_metric,
+      output esc_threshold,
       input job_lsize, escalate
   );
 
   modport pwr(
-      input ss_lsize, starts_at_2, dec_lsize, esc_enable, esc_valid, esc_metric, esc_threshold,
+      input ss_lsize, starts_at_2, dec_lsize, dec_al, esc_enable, esc_valid, esc_metric,
+      input esc_threshold,
       output job_lsize, escalate
   );
 endinterface

@@ -78,6 +78,7 @@ package atl_pkg;
   localparam int unsigned StoreAddrWidth = 10;
   localparam int unsigned MaxAlLog2 = 4;
   localparam int unsigned MaxRegs = RegsPerCce << MaxAlLog2;  // 96 REGs at AL 16
+  localparam int unsigned AlNum = MaxAlLog2 + 1;  // AL 1 to 16
 
   typedef logic [CceWidth-1:0] cce_t;
   typedef logic [StoreAddrWidth-1:0] store_addr_t;
@@ -187,7 +188,7 @@ package atl_pkg;
     rnti_t [RntiNum-1:0] rnti;
     logic [RntiNum-1:0][ExpectWidth-1:0] expected;
     lsize_e [SsNum-1:0] ss_lsize;
-    metric_t esc_threshold;
+    metric_t [AlNum-1:0] esc_threshold;  // by AL code, jobs starting at L = 2
     logic esc_enable;
     logic et_enable;
     logic [BudgetWidth-1:0] budget;  // 0 disables the budget

@@ -25,11 +25,13 @@ module atl_pwr
 
   // LIST SIZE AND ESCALATION
   logic dec_below_8;
+  metric_t esc_limit;
 
   assign esc.job_lsize = (esc.ss_lsize == LSIZE_8_RSVD) ? LSIZE_8 : esc.ss_lsize;
   assign dec_below_8 = esc.dec_lsize == LSIZE_2 || esc.dec_lsize == LSIZE_4;
+  assign esc_limit = al_valid(esc.dec_al) ? esc.esc_threshold[esc.dec_al] : '0;
   assign esc.escalate = esc.esc_enable && esc.starts_at_2 && dec_below_8 && esc.esc_valid
-      && esc.esc_metric < esc.esc_threshold;
+      && esc.esc_metric < esc_limit;
 
   // CLOCK ENABLES
   // An APB access wakes the units it can reach in its own cycle and in the next, where the

@@ -30,6 +30,7 @@ bind atl_pwr atl_pwr_chk u_atl_pwr_chk (
     .esc_valid(esc.esc_valid),
     .dec_lsize(esc.dec_lsize),
     .esc_metric(esc.esc_metric),
+    .dec_al(esc.dec_al),
     .esc_threshold(esc.esc_threshold),
     .job_lsize(esc.job_lsize)
 );

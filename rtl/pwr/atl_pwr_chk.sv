@@ -35,7 +35,8 @@ module atl_pwr_chk
     input logic esc_valid,
     input lsize_e dec_lsize,
     input metric_t esc_metric,
-    input metric_t esc_threshold,
+    input al_e dec_al,
+    input metric_t [AlNum-1:0] esc_threshold,
     input lsize_e job_lsize
 );
 
@@ -127,8 +128,8 @@ module atl_pwr_chk
   // LIST SIZE
   a_escalate_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      escalate |-> esc_enable && starts_at_2 && esc_valid && esc_metric < esc_threshold
-          && (dec_lsize == LSIZE_2 || dec_lsize == LSIZE_4));
+      escalate |-> esc_enable && starts_at_2 && esc_valid && dec_al <= AL_16
+          && esc_metric < esc_threshold[dec_al] && (dec_lsize == LSIZE_2 || dec_lsize == LSIZE_4));
 
   a_job_lsize_valid :
   assert property (@(posedge clk) disable iff (!rst_n) job_lsize != LSIZE_8_RSVD);

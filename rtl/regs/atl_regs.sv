@@ -26,7 +26,8 @@ module atl_regs
   localparam logic [ApbAddrWidth-1:0] AddrIrqEnable = 12'h014;
   localparam logic [ApbAddrWidth-1:0] AddrStatusPop = 12'h018;
   localparam logic [ApbAddrWidth-1:0] AddrNsFirst = 12'h100;
-  localparam logic [ApbAddrWidth-1:0] AddrNsLast = 12'h120;
+  localparam logic [ApbAddrWidth-1:0] AddrNsLast = 12'h134;
+  localparam logic [ApbAddrWidth-1:0] AddrNsGap = 12'h118;  // not mapped
   localparam logic [ApbAddrWidth-1:0] AddrRntiBase = 12'h140;  // 0x140 to 0x15C
   localparam logic [ApbAddrWidth-1:0] AddrCoresetBase = 12'h180;  // 0x180 to 0x19C
   localparam logic [ApbAddrWidth-1:0] AddrCounterFirst = 12'h200;
@@ -39,10 +40,11 @@ module atl_regs
   localparam int unsigned NsResultLo = 3;
   localparam int unsigned NsResultHi = 4;
   localparam int unsigned NsSlotCfg = 5;
-  localparam int unsigned NsEscThreshold = 6;
+  localparam int unsigned NsGap = 6;
   localparam int unsigned NsBudget = 7;
   localparam int unsigned NsSsLsize = 8;
-  localparam int unsigned NsRnti = 9;
+  localparam int unsigned NsEscThreshold = 9;  // one word per AL
+  localparam int unsigned NsRnti = NsEscThreshold + AlNum;
   localparam int unsigned NsCoreset = NsRnti + RntiNum;
   localparam int unsigned NsWords = NsCoreset + 2 * CoresetNum;
   localparam int unsigned NsIdxWidth = $clog2(NsWords);
@@ -93,8 +95,9 @@ module atl_regs
     if (idx == NsTableLo || idx == NsResultLo || idx == NsSsLsize) mask = 32'hFFFF_FFFF;
     else if (idx == NsTableHi || idx == NsResultHi || idx == NsTableCount) mask = 32'h0000_00FF;
     else if (idx == NsSlotCfg) mask = 32'h0000_0007;
-    else if (idx == NsEscThreshold) mask = 32'h0000_FFFF;
+    else if (idx == NsGap) mask = 32'h0000_0000;
     else if (idx == NsBudget) mask = 32'h00FF_FFFF;
+    else if (idx < NsRnti) mask = 32'h0000_FFFF;
     else if (idx < NsCoreset) mask = 32'h0F00_FFFF;
     else if (((idx - NsCoreset) & 1) == 0) mask = 32'h7173_FF7F;
     else mask = 32'h0000_01FF;
@@ -124,7 +127,7 @@ module atl_regs
     endcase
 
     // Both ranges start on a 64-byte boundary, so the word index is addr[5:2].
-    if (addr >= AddrNsFirst && addr <= AddrNsLast) begin
+    if (addr >= AddrNsFirst && addr <= AddrNsLast && addr != AddrNsGap) begin
       result.kind   = SEL_NS;
       result.ns_idx = NsIdxWidth'(addr[5:2]);
     end
@@ -312,7 +315,9 @@ module atl_regs
     for (int s = 0; s < SsNum; s++) begin
       ctx_next.ss_lsize[s] = lsize_e'(ns_q[NsSsLsize][2*s+:2]);
     end
-    ctx_next.esc_threshold = ns_q[NsEscThreshold][15:0];
+    for (int a = 0; a < AlNum; a++) begin
+      ctx_next.esc_threshold[a] = ns_q[NsEscThreshold+a][15:0];
+    end
     ctx_next.esc_enable = ns_q[NsSlotCfg][2];
     ctx_next.et_enable = ns_q[NsSlotCfg][1];
     ctx_next.budget = ns_q[NsBudget][BudgetWidth-1:0];

@@ -14,7 +14,7 @@ module atl_sched_dec
     input logic    [RntiNum-1:0][ExpectWidth-1:0] expected,
     input logic                                   et_enable,
     input logic                                   esc_enable,
-    input metric_t                                esc_threshold,
+    input metric_t [  AlNum-1:0]                  esc_threshold,
     input logic                                   expired,
     input logic                                   release_slot,
 
@@ -223,6 +223,7 @@ module atl_sched_dec
   assign esc.ss_lsize = load_job.lsize;
   assign esc.starts_at_2 = dec_starts_2_q;
   assign esc.dec_lsize = dec_job_q.lsize;
+  assign esc.dec_al = dec_job_q.al;
   assign esc.esc_enable = esc_enable;
   assign esc.esc_valid = res_esc_valid_q;
   assign esc.esc_metric = res_esc_metric_q;

@@ -3,9 +3,10 @@
 Noise-only candidates carry Gaussian noise at the stream scaling of Es/N0 =
 stimulus.reference_snr(code), the level at which a codeword of that code is near its decoding
 threshold. The escalation metric is the growth of the best metric from the last passed CRC check
-to the first failed one. The threshold rule: the 40th percentile of the L = 2 escalation metrics
-of the noise-only candidates, so about 40% of them escalate. The model has no cycle timing, so its energy figure
-counts path-leaves (live paths summed over the leaves decoded) instead of enabled cycles.
+to the first failed one. The threshold rule, for each AL: the 40th percentile of the L = 2
+escalation metrics of that AL's noise-only candidates, so at most about 40% of them escalate.
+The model has no cycle timing, so its energy figure counts path-leaves (live paths summed over
+the leaves decoded) instead of enabled cycles.
 """
 
 import argparse
@@ -27,6 +28,15 @@ CHUNK = 1000
 
 def point_name(a, al):
     return f"a{a}_al{al}"
+
+
+def al_code_of(code):
+    return (code.e // 108).bit_length() - 1
+
+
+def candidate_thresholds(codes, thresholds):
+    """The threshold of each candidate's AL."""
+    return np.array([thresholds[al_code_of(code)] for code in codes], dtype=np.int64)
 
 
 def noise_sigma(code):
@@ -89,11 +99,12 @@ def noise_batch(rng, count):
     return codes, chans, rntis, masks
 
 
-def noise_figure(rng, count, threshold):
-    """Mean path-leaf ratio of noise-only candidates against the full decode."""
+def noise_figure(rng, count, thresholds):
+    """Path-leaf ratio of noise-only candidates against the full decode, with the escalation
+    of each, and the AL code of each."""
     codes, chans, rntis, masks = noise_batch(rng, count)
     found, metric, start_leaves = decode_batch(chans, codes, 2, rntis, masks, True, trace=True)
-    escalated = escalates(found, metric, threshold)
+    escalated = escalates(found, metric, candidate_thresholds(codes, thresholds))
     up = np.flatnonzero(escalated)
     extra = np.zeros(len(codes), dtype=np.int64)
     if up.size:
@@ -102,13 +113,15 @@ def noise_figure(rng, count, threshold):
         extra[up] = leaves
     _, _, full_leaves = decode_batch(chans, codes, 8, rntis, masks, False, trace=True)
     ratio = (start_leaves + extra) / full_leaves
-    return float(ratio.mean()), float(escalated.mean())
+    return ratio, escalated, np.array([al_code_of(code) for code in codes])
 
 
 def noise_metrics(rng, count):
+    """L = 2 escalation metrics of the failed noise-only decodes, and their AL codes."""
     codes, chans, rntis, masks = noise_batch(rng, count)
     result = decode_batch(chans, codes, 2, rntis, masks, True)
-    return result.metric[~result.found]
+    al_codes = np.array([al_code_of(code) for code in codes])
+    return result.metric[~result.found], al_codes[~result.found]
 
 
 def codeword_batch(code, count, snr, rng, threshold, split=False):
@@ -212,7 +225,8 @@ def population_line(name, codes, result, threshold, chosen=None):
     leaf, info, check = capture_points(codes, result)
     refused = result.esc_metric >= tables.METRIC_MAX
     kept = failed & ~refused
-    escalated = failed & escalates(result.found, result.metric, threshold)
+    escalated = failed & escalates(result.found, result.metric,
+                                   candidate_thresholds(codes, threshold))
     share = escalated.sum() / max(failed.sum(), 1)
     return (f"{name:22s} {failed.sum():6d} {spread(leaf[failed]):>12s} {spread(info[failed]):>10s} "
             f"{spread(check[failed]):>9s} {spread(result.esc_best[failed]):>14s} "
@@ -256,9 +270,9 @@ def measure_table(noise, points):
 def distributions(args):
     threshold, snrs = read_derived(args.derived)
     if args.threshold is not None:
-        threshold = args.threshold
+        threshold = [args.threshold] * slot.AL_COUNT
     rng = np.random.default_rng(args.seed)
-    lines = [f"threshold {threshold}, Es/N0 offset {args.offset:+.2f} dB from the BLER 1e-3 points",
+    lines = [f"thresholds {threshold_text(threshold)}, Es/N0 offset {args.offset:+.2f} dB from the BLER 1e-3 points",
              "capture leaf, information bit, CRC check, best metric and escalation metric as "
              "10th/50th/90th percentiles over the failed L = 2 decodes",
              f"{'population':22s} {'failed':>6s} {'leaf':>12s} {'info bit':>10s} {'check':>9s} "
@@ -305,17 +319,27 @@ def distributions(args):
 
 # DERIVATION
 
+def threshold_text(thresholds):
+    return ", ".join(f"AL {1 << al_code} {value}" for al_code, value in enumerate(thresholds))
+
+
 def derive(args):
     log = lambda line: print(line, flush=True)
     rng = np.random.default_rng(args.seed)
-    metrics = noise_metrics(rng, args.noise)
-    threshold = int(np.floor(np.percentile(metrics, NOISE_PERCENTILE)))
-    log(f"threshold {threshold}: {NOISE_PERCENTILE:g}th percentile of {metrics.size} noise-only "
-        f"L = 2 escalation metrics")
-    lines = [f"threshold {threshold}"]
+    metrics, al_codes = noise_metrics(rng, args.noise)
+    thresholds = []
+    lines = []
+    for al_code in range(slot.AL_COUNT):
+        own = metrics[al_codes == al_code]
+        threshold = int(np.floor(np.percentile(own, NOISE_PERCENTILE)))
+        log(f"AL {1 << al_code}: threshold {threshold}, {NOISE_PERCENTILE:g}th percentile of "
+            f"{own.size} noise-only L = 2 escalation metrics")
+        thresholds.append(threshold)
+        lines.append(f"threshold al{1 << al_code} {threshold}")
     for number, (a, al) in enumerate(POINTS):
         code = polar.construct(a, 108 * al)
-        snr = bler_snr(code, args.bler_count, args.seed + 1000 * (number + 1), threshold, log)
+        snr = bler_snr(code, args.bler_count, args.seed + 1000 * (number + 1),
+                       thresholds[al_code_of(code)], log)
         log(f"{point_name(a, al)}: BLER 1e-3 at Es/N0 {snr:.3f} dB")
         lines.append(f"snr {point_name(a, al)} {snr:.3f}")
     with open(args.out, "w") as out:
@@ -323,33 +347,43 @@ def derive(args):
 
 
 def read_derived(path):
-    threshold = None
+    """Thresholds by AL code and the BLER 1e-3 Es/N0 of each point."""
+    names = [f"al{1 << al_code}" for al_code in range(slot.AL_COUNT)]
+    found = {}
     snrs = {}
     with open(path) as handle:
         for line in handle:
             words = line.split()
-            if words and words[0] == "threshold":
-                threshold = int(words[1])
+            if words and words[0] == "threshold" and len(words) == 3:
+                found[words[1]] = int(words[2])
             elif words and words[0] == "snr":
                 snrs[words[1]] = float(words[2])
-    if threshold is None or len(snrs) != len(POINTS):
-        raise ValueError(f"{path} does not hold a threshold and {len(POINTS)} operating points")
-    return threshold, snrs
+    if sorted(found) != sorted(names) or len(snrs) != len(POINTS):
+        raise ValueError(f"{path} does not hold a threshold for every AL and "
+                         f"{len(POINTS)} operating points")
+    return [found[name] for name in names], snrs
 
 
 # MODEL FIGURES
 
 def figures(args):
-    threshold, snrs = read_derived(args.derived)
+    thresholds, snrs = read_derived(args.derived)
     rng = np.random.default_rng(args.seed)
     lines = []
-    ratio, share = noise_figure(rng, args.noise, threshold)
-    lines.append(f"noise: {args.noise} candidates, mean path-leaf ratio {ratio:.4f} "
-                 f"(target {RATIO_TARGET:.2f}), escalated {share:.4f}")
-    failed = ratio > RATIO_TARGET
+    ratio, escalated, al_codes = noise_figure(rng, args.noise, thresholds)
+    lines.append(f"noise: {args.noise} candidates, mean path-leaf ratio {ratio.mean():.4f} "
+                 f"(target {RATIO_TARGET:.2f}), escalated {escalated.mean():.4f}")
+    failed = ratio.mean() > RATIO_TARGET
+    for al_code in range(slot.AL_COUNT):
+        own = al_codes == al_code
+        lines.append(f"noise AL {1 << al_code}: {own.sum()} candidates, mean path-leaf ratio "
+                     f"{ratio[own].mean():.4f} (target {RATIO_TARGET:.2f}), escalated "
+                     f"{escalated[own].mean():.4f}")
+        failed |= ratio[own].mean() > RATIO_TARGET
     for a, al in POINTS:
         code = polar.construct(a, 108 * al)
         name = point_name(a, al)
+        threshold = thresholds[al_code_of(code)]
         totals = np.zeros(5, dtype=np.int64)
         for start in range(0, args.codewords, CHUNK):
             part = min(CHUNK, args.codewords - start)
@@ -362,7 +396,7 @@ def figures(args):
                      f"(target {SHARE_TARGET:.2f})")
         lines.append(f"{name}: {lost} L = 2 failures, {escalated} escalated; L = 8 decodes "
                      f"{rescued} of them, {rescued_escalated} escalated")
-    lines.append(f"threshold {threshold}")
+    lines.append(f"thresholds {threshold_text(thresholds)}")
     lines.append(f"{0 if failed else 1} passed, {1 if failed else 0} failed")
     print("\n".join(lines))
     if args.out:
@@ -375,14 +409,14 @@ def figures(args):
 
 def bler(args):
     """BLER of list size 2 with escalation at the float peer's 1e-2 point of make accuracy."""
-    threshold, _ = read_derived(args.derived)
+    thresholds, _ = read_derived(args.derived)
     lines = []
     for number, (a, al) in enumerate(POINTS):
         code = polar.construct(a, 108 * al)
         target, fixed = accuracy.measure(code, args.count, args.accuracy_seed,
                                          log=lambda line: print(line, flush=True))
         counts = {}
-        for label, value in (("escalation", threshold), ("alone", 0)):
+        for label, value in (("escalation", thresholds[al_code_of(code)]), ("alone", 0)):
             rng = np.random.default_rng(args.seed + number)
             errors = 0
             for start in range(0, args.count, CHUNK):
@@ -392,7 +426,7 @@ def bler(args):
         lines.append(f"{point_name(a, al)}: float peer BLER 1e-2 at Es/N0 {target:.3f} dB, "
                      f"L = 8 {fixed:.4f}, L = 2 with escalation {counts['escalation']:.4f}, "
                      f"L = 2 alone {counts['alone']:.4f} ({args.count} codewords each)")
-    lines.append(f"threshold {threshold}")
+    lines.append(f"thresholds {threshold_text(thresholds)}")
     print("\n".join(lines))
     if args.out:
         with open(args.out, "w") as out:
@@ -412,7 +446,7 @@ def candidate_slot(rng, al_code, a, lsize, et, esc, threshold, snr, codeword, ki
     config.half = int(rng.integers(0, 2))
     config.et = et
     config.esc = esc
-    config.esc_threshold = threshold
+    config.esc_threshold = list(threshold)
     config.ss_lsize = [slot.LSIZE_CODES[lsize]] * 16
     config.rnti = stimulus.random_rntis(rng)
     config.coresets = [geometry] + [vectors.random_geometry(rng, 1) for _ in range(3)]
@@ -479,7 +513,8 @@ def cases(args):
     predicted = [int(slot_records[0].escalated) for slot_records in records]
     counts = {}
     with open(args.out, "w") as out:
-        out.write(f"# Generated by python3 -m atl_model.energy cases, threshold {threshold}\n")
+        out.write(f"# Generated by python3 -m atl_model.energy cases, thresholds "
+                  f"{threshold_text(threshold)}\n")
         for number, ((case, name, candidate), slot_records) in enumerate(zip(entries, records)):
             text = io.StringIO()
             vectors.write_slot(text, number, case, slot_records)
@@ -491,7 +526,8 @@ def cases(args):
             counts[name] = (total + 1, escalated + predicted[number])
     summary = ", ".join(f"{name} {escalated}/{total} escalated"
                         for name, (total, escalated) in counts.items())
-    print(f"wrote {len(entries)} slots to {args.out}, threshold {threshold}: {summary}")
+    print(f"wrote {len(entries)} slots to {args.out}, thresholds {threshold_text(threshold)}: "
+          f"{summary}")
 
 
 # COMMAND LINE

@@ -14,6 +14,7 @@ LLR_MISSING = 5
 DESC_ERROR = 6
 
 TABLE_MAX = 64
+AL_COUNT = 5  # AL codes 0 to 4, AL 1 to 16
 LSIZE_CODES = {2: 1, 4: 2, 8: 3}
 FOUND_MAP_AL16_CCES = 8
 
@@ -53,7 +54,7 @@ class SlotConfig:
     half: int = 0
     et: int = 0
     esc: int = 0
-    esc_threshold: int = 0
+    esc_threshold: list = field(default_factory=lambda: [0] * AL_COUNT)  # by AL code
     ss_lsize: list = field(default_factory=lambda: [0] * 16)
     rnti: list = field(default_factory=lambda: [0] * 8)
     expected: list = field(default_factory=lambda: [0] * 8)
@@ -226,7 +227,7 @@ def run_requests(items):
 
 def escalates(config, job, outcome):
     return (not outcome["found"] and job.lsize < 8 and config.esc and job.escalate
-            and outcome["metric"] < config.esc_threshold)
+            and outcome["metric"] < config.esc_threshold[job.al])
 
 
 def budget_job_records(config, job, stop, outcome):

@@ -19,7 +19,7 @@ def candidate_case(rng, al_code, a, lsize, et, esc, threshold, snr, codeword):
     config.half = int(rng.integers(0, 2))
     config.et = et
     config.esc = esc
-    config.esc_threshold = threshold
+    config.esc_threshold = list(threshold)
     config.ss_lsize = [slot.LSIZE_CODES[lsize]] * 16
     config.rnti = stimulus.random_rntis(rng)
     config.coresets = [geometry] + [vectors.random_geometry(rng, 1) for _ in range(3)]
@@ -91,7 +91,8 @@ def etinv(args):
     for candidate in range(args.count):
         lsize = LSIZE_CYCLE[candidate % len(LSIZE_CYCLE)]
         draw = candidate % 3
-        limit = (threshold, 0xFFFF, int(rng.integers(1, 4096)))[candidate // 3 % 3]
+        limit = (threshold, [0xFFFF] * slot.AL_COUNT,
+                 [int(value) for value in rng.integers(1, 4096, slot.AL_COUNT)])[candidate // 3 % 3]
         if draw == 0:
             al_code = candidate // 9 % 5
             a_max = min(140, (108 << al_code) - 24)
@@ -148,10 +149,11 @@ def midreset(args):
 
     # A long L = 8 decode without early termination
     code = polar.construct(140, 864)
-    fork = candidate_case(rng, 3, 140, 8, 0, 0, 0, stimulus.reference_snr(code) + 3.0, True)
+    fork = candidate_case(rng, 3, 140, 8, 0, 0, [0] * slot.AL_COUNT,
+                          stimulus.reference_snr(code) + 3.0, True)
 
     # The same L = 2 candidate with and without escalation, which times both decodes
-    escalated = escalating_case(rng, 0xFFFF)
+    escalated = escalating_case(rng, [0xFFFF] * slot.AL_COUNT)
     first_only = copy.deepcopy(escalated)
     first_only.config.esc = 0
 
@@ -176,7 +178,7 @@ def budget(args):
     """An escalating L = 2 candidate without and with escalation, which times both decodes,
     and again with the records of a budget stop in its second and in its first decode."""
     rng = np.random.default_rng(args.seed)
-    escalated = escalating_case(rng, 0xFFFF)
+    escalated = escalating_case(rng, [0xFFFF] * slot.AL_COUNT)
     first_only = copy.deepcopy(escalated)
     first_only.config.esc = 0
     cases = [first_only, escalated, copy.deepcopy(escalated), copy.deepcopy(escalated)]

@@ -228,9 +228,9 @@ REG_TABLE_COUNT = 0x108
 REG_RESULT_ADDR_LO = 0x10C
 REG_RESULT_ADDR_HI = 0x110
 REG_SLOT_CFG = 0x114
-REG_ESC_THRESHOLD = 0x118
 REG_BUDGET = 0x11C
 REG_SS_LSIZE = 0x120
+REG_ESC_THRESHOLD = 0x124  # one word per AL code
 REG_RNTI = 0x140
 REG_CORESET_GEOM = 0x180
 REG_CORESET_SHIFT = 0x184
@@ -314,10 +314,15 @@ def single_slot(rng, al_code, a, args):
     config.et = int(rng.integers(0, 2)) if args.et == "random" else int(args.et)
     if args.esc == "random":
         config.esc = int(rng.integers(0, 2))
-        config.esc_threshold = int(rng.choice([0, int(rng.integers(1, 2000)), 0xFFFF]))
+        draw = int(rng.integers(0, 3))
+        if draw == 1:
+            config.esc_threshold = [int(value) for value in rng.integers(1, 2000, slot.AL_COUNT)]
+        else:
+            config.esc_threshold = [(0, 0, 0xFFFF)[draw]] * slot.AL_COUNT
     else:
         config.esc = int(args.esc)
-        config.esc_threshold = int(rng.integers(0, 2000)) if config.esc else 0
+        values = rng.integers(0, 2000, slot.AL_COUNT)
+        config.esc_threshold = [int(value) if config.esc else 0 for value in values]
     config.ss_lsize = list_size_codes(rng, args.lsize)
     config.rnti = stimulus.random_rntis(rng)
     config.coresets = [random_geometry(rng, 1) for _ in range(4)]
@@ -362,7 +367,7 @@ def multi_slot(rng, args):
     config.half = int(rng.integers(0, 2))
     config.et = int(rng.integers(0, 2)) if args.et == "random" else int(args.et)
     config.esc = int(rng.integers(0, 2))
-    config.esc_threshold = int(rng.integers(0, 3000))
+    config.esc_threshold = [int(value) for value in rng.integers(0, 3000, slot.AL_COUNT)]
     config.ss_lsize = list_size_codes(rng, "random" if args.lsize == "8" else args.lsize)
     config.rnti = stimulus.random_rntis(rng)
 
@@ -485,7 +490,7 @@ def directed_slot(rng, geometry, dcis, descriptors, expected=None, ss_lsize=None
     config.table_count = len(descriptors)
     config.expected = list(expected or [0] * 8)
     config.ss_lsize = list(ss_lsize or [0] * 16)
-    config.esc, config.esc_threshold = esc, threshold
+    config.esc, config.esc_threshold = esc, [threshold] * slot.AL_COUNT
     grid = coreset.ResourceGrid(geometry, rng, noise=2.0)
     sent = []
     for first, al_code, a, c_init, rnti_index in dcis:
@@ -603,10 +608,11 @@ def register_writes(case):
         (REG_RESULT_ADDR_LO, case.result_register & 0xFFFFFFFF),
         (REG_RESULT_ADDR_HI, case.result_register >> 32 & 0xFF),
         (REG_SLOT_CFG, config.half | config.et << 1 | config.esc << 2),
-        (REG_ESC_THRESHOLD, config.esc_threshold),
         (REG_BUDGET, 0),
         (REG_SS_LSIZE, config.ss_lsize_register()),
     ]
+    for al_code, value in enumerate(config.esc_threshold):
+        writes.append((REG_ESC_THRESHOLD + 4 * al_code, value))
     for k in range(8):
         writes.append((REG_RNTI + 4 * k, config.rnti[k] | config.expected[k] << 24))
     for index, geometry in enumerate(config.coresets):

@@ -61,7 +61,8 @@ def test_record_escalates_only_below_threshold():
         descriptors = [slot.Descriptor(0, 0, 2, 40, 0, 1, 0)]
         outcome = dict(found=False, rnti_idx=0, payload=np.zeros(140, np.uint8), metric=value)
         for threshold in (0, value, min(value + 1, 0xFFFF), 0xFFFF):
-            config.esc_threshold = threshold
+            config.esc_threshold = [0xFFFF - threshold] * slot.AL_COUNT
+            config.esc_threshold[job.al] = threshold
             results = {(id(job), 2): outcome, (id(job), 8): outcome}
             records = slot.finish_slot(config, descriptors, {}, [job], results)
             assert records[0].escalated == int(value < threshold)
@@ -72,7 +73,7 @@ def test_budget_stop_in_second_decode():
     job = slot.Job([0, 1], 0, 2, 40, 0, 3, 2, True, code, None)
     config = slot.SlotConfig()
     config.esc = 1
-    config.esc_threshold = 10
+    config.esc_threshold = [10] * slot.AL_COUNT
     config.table_count = 2
     descriptors = [slot.Descriptor(0, 0, 2, 40, 0, 1, 0), slot.Descriptor(0, 0, 2, 40, 0, 2, 1)]
     failed = dict(found=False, rnti_idx=0, payload=np.zeros(140, np.uint8), metric=9)
@@ -84,7 +85,7 @@ def test_budget_stop_in_second_decode():
             assert (record.status, record.lsize, record.escalated) == (slot.BUDGET, lsize,
                                                                       escalated)
             assert record.metric == 0 and record.payload is None and record.rnti == 0
-    config.esc_threshold = 9
+    config.esc_threshold = [9] * slot.AL_COUNT
     try:
         slot.finish_slot(config, descriptors, {}, [job], results, (0, 2))
     except ValueError:

@@ -105,10 +105,23 @@ module tb_atl_pwr;
     return code == 2'd1 ? 2 : code == 2'd2 ? 4 : 8;
   endfunction
 
+  // The threshold of the decoded job's AL applies. AL codes above 16 are never decoded.
   function automatic logic expected_escalate(logic enable, logic starts_at_2, logic [1:0] dec,
-                                             logic valid, int metric, int threshold);
-    return enable && starts_at_2 && list_size(dec) < 8 && valid && metric < threshold;
+                                             logic valid, int metric, int al,
+                                             int thresholds[AlNum]);
+    if (al >= AlNum) return 1'b0;
+    return enable && starts_at_2 && list_size(dec) < 8 && valid && metric < thresholds[al];
   endfunction
+
+  // The pair's threshold on the job's AL, and on every other AL a value that reverses the
+  // outcome, so a wrong selection shows
+  task automatic drive_thresholds(int al, int metric, int threshold, output int thresholds[AlNum]);
+    for (int a = 0; a < AlNum; a++) begin
+      if (a == al) thresholds[a] = threshold;
+      else thresholds[a] = metric < threshold ? metric : (metric == 65535 ? 65535 : metric + 1);
+      esc.esc_threshold[a] = 16'(thresholds[a]);
+    end
+  endtask
 
   task automatic escalation_table();
     int pairs[][2] = '{
@@ -131,37 +144,45 @@ module tb_atl_pwr;
               "job_lsize for search-space code %0d", code
           ));
     end
-    for (int bits = 0; bits < 64; bits++) begin
-      foreach (pairs[i]) begin
-        esc.esc_enable = bits[0];
-        esc.starts_at_2 = bits[1];
-        esc.esc_valid = bits[2];
-        esc.dec_lsize = lsize_e'(bits[4:3]);
-        esc.esc_metric = 16'(pairs[i][0]);
-        esc.esc_threshold = 16'(pairs[i][1]);
-        #1;
-        cover_escalation();
-        check(esc.escalate == expected_escalate(
-              bits[0], bits[1], bits[4:3], bits[2], pairs[i][0], pairs[i][1]), $sformatf(
-              "escalate, inputs %b metric %0d threshold %0d", bits[4:0], pairs[i][0], pairs[i][1]));
+    for (int al = 0; al < 8; al++) begin
+      for (int bits = 0; bits < 32; bits++) begin
+        foreach (pairs[i]) begin
+          int thresholds[AlNum];
+          esc.esc_enable = bits[0];
+          esc.starts_at_2 = bits[1];
+          esc.esc_valid = bits[2];
+          esc.dec_lsize = lsize_e'(bits[4:3]);
+          esc.dec_al = al_e'(al);
+          esc.esc_metric = 16'(pairs[i][0]);
+          drive_thresholds(al, pairs[i][0], pairs[i][1], thresholds);
+          #1;
+          cover_escalation();
+          check(esc.escalate == expected_escalate(
+                bits[0], bits[1], bits[4:3], bits[2], pairs[i][0], al, thresholds), $sformatf(
+                "escalate, inputs %b AL code %0d metric %0d threshold %0d", bits[4:0], al,
+                pairs[i][0], pairs[i][1]));
+        end
       end
     end
     repeat (2000) begin
       int metric;
-      int threshold;
+      int thresholds[AlNum];
       esc.esc_enable = 1'($urandom);
       esc.starts_at_2 = 1'($urandom);
       esc.esc_valid = 1'($urandom);
       esc.dec_lsize = lsize_e'($urandom);
+      esc.dec_al = al_e'($urandom_range(0, AlNum - 1));
       metric = $urandom_range(0, 65535);
-      threshold = $urandom_range(0, 65535);
+      for (int a = 0; a < AlNum; a++) begin
+        thresholds[a] = $urandom_range(0, 65535);
+        esc.esc_threshold[a] = 16'(thresholds[a]);
+      end
       esc.esc_metric = 16'(metric);
-      esc.esc_threshold = 16'(threshold);
       #1;
       cover_escalation();
       check(esc.escalate == expected_escalate(
-            esc.esc_enable, esc.starts_at_2, esc.dec_lsize, esc.esc_valid, metric, threshold),
-            "escalate, random inputs");
+            esc.esc_enable, esc.starts_at_2, esc.dec_lsize, esc.esc_valid, metric,
+            int'(esc.dec_al), thresholds), "escalate, random inputs");
     end
   endtask
 
@@ -421,6 +442,7 @@ module tb_atl_pwr;
     esc.esc_valid = 1'b0;
     esc.esc_metric = '0;
     esc.esc_threshold = '0;
+    esc.dec_al = AL_1;
     do_reset(4);
 
     escalation_table();

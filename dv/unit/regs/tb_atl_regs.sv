@@ -17,9 +17,9 @@ module tb_atl_regs;
   localparam logic [11:0] RegResultLo = 12'h10C;
   localparam logic [11:0] RegResultHi = 12'h110;
   localparam logic [11:0] RegSlotCfg = 12'h114;
-  localparam logic [11:0] RegEscThreshold = 12'h118;
   localparam logic [11:0] RegBudget = 12'h11C;
   localparam logic [11:0] RegSsLsize = 12'h120;
+  localparam logic [11:0] RegEscThreshold = 12'h124;  // AL 1, then one word per AL
   localparam logic [11:0] RegRnti = 12'h140;
   localparam logic [11:0] RegCoresetGeom = 12'h180;
   localparam logic [11:0] RegCoresetShift = 12'h184;
@@ -85,10 +85,10 @@ module tb_atl_regs;
       RegTableLo, RegResultLo, RegSsLsize: return 32'hFFFF_FFFF;
       RegTableHi, RegResultHi, RegTableCount: return 32'h0000_00FF;
       RegSlotCfg: return 32'h0000_0007;
-      RegEscThreshold: return 32'h0000_FFFF;
       RegBudget: return 32'h00FF_FFFF;
       default: ;
     endcase
+    if (addr >= RegEscThreshold && addr < RegEscThreshold + 20) return 32'h0000_FFFF;
     if (addr >= RegRnti && addr < RegRnti + 32) return 32'h0F00_FFFF;
     if (addr >= RegCoresetGeom && addr < RegCoresetGeom + 32) begin
       if (addr[2] == 1'b0) return 32'h7173_FF7F;
@@ -277,11 +277,12 @@ module tb_atl_regs;
   logic [9:0] expected_irq;
 
   function automatic logic [11:0] rw_addr(int i);
-    if (i < 9) return RegTableLo + 12'(4 * i);
-    if (i < 17) return RegRnti + 12'(4 * (i - 9));
-    return RegCoresetGeom + 12'(4 * (i - 17));
+    if (i < 6) return RegTableLo + 12'(4 * i);
+    if (i < 13) return RegBudget + 12'(4 * (i - 6));
+    if (i < 21) return RegRnti + 12'(4 * (i - 13));
+    return RegCoresetGeom + 12'(4 * (i - 21));
   endfunction
-  localparam int RwNum = 25;
+  localparam int RwNum = 29;
 
   task automatic write_shadow(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
     logic [31:0] byte_mask;
@@ -314,7 +315,7 @@ module tb_atl_regs;
       ctx.expected[k] = shadow[RegRnti+12'(4*k)][27:24];
     end
     for (int s = 0; s < 16; s++) ctx.ss_lsize[s] = lsize_e'(shadow[RegSsLsize][2*s+:2]);
-    ctx.esc_threshold = shadow[RegEscThreshold][15:0];
+    for (int a = 0; a < AlNum; a++) ctx.esc_threshold[a] = shadow[RegEscThreshold+12'(4*a)][15:0];
     ctx.esc_enable = shadow[RegSlotCfg][2];
     ctx.et_enable = shadow[RegSlotCfg][1];
     ctx.budget = shadow[RegBudget][23:0];
@@ -468,7 +469,8 @@ module tb_atl_regs;
           12'h01C,
           12'h020,
           12'h0FC,
-          12'h124,
+          12'h118,
+          12'h138,
           12'h13C,
           12'h160,
           12'h17C,
