@@ -239,8 +239,14 @@ model (rows E6 to E12). Row E5 comes from the review of the memory changes.
        escalate, and a slot of AL 1 empty candidates spends 0.678 of a full decode (0.502 at
        AL 2). The 0.473 figure meets 0.50 only over the mix of ALs in the energy slots.
      - medium
-     - None yet. A threshold per AL, each derived from that AL's noise, is the proposed fix.
-     - Not covered. ``make energy`` reports the mixed figure only.
+     - Each AL has its own threshold (``NS_ESC_THRESHOLD[a]``), the 40th percentile of the
+       model's L = 2 escalation metrics of that AL's noise: 0, 6, 14, 25 and 47 for AL 1 to
+       16. More than 40% of the AL 1 noise metrics are 0, so AL 1 never escalates.
+     - ``make test-pwr`` (the job's AL against thresholds on the other ALs that reverse the
+       outcome), ``make test-regs``, ``make test-top-registers``. ``make energy`` holds every
+       AL to 0.50: top level 0.083, 0.480, 0.530, 0.498 and 0.497 for AL 1 to 16 (200
+       candidates each), model 0.072, 0.435, 0.494, 0.506 and 0.465 (1,000 each). AL 4 misses
+       at the top level and AL 8 in the model, both listed in the known issues.
    * - E8
      - A candidate of another DCI size on the CCEs of a real DCI (an A = 44 entry over an
        A = 40 AL 4 DCI at the BLER 1e-3 point) fails, escalates in 48% of cases and fails

@@ -299,20 +299,20 @@ path enables over a slot, and a decode on every rise of the slot 0 enable. Each 
 holds one candidate, so a slot with two decodes escalated. The model predicts every
 escalation, and the testbench fails on any slot whose decode count differs.
 
-We measure two figures with one threshold:
+We measure two figures with one threshold per AL:
 
 - Noise-only candidates of every AL, with A drawn over its range, carry Gaussian noise at the
   stream scaling of the code's reference Es/N0 (``stimulus.reference_snr``). Each is decoded
   starting at L = 2 with early termination and escalation, and again at L = 8 without early
   termination. The figure is the mean of the per-candidate ratio of enabled cycles, and must
-  be at most 0.50.
+  be at most 0.50, over all candidates and over the candidates of each AL alone.
 - Codewords at the Es/N0 where the model, starting at L = 2 with escalation, gives BLER 1e-3,
   for A = 40 at AL 1 and 4 and A = 100 at AL 8. The share of escalated candidates must be at
   most 0.10 at each point.
 
-The threshold is the 40th percentile of the model's L = 2 escalation metrics of 5,000
-noise-only candidates, so about 40% of them escalate. ``make energy-threshold`` computes it
-and the three operating points (20,000 codewords per Es/N0 step of 0.25 dB, log-linear
+Each AL's threshold is the 40th percentile of the model's L = 2 escalation metrics of that
+AL's 1,000 noise-only candidates (5,000 in all), so at most about 40% of them escalate.
+``make energy-threshold`` computes the five thresholds and the three operating points (20,000 codewords per Es/N0 step of 0.25 dB, log-linear
 between steps). ``make energy`` then runs 1,000 noise-only candidates and 1,000 codewords per
 point through the top level, with 200 other-RNTI DCIs per point and 200 all-saturated AL 16
 noise candidates whose decodes are checked against the model without a target. The model
@@ -320,12 +320,14 @@ gives both figures on 5,000 noise-only candidates and 20,000 codewords per point
 failures at each point that L = 8 decodes and how many of them escalate, and the BLER of list
 size 2 with escalation at the float peer's 1e-2 Es/N0 of ``make accuracy``. The model has no
 cycle timing, so its noise figure counts live paths summed over the decoded leaves.
-``make test-energy`` in CI derives its own threshold from smaller sets and runs 20
+``make test-energy`` in CI derives its own thresholds from smaller sets and runs 20
 noise-only candidates, 12 codewords per point, 6 other-RNTI DCIs per point and 12
-all-saturated candidates.
+all-saturated candidates. Its four candidates per AL give no stable mean, so it reports the
+per-AL figures and holds only the figure over all candidates to the target.
 
-Results of ``make energy`` at threshold 7, with fast nodes and the path clocks stopped at
-the end of the walk:
+Results of ``make energy`` at thresholds 0, 6, 14, 25 and 47 for AL 1, 2, 4, 8 and 16, with
+fast nodes and the path clocks stopped at the end of the walk. We ran the recipe's commands
+one by one, so that the model steps ran while the testbench was built.
 
 .. list-table::
    :header-rows: 1
@@ -336,20 +338,40 @@ the end of the walk:
      - Model
    * - Noise-only, mean ratio to a full decode
      - at most 0.50
-     - 0.473 (1,000 candidates, 418 escalated)
-     - 0.435 in path-leaves (5,000 candidates, 39.0% escalated)
-   * - Escalation share, A = 40, AL 1, Es/N0 4.16 dB
-     - at most 0.10
-     - 7 of 1,000
-     - 62 of 20,000
-   * - Same, A = 40, AL 4, Es/N0 -2.70 dB
+     - 0.418 (1,000 candidates, 328 escalated)
+     - 0.394 in path-leaves (5,000 candidates, 31.3% escalated)
+   * - Same, AL 1 alone
+     - at most 0.50
+     - 0.083 (200 candidates, none escalated)
+     - 0.072 (1,000 candidates, none escalated)
+   * - Same, AL 2 alone
+     - at most 0.50
+     - 0.480 (200, 86 escalated)
+     - 0.435 (1,000, 39.8% escalated)
+   * - Same, AL 4 alone
+     - at most 0.50
+     - 0.530 (200, 85 escalated), missed
+     - 0.494 (1,000, 39.7% escalated)
+   * - Same, AL 8 alone
+     - at most 0.50
+     - 0.498 (200, 79 escalated)
+     - 0.506 (1,000, 40.9% escalated), missed
+   * - Same, AL 16 alone
+     - at most 0.50
+     - 0.497 (200, 78 escalated)
+     - 0.465 (1,000, 36.0% escalated)
+   * - Escalation share, A = 40, AL 1, Es/N0 4.61 dB
      - at most 0.10
      - 0 of 1,000
-     - 1 of 20,000
-   * - Same, A = 100, AL 8, Es/N0 -3.08 dB
+     - 0 of 20,000
+   * - Same, A = 40, AL 4, Es/N0 -2.71 dB
      - at most 0.10
      - 0 of 1,000
      - 6 of 20,000
+   * - Same, A = 100, AL 8, Es/N0 -3.29 dB
+     - at most 0.10
+     - 0 of 1,000
+     - 34 of 20,000
 
 Beside the targets, from the model:
 
@@ -364,37 +386,45 @@ Beside the targets, from the model:
      - L = 2 with escalation
      - L = 2 alone
    * - A = 40, AL 1
-     - 75
-     - 74
-     - 61
+     - 20
+     - 19
+     - 0
      - 0.0126 (3.06 dB)
-     - 0.0177
+     - 0.0595
      - 0.0595
    * - A = 40, AL 4
-     - 31
-     - 31
-     - 1
+     - 33
+     - 33
+     - 5
      - 0.0117 (-4.30 dB)
-     - 0.0808
+     - 0.0750
      - 0.0875
    * - A = 100, AL 8
-     - 15
-     - 15
-     - 6
+     - 49
+     - 49
+     - 34
      - 0.0099 (-4.35 dB)
-     - 0.0555
+     - 0.0352
      - 0.0830
 
-Escalation fires on most L = 2 failures that L = 8 decodes only at AL 1. At AL 4 and AL 8 it
-fires on few of them, so list size 2 with escalation stays far above the L = 8 BLER there. The
-design notes (section Escalation) give the distributions behind this.
+The AL 1 threshold is 0, because more than 40% of the AL 1 noise metrics are 0, so AL 1 never
+escalates. List size 2 at AL 1 then gives BLER 0.0595 at the float peer's 1e-2 point, against
+0.0177 with the single threshold 7 used before. At AL 8 escalation now fires on 34 of the 49
+failures that L = 8 decodes (6 of 15 before), and at AL 4 on 5 of 33 (1 of 31). The BLER 1e-3
+points are those of list size 2 with escalation, so the AL 1 point moved from 4.16 dB to
+4.61 dB and the AL 8 point from -3.08 dB to -3.29 dB.
 
-Stopping the path clocks at the end of the walk took the noise-only figure from 0.476 to
-0.473 on the same 1,000 pairs (2,499 to 2,458 mean path cycles, against 5,346 to 5,289 for the
-full decodes). The earlier figure comes from the same top-level energy slots run on a build
-whose power unit and live set kept the paths clocked until the result. Every decode count of
-the 5,800 top-level slots matched the model, and the run passed 87,009 checks. None of the 600 other-RNTI DCIs escalated, and 42 of the 200 all-saturated
-AL 16 candidates did, as the model predicts.
+Every decode count of the 5,800 top-level slots matched the model. The run passed 87,013
+checks and failed one, the AL 4 noise figure. One of the 600 other-RNTI DCIs escalated (at
+AL 8) and 52 of the 200 all-saturated AL 16 candidates did, as the model predicts.
+
+At the single threshold 7 used before, stopping the path clocks at the end of the walk took
+the noise-only figure from 0.476 to 0.473 on the same 1,000 pairs (2,499 to 2,458 mean path
+cycles, against 5,346 to 5,289 for the full decodes). The earlier figure comes from the same
+top-level energy slots run on a build whose power unit and live set kept the paths clocked
+until the result. In that run every decode count of the 5,800 slots matched the model and
+87,009 checks passed. None of the 600 other-RNTI DCIs escalated, and 42 of the 200
+all-saturated AL 16 candidates did, as the model predicts.
 
 Mutants
 -------
