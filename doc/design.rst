@@ -455,19 +455,27 @@ Escalation
 ~~~~~~~~~~
 
 A job that fails at L = 2 is decoded again at L = 8 when its escalation metric is below the
-slot's threshold for the job's AL. The escalation metric is taken at the first CRC check that no live path
-passes, the same leaf or node with early termination on or off. It is the growth of the best
-metric since the last passing check, and 65535 (never below the threshold) when the best path
-failed only on RNTI-masked bits or its metric is saturated. The CRC unit forms it. The
-scheduler passes the decoding job's AL and the head slot's five thresholds to the power unit,
-which selects the threshold of that AL and compares. Both come from registers, so the select
-adds a 5-to-1 multiplexer of 16 bits in front of the compare and no pipeline stage.
+slot's threshold for the job's AL. The escalation metric is taken at the first CRC check that
+no live path passes, the same leaf or node with early termination on or off. It is the growth
+of the best metric since the last passing check, and 65535 (never below the threshold) when
+the best path failed only on RNTI-masked bits or its metric is saturated. The CRC unit forms
+it. The scheduler passes the decoding job's AL and the head slot's thresholds to the power
+unit, which selects the threshold of that AL and starting list size and compares. Both come
+from registers, so the select adds a multiplexer of 16 bits in front of the compare and no
+pipeline stage.
 
 Each threshold is the 40th percentile of the model's L = 2 escalation metrics of that AL's
 noise-only candidates (``make energy-threshold``). A single threshold let AL 1 noise escalate
 in 82.5% of cases, because short codes fail with small growth, while AL 16 noise escalated far
 less often. More than 40% of the AL 1 noise metrics are 0, so the AL 1 threshold is 0 and
 AL 1 jobs never escalate.
+
+A job that starts at L = 4 escalates only for a merged entry whose search space starts at
+L = 2. Its failing L = 4 decode keeps more paths, so on the same noise its growth is smaller
+than at L = 2, and an L = 2 threshold let such jobs escalate far more often. These jobs have
+their own threshold per AL in the upper half of the same register, derived in the same way
+from the L = 4 decodes of the same noise-only candidates. The power unit selects it when the
+decode that has just ended ran at L = 4.
 
 The scheduler takes the decision whether or not the budget has run out. An escalating job
 whose budget has run out goes back to the start state of its second decode, which reports

@@ -272,8 +272,15 @@ model (rows E6 to E12). Row E5 comes from the review of the memory changes.
        against a threshold derived from L = 2 metrics. On noise such jobs escalate in 27%
        (AL 16) to 90% (AL 1) of cases and spend 0.61 to 0.91 of a full decode.
      - low
-     - None yet. A second threshold for jobs that start at L = 4 is the proposed fix.
-     - Not covered. Listed in the known issues.
+     - Jobs that start at L = 4 have their own threshold per AL in ``[31:16]`` of
+       ``NS_ESC_THRESHOLD[a]``, the 40th percentile of the model's L = 4 escalation metrics of
+       that AL's noise: 0, 3, 6, 10 and 25 for AL 1 to 16. On noise such jobs now escalate in
+       0% (AL 1) and 39% to 42% (AL 2 to 16) of cases and spend 0.25 and 0.64 to 0.75 of a full
+       decode in path-leaves. No target applies to them.
+     - ``make test-pwr`` (list size and AL against thresholds that reverse the outcome),
+       ``make test-sched`` (thresholds that differ by list size), ``make test-model``,
+       ``make test-top-multi`` (merged jobs at random thresholds). Figures from the model
+       steps of ``make energy``; the top-level energy slots never start at L = 4.
    * - E11
      - The refusal of a saturated metric never fires in a real decode, because a leaf adds
        at most 127 and a decode at N = 512 at most 65,024.

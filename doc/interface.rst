@@ -455,9 +455,11 @@ List size and escalation
 The starting list size of a job is the list size of its search space, from the slot's
 ``SS_LSIZE`` register. When a job is not found at ``L < 8``, escalation is enabled in the slot,
 the search space starts at ``L = 2`` and the escalation metric is strictly below the slot's
-threshold for the job's AL (``NS_ESC_THRESHOLD[a]`` for AL ``2^a``), the job is decoded again
-at ``L = 8`` from the same LLRs. The second decode gives the record, which then shows list
-size 8 and the escalated flag.
+threshold for the job's AL and starting list size, the job is decoded again at ``L = 8`` from
+the same LLRs. The thresholds are in ``NS_ESC_THRESHOLD[a]`` for AL ``2^a``, one field for jobs
+that start at ``L = 2`` and one for jobs that start at ``L = 4`` and escalate for a merged
+entry whose search space starts at ``L = 2``. The second decode gives the record, which then
+shows list size 8 and the escalated flag.
 
 The escalation metric is the growth of the best metric from the last passing CRC check to the
 first failing one. It is small when the paths left after the failing check fit the LLRs about
@@ -695,8 +697,9 @@ to a counter clears it, whatever ``pstrb`` holds.
      - ``NS_ESC_THRESHOLD[a]``
      - RW
      - 0
-     - ``[15:0]`` escalation threshold of AL ``2^a``, compared with the escalation metric of a
-       job at that AL, a from 0 to 4
+     - Escalation thresholds of AL ``2^a``, compared with the escalation metric of a job at
+       that AL: ``[15:0]`` for jobs that start at L = 2, ``[31:16]`` for jobs that start at
+       L = 4. a from 0 to 4
    * - 0x140 + 4k
      - ``NS_RNTI[k]``
      - RW

@@ -311,16 +311,21 @@ We measure two figures with one threshold per AL:
   most 0.10 at each point.
 
 Each AL's threshold is the 40th percentile of the model's L = 2 escalation metrics of that
-AL's 1,000 noise-only candidates (5,000 in all), so at most about 40% of them escalate.
-``make energy-threshold`` computes the five thresholds and the three operating points (20,000 codewords per Es/N0 step of 0.25 dB, log-linear
-between steps). ``make energy`` then runs 1,000 noise-only candidates and 1,000 codewords per
+AL's 1,000 noise-only candidates (5,000 in all), so at most about 40% of them escalate. Jobs
+that start at L = 4 and escalate for a merged L = 2 entry have a second threshold per AL, the
+40th percentile of the L = 4 escalation metrics of the same candidates.
+``make energy-threshold`` computes both sets and the three operating points (20,000 codewords
+per Es/N0 step of 0.25 dB, log-linear between steps). ``make energy`` then runs 1,000 noise-only candidates and 1,000 codewords per
 point through the top level, with 200 other-RNTI DCIs per point and 200 all-saturated AL 16
 noise candidates whose decodes are checked against the model without a target. The model
 gives both figures on 5,000 noise-only candidates and 20,000 codewords per point, the L = 2
 failures at each point that L = 8 decodes and how many of them escalate, and the BLER of list
 size 2 with escalation at the float peer's 1e-2 Es/N0 of ``make accuracy``. The model has no
-cycle timing, so its noise figure counts live paths summed over the decoded leaves.
-``make test-energy`` in CI derives its own thresholds from smaller sets and runs 20
+cycle timing, so its noise figure counts live paths summed over the decoded leaves. Beside
+the targets, the model also gives the noise figure of jobs that start at L = 4 with escalation,
+per AL. The top-level energy slots hold one candidate each and never start at L = 4 with an
+L = 2 entry, so the L = 4 thresholds reach the top level only in ``make test-top-multi``, at
+random values. ``make test-energy`` in CI derives its own thresholds from smaller sets and runs 20
 noise-only candidates, 12 codewords per point, 6 other-RNTI DCIs per point and 12
 all-saturated candidates. Its four candidates per AL give no stable mean, so it reports the
 per-AL figures and holds only the figure over all candidates to the target.
@@ -413,6 +418,12 @@ escalates. List size 2 at AL 1 then gives BLER 0.0595 at the float peer's 1e-2 p
 failures that L = 8 decodes (6 of 15 before), and at AL 4 on 5 of 33 (1 of 31). The BLER 1e-3
 points are those of list size 2 with escalation, so the AL 1 point moved from 4.16 dB to
 4.61 dB and the AL 8 point from -3.08 dB to -3.29 dB.
+
+The thresholds for jobs that start at L = 4 are 0, 3, 6, 10 and 25 for AL 1 to 16. We ran
+the model figures of ``make energy`` again with them, which left every figure above unchanged.
+Such jobs on noise spend 0.246, 0.644, 0.718, 0.734 and 0.747 of a full decode in path-leaves
+for AL 1 to 16, with 0%, 40.1%, 39.4%, 40.8% and 42.0% escalated. The top-level run did not
+include them.
 
 Every decode count of the 5,800 top-level slots matched the model. The run passed 87,013
 checks and failed one, the AL 4 noise figure. One of the 600 other-RNTI DCIs escalated (at

@@ -68,7 +68,9 @@
 #define ATL_NS_SLOT_CFG_HALF          0x00000001u
 #define ATL_NS_SLOT_CFG_ET            0x00000002u
 #define ATL_NS_SLOT_CFG_ESC           0x00000004u
-#define ATL_NS_ESC_THRESHOLD_MASK     0x0000FFFFu
+#define ATL_NS_ESC_THRESHOLD_MASK     0x0000FFFFu  /* jobs starting at L = 2 */
+#define ATL_NS_ESC_THRESHOLD_L4_SHIFT 16u
+#define ATL_NS_ESC_THRESHOLD_L4_MASK  0xFFFF0000u  /* jobs starting at L = 4 */
 #define ATL_NS_BUDGET_MASK            0x00FFFFFFu
 
 #define ATL_NS_SS_LSIZE_SHIFT(s)      (2u * (unsigned)(s))

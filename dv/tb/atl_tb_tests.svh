@@ -450,7 +450,7 @@ task automatic rw_registers(ref rw_reg_t list[$]);
   list.push_back('{RegResultAddrLo, 32'hFFFF_FFFF});
   list.push_back('{RegResultAddrHi, 32'h0000_00FF});
   list.push_back('{RegSlotCfg, 32'h0000_0007});
-  for (int a = 0; a < 5; a++) list.push_back('{RegEscThreshold + 12'(4 * a), 32'h0000_FFFF});
+  for (int a = 0; a < 5; a++) list.push_back('{RegEscThreshold + 12'(4 * a), 32'hFFFF_FFFF});
   list.push_back('{RegBudget, 32'h00FF_FFFF});
   list.push_back('{RegSsLsize, 32'hFFFF_FFFF});
   for (int k = 0; k < 8; k++) list.push_back('{RegRnti + 12'(4 * k), 32'h0F00_FFFF});

@@ -13,18 +13,19 @@ interface atl_esc_if;
   logic esc_enable;
   logic esc_valid;
   metric_t esc_metric;
-  metric_t [AlNum-1:0] esc_threshold;  // by AL code
+  metric_t [AlNum-1:0] esc_threshold;  // by AL code, jobs starting at L = 2
+  metric_t [AlNum-1:0] esc_threshold_l4;  // by AL code, jobs starting at L = 4
   logic escalate;
 
   modport sched(
       output ss_lsize, starts_at_2, dec_lsize, dec_al, esc_enable, esc_valid, esc_metric,
-      output esc_threshold,
+      output esc_threshold, esc_threshold_l4,
       input job_lsize, escalate
   );
 
   modport pwr(
       input ss_lsize, starts_at_2, dec_lsize, dec_al, esc_enable, esc_valid, esc_metric,
-      input esc_threshold,
+      input esc_threshold, esc_threshold_l4,
       output job_lsize, escalate
   );
 endinterface

@@ -189,6 +189,7 @@ package atl_pkg;
     logic [RntiNum-1:0][ExpectWidth-1:0] expected;
     lsize_e [SsNum-1:0] ss_lsize;
     metric_t [AlNum-1:0] esc_threshold;  // by AL code, jobs starting at L = 2
+    metric_t [AlNum-1:0] esc_threshold_l4;  // by AL code, jobs starting at L = 4
     logic esc_enable;
     logic et_enable;
     logic [BudgetWidth-1:0] budget;  // 0 disables the budget

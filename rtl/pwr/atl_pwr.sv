@@ -28,8 +28,17 @@ module atl_pwr
   metric_t esc_limit;
 
   assign esc.job_lsize = (esc.ss_lsize == LSIZE_8_RSVD) ? LSIZE_8 : esc.ss_lsize;
-  assign dec_below_8 = esc.dec_lsize == LSIZE_2 || esc.dec_lsize == LSIZE_4;
-  assign esc_limit = al_valid(esc.dec_al) ? esc.esc_threshold[esc.dec_al] : '0;
+  assign dec_below_8   = esc.dec_lsize == LSIZE_2 || esc.dec_lsize == LSIZE_4;
+
+  // A job that starts at L = 4 escalates for its L = 2 entries against its own threshold
+  always_comb begin
+    esc_limit = '0;
+    if (al_valid(esc.dec_al)) begin
+      esc_limit = esc.dec_lsize == LSIZE_4 ? esc.esc_threshold_l4[esc.dec_al] :
+          esc.esc_threshold[esc.dec_al];
+    end
+  end
+
   assign esc.escalate = esc.esc_enable && esc.starts_at_2 && dec_below_8 && esc.esc_valid
       && esc.esc_metric < esc_limit;
 

@@ -32,5 +32,6 @@ bind atl_pwr atl_pwr_chk u_atl_pwr_chk (
     .esc_metric(esc.esc_metric),
     .dec_al(esc.dec_al),
     .esc_threshold(esc.esc_threshold),
+    .esc_threshold_l4(esc.esc_threshold_l4),
     .job_lsize(esc.job_lsize)
 );

@@ -37,6 +37,7 @@ module atl_pwr_chk
     input metric_t esc_metric,
     input al_e dec_al,
     input metric_t [AlNum-1:0] esc_threshold,
+    input metric_t [AlNum-1:0] esc_threshold_l4,
     input lsize_e job_lsize
 );
 
@@ -128,8 +129,9 @@ module atl_pwr_chk
   // LIST SIZE
   a_escalate_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      escalate |-> esc_enable && starts_at_2 && esc_valid && dec_al <= AL_16
-          && esc_metric < esc_threshold[dec_al] && (dec_lsize == LSIZE_2 || dec_lsize == LSIZE_4));
+      escalate |-> esc_enable && starts_at_2 && esc_valid && dec_al <= AL_16 && (dec_lsize == LSIZE_2
+          && esc_metric < esc_threshold[dec_al] || dec_lsize == LSIZE_4
+          && esc_metric < esc_threshold_l4[dec_al]));
 
   a_job_lsize_valid :
   assert property (@(posedge clk) disable iff (!rst_n) job_lsize != LSIZE_8_RSVD);

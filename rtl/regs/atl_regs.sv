@@ -97,7 +97,7 @@ module atl_regs
     else if (idx == NsSlotCfg) mask = 32'h0000_0007;
     else if (idx == NsGap) mask = 32'h0000_0000;
     else if (idx == NsBudget) mask = 32'h00FF_FFFF;
-    else if (idx < NsRnti) mask = 32'h0000_FFFF;
+    else if (idx < NsRnti) mask = 32'hFFFF_FFFF;
     else if (idx < NsCoreset) mask = 32'h0F00_FFFF;
     else if (((idx - NsCoreset) & 1) == 0) mask = 32'h7173_FF7F;
     else mask = 32'h0000_01FF;
@@ -317,6 +317,7 @@ module atl_regs
     end
     for (int a = 0; a < AlNum; a++) begin
       ctx_next.esc_threshold[a] = ns_q[NsEscThreshold+a][15:0];
+      ctx_next.esc_threshold_l4[a] = ns_q[NsEscThreshold+a][31:16];
     end
     ctx_next.esc_enable = ns_q[NsSlotCfg][2];
     ctx_next.et_enable = ns_q[NsSlotCfg][1];

@@ -431,6 +431,7 @@ module atl_sched
       .et_enable(head_ctx.et_enable),
       .esc_enable(head_ctx.esc_enable),
       .esc_threshold(head_ctx.esc_threshold),
+      .esc_threshold_l4(head_ctx.esc_threshold_l4),
       .expired(head_expired),
       .release_slot(release_q),
       .load(prep_to_dec),

@@ -15,6 +15,7 @@ module atl_sched_dec
     input logic                                   et_enable,
     input logic                                   esc_enable,
     input metric_t [  AlNum-1:0]                  esc_threshold,
+    input metric_t [  AlNum-1:0]                  esc_threshold_l4,
     input logic                                   expired,
     input logic                                   release_slot,
 
@@ -228,6 +229,7 @@ module atl_sched_dec
   assign esc.esc_valid = res_esc_valid_q;
   assign esc.esc_metric = res_esc_metric_q;
   assign esc.esc_threshold = esc_threshold;
+  assign esc.esc_threshold_l4 = esc_threshold_l4;
 
   always_ff @(posedge clk) begin
     if (!rst_n) escalated <= 1'b0;

@@ -3,8 +3,9 @@
 Noise-only candidates carry Gaussian noise at the stream scaling of Es/N0 =
 stimulus.reference_snr(code), the level at which a codeword of that code is near its decoding
 threshold. The escalation metric is the growth of the best metric from the last passed CRC check
-to the first failed one. The threshold rule, for each AL: the 40th percentile of the L = 2
-escalation metrics of that AL's noise-only candidates, so at most about 40% of them escalate.
+to the first failed one. The threshold rule, for each AL and for jobs starting at L = 2 and at
+L = 4: the 40th percentile of the escalation metrics of that AL's noise-only candidates decoded
+at that list size, so at most about 40% of them escalate.
 The model has no cycle timing, so its energy figure counts path-leaves (live paths summed over
 the leaves decoded) instead of enabled cycles.
 """
@@ -99,11 +100,12 @@ def noise_batch(rng, count):
     return codes, chans, rntis, masks
 
 
-def noise_figure(rng, count, thresholds):
-    """Path-leaf ratio of noise-only candidates against the full decode, with the escalation
-    of each, and the AL code of each."""
+def noise_figure(rng, count, thresholds, start=2):
+    """Path-leaf ratio of noise-only candidates starting at the given list size against the full
+    decode, with the escalation of each, and the AL code of each."""
     codes, chans, rntis, masks = noise_batch(rng, count)
-    found, metric, start_leaves = decode_batch(chans, codes, 2, rntis, masks, True, trace=True)
+    found, metric, start_leaves = decode_batch(chans, codes, start, rntis, masks, True,
+                                               trace=True)
     escalated = escalates(found, metric, candidate_thresholds(codes, thresholds))
     up = np.flatnonzero(escalated)
     extra = np.zeros(len(codes), dtype=np.int64)
@@ -117,11 +119,15 @@ def noise_figure(rng, count, thresholds):
 
 
 def noise_metrics(rng, count):
-    """L = 2 escalation metrics of the failed noise-only decodes, and their AL codes."""
+    """Escalation metrics of the failed noise-only decodes at L = 2 and at L = 4, with their
+    AL codes, on the same candidates."""
     codes, chans, rntis, masks = noise_batch(rng, count)
-    result = decode_batch(chans, codes, 2, rntis, masks, True)
     al_codes = np.array([al_code_of(code) for code in codes])
-    return result.metric[~result.found], al_codes[~result.found]
+    metrics = {}
+    for start in (2, 4):
+        result = decode_batch(chans, codes, start, rntis, masks, True)
+        metrics[start] = (result.metric[~result.found], al_codes[~result.found])
+    return metrics
 
 
 def codeword_batch(code, count, snr, rng, threshold, split=False):
@@ -268,7 +274,7 @@ def measure_table(noise, points):
 
 
 def distributions(args):
-    threshold, snrs = read_derived(args.derived)
+    threshold, _, snrs = read_derived(args.derived)
     if args.threshold is not None:
         threshold = [args.threshold] * slot.AL_COUNT
     rng = np.random.default_rng(args.seed)
@@ -326,16 +332,20 @@ def threshold_text(thresholds):
 def derive(args):
     log = lambda line: print(line, flush=True)
     rng = np.random.default_rng(args.seed)
-    metrics, al_codes = noise_metrics(rng, args.noise)
-    thresholds = []
+    metrics = noise_metrics(rng, args.noise)
+    thresholds = {}
     lines = []
-    for al_code in range(slot.AL_COUNT):
-        own = metrics[al_codes == al_code]
-        threshold = int(np.floor(np.percentile(own, NOISE_PERCENTILE)))
-        log(f"AL {1 << al_code}: threshold {threshold}, {NOISE_PERCENTILE:g}th percentile of "
-            f"{own.size} noise-only L = 2 escalation metrics")
-        thresholds.append(threshold)
-        lines.append(f"threshold al{1 << al_code} {threshold}")
+    for start, key in ((2, "threshold"), (4, "threshold_l4")):
+        values, al_codes = metrics[start]
+        thresholds[start] = []
+        for al_code in range(slot.AL_COUNT):
+            own = values[al_codes == al_code]
+            threshold = int(np.floor(np.percentile(own, NOISE_PERCENTILE)))
+            log(f"AL {1 << al_code} from L = {start}: threshold {threshold}, "
+                f"{NOISE_PERCENTILE:g}th percentile of {own.size} noise-only escalation metrics")
+            thresholds[start].append(threshold)
+            lines.append(f"{key} al{1 << al_code} {threshold}")
+    thresholds = thresholds[2]
     for number, (a, al) in enumerate(POINTS):
         code = polar.construct(a, 108 * al)
         snr = bler_snr(code, args.bler_count, args.seed + 1000 * (number + 1),
@@ -347,27 +357,29 @@ def derive(args):
 
 
 def read_derived(path):
-    """Thresholds by AL code and the BLER 1e-3 Es/N0 of each point."""
+    """Thresholds by AL code for jobs starting at L = 2 and at L = 4, and the BLER 1e-3 Es/N0
+    of each point."""
     names = [f"al{1 << al_code}" for al_code in range(slot.AL_COUNT)]
-    found = {}
+    found = {"threshold": {}, "threshold_l4": {}}
     snrs = {}
     with open(path) as handle:
         for line in handle:
             words = line.split()
-            if words and words[0] == "threshold" and len(words) == 3:
-                found[words[1]] = int(words[2])
+            if words and words[0] in found and len(words) == 3:
+                found[words[0]][words[1]] = int(words[2])
             elif words and words[0] == "snr":
                 snrs[words[1]] = float(words[2])
-    if sorted(found) != sorted(names) or len(snrs) != len(POINTS):
-        raise ValueError(f"{path} does not hold a threshold for every AL and "
+    if any(sorted(table) != sorted(names) for table in found.values()) or len(snrs) != len(POINTS):
+        raise ValueError(f"{path} does not hold both thresholds for every AL and "
                          f"{len(POINTS)} operating points")
-    return [found[name] for name in names], snrs
+    return ([found["threshold"][name] for name in names],
+            [found["threshold_l4"][name] for name in names], snrs)
 
 
 # MODEL FIGURES
 
 def figures(args):
-    thresholds, snrs = read_derived(args.derived)
+    thresholds, thresholds_l4, snrs = read_derived(args.derived)
     rng = np.random.default_rng(args.seed)
     lines = []
     ratio, escalated, al_codes = noise_figure(rng, args.noise, thresholds)
@@ -396,7 +408,16 @@ def figures(args):
                      f"(target {SHARE_TARGET:.2f})")
         lines.append(f"{name}: {lost} L = 2 failures, {escalated} escalated; L = 8 decodes "
                      f"{rescued} of them, {rescued_escalated} escalated")
+
+    # Jobs that start at L = 4 and escalate for an L = 2 entry, beside the targets
+    ratio, escalated, al_codes = noise_figure(rng, args.noise, thresholds_l4, start=4)
+    for al_code in range(slot.AL_COUNT):
+        own = al_codes == al_code
+        lines.append(f"noise from L = 4, AL {1 << al_code}: {own.sum()} candidates, mean "
+                     f"path-leaf ratio {ratio[own].mean():.4f}, escalated "
+                     f"{escalated[own].mean():.4f}")
     lines.append(f"thresholds {threshold_text(thresholds)}")
+    lines.append(f"thresholds from L = 4 {threshold_text(thresholds_l4)}")
     lines.append(f"{0 if failed else 1} passed, {1 if failed else 0} failed")
     print("\n".join(lines))
     if args.out:
@@ -409,7 +430,7 @@ def figures(args):
 
 def bler(args):
     """BLER of list size 2 with escalation at the float peer's 1e-2 point of make accuracy."""
-    thresholds, _ = read_derived(args.derived)
+    thresholds, _, _ = read_derived(args.derived)
     lines = []
     for number, (a, al) in enumerate(POINTS):
         code = polar.construct(a, 108 * al)
@@ -446,7 +467,7 @@ def candidate_slot(rng, al_code, a, lsize, et, esc, threshold, snr, codeword, ki
     config.half = int(rng.integers(0, 2))
     config.et = et
     config.esc = esc
-    config.esc_threshold = list(threshold)
+    config.esc_threshold, config.esc_threshold_l4 = (list(values) for values in threshold)
     config.ss_lsize = [slot.LSIZE_CODES[lsize]] * 16
     config.rnti = stimulus.random_rntis(rng)
     config.coresets = [geometry] + [vectors.random_geometry(rng, 1) for _ in range(3)]
@@ -469,7 +490,8 @@ def candidate_slot(rng, al_code, a, lsize, et, esc, threshold, snr, codeword, ki
 
 
 def cases(args):
-    threshold, snrs = read_derived(args.derived)
+    threshold_l2, threshold_l4, snrs = read_derived(args.derived)
+    threshold = (threshold_l2, threshold_l4)
     rng = np.random.default_rng(args.seed)
     entries = []  # (case, set, candidate)
     for candidate, (al_code, a) in enumerate(noise_codes(rng, args.noise)):
@@ -514,7 +536,7 @@ def cases(args):
     counts = {}
     with open(args.out, "w") as out:
         out.write(f"# Generated by python3 -m atl_model.energy cases, thresholds "
-                  f"{threshold_text(threshold)}\n")
+                  f"{threshold_text(threshold_l2)}, from L = 4 {threshold_text(threshold_l4)}\n")
         for number, ((case, name, candidate), slot_records) in enumerate(zip(entries, records)):
             text = io.StringIO()
             vectors.write_slot(text, number, case, slot_records)
@@ -526,7 +548,7 @@ def cases(args):
             counts[name] = (total + 1, escalated + predicted[number])
     summary = ", ".join(f"{name} {escalated}/{total} escalated"
                         for name, (total, escalated) in counts.items())
-    print(f"wrote {len(entries)} slots to {args.out}, thresholds {threshold_text(threshold)}: "
+    print(f"wrote {len(entries)} slots to {args.out}, thresholds {threshold_text(threshold_l2)}: "
           f"{summary}")
 
 

@@ -54,7 +54,8 @@ class SlotConfig:
     half: int = 0
     et: int = 0
     esc: int = 0
-    esc_threshold: list = field(default_factory=lambda: [0] * AL_COUNT)  # by AL code
+    esc_threshold: list = field(default_factory=lambda: [0] * AL_COUNT)  # by AL code, from L = 2
+    esc_threshold_l4: list = field(default_factory=lambda: [0] * AL_COUNT)  # from L = 4
     ss_lsize: list = field(default_factory=lambda: [0] * 16)
     rnti: list = field(default_factory=lambda: [0] * 8)
     expected: list = field(default_factory=lambda: [0] * 8)
@@ -226,8 +227,9 @@ def run_requests(items):
 
 
 def escalates(config, job, outcome):
+    thresholds = config.esc_threshold_l4 if job.lsize == 4 else config.esc_threshold
     return (not outcome["found"] and job.lsize < 8 and config.esc and job.escalate
-            and outcome["metric"] < config.esc_threshold[job.al])
+            and outcome["metric"] < thresholds[job.al])
 
 
 def budget_job_records(config, job, stop, outcome):

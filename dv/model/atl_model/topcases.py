@@ -19,7 +19,7 @@ def candidate_case(rng, al_code, a, lsize, et, esc, threshold, snr, codeword):
     config.half = int(rng.integers(0, 2))
     config.et = et
     config.esc = esc
-    config.esc_threshold = list(threshold)
+    config.esc_threshold, config.esc_threshold_l4 = (list(values) for values in threshold)
     config.ss_lsize = [slot.LSIZE_CODES[lsize]] * 16
     config.rnti = stimulus.random_rntis(rng)
     config.coresets = [geometry] + [vectors.random_geometry(rng, 1) for _ in range(3)]
@@ -69,7 +69,8 @@ def write_cases(path, command_line, cases, names, budget_stops=None):
 def operating_points(args, log):
     """Es/N0 of BLER 1e-2 from the accuracy search, and of BLER 1e-3 with the threshold from
     the energy derivation file."""
-    threshold, snrs_1e3 = energy.read_derived(args.derived)
+    threshold_l2, threshold_l4, snrs_1e3 = energy.read_derived(args.derived)
+    threshold = (threshold_l2, threshold_l4)
     points = []
     for a, al in accuracy.POINTS:
         code = polar.construct(a, 108 * al)
@@ -91,8 +92,9 @@ def etinv(args):
     for candidate in range(args.count):
         lsize = LSIZE_CYCLE[candidate % len(LSIZE_CYCLE)]
         draw = candidate % 3
-        limit = (threshold, [0xFFFF] * slot.AL_COUNT,
-                 [int(value) for value in rng.integers(1, 4096, slot.AL_COUNT)])[candidate // 3 % 3]
+        drawn = [int(value) for value in rng.integers(1, 4096, 2 * slot.AL_COUNT)]
+        limit = (threshold, ([0xFFFF] * slot.AL_COUNT,) * 2,
+                 (drawn[: slot.AL_COUNT], drawn[slot.AL_COUNT :]))[candidate // 3 % 3]
         if draw == 0:
             al_code = candidate // 9 % 5
             a_max = min(140, (108 << al_code) - 24)
@@ -149,11 +151,11 @@ def midreset(args):
 
     # A long L = 8 decode without early termination
     code = polar.construct(140, 864)
-    fork = candidate_case(rng, 3, 140, 8, 0, 0, [0] * slot.AL_COUNT,
+    fork = candidate_case(rng, 3, 140, 8, 0, 0, ([0] * slot.AL_COUNT,) * 2,
                           stimulus.reference_snr(code) + 3.0, True)
 
     # The same L = 2 candidate with and without escalation, which times both decodes
-    escalated = escalating_case(rng, [0xFFFF] * slot.AL_COUNT)
+    escalated = escalating_case(rng, ([0xFFFF] * slot.AL_COUNT,) * 2)
     first_only = copy.deepcopy(escalated)
     first_only.config.esc = 0
 
@@ -178,7 +180,7 @@ def budget(args):
     """An escalating L = 2 candidate without and with escalation, which times both decodes,
     and again with the records of a budget stop in its second and in its first decode."""
     rng = np.random.default_rng(args.seed)
-    escalated = escalating_case(rng, [0xFFFF] * slot.AL_COUNT)
+    escalated = escalating_case(rng, ([0xFFFF] * slot.AL_COUNT,) * 2)
     first_only = copy.deepcopy(escalated)
     first_only.config.esc = 0
     cases = [first_only, escalated, copy.deepcopy(escalated), copy.deepcopy(escalated)]

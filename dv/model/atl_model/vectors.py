@@ -317,12 +317,17 @@ def single_slot(rng, al_code, a, args):
         draw = int(rng.integers(0, 3))
         if draw == 1:
             config.esc_threshold = [int(value) for value in rng.integers(1, 2000, slot.AL_COUNT)]
+            config.esc_threshold_l4 = [int(value)
+                                       for value in rng.integers(1, 2000, slot.AL_COUNT)]
         else:
             config.esc_threshold = [(0, 0, 0xFFFF)[draw]] * slot.AL_COUNT
+            config.esc_threshold_l4 = [(0, 0, 0xFFFF)[draw]] * slot.AL_COUNT
     else:
         config.esc = int(args.esc)
-        values = rng.integers(0, 2000, slot.AL_COUNT)
-        config.esc_threshold = [int(value) if config.esc else 0 for value in values]
+        values = rng.integers(0, 2000, 2 * slot.AL_COUNT)
+        values = [int(value) if config.esc else 0 for value in values]
+        config.esc_threshold = values[: slot.AL_COUNT]
+        config.esc_threshold_l4 = values[slot.AL_COUNT :]
     config.ss_lsize = list_size_codes(rng, args.lsize)
     config.rnti = stimulus.random_rntis(rng)
     config.coresets = [random_geometry(rng, 1) for _ in range(4)]
@@ -368,6 +373,7 @@ def multi_slot(rng, args):
     config.et = int(rng.integers(0, 2)) if args.et == "random" else int(args.et)
     config.esc = int(rng.integers(0, 2))
     config.esc_threshold = [int(value) for value in rng.integers(0, 3000, slot.AL_COUNT)]
+    config.esc_threshold_l4 = [int(value) for value in rng.integers(0, 3000, slot.AL_COUNT)]
     config.ss_lsize = list_size_codes(rng, "random" if args.lsize == "8" else args.lsize)
     config.rnti = stimulus.random_rntis(rng)
 
@@ -490,7 +496,9 @@ def directed_slot(rng, geometry, dcis, descriptors, expected=None, ss_lsize=None
     config.table_count = len(descriptors)
     config.expected = list(expected or [0] * 8)
     config.ss_lsize = list(ss_lsize or [0] * 16)
-    config.esc, config.esc_threshold = esc, [threshold] * slot.AL_COUNT
+    config.esc = esc
+    config.esc_threshold = [threshold] * slot.AL_COUNT
+    config.esc_threshold_l4 = [threshold] * slot.AL_COUNT
     grid = coreset.ResourceGrid(geometry, rng, noise=2.0)
     sent = []
     for first, al_code, a, c_init, rnti_index in dcis:
@@ -611,7 +619,8 @@ def register_writes(case):
         (REG_BUDGET, 0),
         (REG_SS_LSIZE, config.ss_lsize_register()),
     ]
-    for al_code, value in enumerate(config.esc_threshold):
+    for al_code in range(slot.AL_COUNT):
+        value = config.esc_threshold[al_code] | config.esc_threshold_l4[al_code] << 16
         writes.append((REG_ESC_THRESHOLD + 4 * al_code, value))
     for k in range(8):
         writes.append((REG_RNTI + 4 * k, config.rnti[k] | config.expected[k] << 24))

@@ -92,3 +92,22 @@ def test_budget_stop_in_second_decode():
         pass
     else:
         raise AssertionError("a job below no threshold was stopped in a second decode")
+
+
+def test_job_starting_at_l4_uses_its_own_threshold():
+    code = polar.construct(40, 432)
+    config = slot.SlotConfig()
+    config.esc = 1
+    config.table_count = 1
+    descriptors = [slot.Descriptor(0, 0, 2, 40, 0, 1, 0)]
+    failed = dict(found=False, rnti_idx=0, payload=np.zeros(140, np.uint8), metric=50)
+    for lsize, own, other in ((2, "esc_threshold", "esc_threshold_l4"),
+                              (4, "esc_threshold_l4", "esc_threshold")):
+        job = slot.Job([0], 0, 2, 40, 0, 1, lsize, True, code, None)
+        results = {(id(job), lsize): failed, (id(job), 8): failed}
+        for own_value, other_value, escalated in ((51, 50, 1), (50, 51, 0)):
+            setattr(config, own, [0xFFFF - own_value] * slot.AL_COUNT)
+            getattr(config, own)[2] = own_value
+            setattr(config, other, [other_value] * slot.AL_COUNT)
+            records = slot.finish_slot(config, descriptors, {}, [job], results)
+            assert records[0].escalated == escalated

@@ -88,6 +88,7 @@ def build_slot(rng, geometry, dcis, entries, expected=None, ss_lsize=None, esc=0
     config.expected = expected or [0] * 8
     config.ss_lsize = ss_lsize or [0] * 16
     config.esc, config.et, config.esc_threshold = esc, et, [threshold] * slot.AL_COUNT
+    config.esc_threshold_l4 = [threshold] * slot.AL_COUNT
     grid = coreset.ResourceGrid(geometry, rng, noise=2.0)
     payloads = []
     for first, al_code, a, c_init, rnti_index in dcis:
@@ -178,6 +179,7 @@ def test_early_termination_slot_records_match():
         case.config.esc = 1
         case.config.ss_lsize = [1] * 16
         case.config.esc_threshold = [4000] * slot.AL_COUNT
+        case.config.esc_threshold_l4 = [4000] * slot.AL_COUNT
         for et in (0, 1):
             config = slot.SlotConfig(**{**case.config.__dict__, "et": et})
             store = slot.LlrStore()

@@ -105,22 +105,41 @@ module tb_atl_pwr;
     return code == 2'd1 ? 2 : code == 2'd2 ? 4 : 8;
   endfunction
 
-  // The threshold of the decoded job's AL applies. AL codes above 16 are never decoded.
-  function automatic logic expected_escalate(logic enable, logic starts_at_2, logic [1:0] dec,
-                                             logic valid, int metric, int al,
-                                             int thresholds[AlNum]);
-    if (al >= AlNum) return 1'b0;
-    return enable && starts_at_2 && list_size(dec) < 8 && valid && metric < thresholds[al];
+  // Thresholds by starting list size (0 for L = 2, 1 for L = 4) and AL code
+  typedef int thresholds_t[2][AlNum];
+
+  function automatic int start_index(logic [1:0] dec);
+    return list_size(dec) == 4 ? 1 : 0;
   endfunction
 
-  // The pair's threshold on the job's AL, and on every other AL a value that reverses the
-  // outcome, so a wrong selection shows
-  task automatic drive_thresholds(int al, int metric, int threshold, output int thresholds[AlNum]);
+  // The threshold of the decoded job's list size and AL applies. AL codes above 16 are never
+  // decoded.
+  function automatic logic expected_escalate(logic enable, logic starts_at_2, logic [1:0] dec,
+                                             logic valid, int metric, int al,
+                                             thresholds_t thresholds);
+    if (al >= AlNum) return 1'b0;
+    return enable && starts_at_2 && list_size(dec) < 8 && valid &&
+        metric < thresholds[start_index(dec)][al];
+  endfunction
+
+  task automatic drive_thresholds(thresholds_t thresholds);
     for (int a = 0; a < AlNum; a++) begin
-      if (a == al) thresholds[a] = threshold;
-      else thresholds[a] = metric < threshold ? metric : (metric == 65535 ? 65535 : metric + 1);
-      esc.esc_threshold[a] = 16'(thresholds[a]);
+      esc.esc_threshold[a] = 16'(thresholds[0][a]);
+      esc.esc_threshold_l4[a] = 16'(thresholds[1][a]);
     end
+  endtask
+
+  // The pair's threshold on the job's list size and AL, and everywhere else a value that
+  // reverses the outcome, so a wrong selection shows
+  task automatic drive_pair(int start, int al, int metric, int threshold,
+                            output thresholds_t thresholds);
+    for (int l = 0; l < 2; l++) begin
+      for (int a = 0; a < AlNum; a++) begin
+        if (l == start && a == al) thresholds[l][a] = threshold;
+        else thresholds[l][a] = metric < threshold ? metric : (metric == 65535 ? 65535 : metric + 1);
+      end
+    end
+    drive_thresholds(thresholds);
   endtask
 
   task automatic escalation_table();
@@ -147,14 +166,14 @@ module tb_atl_pwr;
     for (int al = 0; al < 8; al++) begin
       for (int bits = 0; bits < 32; bits++) begin
         foreach (pairs[i]) begin
-          int thresholds[AlNum];
+          thresholds_t thresholds;
           esc.esc_enable = bits[0];
           esc.starts_at_2 = bits[1];
           esc.esc_valid = bits[2];
           esc.dec_lsize = lsize_e'(bits[4:3]);
           esc.dec_al = al_e'(al);
           esc.esc_metric = 16'(pairs[i][0]);
-          drive_thresholds(al, pairs[i][0], pairs[i][1], thresholds);
+          drive_pair(start_index(bits[4:3]), al, pairs[i][0], pairs[i][1], thresholds);
           #1;
           cover_escalation();
           check(esc.escalate == expected_escalate(
@@ -166,17 +185,16 @@ module tb_atl_pwr;
     end
     repeat (2000) begin
       int metric;
-      int thresholds[AlNum];
+      thresholds_t thresholds;
       esc.esc_enable = 1'($urandom);
       esc.starts_at_2 = 1'($urandom);
       esc.esc_valid = 1'($urandom);
       esc.dec_lsize = lsize_e'($urandom);
       esc.dec_al = al_e'($urandom_range(0, AlNum - 1));
       metric = $urandom_range(0, 65535);
-      for (int a = 0; a < AlNum; a++) begin
-        thresholds[a] = $urandom_range(0, 65535);
-        esc.esc_threshold[a] = 16'(thresholds[a]);
-      end
+      for (int l = 0; l < 2; l++)
+        for (int a = 0; a < AlNum; a++) thresholds[l][a] = $urandom_range(0, 65535);
+      drive_thresholds(thresholds);
       esc.esc_metric = 16'(metric);
       #1;
       cover_escalation();
@@ -442,6 +460,7 @@ module tb_atl_pwr;
     esc.esc_valid = 1'b0;
     esc.esc_metric = '0;
     esc.esc_threshold = '0;
+    esc.esc_threshold_l4 = '0;
     esc.dec_al = AL_1;
     do_reset(4);
 
@@ -479,8 +498,19 @@ module tb_atl_pwr;
     rand_activity = 1'b1;
     for (int i = 0; i < 40; i++) handshake(1'($urandom), 1'($urandom), $urandom_range(0, 10));
 
-    // Slot started during a drain under the deny policy
+    // Slot started during a drain under the deny policy. The random inputs are cleared, because
+    // a busy core held through the resets below is no state the block can reach.
     rand_activity = 1'b0;
+    @(negedge clk);
+    pwr.llrbuf_busy = 1'b0;
+    pwr.sched_busy = 1'b0;
+    pwr.rrec_busy = 1'b0;
+    pwr.cons_busy = 1'b0;
+    pwr.core_busy = 1'b0;
+    pwr.out_busy = 1'b0;
+    pwr.core_live = '0;
+    pwr.stream_valid = 1'b0;
+    pwr.apb_sel = 1'b0;
     add_percent = 0;
     work = 50;
     pwr.policy_deny = 1'b1;

@@ -88,7 +88,7 @@ module tb_atl_regs;
       RegBudget: return 32'h00FF_FFFF;
       default: ;
     endcase
-    if (addr >= RegEscThreshold && addr < RegEscThreshold + 20) return 32'h0000_FFFF;
+    if (addr >= RegEscThreshold && addr < RegEscThreshold + 20) return 32'hFFFF_FFFF;
     if (addr >= RegRnti && addr < RegRnti + 32) return 32'h0F00_FFFF;
     if (addr >= RegCoresetGeom && addr < RegCoresetGeom + 32) begin
       if (addr[2] == 1'b0) return 32'h7173_FF7F;
@@ -315,7 +315,10 @@ module tb_atl_regs;
       ctx.expected[k] = shadow[RegRnti+12'(4*k)][27:24];
     end
     for (int s = 0; s < 16; s++) ctx.ss_lsize[s] = lsize_e'(shadow[RegSsLsize][2*s+:2]);
-    for (int a = 0; a < AlNum; a++) ctx.esc_threshold[a] = shadow[RegEscThreshold+12'(4*a)][15:0];
+    for (int a = 0; a < AlNum; a++) begin
+      ctx.esc_threshold[a] = shadow[RegEscThreshold+12'(4*a)][15:0];
+      ctx.esc_threshold_l4[a] = shadow[RegEscThreshold+12'(4*a)][31:16];
+    end
     ctx.esc_enable = shadow[RegSlotCfg][2];
     ctx.et_enable = shadow[RegSlotCfg][1];
     ctx.budget = shadow[RegBudget][23:0];

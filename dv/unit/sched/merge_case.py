@@ -80,6 +80,7 @@ def main():
     config = slot.SlotConfig()
     config.esc = 1
     config.esc_threshold = [THRESHOLD] * slot.AL_COUNT
+    config.esc_threshold_l4 = [THRESHOLD] * slot.AL_COUNT
     config.ss_lsize = SS_LSIZE
     config.rnti = [rng.randint(1, 0xFFFF) for _ in range(8)]
     config.coresets = [coreset.Coreset(0, 48), coreset.Coreset(48, 36), coreset.Coreset(84, 36),

@@ -305,7 +305,8 @@ module tb_atl_sched;
       found = l >= p.found_from;
       escalated = 0;
       if (fixed == ST_NOT_FOUND && !found && s.cfg.esc_enable && s.job_starts_2[lead] && l < 3 &&
-          p.esc_metric < int'(s.cfg.esc_threshold[p.desc.al])) begin
+          p.esc_metric < int'(l == 2 ? s.cfg.esc_threshold_l4[p.desc.al] :
+                                       s.cfg.esc_threshold[p.desc.al])) begin
         l = 3;
         escalated = 1;
         found = l >= p.found_from;
@@ -696,7 +697,8 @@ module tb_atl_sched;
     else
       esc.escalate <= esc.esc_valid && esc.esc_enable && esc.starts_at_2 &&
           esc.dec_lsize != LSIZE_8 && esc.dec_lsize != LSIZE_8_RSVD &&
-          esc.esc_metric < esc.esc_threshold[esc.dec_al];
+          esc.esc_metric < (esc.dec_lsize == LSIZE_4 ? esc.esc_threshold_l4[esc.dec_al] :
+                            esc.esc_threshold[esc.dec_al]);
   end
 
   logic hold = 1'b0;
@@ -961,8 +963,12 @@ module tb_atl_sched;
     c.coreset[3] = make_coreset(120, 8, 0);
     for (int k = 0; k < RntiNum; k++) c.rnti[k] = 16'(rnd());
     for (int s = 0; s < SsNum; s++) c.ss_lsize[s] = lsize_e'(rnd_range(0, 3));
-    // Thresholds differ by AL, so a metric of 500 escalates at AL 1, 4 and 16 only
-    for (int a = 0; a < AlNum; a++) c.esc_threshold[a] = a % 2 == 0 ? 16'd1000 : 16'd400;
+    // Thresholds differ by AL and starting list size, so a metric of 500 escalates from L = 2
+    // at AL 1, 4 and 16 only, and from L = 4 at AL 2 and 8 only
+    for (int a = 0; a < AlNum; a++) begin
+      c.esc_threshold[a] = a % 2 == 0 ? 16'd1000 : 16'd400;
+      c.esc_threshold_l4[a] = a % 2 == 0 ? 16'd400 : 16'd1000;
+    end
     c.esc_enable = 1'b1;
     c.et_enable = 1'(rnd());
     c.budget = '0;
@@ -1314,6 +1320,7 @@ module tb_atl_sched;
     cfg.ss_lsize[1] = LSIZE_4;
     cfg.ss_lsize[2] = LSIZE_2;
     cfg.esc_threshold = {AlNum{16'd1000}};
+    cfg.esc_threshold_l4 = {AlNum{16'd1000}};
     for (int i = 0; i < 48; i++) begin
       plan[i] = make_plan(make_good_desc(cfg));
       plan[i].found_from = 4;
@@ -1460,6 +1467,7 @@ module tb_atl_sched;
     cfg = make_cfg(count, next_table(0), 40'h80_0080_0000, 0, seq_next++);
     cfg.esc_enable = 1'b1;
     cfg.esc_threshold = {AlNum{16'(threshold)}};
+    cfg.esc_threshold_l4 = {AlNum{16'(threshold)}};
     cfg.expected = '0;
     for (int k = 0; k < RntiNum; k++) cfg.rnti[k] = rntis[k];
     for (int k = 0; k < SsNum; k++) cfg.ss_lsize[k] = lsize_e'(ss_codes[k]);
