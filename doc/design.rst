@@ -496,11 +496,32 @@ Escalation
 ~~~~~~~~~~
 
 A job that fails at L = 2 is decoded again at L = 8 when its escalation metric is below the
-slot's threshold. The escalation metric is taken at the first CRC check that no live path
-passes, the same leaf or node with early termination on or off. It is the growth of the best
-metric since the last passing check, and 65535 (never below the threshold) when the best path
-failed only on RNTI-masked bits or its metric is saturated. The CRC unit forms it and the
-power unit only compares.
+slot's threshold for the job's AL. The escalation metric is taken at the first CRC check that
+no live path passes, the same leaf or node with early termination on or off. It is the growth
+of the best metric since the last passing check, and 65535 (never below the threshold) when
+the best path failed only on RNTI-masked bits or its metric is saturated. The CRC unit forms
+it. The scheduler passes the decoding job's AL and the head slot's thresholds to the power
+unit, which selects the threshold of that AL and starting list size and compares. Both come
+from registers, so the select adds a multiplexer of 16 bits in front of the compare and no
+pipeline stage.
+
+Each threshold is the 40th percentile of the model's L = 2 escalation metrics of that AL's
+noise-only candidates (``make energy-threshold``). A single threshold let AL 1 noise escalate
+in 82.5% of cases, because short codes fail with small growth, while AL 16 noise escalated far
+less often. More than 40% of the AL 1 noise metrics are 0, so the AL 1 threshold is 0 and
+AL 1 jobs never escalate.
+
+A job that starts at L = 4 escalates only for a merged entry whose search space starts at
+L = 2. Its failing L = 4 decode keeps more paths, so on the same noise its growth is smaller
+than at L = 2, and an L = 2 threshold let such jobs escalate far more often. These jobs have
+their own threshold per AL in the upper half of the same register, derived in the same way
+from the L = 4 decodes of the same noise-only candidates. The power unit selects it when the
+decode that has just ended ran at L = 4.
+
+The scheduler takes the decision whether or not the budget has run out. An escalating job
+whose budget has run out goes back to the start state of its second decode, which reports
+``BUDGET`` without starting the decoder, so the record shows list size 8 and the escalated
+flag, and the escalation pulse has already reached ``CNT_ESCALATED``.
 
 We chose the measure from the model's distributions (``make energy-distributions``). The
 best metric at the first failing check, used before, is lower on noise than on failed
@@ -509,7 +530,8 @@ the failed codewords of N = 512 without escalating most noise. At N = 512 the fa
 decodes are captured between about leaf 415 and 511, within the first eight CRC checks, so a
 bound per leaf, information bit or CRC check moves too little to separate them.
 
-Results of ``make energy-distributions`` at threshold 7, 2,000 noise-only candidates, 200
+Results of ``make energy-distributions`` at the single threshold 7 used before the thresholds
+were split by AL (not run again since), 2,000 noise-only candidates, 200
 all-saturated AL 16 candidates and 20,000 codewords per point at the BLER 1e-3 Es/N0. Ranges
 are the 10th, 50th and 90th percentiles over the failed L = 2 decodes.
 

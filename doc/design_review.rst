@@ -239,8 +239,14 @@ model (rows E6 to E12). Row E5 comes from the review of the memory changes.
        escalate, and a slot of AL 1 empty candidates spends 0.678 of a full decode (0.502 at
        AL 2). The 0.473 figure meets 0.50 only over the mix of ALs in the energy slots.
      - medium
-     - None yet. A threshold per AL, each derived from that AL's noise, is the proposed fix.
-     - Not covered. ``make energy`` reports the mixed figure only.
+     - Each AL has its own threshold (``NS_ESC_THRESHOLD[a]``), the 40th percentile of the
+       model's L = 2 escalation metrics of that AL's noise: 0, 6, 14, 25 and 47 for AL 1 to
+       16. More than 40% of the AL 1 noise metrics are 0, so AL 1 never escalates.
+     - ``make test-pwr`` (the job's AL against thresholds on the other ALs that reverse the
+       outcome), ``make test-regs``, ``make test-top-registers``. ``make energy`` holds every
+       AL to 0.50: top level 0.083, 0.480, 0.530, 0.498 and 0.497 for AL 1 to 16 (200
+       candidates each), model 0.072, 0.435, 0.494, 0.506 and 0.465 (1,000 each). AL 4 misses
+       at the top level and AL 8 in the model, both listed in the known issues.
    * - E8
      - A candidate of another DCI size on the CCEs of a real DCI (an A = 44 entry over an
        A = 40 AL 4 DCI at the BLER 1e-3 point) fails, escalates in 48% of cases and fails
@@ -253,15 +259,28 @@ model (rows E6 to E12). Row E5 comes from the review of the memory changes.
      - A budget stop during the L = 8 second decode leaves the record's escalated flag,
        metric and cycle count and the ``CNT_ESCALATED`` count unspecified.
      - medium
-     - None yet. The specification must state every field for a stop in either decode.
-     - Not covered. Listed in the known issues.
+     - The escalation decision ignores the budget. A job stopped in its second decode, or
+       before that decode starts, reports ``BUDGET`` with list size 8, the escalated flag,
+       metric zero and the cycles from its first decode start to the stop, and
+       ``CNT_ESCALATED`` counts it. A stop in the first decode gives that decode's list size
+       and no flag.
+     - ``make test-top-budget`` (budgets ending 2%, 50% and 95% into the second decode of an
+       escalated AL 2 job, and a sweep that stops it in the first decode and between the
+       decodes, records from the model), ``make test-model``
    * - E10
      - A job whose entries start at L = 2 and L = 4 runs at L = 4 and escalates (row R7)
        against a threshold derived from L = 2 metrics. On noise such jobs escalate in 27%
        (AL 16) to 90% (AL 1) of cases and spend 0.61 to 0.91 of a full decode.
      - low
-     - None yet. A second threshold for jobs that start at L = 4 is the proposed fix.
-     - Not covered. Listed in the known issues.
+     - Jobs that start at L = 4 have their own threshold per AL in ``[31:16]`` of
+       ``NS_ESC_THRESHOLD[a]``, the 40th percentile of the model's L = 4 escalation metrics of
+       that AL's noise: 0, 3, 6, 10 and 25 for AL 1 to 16. On noise such jobs now escalate in
+       0% (AL 1) and 39% to 42% (AL 2 to 16) of cases and spend 0.25 and 0.64 to 0.75 of a full
+       decode in path-leaves. No target applies to them.
+     - ``make test-pwr`` (list size and AL against thresholds that reverse the outcome),
+       ``make test-sched`` (thresholds that differ by list size), ``make test-model``,
+       ``make test-top-multi`` (merged jobs at random thresholds). Figures from the model
+       steps of ``make energy``; the top-level energy slots never start at L = 4.
    * - E11
      - The refusal of a saturated metric never fires in a real decode, because a leaf adds
        at most 127 and a decode at N = 512 at most 65,024.

@@ -470,14 +470,22 @@ List size and escalation
 The starting list size of a job is the list size of its search space, from the slot's
 ``SS_LSIZE`` register. When a job is not found at ``L < 8``, escalation is enabled in the slot,
 the search space starts at ``L = 2`` and the escalation metric is strictly below the slot's
-``NS_ESC_THRESHOLD``, the job is decoded again at ``L = 8`` from the same LLRs. The second decode
-gives the record, which then shows list size 8 and the escalated flag.
+threshold for the job's AL and starting list size, the job is decoded again at ``L = 8`` from
+the same LLRs. The thresholds are in ``NS_ESC_THRESHOLD[a]`` for AL ``2^a``, one field for jobs
+that start at ``L = 2`` and one for jobs that start at ``L = 4`` and escalate for a merged
+entry whose search space starts at ``L = 2``. The second decode gives the record, which then
+shows list size 8 and the escalated flag.
 
 The escalation metric is the growth of the best metric from the last passing CRC check to the
 first failing one. It is small when the paths left after the failing check fit the LLRs about
 as well as the paths that passed the check before, and it grows with the leaves decoded
 between the two checks. A job whose escalation metric
 is 65535 never escalates, whatever the threshold.
+
+The escalation decision does not depend on the cycle budget. When the budget runs out after
+the first decode of a job has ended, a job that does not escalate reports that decode's
+outcome. A job that escalates reports ``BUDGET`` from its second decode, whether the budget
+ran out before that decode started or during it, and ``CNT_ESCALATED`` counts it.
 
 Search order, merging and early stop
 ------------------------------------
@@ -515,9 +523,14 @@ Results
 Every table entry gets exactly one record of 32 bytes at result address ``+ 32 x entry``,
 written as one burst of two beats. The low five bits of the result address are taken as
 zero. Records may be written in any order. A ``DESC_ERROR`` record carries zero in every field but
-``status``, ``entry`` and ``seq``. A ``BUDGET`` record of the aborted job carries the list size
-and cycles of the aborted decode. Entries found ``INVALID``, ``LLR_MISSING`` or ``DESC_ERROR``
+``status``, ``entry`` and ``seq``. Entries found ``INVALID``, ``LLR_MISSING`` or ``DESC_ERROR``
 keep that status when the budget runs out.
+
+A ``BUDGET`` record carries zero ``payload``, ``rnti_idx``, ``metric`` and ``rnti``. The
+entries of the job that the budget stopped in the decoder carry the list size of the decode
+that was stopped, which is 8 with the ``escalated`` flag set when the job had escalated, and
+the cycles from the job's first decode start to the stop. Entries not yet decoded carry zero
+list size, flag and cycles.
 
 .. list-table::
    :header-rows: 1
@@ -539,8 +552,8 @@ keep that status when the budget runs out.
      - Winning RNTI index when found, else zero
    * - 151
      - ``escalated``
-     - The job was decoded again at L = 8 (also set on entries of that job reporting
-       ``NOT_FOUND``)
+     - The job escalated to L = 8 (also set on entries of that job reporting ``NOT_FOUND``,
+       and on ``BUDGET`` entries of a job stopped in its second decode)
    * - 153:152
      - ``lsize``
      - List size of the decode that gave the result (1, 2, 3 for L = 2, 4, 8), zero when
@@ -693,11 +706,6 @@ to a counter clears it, whatever ``pstrb`` holds.
      - RW
      - 0
      - ``[0]`` LLR half, ``[1]`` early termination, ``[2]`` escalation
-   * - 0x118
-     - ``NS_ESC_THRESHOLD``
-     - RW
-     - 0
-     - ``[15:0]`` escalation threshold, compared with the escalation metric
    * - 0x11C
      - ``NS_BUDGET``
      - RW
@@ -708,6 +716,13 @@ to a counter clears it, whatever ``pstrb`` holds.
      - RW
      - 0
      - Two bits per search space ``s`` in ``[2s+1:2s]``: 1, 2, 3 for L = 2, 4, 8; 0 means 8
+   * - 0x124 + 4a
+     - ``NS_ESC_THRESHOLD[a]``
+     - RW
+     - 0
+     - Escalation thresholds of AL ``2^a``, compared with the escalation metric of a job at
+       that AL: ``[15:0]`` for jobs that start at L = 2, ``[31:16]`` for jobs that start at
+       L = 4. a from 0 to 4
    * - 0x140 + 4k
      - ``NS_RNTI[k]``
      - RW
@@ -735,8 +750,9 @@ The counters are, in address order from 0x200: ``CNT_STREAM_ERR``, ``CNT_START_R
 ``CNT_LLR_MISSING``, ``CNT_RESULT_ERR``, ``CNT_FIFO_OVERFLOW``, ``CNT_BUDGET``,
 ``CNT_ESCALATED``, ``CNT_DCI_FOUND`` (one per ``FOUND`` record) and ``CNT_SLOTS_DONE``.
 ``CNT_DESC_ERR`` counts descriptor beats with an error response, ``CNT_INVALID`` and
-``CNT_LLR_MISSING`` count entries, ``CNT_ESCALATED`` counts jobs decoded again at L = 8 (one
-per merged job, whatever its number of entries) and ``CNT_BUDGET`` counts slots whose budget
+``CNT_LLR_MISSING`` count entries, ``CNT_ESCALATED`` counts jobs that escalated to L = 8 (one
+per merged job, whatever its number of entries, and also when the budget stopped the second
+decode) and ``CNT_BUDGET`` counts slots whose budget
 ran out.
 
 Interrupts

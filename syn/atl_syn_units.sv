@@ -638,7 +638,9 @@ module atl_sched_syn
     output logic esc_esc_enable,
     output logic esc_esc_valid,
     output metric_t esc_esc_metric,
-    output metric_t esc_esc_threshold,
+    output al_e esc_dec_al,
+    output metric_t [AlNum-1:0] esc_esc_threshold,
+    output metric_t [AlNum-1:0] esc_esc_threshold_l4,
     input lsize_e esc_job_lsize,
     input logic esc_escalate,
 
@@ -734,7 +736,9 @@ module atl_sched_syn
   assign esc_esc_enable = esc.esc_enable;
   assign esc_esc_valid = esc.esc_valid;
   assign esc_esc_metric = esc.esc_metric;
+  assign esc_dec_al = esc.dec_al;
   assign esc_esc_threshold = esc.esc_threshold;
+  assign esc_esc_threshold_l4 = esc.esc_threshold_l4;
   assign esc.job_lsize = esc_job_lsize;
   assign esc.escalate = esc_escalate;
 

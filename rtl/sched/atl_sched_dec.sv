@@ -14,7 +14,8 @@ module atl_sched_dec
     input logic    [RntiNum-1:0][ExpectWidth-1:0] expected,
     input logic                                   et_enable,
     input logic                                   esc_enable,
-    input metric_t                                esc_threshold,
+    input metric_t [  AlNum-1:0]                  esc_threshold,
+    input metric_t [  AlNum-1:0]                  esc_threshold_l4,
     input logic                                   expired,
     input logic                                   release_slot,
 
@@ -89,8 +90,10 @@ module atl_sched_dec
   lsize_e job_lsize;
 
   assign dec_start = dec_valid_q && dec_state_q == DEC_START && !expired && dec.ready;
+  // The decision ignores the budget. A job whose budget runs out here escalates and reports
+  // BUDGET from the second decode's start state, so its record shows L = 8 and the flag.
   assign escalate_now = dec_state_q == DEC_DECIDE && !res_found_q && !res_aborted_q &&
-      !dec_escalated_q && dec_job_q.lsize != LSIZE_8 && !expired && esc.escalate;
+      !dec_escalated_q && dec_job_q.lsize != LSIZE_8 && esc.escalate;
   assign dec_final = dec_valid_q && dec_state_q == DEC_DECIDE && !escalate_now;
 
   always_comb begin
@@ -134,6 +137,7 @@ module atl_sched_dec
             if (expired) begin
               dec_status_q <= ST_BUDGET;
               dec_state_q  <= DEC_REPORT;
+              res_cycles_q <= dec_cycles_q;
             end else if (dec.ready) begin
               dec_state_q <= DEC_RUN;
               if (!dec_started_q) begin
@@ -220,10 +224,12 @@ module atl_sched_dec
   assign esc.ss_lsize = load_job.lsize;
   assign esc.starts_at_2 = dec_starts_2_q;
   assign esc.dec_lsize = dec_job_q.lsize;
+  assign esc.dec_al = dec_job_q.al;
   assign esc.esc_enable = esc_enable;
   assign esc.esc_valid = res_esc_valid_q;
   assign esc.esc_metric = res_esc_metric_q;
   assign esc.esc_threshold = esc_threshold;
+  assign esc.esc_threshold_l4 = esc_threshold_l4;
 
   always_ff @(posedge clk) begin
     if (!rst_n) escalated <= 1'b0;

@@ -61,7 +61,53 @@ def test_record_escalates_only_below_threshold():
         descriptors = [slot.Descriptor(0, 0, 2, 40, 0, 1, 0)]
         outcome = dict(found=False, rnti_idx=0, payload=np.zeros(140, np.uint8), metric=value)
         for threshold in (0, value, min(value + 1, 0xFFFF), 0xFFFF):
-            config.esc_threshold = threshold
+            config.esc_threshold = [0xFFFF - threshold] * slot.AL_COUNT
+            config.esc_threshold[job.al] = threshold
             results = {(id(job), 2): outcome, (id(job), 8): outcome}
             records = slot.finish_slot(config, descriptors, {}, [job], results)
             assert records[0].escalated == int(value < threshold)
+
+
+def test_budget_stop_in_second_decode():
+    code = polar.construct(40, 432)
+    job = slot.Job([0, 1], 0, 2, 40, 0, 3, 2, True, code, None)
+    config = slot.SlotConfig()
+    config.esc = 1
+    config.esc_threshold = [10] * slot.AL_COUNT
+    config.table_count = 2
+    descriptors = [slot.Descriptor(0, 0, 2, 40, 0, 1, 0), slot.Descriptor(0, 0, 2, 40, 0, 2, 1)]
+    failed = dict(found=False, rnti_idx=0, payload=np.zeros(140, np.uint8), metric=9)
+    results = {(id(job), 2): failed, (id(job), 8): failed}
+    for stop, lsize, escalated in ((1, 1, 0), (2, 3, 1)):
+        records = slot.finish_slot(config, descriptors, {}, [job], results, (0, stop))
+        for entry in (0, 1):
+            record = records[entry]
+            assert (record.status, record.lsize, record.escalated) == (slot.BUDGET, lsize,
+                                                                      escalated)
+            assert record.metric == 0 and record.payload is None and record.rnti == 0
+    config.esc_threshold = [9] * slot.AL_COUNT
+    try:
+        slot.finish_slot(config, descriptors, {}, [job], results, (0, 2))
+    except ValueError:
+        pass
+    else:
+        raise AssertionError("a job below no threshold was stopped in a second decode")
+
+
+def test_job_starting_at_l4_uses_its_own_threshold():
+    code = polar.construct(40, 432)
+    config = slot.SlotConfig()
+    config.esc = 1
+    config.table_count = 1
+    descriptors = [slot.Descriptor(0, 0, 2, 40, 0, 1, 0)]
+    failed = dict(found=False, rnti_idx=0, payload=np.zeros(140, np.uint8), metric=50)
+    for lsize, own, other in ((2, "esc_threshold", "esc_threshold_l4"),
+                              (4, "esc_threshold_l4", "esc_threshold")):
+        job = slot.Job([0], 0, 2, 40, 0, 1, lsize, True, code, None)
+        results = {(id(job), lsize): failed, (id(job), 8): failed}
+        for own_value, other_value, escalated in ((51, 50, 1), (50, 51, 0)):
+            setattr(config, own, [0xFFFF - own_value] * slot.AL_COUNT)
+            getattr(config, own)[2] = own_value
+            setattr(config, other, [other_value] * slot.AL_COUNT)
+            records = slot.finish_slot(config, descriptors, {}, [job], results)
+            assert records[0].escalated == escalated
