@@ -222,10 +222,13 @@ def merge_slot(rng, layout, filler):
     return vectors.directed_slot(rng, PLAIN_CORESET, dcis, descriptors), middles
 
 
+AL_CODE_2 = 1
+
+
 def threshold_slot(rng):
     """A noise-only job of three entries at L = 2 whose escalation metric equals the threshold,
     so it is not escalated, and a lone noise-only candidate of the same AL whose metric lies
-    below it, which is. Both jobs are at AL 2, so a threshold per AL would keep the case."""
+    below it, which is. Both jobs are at AL 2, whose threshold alone is set."""
     for _ in range(50):
         c_inits = [int(value) for value in rng.integers(0, 1 << 31, size=2)]
         descriptors = [slot.Descriptor(0, 0, 1, 40, c_inits[0], 1 << int(bit),
@@ -239,7 +242,7 @@ def threshold_slot(rng):
             continue
         held, lone = records[0].metric, records[3].metric
         if lone < held:
-            case.config.esc_threshold = held
+            case.config.esc_threshold[AL_CODE_2] = held
             return case
     raise ValueError("no noise-only pair with the lone job's metric below the held one's")
 
@@ -284,11 +287,11 @@ def mergerate(args):
 
     # The held job stays at L = 2, the lone one escalates, and one more unit of threshold
     # escalates the held job too, so its metric is what keeps it from escalating.
-    threshold = held.config.esc_threshold
+    threshold = held.config.esc_threshold[AL_CODE_2]
     outcome = [(record.status, record.lsize, record.escalated) for _, record in
                sorted(records[4].items())]
     raised = copy.deepcopy(held)
-    raised.config.esc_threshold = threshold + 1
+    raised.config.esc_threshold[AL_CODE_2] = threshold + 1
     raised_records = records_of([raised])[0]
     print(f"merge_rate_threshold: threshold {threshold}, held job metric "
           f"{records[4][0].metric}, lone job metric {records[4][3].metric}")
