@@ -1,13 +1,32 @@
 # Antlia-SCL build and test entry points
 SHELL := /bin/bash
 ROOT := $(abspath .)
+
+# COVERAGE=1 builds every testbench with line and cover-point counts into build/cov, and each
+# simulation writes its data there (see dv/coverage/unit.mk)
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+BUILD ?= $(ROOT)/build/cov
+COV_BUILD := $(BUILD)
+else
 BUILD ?= $(ROOT)/build
+COV_BUILD := $(BUILD)/cov
+endif
+COV_DATA := $(COV_BUILD)/data
 PYTHON ?= python3
 export TMPDIR ?= /tmp
 
 VERILATOR ?= verilator
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique \
   --output-split 20000 --output-split-cfuncs 2000
+ifeq ($(COVERAGE),1)
+VERILATOR_SIM_FLAGS += --coverage-line --coverage-user
+endif
+# $(call cov_file,name) names the data file of one simulation under COVERAGE=1
+cov_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DATA)/$(1).dat)
+ifeq ($(COVERAGE),1)
+$(shell mkdir -p $(COV_DATA))
+endif
 JOBS ?= $(shell nproc)
 RTL_F := rtl/atl.f
 EMPTY :=
@@ -25,6 +44,9 @@ test: $(TESTS)
 
 print-tests:
 	@echo $(TESTS)
+
+print-formal:
+	@echo $(FORMAL_RUNS)
 
 # LINT
 # Each shipped build: the full size and the reduced size laid out by make pnr.

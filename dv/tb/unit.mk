@@ -57,7 +57,7 @@ TB_CASES_FOR = $(if $(filter latency,$1),$(TB_LATENCY_CASES),$(if $(filter multi
 TB_TARGETS := $(addprefix test-top-,$(TB_TOP_TESTS))
 
 $(TB_TARGETS): test-top-%: $(TB_SIM) $(TB_CASES) $(TB_BITEXACT_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_CASES)
-	@$(TB_SIM) +test=$* +cases=$(call TB_CASES_FOR,$*) $(TB_RUN_ARGS) \
+	@$(TB_SIM) +test=$* +cases=$(call TB_CASES_FOR,$*) $(TB_RUN_ARGS) $(call cov_file,$@) \
 	  > $(TB_BUILD)/$*.log 2>&1; \
 	code=$$?; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TB_BUILD)/$*.log | tail -n 1); \
@@ -107,7 +107,8 @@ test-top-mergerate: TB_DECODE_CASES = $(TB_MERGERATE_CASES)
 test-top-mergerate: $(TB_MERGERATE_CASES)
 
 $(TB_DECODE_TARGETS): test-top-%: $(TB_SIM)
-	@$(TB_SIM) +test=$* +cases=$(TB_DECODE_CASES) $(TB_RUN_ARGS) > $(TB_BUILD)/$*.log 2>&1; \
+	@$(TB_SIM) +test=$* +cases=$(TB_DECODE_CASES) $(TB_RUN_ARGS) $(call cov_file,$@) \
+	  > $(TB_BUILD)/$*.log 2>&1; \
 	code=$$?; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TB_BUILD)/$*.log | tail -n 1); \
 	echo "top $*: $${summary:-no summary} (exit $$code, log $(TB_BUILD)/$*.log)"; \
@@ -118,7 +119,7 @@ test-top: $(TB_DECODE_TARGETS)
 # A 64-candidate table from the first descriptor read to the last record, against 95,000 cycles
 test-top-slot64: $(TB_SIM) $(TB_SLOT64_CASES)
 	@$(TB_SIM) +test=slot64 +cases=$(TB_SLOT64_CASES) $(TB_RUN_ARGS) \
-	  +slot64_file=$(TB_BUILD)/slot64.txt > $(TB_BUILD)/slot64.log 2>&1; \
+	  +slot64_file=$(TB_BUILD)/slot64.txt $(call cov_file,$@) > $(TB_BUILD)/slot64.log 2>&1; \
 	code=$$?; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TB_BUILD)/slot64.log | tail -n 1); \
 	echo "top slot64: $${summary:-no summary} (exit $$code, log $(TB_BUILD)/slot64.log)"; \
@@ -175,7 +176,7 @@ test-energy: $(TB_SIM)
 	$(ENERGY_MODEL) cases --derived $(ENERGY_CI)/derived.txt --out $(ENERGY_CI)/cases.txt \
 	  --noise 20 --codewords 12 --other 6 --saturated 12
 	@$(TB_SIM) +test=energy +cases=$(ENERGY_CI)/cases.txt +energy_file=$(ENERGY_CI)/top.txt \
-	  $(TB_RUN_ARGS) > $(ENERGY_CI)/top.log 2>&1; code=$$?; \
+	  $(TB_RUN_ARGS) $(call cov_file,$@) > $(ENERGY_CI)/top.log 2>&1; code=$$?; \
 	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(ENERGY_CI)/top.log | tail -n 1); \
 	  echo "top energy: $${summary:-no summary} (exit $$code, log $(ENERGY_CI)/top.log)"; \
 	  [ $$code -eq 0 ] && [ -n "$$summary" ]

@@ -24,8 +24,8 @@ test-cons:
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -j 2 --top-module tb_atl_lib_wrappers \
 	  --Mdir $(CONS_BUILD)/obj_lib -o tb_atl_lib_wrappers $(CONS_LIB_TB_FILES)
 	$(CONS_BUILD)/obj_cons/tb_atl_cons +vectors=$(CONS_BUILD)/cons_vectors.txt \
-	  +verilator+error+limit+1000000
-	$(CONS_BUILD)/obj_lib/tb_atl_lib_wrappers
+	  +verilator+error+limit+1000000 $(call cov_file,$@.cons)
+	$(CONS_BUILD)/obj_lib/tb_atl_lib_wrappers $(call cov_file,$@.lib)
 
 # Regenerated tables must match the committed package
 tables-check:

@@ -43,7 +43,7 @@ test-core: $(CORE_BUILD)/Vatl_core_tb
 	PYTHONPATH=$(ROOT)/dv/model $(PYTHON) dv/unit/core/core_corners.py \
 	  --out $(CORE_BUILD)/vectors/ceiling.txt --count 4 --seed $(CORE_SEED)
 	cat $(foreach set,$(CORE_SETS) ceiling,$(CORE_BUILD)/vectors/$(set).txt) > $(CORE_BUILD)/vectors.txt
-	$(CORE_BUILD)/Vatl_core_tb +vectors=$(CORE_BUILD)/vectors.txt
+	$(CORE_BUILD)/Vatl_core_tb +vectors=$(CORE_BUILD)/vectors.txt $(call cov_file,$@)
 
 # Reduced build, L_MAX = 4 and N_MAX = 256, as laid out by the flow
 CORE_SMALL_SETS := $(foreach n,5 6 7 8,$(foreach l,2 4,random-$(n)-$(l)))

@@ -17,7 +17,7 @@ test-crc:
 	    dv/unit/crc/atl_crc_tb.sv > $(BUILD)/crc/build_$$size.log 2>&1 \
 	    || { tail -40 $(BUILD)/crc/build_$$size.log; exit 1; }; \
 	  $(BUILD)/crc/obj_$$size/atl_crc_tb +verilator+seed+1 \
-	    +vectors=$(BUILD)/crc/vectors_$$size.txt | tee $(BUILD)/crc/run_$$size.log; \
+	    +vectors=$(BUILD)/crc/vectors_$$size.txt $(call cov_file,$@.$$size) | tee $(BUILD)/crc/run_$$size.log; \
 	  grep -q '^[0-9]* passed, 0 failed$$' $(BUILD)/crc/run_$$size.log; \
 	done
 

@@ -15,4 +15,4 @@ $(LLRBUF_BUILD)/Vtb_atl_llrbuf: $(UNIT_FILES_llrbuf) $(CHK_FILES_llrbuf) $(TB_FI
 	  -o Vtb_atl_llrbuf $(UNIT_FILES_llrbuf) $(CHK_FILES_llrbuf) $(TB_FILES_llrbuf)
 
 test-llrbuf: $(LLRBUF_BUILD)/Vtb_atl_llrbuf
-	cd $(LLRBUF_BUILD) && ./Vtb_atl_llrbuf
+	cd $(LLRBUF_BUILD) && ./Vtb_atl_llrbuf $(call cov_file,$@)

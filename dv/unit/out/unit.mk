@@ -8,10 +8,10 @@ test-out:
 	mkdir -p $(BUILD)/out
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -j 2 --timescale 1ns/100ps -Mdir $(BUILD)/out/obj \
 		--top-module tb_atl_out -o tb_atl_out $(UNIT_FILES_out) dv/unit/out/tb_atl_out.sv
-	$(BUILD)/out/obj/tb_atl_out +verilator+seed+1 +verilator+rand+reset+2
+	$(BUILD)/out/obj/tb_atl_out +verilator+seed+1 +verilator+rand+reset+2 $(call cov_file,$@.out)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -j 2 --timescale 1ns/100ps -Mdir $(BUILD)/out/fifo \
 		--top-module tb_atl_fifo -o tb_atl_fifo rtl/lib/atl_fifo.sv rtl/lib/atl_fifo_chk.sv \
 		rtl/lib/atl_fifo_bind.sv dv/unit/out/tb_atl_fifo.sv
-	$(BUILD)/out/fifo/tb_atl_fifo +verilator+seed+1 +verilator+rand+reset+2
+	$(BUILD)/out/fifo/tb_atl_fifo +verilator+seed+1 +verilator+rand+reset+2 $(call cov_file,$@.fifo)
 
 TESTS += test-out

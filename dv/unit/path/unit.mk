@@ -9,7 +9,7 @@ test-path:
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -j 2 --Mdir $(BUILD)/path/obj --top-module atl_path_tb \
 	  -o atl_path_tb rtl/pkg/atl_pkg.sv $(PATH_IF_FILES) $(UNIT_FILES_path) $(PATH_CHK_FILES) \
 	  $(PATH_TB_FILES) > $(BUILD)/path/build.log 2>&1 || { tail -40 $(BUILD)/path/build.log; exit 1; }
-	$(BUILD)/path/obj/atl_path_tb +verilator+seed+1 | tee $(BUILD)/path/run.log
+	$(BUILD)/path/obj/atl_path_tb +verilator+seed+1 $(call cov_file,$@) | tee $(BUILD)/path/run.log
 	@grep -q '^[0-9]* passed, 0 failed$$' $(BUILD)/path/run.log
 
 TESTS += test-path

@@ -11,7 +11,7 @@ test-psum:
 	    --top-module atl_psum_tb -GL_MAX=$$size -o atl_psum_tb rtl/pkg/atl_pkg.sv \
 	    $(PSUM_IF_FILES) $(UNIT_FILES_psum) $(PSUM_CHK_FILES) dv/unit/psum/atl_psum_tb.sv \
 	    > $(BUILD)/psum/build_$$size.log 2>&1 || { tail -40 $(BUILD)/psum/build_$$size.log; exit 1; }; \
-	  $(BUILD)/psum/obj_$$size/atl_psum_tb +verilator+seed+1 | tee $(BUILD)/psum/run_$$size.log; \
+	  $(BUILD)/psum/obj_$$size/atl_psum_tb +verilator+seed+1 $(call cov_file,$@.$$size) | tee $(BUILD)/psum/run_$$size.log; \
 	  grep -q '^[0-9]* passed, 0 failed$$' $(BUILD)/psum/run_$$size.log; \
 	done
 

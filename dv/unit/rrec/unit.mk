@@ -31,5 +31,6 @@ $(RREC_BUILD)/cases_n%.txt: dv/unit/rrec/gen_cases.py
 
 test-rrec: $(RREC_BUILD)/Vtb_atl_rrec $(RREC_BUILD)/cases.txt \
   $(foreach n,$(RREC_REDUCED),$(RREC_BUILD)/n$(n)/Vtb_atl_rrec $(RREC_BUILD)/cases_n$(n).txt)
-	cd $(RREC_BUILD) && ./Vtb_atl_rrec +cases=cases.txt
-	cd $(RREC_BUILD) && for n in $(RREC_REDUCED); do ./n$$n/Vtb_atl_rrec +cases=cases_n$$n.txt || exit 1; done
+	cd $(RREC_BUILD) && ./Vtb_atl_rrec +cases=cases.txt $(call cov_file,$@)
+	cd $(RREC_BUILD) && for n in $(RREC_REDUCED); do ./n$$n/Vtb_atl_rrec +cases=cases_n$$n.txt \
+	  $(call cov_file,$@.n$$n) || exit 1; done

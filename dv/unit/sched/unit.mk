@@ -26,4 +26,4 @@ $(SCHED_MERGE_CASE): dv/unit/sched/merge_case.py $(wildcard dv/model/atl_model/*
 
 test-sched: $(SCHED_BUILD)/Vtb_atl_sched $(SCHED_MERGE_CASE)
 	cd $(SCHED_BUILD) && ./Vtb_atl_sched +verilator+seed+1 +verilator+rand+reset+2 \
-	  +merge_case=$(SCHED_MERGE_CASE)
+	  +merge_case=$(SCHED_MERGE_CASE) $(call cov_file,$@)
