@@ -188,8 +188,9 @@ def absolute_list(tree, destination):
         handle.writelines(os.path.join(tree, name) + "\n" for name in names)
 
 
-def prove_equivalent(row, module, copy, jobs):
+def prove_equivalent(row, proof, copy, jobs):
     """Run eqy on one module instance of the original tree against the mutated copy."""
+    module = proof["module"]
     lib_dir = os.path.join(os.environ.get("FLOW_HOME", ""), "platforms/asap7/lib/NLDM")
     macro_libs = [os.path.join(lib_dir, f"{macro}.lib") for macro in MACROS]
     if not all(os.path.isfile(lib) for lib in macro_libs):
@@ -203,6 +204,10 @@ def prove_equivalent(row, module, copy, jobs):
     with open(config, "w") as handle:
         handle.write("[gold]\n" + EQY_READ.format(macro_libs=macro_lib, file_list=gold_list, module=module))
         handle.write("\n[gate]\n" + EQY_READ.format(macro_libs=macro_lib, file_list=gate_list, module=module))
+        # The row's own eqy collect lines, separated by semicolons
+        collect = [line.strip() for line in (proof.get("collect") or "").split(";") if line.strip()]
+        if collect:
+            handle.write("\n[collect unit]\n" + "\n".join(collect) + "\n")
         handle.write("\n[strategy simple]\nuse sat\ndepth 5\n")
     result = subprocess.run(
         ["eqy", "-f", "-j", str(jobs), "-d", os.path.join(copy, "eqy"), config],
@@ -213,7 +218,7 @@ def prove_equivalent(row, module, copy, jobs):
     return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
 
 
-def run_one(row, build_root, timeout, equivalent, jobs):
+def run_one(row, build_root, timeout, equivalent, jobs, variables):
     copy = os.path.join(build_root, f"m{row['id']}")
     copy_tree(copy)
     path = os.path.join(copy, row["file"])
@@ -245,7 +250,7 @@ def run_one(row, build_root, timeout, equivalent, jobs):
     try:
         with open(log, "w") as handle:
             result = subprocess.run(
-                ["make", "-C", copy, f"BUILD={build_dir}", row["test"]],
+                ["make", "-C", copy, f"BUILD={build_dir}", *variables, row["test"]],
                 stdout=handle,
                 stderr=subprocess.STDOUT,
                 timeout=timeout,
@@ -261,20 +266,41 @@ def run_one(row, build_root, timeout, equivalent, jobs):
     return "survived"
 
 
-def run(args):
+def read_equivalent():
+    equivalent = {}
+    if os.path.exists(EQUIVALENT):
+        with open(EQUIVALENT, newline="") as handle:
+            equivalent = {row["id"]: row for row in csv.DictReader(handle, delimiter="\t")}
+    return equivalent
+
+
+def enabled_rows():
     enabled = set()
     if os.path.exists(ENABLED):
         with open(ENABLED) as handle:
             enabled = {line.strip() for line in handle if line.strip() and not line.startswith("#")}
+    return [row for row in read_table() if row["unit"] in enabled]
+
+
+# Rows with a proof or the core testbench take longest, so they start first
+def cost(row, equivalent):
+    return (row["id"] in equivalent) * 2 + (row["test"] == "test-core")
+
+
+def list_rows(args):
+    equivalent = read_equivalent()
+    for row in sorted(enabled_rows(), key=lambda row: cost(row, equivalent), reverse=True):
+        print(row["id"], row["test"])
+    return 0
+
+
+def run(args):
     waived = set()
     if os.path.exists(WAIVERS):
         with open(WAIVERS, newline="") as handle:
             waived = {row["id"] for row in csv.DictReader(handle, delimiter="\t")}
-    equivalent = {}
-    if os.path.exists(EQUIVALENT):
-        with open(EQUIVALENT, newline="") as handle:
-            equivalent = {row["id"]: row["module"] for row in csv.DictReader(handle, delimiter="\t")}
-    rows = [row for row in read_table() if row["unit"] in enabled]
+    equivalent = read_equivalent()
+    rows = enabled_rows()
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids.split(",")]
     if not rows:
@@ -284,13 +310,11 @@ def run(args):
     passed = 0
     failed = 0
     os.makedirs(args.build, exist_ok=True)
-    # Rows with a proof or the core testbench take longest, so they start first
-    def cost(row):
-        return (row["id"] in equivalent) * 2 + (row["test"] == "test-core")
-
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {row["id"]: pool.submit(run_one, row, args.build, args.timeout, equivalent, args.jobs)
-                   for row in sorted(rows, key=cost, reverse=True)}
+        variables = ["COVERAGE=1"] if args.coverage else []
+        futures = {row["id"]: pool.submit(run_one, row, args.build, args.timeout, equivalent, args.jobs,
+                                          variables)
+                   for row in sorted(rows, key=lambda row: cost(row, equivalent), reverse=True)}
         outcomes = [futures[row["id"]].result() for row in rows]
     for row, outcome in zip(rows, outcomes):
         good = outcome in ("killed", "equivalent") or (outcome == "survived" and row["id"] in waived)
@@ -318,10 +342,15 @@ def main():
     running.add_argument("--timeout", type=int, default=900)
     running.add_argument("--jobs", type=int, default=4)
     running.add_argument("--ids", default="")
+    # The tests' own build flags, so that a compiler cache can reuse the objects of the tests
+    running.add_argument("--coverage", action="store_true", help="build each row's test with COVERAGE=1")
+    commands.add_parser("list", help="enabled rows and their tests, longest first")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "list":
+        return list_rows(args)
     return run(args)
 
 
