@@ -390,7 +390,17 @@ Mutants
 control lines, each with the test that must catch it. ``make mutants`` applies each row to a
 copy of the tree and runs that test. A row that no longer elaborates is reported, and a
 timeout is no kill. A survivor needs a new test or an equivalence proof. Up to two may be
-waived with a reason in ``dv/mutant_waivers.tsv``. A row whose line has gone leaves the table, and
+waived with a reason in ``dv/mutant_waivers.tsv``.
+
+An equivalence proof runs eqy on the unit's instance in the original tree against the same
+instance in the mutated copy, with the ``sat`` strategy at depth 5. ``dv/mutant_equivalent.tsv``
+names the instance of each row that may need one and can give it eqy ``collect`` lines. By
+default eqy proves every bit of every matched net on its own, which splits ``atl_psum`` into
+about 16,600 partitions. Row 30 therefore joins the bits of each net (``join *``), so the
+same claim on the same full-size unit takes 281 partitions. Run alone with ``eqy -j 2`` on
+the row's configuration, the proof passed in 17 minutes of CPU time, where the per-bit proof
+took about 45 minutes on two cores. Merging the 64 read selects (``left``) into one
+partition as well ran out of memory. A row whose line has gone leaves the table, and
 ``scripts/mutants.py draw`` adds a replacement row for the same unit. A row whose line moved
 or was renamed follows it.
 
@@ -624,10 +634,17 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of the design RTL with Verilator
-(``--coverage-line``) and the cover points below as covergroups (``--coverage-user``). Every
-testbench of the CI test set is built again with coverage into ``build/cov`` and run on the
-same vectors and seeds. A run counts only when it passes. ``verilator_coverage`` merges the
-data files and writes annotated sources to ``build/cov/annotated``, and
+(``--coverage-line``) and the cover points below as covergroups (``--coverage-user``), over
+the whole CI test set. With ``COVERAGE=1`` every test builds its testbench with both options
+into ``build/cov``, and each simulation writes its own data file into ``build/cov/data``.
+Assertions stay on. An instrumented simulation takes about 1.3 times the CPU time of a
+plain one (``test-top-multi`` 59 s against 43 s). CI runs its tests that way, so every testbench is built once and every
+test runs once, and then calls ``make coverage-report``. ``make coverage`` runs the same
+tests under ``COVERAGE=1`` itself (``COV_JOBS`` at a time) before the report.
+
+A test that fails leaves no data file, and the report fails when any test of the set has
+none, so coverage never counts a failing run. ``verilator_coverage`` merges the data files
+and writes annotated sources to ``build/cov/annotated``, and
 ``scripts/coverage_report.py`` reads the merged file. It prints one row per folder of ``rtl``
 and every covergroup bin as hit or missed, the top-level testbench's covergroups included,
 and lists every missed line, branch and bin in ``build/cov/report.txt``. It fails on a missing
@@ -651,13 +668,11 @@ same effect remains in the ``times_small`` and ``divide_by_r`` arms of ``atl_rre
 ``node_class`` in ``atl_sc``, ``atl_cons_node``, the saturation of ``atl_llrbuf`` and the
 pointer wrap of ``atl_fifo``.
 
-We build a coverage copy of every testbench and run the CI test set on it, less four
-top-level runs. A coverage set of its own would need the same builds and would save only run
-time. On the tree measured here ``test-top-bitexact``, ``test-top-slot64`` and
-``test-energy`` reached no line, branch or bin that the other runs missed, so
-``make coverage`` leaves them out. ``test-top-etinv`` is left out too, because its case file
-needs the energy derivation, and it is the only run that reaches one top-level bin. The build of the top-level testbench with coverage takes
-most of the time.
+Coverage counts every test of the CI set, ``test-top-bitexact``, ``test-top-slot64``,
+``test-energy`` and ``test-top-etinv`` included, on the vectors and seeds of CI.
+``test-model`` and ``tables-check`` do not simulate, and ``test-latency-target`` only repeats
+``test-top-latency``. The build of the top-level testbench with coverage takes most of the
+time of a coverage run.
 
 .. list-table:: Line and branch coverage, ``make coverage``
    :header-rows: 1
@@ -719,9 +734,11 @@ most of the time.
      - no points
      - 
 
-In the CI run of this tree (``make coverage COV_JOBS=4`` beside the other checks on eight
-cores) the target took 1,934 s and passed. 148 of the 151 bins were hit, counting the
-top-level covergroups.
+We ran every simulating test of the CI set with ``COVERAGE=1`` on this tree and then
+``make coverage-report``, which merged the 31 data files of the 25 tests in a few seconds and
+passed. The rows above are unchanged from the separate coverage runs used before, and 149 of
+the 151 bins were hit, counting the top-level covergroups. The top-level bin
+``not_taken_failed`` of ``cg_escalation`` is now reached by ``test-top-etinv``.
 
 .. list-table:: Cover points, ``make coverage``
    :header-rows: 1
@@ -777,8 +794,6 @@ Missed bins and their reasons:
      - A CORESET size that the interleaver does not divide was drawn by the random slots of
        the scheduler testbench until the back-to-back merge test moved their seeds. It has
        no directed case yet.
-   * - ``cg_escalation.cp_outcome.not_taken_failed`` (top level)
-     - Reached only by the early-termination pairs, which the coverage set leaves out.
 
 Gate-level checks
 -----------------
