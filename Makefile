@@ -12,7 +12,7 @@ else
 BUILD ?= $(ROOT)/build
 COV_BUILD := $(BUILD)/cov
 endif
-COV_DATA := $(COV_BUILD)/data
+COV_DATA := $(abspath $(COV_BUILD))/data
 PYTHON ?= python3
 export TMPDIR ?= /tmp
 

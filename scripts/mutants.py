@@ -309,6 +309,8 @@ def run(args):
         return 1
     passed = 0
     failed = 0
+    # The copies run make in their own folder, so a relative build path would point elsewhere
+    args.build = os.path.abspath(args.build)
     os.makedirs(args.build, exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         variables = ["COVERAGE=1"] if args.coverage else []
