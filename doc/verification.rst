@@ -795,6 +795,63 @@ Missed bins and their reasons:
        the scheduler testbench until the back-to-back merge test moved their seeds. It has
        no directed case yet.
 
+CI run time
+-----------
+
+``.ci/run`` runs every check as a job: each test, ``lint``, ``elab``, each formal proof,
+each mutant row and the coverage report. Jobs start one per core, longest first: the build
+of the top-level testbench, ``formal-sched-reach``, the mutant rows, the unit tests,
+``lint`` and ``elab``, the other proofs, the top-level tests, and last the coverage report
+and ``test-latency-target``. A mutant row starts once its own test has passed. It builds
+that test with the same flags, and every compile goes through ccache, so a row reuses the
+objects that the mutation leaves unchanged.
+
+The time-outs allow for two cores. ``formal-sched-reach`` runs at a higher priority because
+``dv/formal/sched.sby`` gives it a wall-clock time-out of 1,200 s, which it reached on our
+shared machine when it kept less than half a core.
+
+We measured the CPU time of each step with ``/usr/bin/time`` on a shared, loaded machine,
+and estimated what we could not measure. The total is about 150 minutes of CPU time, so two
+idle cores should take about 80 minutes and eight about 25. The old flow built and ran every
+testbench twice and proved row 30 bit by bit, which we estimate at roughly twice the CPU
+time. The run has not been timed whole. A run pinned to two cores of the shared machine got
+0.8 of a core on average, built the top-level testbench in 47 minutes and hit the time-out
+of ``formal-sched-reach``, so it says nothing about an idle machine.
+
+.. list-table:: CPU time per step of ``.ci/run``
+   :header-rows: 1
+
+   * - Step
+     - CPU time
+     - Measured with
+   * - ``lint``, ``elab``, ``test-model``, ``tables-check``
+     - 153 s
+     - the make targets
+   * - Eleven unit test targets with coverage, ``test-core`` (321 s) and ``test-rrec``
+       (310 s) the longest
+     - 1,547 s
+     - ``make COVERAGE=1`` and the target
+   * - Top-level testbench with coverage, and its case files
+     - 1,025 s
+     - ``make COVERAGE=1 build-top``
+   * - Fourteen top-level test targets with coverage, ``test-top-multi`` (59 s) and
+       ``test-top-etinv`` (53 s) the longest
+     - 224 s
+     - ``make COVERAGE=1`` and the target
+   * - Coverage report
+     - about 8 s
+     - ``make coverage-report``
+   * - Seven formal proofs
+     - about 1,300 s, estimated from the wall times of the last run on eight cores
+     - ``make formal``
+   * - Proofs of rows 30, 21 and 2
+     - 1,018 s, about 280 s and about 60 s
+     - eqy on row 30 alone, ``scripts/mutants.py run --ids 21`` and ``--ids 2``
+   * - 30 mutant rows without their proofs, 17 s each for the elaboration check
+     - about 3,400 s, estimated from the rows of ``atl_regs`` (31 s each with the cache
+       against 103 s for ``test-regs``) and of ``test-core``, where the cache saves little
+     - ``scripts/mutants.py run --coverage``
+
 Gate-level checks
 -----------------
 
