@@ -808,7 +808,8 @@ objects that the mutation leaves unchanged.
 
 The time-outs allow for two cores. ``formal-sched-reach`` runs at a higher priority because
 ``dv/formal/sched.sby`` gives it a wall-clock time-out of 1,200 s, which it reached on our
-shared machine when it kept less than half a core.
+shared machine when it kept less than half a core. At the higher priority it passed in 597 s
+in a run of ``.ci/run`` pinned to two cores.
 
 We measured the CPU time of each step with ``/usr/bin/time`` on a shared, loaded machine,
 and estimated what we could not measure. The total is about 150 minutes of CPU time, so two
@@ -842,8 +843,9 @@ of ``formal-sched-reach``, so it says nothing about an idle machine.
      - about 8 s
      - ``make coverage-report``
    * - Seven formal proofs
-     - about 1,300 s, estimated from the wall times of the last run on eight cores
-     - ``make formal``
+     - about 1,200 s: ``formal-sched-reach`` 596 s, the other six estimated from the wall
+       times of the last run on eight cores
+     - ``.ci/run`` pinned to two cores, ``make formal``
    * - Proofs of rows 30, 21 and 2
      - 1,018 s, about 280 s and about 60 s
      - eqy on row 30 alone, ``scripts/mutants.py run --ids 21`` and ``--ids 2``
