@@ -817,7 +817,8 @@ idle cores should take about 80 minutes and eight about 25. The old flow built a
 testbench twice and proved row 30 bit by bit, which we estimate at roughly twice the CPU
 time. The run has not been timed whole. A run pinned to two cores of the shared machine got
 0.8 of a core on average, built the top-level testbench in 47 minutes and hit the time-out
-of ``formal-sched-reach``, so it says nothing about an idle machine.
+of ``formal-sched-reach`` before that proof had its higher priority, so it says nothing about
+an idle machine.
 
 .. list-table:: CPU time per step of ``.ci/run``
    :header-rows: 1
