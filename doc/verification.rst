@@ -299,10 +299,7 @@ nothing may be lost or counted twice, and the outcome must change once. At seed 
 
 The sweeps cannot tell which side of the crossing the meeting cycle itself falls on, because
 the latency from a port event to a cause, a counter or the FIFO is not specified. The run
-takes 252,203 cycles and passes 12,021 checks. We ran it on a build of the testbench whose
-C++ was compiled at ``-O0`` instead of the Makefile's default, to save build time on a loaded
-machine, and ran ``test-top-registers`` and ``test-top-qchannel`` on the same build after
-adding the response hook.
+takes 253,082 cycles and passes 12,025 checks.
 
 Cover points
 ~~~~~~~~~~~~
