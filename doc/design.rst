@@ -35,8 +35,8 @@ entry has its record, every write response is back and no preparation for the sl
 running.
 
 Slot starts wait in ``atl_regs`` until the scheduler shows the context busy. A waiting start
-also counts as scheduler activity, so the scheduler clock comes on for it and the start no
-longer depends on the power unit keeping that clock on after an APB access.
+also counts as scheduler activity, so the scheduler clock comes on for it whatever the power
+unit does after the APB access.
 
 Scheduling
 ~~~~~~~~~~
@@ -423,7 +423,7 @@ map. With early termination,
 steps also wait for the CRC unit to be idle.
 
 ``dec.abort`` is registered at the port and taken at the next operation boundary, with
-``done`` and ``result.aborted`` as before.
+``done`` and ``result.aborted``.
 
 ``atl_path`` answers a metric step in two cycles and a fork in 3, 4 and 5 cycles at L = 2, 4
 and 8. Both take the per-slot costs and hard bits of the step, so the controller forms every

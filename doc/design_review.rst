@@ -4,8 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part in it and
 worked from the requirements and the plan alone. A second review of the plan followed. Each
 row below is a fault they could show with a concrete case, the fix we made, and the test or
-run that covers it. "Not yet built" means the feature is not in the RTL yet. The rule is in
-the interface specification and the case is in the test plan.
+run that covers it. The rule is in the interface specification and the case is in the
+verification notes.
 
 First review
 ------------
@@ -83,25 +83,25 @@ First review
      - Rate-0, rate-1, repetition and SPC nodes of up to 16 leaves are decoded as units, with
        each flip step on the existing selection network. The N = 512, K = 164, L = 8 decode
        takes 1,189 cycles (119 forks at six cycles from step to step), down from about 2,560.
-     - ``make test-latency-target`` (1,336 cycles from descriptor fetch to result),
+     - ``make test-latency-target`` (1,337 cycles from descriptor fetch to result),
        ``make test-core``
    * - R10
      - The energy target depends on the starting list size.
      - medium
      - The energy conditions are fixed (empty candidates start at L = 2, a full decode is L = 8
        without early termination, one threshold for both figures). Path enables follow the
-       live list members. The threshold is the 40th percentile of the model's noise-only
-       L = 2 escalation metrics, 7 (row E1).
-     - ``make energy`` at threshold 7: noise-only mean ratio 0.473 (target 0.50), escalation
-       share 7, 0 and 0 of 1,000 at the three points (target 0.10).
+       live list members. Each AL has its own threshold, the 40th percentile of the model's
+       noise-only L = 2 escalation metrics of that AL (rows E1 and E7).
+     - ``make energy``: noise-only mean ratio 0.418 over all ALs (target 0.50), escalation
+       share 0, 0 and 0 of 1,000 at the three points (target 0.10).
    * - R11
      - The decoder core exceeds the layout size even unit by unit.
      - medium
      - ``L_MAX`` and ``N_MAX`` are elaboration parameters. The full size is synthesized and
        the layout runs at a reduced ``L_MAX``.
      - ``make lint`` (both builds), ``make test-core-small``. ``make synth synth-report`` at
-       full size: 754,562 cells, of which ``atl_sc`` is about 320,000. ``atl_sc`` at L_MAX = 2
-       is still 70,652 cells, so its layout also needs N_MAX = 256. No layout has run yet.
+       full size: 740,267 cells, of which ``atl_sc`` is about 320,000. ``atl_sc`` is 38,190
+       cells at L_MAX = 2, N_MAX = 128, the size of its layout run.
    * - P1
      - py3gpp encodes and rate-matches correctly only for N = 512 with repetition, has no DCI
        function and decodes with plain SC.
@@ -181,15 +181,15 @@ model (rows E6 to E12). Row E5 comes from the review of the memory changes.
      - high
      - The escalation metric is the growth of the best metric since the last passing CRC
        check, with the refusals of E3 and E4. The threshold is the 40th percentile of the
-       model's noise-only L = 2 escalation metrics, which is 7.
-     - ``make energy`` at threshold 7: noise-only mean ratio 0.473 (target 0.50) with 418 of
-       1,000 escalated, and escalation on 7, 0 and 0 of 1,000 codewords at the three points
-       (target 0.10). In the model, escalation fires on 61 of the 74 AL 1 failures that
-       L = 8 decodes, but on 1 of 31 at AL 4 and 6 of 15 at AL 8, so the rule still misses
+       model's noise-only L = 2 escalation metrics, taken per AL (row E7).
+     - ``make energy``: noise-only mean ratio 0.418 (target 0.50) with 328 of 1,000
+       escalated, and escalation on 0, 0 and 0 of 1,000 codewords at the three points
+       (target 0.10). In the model, escalation fires on none of the 19 AL 1 failures that
+       L = 8 decodes, on 5 of 33 at AL 4 and on 34 of 49 at AL 8, so the rule still misses
        most failures at two of the three points.
    * - E2
      - A bound that grows per leaf is almost a fixed threshold at N = 512, because every
-       capture lies between about leaf 430 and 512.
+       capture lies between about leaf 415 and 511.
      - high
      - The measure was chosen from the model's distributions of capture point and metric. A
        bound per leaf, information bit or CRC check, and the metric relative to the channel

@@ -853,8 +853,8 @@ records written, outstanding AXI transactions complete and the stream is held of
 ``qaccept_n`` falls. The construction cache is invalidated on acceptance. All other state is
 kept. While stopped, ``s_axis_tready`` stays low and the registers remain accessible. When
 ``qreq_n`` rises, ``qaccept_n`` rises and work resumes. The Q-channel protocol keeps
-``qreq_n`` low until the request is accepted or denied. A request withdrawn during the drain
-all the same ends the drain without an acceptance, the construction cache is kept and work
+``qreq_n`` low until the request is accepted or denied. If ``qreq_n`` rises during the drain
+anyway, the drain ends without an acceptance, the construction cache is kept and work
 resumes. With ``CTRL[0] = 1`` a request
 that finds a slot pending, or sees one become pending before it is accepted, is denied
 with ``qdeny``, which falls after ``qreq_n`` rises.
