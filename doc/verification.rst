@@ -836,11 +836,11 @@ time of a coverage run.
      - 20/20 (100%)
      - 0
    * - pwr
-     - 32/33 (97.0%)
-     - 18/18 (100%)
+     - 34/35 (97.1%)
+     - 22/22 (100%)
      - 0
    * - regs
-     - 123/123 (100%)
+     - 125/126 (99.2%)
      - 48/48 (100%)
      - 0
    * - rrec
@@ -852,7 +852,7 @@ time of a coverage run.
      - 177/178 (99.4%)
      - 0
    * - sched
-     - 215/218 (98.6%)
+     - 219/219 (100%)
      - 178/182 (97.8%)
      - 0
    * - core, if, pkg, top
@@ -860,11 +860,12 @@ time of a coverage run.
      - no points
      - 
 
-We ran every simulating test of the CI set with ``COVERAGE=1`` on this tree and then
-``make coverage-report``, which merged the 31 data files of the 25 tests in a few seconds and
-passed. The rows above are unchanged from the separate coverage runs used before, and 149 of
-the 151 bins were hit, counting the top-level covergroups. The top-level bin
-``not_taken_failed`` of ``cg_escalation`` is now reached by ``test-top-etinv``.
+In the CI run of this tree every simulating test ran with ``COVERAGE=1`` and
+``make coverage-report`` merged the 32 data files of the 26 tests and passed. 153 of the 154
+bins were hit, counting the top-level covergroups. The top-level bin ``not_taken_failed`` of
+``cg_escalation`` is reached by ``test-top-etinv`` and by the threshold slot of
+``test-top-mergerate``, and the scheduler's descriptor rules by the directed CORESET cases of
+``test-sched``.
 
 .. list-table:: Cover points, ``make coverage``
    :header-rows: 1
@@ -897,15 +898,15 @@ the 151 bins were hit, counting the top-level covergroups. The top-level bin
        and by the early stop on the expected counts, escalated records, and the first
        validation rule broken by each invalid descriptor
      - sched
-     - 21
-     - 20 hit, ``interleaver`` missed
+     - 24
+     - all hit
    * - ``cg_packet``: good packets and every malformed kind (early ``tlast``, missing
        ``tlast``, wrong ``tkeep``, ``tuser`` changed within the packet)
      - llrbuf
      - 5
      - all hit
 
-Missed bins and their reasons:
+The missed bin and its reason:
 
 .. list-table::
    :header-rows: 1
@@ -916,10 +917,6 @@ Missed bins and their reasons:
      - The interface specification (Fast nodes) gives single-parity-check nodes four to
        sixteen leaves. A node of two leaves with only its first leaf frozen is a repetition
        node.
-   * - ``cg_record.cp_rule.interleaver``
-     - A CORESET size that the interleaver does not divide was drawn by the random slots of
-       the scheduler testbench until the back-to-back merge test moved their seeds. It has
-       no directed case yet.
 
 CI run time
 -----------
@@ -941,7 +938,10 @@ We measured the CPU time of each step with ``/usr/bin/time`` on a shared, loaded
 and estimated what we could not measure. The total is about 150 minutes of CPU time, so two
 idle cores should take about 80 minutes and eight about 25. The old flow built and ran every
 testbench twice and proved row 30 bit by bit, which we estimate at roughly twice the CPU
-time. The run has not been timed whole. A run pinned to two cores of the shared machine got
+time. A whole run of ``.ci/run`` on a fresh clone of this tree took 1,870 s on eight cores
+shared with a layout run, and used 135 minutes of CPU time (user and system, from
+``time``), so two idle cores should take about 70 minutes. It has not been timed on two
+cores. A run pinned to two cores of the shared machine got
 0.8 of a core on average, built the top-level testbench in 47 minutes and hit the time-out
 of ``formal-sched-reach`` before that proof had its higher priority, so it says nothing about
 an idle machine.

@@ -3,7 +3,7 @@
 Antlia-SCL is a 5G NR downlink control (PDCCH) blind decoder. It decodes the candidates of a
 slot with CRC-aided successive-cancellation list decoding at list size 2, 4 or 8 for polar
 codes up to N = 512, checks every candidate against up to eight RNTIs, and writes one
-result record per candidate over AXI. It targets ASAP7 at 575 MHz on one clock.
+result record per table entry over AXI. It targets ASAP7 at 575 MHz on one clock.
 
 ```
                APB4                          AXI4 master (128 bit)
@@ -47,7 +47,8 @@ result record per candidate over AXI. It targets ASAP7 at 575 MHz on one clock.
   copy of path memories, rate-0, rate-1, repetition and single-parity-check nodes of up to
   16 leaves, a bitonic 2L-to-L selection, per-path distributed CRC checks taken a node at a
   time with early termination, and escalation from L = 2 to L = 8 on the growth of the best
-  metric since the last passing CRC check.
+  metric since the last passing CRC check, against a threshold per AL and starting list
+  size.
 - Clock enables per unit and per SC path, following the list members the decode holds and
   dropped when the tree walk ends, and the Q-channel with drain before acceptance.
 
@@ -61,26 +62,40 @@ The interface is specified in `doc/interface.rst`. The design is described in
 make lint          # Verilator -Wall and slang on the full build and the reduced L_MAX = 2 build
 make elab          # Yosys reads the whole design: no unintended latch, loop, undriven or multiply driven net
 make test          # model, unit and top-level tests
-make coverage      # line, branch and cover-point coverage of the CI test set, per unit
+make coverage      # the CI test set built and run with COVERAGE=1, then make coverage-report
+make coverage-report  # line, branch and cover-point coverage per unit from the tests' data
 make formal        # SymbiYosys proofs of the scheduler and the decoder core (FORMAL_JOBS at a time)
 make mutants       # the mutant table, each row on a copy of the tree
-make accuracy      # bit-exact model against the floating-point CA-SCL peer (about ten minutes)
-make energy        # both energy figures at the top level and in the model (about ten minutes)
+make accuracy      # bit-exact model against the floating-point CA-SCL peer (about five minutes)
+make energy        # both energy figures, over all ALs and per AL, at the top level and in the model
 make energy-distributions  # capture point and metric distributions of failed L = 2 decodes
 make test-top-etinv TB_ETINV_COUNT=1000  # the early-termination invariant on 1,000 pairs
 make synth         # OpenROAD flow synthesis, SYN_TOP and SYN_PARAMS select a unit and its size
 make synth-report  # cells, flops, macros, area and slow-corner slack per unit of that netlist
 make pnr           # layout of every run in syn/pnr_plan.txt (make pnr-unit runs one)
 make gate-synth gate-reset gate-test  # the synthesized netlist in Icarus with the cell models
+make planted       # deliberate test bugs that the checker twins must catch (dv/planted.tsv)
 ```
 
+`JOBS` (every core by default) sets the parallel jobs of `make mutants` and of the Verilator
+builds, so pass `JOBS=2` on a shared machine. `make print-tests` lists the targets of
+`make test`. Results are written under `build/`, for example `build/model/accuracy.txt`,
+`build/energy/`, `build/cov/report.txt` and `build/pnr/<run>.txt`.
+
 The tests need Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy and Python
-3.11 with numpy 2.4.6, scipy 1.17.1, py3gpp 0.6.0 and pytest 8.3.4. `make elab`,
-`make mutants`, `make synth` and `make pnr` need `FLOW_HOME` to point at the OpenROAD
-flow, for the ASAP7 macro views. The gate-level targets need Icarus Verilog. CI runs
-`.ci/run`, which installs the Python packages and runs lint, elab, every test target,
-coverage, the formal proofs and the mutants, and ends with the `N passed, N failed` line.
-Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
+3.11 with numpy 2.4.6, scipy 1.17.1, py3gpp 0.6.0 and pytest 8.3.4, and
+`verilator_coverage` for coverage. `make elab`, `make mutants`, `make synth`,
+`make synth-report`, `make pnr`, `make pnr-unit` and the gate-level targets need `FLOW_HOME`
+to point at the OpenROAD flow, for the ASAP7 macro views. The gate-level targets need Icarus
+Verilog. CI runs `.ci/run`, which is meant for the CI container because it calls apt-get and
+pip. It installs the Python packages and ccache and runs lint, elab, every test target,
+coverage, the formal proofs and the mutants, and ends with the `N passed, N failed` line. The
+tests build and run once with coverage (`COVERAGE=1`) and coverage merges the data they
+wrote. Every check, proof and mutant row is a job, and the jobs run one per core, longest
+first. Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
+
+Software sees the block through `sw/atl_regs.h`, whose offsets and fields follow the
+register map of the interface specification.
 
 py3gpp 0.6.0 is the newest release served. It supplies the reliability sequence, the CRC
 and sub-block interleaver patterns, CRC24C with the RNTI mask and the Gold sequence, which
@@ -89,7 +104,7 @@ matcher are correct only for N = 512 with repetition, so they produce the AL 8 a
 stimulus and the model's own 3GPP TS 38.212 encoder produces AL 1, 2 and 4, checked against
 py3gpp on every AL 8 and 16 case. py3gpp has no DCI function and its decoder is plain SC, so
 the floating-point peer is the model's own CA-SCL at L = 8 (exact f and log-likelihood
-metrics). sionna was not installed, to keep CI light.
+metrics).
 
 ## Measured results
 
@@ -109,81 +124,92 @@ metrics). sionna was not installed, to keep CI light.
 | BLER at the float peer's 1e-2 SNR, A = 40, AL 1 | at most 1.5e-2 | 1.26e-2 | `make accuracy` |
 | Same, A = 40, AL 4 | at most 1.5e-2 | 1.17e-2 | `make accuracy` |
 | Same, A = 100, AL 8 | at most 1.5e-2 | 0.99e-2 | `make accuracy` |
-| Noise-only SC-datapath enabled cycles against a full decode | at most 50% | 47.3% (1,000 candidates, 418 of them escalated) | `make energy` |
-| Escalation to L = 8 at the BLER 1e-3 SNR, A = 40 AL 1, A = 40 AL 4, A = 100 AL 8 | at most 10% | 7, 0 and 0 of 1,000 | `make energy` |
+| Noise-only SC-datapath enabled cycles against a full decode | at most 50% | 41.8% over all ALs (1,000 candidates, 328 escalated). Per AL alone (200 each), 8.3%, 48.0%, 53.0%, 49.8% and 49.7% for AL 1, 2, 4, 8 and 16, so AL 4 misses | `make energy` |
+| Escalation to L = 8 at the BLER 1e-3 SNR, A = 40 AL 1, A = 40 AL 4, A = 100 AL 8 | at most 10% | 0, 0 and 0 of 1,000 | `make energy` |
 | Scheduler records and path-memory ownership | proved | 7 of 7 proofs pass: core ownership unbounded with PDR at L_MAX = 4, N_MAX = 32 and at L_MAX = 2, N_MAX = 64, scheduler safety bounded at depth 17 (four entries) and 19 (two entries), progress at depth 21 (one entry), covers of both | `make formal` |
 | Line and branch coverage per unit | 90% each | every unit at or above 94.4% of lines and 95.6% of branches, 148 of 151 cover-point bins hit | `make coverage` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 30 rows: 26 killed, 3 proved equivalent with eqy (rows 2, 21 and 30), 1 waived (row 12) | `make mutants` |
-| Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | not measured on this tree (see below). The last run: 740,267 cells, 90,459 flops, 6 SRAM macros, 104,246 um2, worst setup slack -44.5 ps | `make synth synth-report` |
+| Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met: 656,662 cells, 77,851 flops, 10 SRAM and register-file macros, 94,450 um2, worst setup slack +151.0 ps (+187.6 ps register to register), on the tree before the last changes listed under Synthesis and layout | `make synth synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
 | Layout, `atl_path` at L_MAX = 8 | every net routed, no DRC violation, no negative slack at WC and BC | every one of 14,568 nets routed, no DRC violation, WC setup +20.2 ps and hold +53.7 ps, BC setup +498.3 ps and hold -1.6 ps, so the run fails. 2.38 h, 5.5 GB | `make pnr-unit SYN_TOP=atl_path_syn SYN_PARAMS="L_MAX=8"` |
-| Gate level, full-size netlist | one slot equal to the model, control outputs known after reset from X | pass on the full-size netlist before the memory and timing changes of this release: no X on a control output after reset, one AL 4 slot at N = 512, L = 8 equal to the model | `make gate-synth gate-reset gate-test` |
+| Gate level, full-size netlist | one slot equal to the model, control outputs known after reset from X | pass on the same full-size netlist: no X or Z on a control output in 529 samples over 272 cycles after reset from X, one AL 4 candidate (A = 140, N = 512, L = 8) decoded in 1,471 cycles with its record equal to the model's | `make gate-synth gate-reset gate-test` |
 | CI | about 30 minutes on eight cores | 48 minutes on eight cores shared with a layout run and a full synthesis, 40 checks passed, 0 failed | `.ci/run` |
 
 The accuracy figures come from the bit-exact model, with fast nodes, on 4,000 codewords per
 point. The RTL matches the model on every vector tested, but the accuracy run itself does
-not simulate the RTL. `make accuracy` was not run again after the escalation change, which
-does not touch the L = 8 decode. `make energy` gives the same L = 8 BLER at those points.
+not simulate the RTL. `make accuracy` gave the same three figures in 255 s on the tree
+before the thresholds per AL, which do not touch the L = 8 decode.
 
-Both energy figures use the escalation threshold 7 (`NS_ESC_THRESHOLD`), which
-`make energy-threshold` derives from the model as the 40th percentile of the noise-only
-L = 2 escalation metrics. The escalation metric is the growth of the best metric since the
-last passing CRC check. The noise figure counts the power unit's path enables in the
-top-level testbench, and every escalation decision there matched the model. They were
-measured before the memory and SC timing changes were merged, and on this tree only the CI
-set of `make test-energy` has run again, with every decision equal to the model. Beside the
-targets, `make energy` reports how often escalation rescues an L = 2 failure. At the BLER
-1e-3 points it fires on 61 of the 74 AL 1 failures that L = 8 decodes, but on 1 of 31 at
-AL 4 and 6 of 15 at AL 8. At the float peer's 1e-2 SNR, list size 2 with escalation gives
-BLER 0.0177, 0.0808 and 0.0555 against 0.0126, 0.0117 and 0.0099 at L = 8.
+Both energy figures use one escalation threshold per AL (`NS_ESC_THRESHOLD[a]`, bits 15:0),
+0, 6, 14, 25 and 47 for AL 1 to 16, which `make energy-threshold` derives from the model as
+the 40th percentile of each AL's noise-only L = 2 escalation metrics. Merged jobs that start
+at L = 4 use a second set (bits 31:16), 0, 3, 6, 10 and 25, from the L = 4 metrics of the
+same candidates. The escalation metric is the growth of the best metric since the last
+passing CRC check. The noise figure counts the power unit's path enables in the top-level
+testbench, and every escalation decision there matched the model. `make energy` also holds
+each AL alone to 50%, which the requirements do not ask. AL 4 misses that at the top level
+(53.0%) and AL 8 in the model (50.6%), so the target fails. More than 40% of the AL 1 noise
+metrics are 0, so AL 1 never escalates. At the BLER 1e-3 points escalation fires on none of
+the 19 AL 1 failures that L = 8 decodes, on 5 of 33 at AL 4 and on 34 of 49 at AL 8. At the
+float peer's 1e-2 SNR, list size 2 with escalation gives BLER 0.0595, 0.0750 and 0.0352
+against 0.0126, 0.0117 and 0.0099 at L = 8. The figures of `make energy` were measured
+before the thresholds of jobs that start at L = 4 were added. Its slots start every job at
+L = 2 and so use only the first set, but it has not run again since. `make
+energy-distributions` was last run at the single threshold used before.
 
 ## Synthesis and layout
 
 `make synth` maps `atl_top` module by module, because the final ABC pass of the flat netlist
 did not finish within an hour. `make synth-report` then times the netlist with OpenSTA at
 the slow corner, data pins only, and prints counts, area and the worst path of every unit.
-The last full-size run was made on the tree with the SC datapath's registered read
-selects, before the candidate and construction memories moved into macros and before the
-step-issue change. It gave 740,267 cells, 90,459 flops, 6 SRAM macros and 104,246 um2, with
-the f loop of `atl_sc` at +435.8 ps and the g loop at +707.5 ps, and two misses: -44.5 ps
-from the survivor-map flop of `atl_path` through the CRC unit's idle and the step issue of
-`atl_sc` into the path sorter, and -13.8 ps from `head_q` to the candidate CCE register of
-`atl_sched`. Both paths have since been changed. The step issue now reads a check state of
-the CRC unit that comes from flops, and the scheduler's candidate register now starts at the
-macro output (+786.6 ps in the unit run). A full-size run of this tree was started but had
-not finished when these notes were written, so the block is not yet shown to meet 575 MHz.
-Unit runs at the slow corner give +661.6 ps register to register for `atl_path` at
-L_MAX = 8, +607.3 ps for `atl_sc` at L_MAX = 2, N_MAX = 256 and +545.3 ps for `atl_crc` at
-L_MAX = 8.
+The full-size run (`make gate-synth`, then `make synth-report SYN_PARAMS="L_MAX=8
+N_MAX=512"`, 2.3 hours on a loaded machine) gave 656,662 cells, 77,851 flops, 10 macros and
+94,450 um2, with every path met before placement. The worst path runs from the APB enable
+to `pslverr` (+151.0 ps, both ports at the logic share), the worst register-to-register
+path from `head_q` of `atl_sched` to the decode cycle counter (+187.6 ps). The SC datapath
+is at +416.8 ps, the path manager at +512.8 ps and the CRC unit at +536.0 ps. This run was
+made on the tree before four later changes: the SC controller reads a flop-only settled
+state of the CRC unit in place of its idle output, the escalation compare selects one of
+ten thresholds by the job's AL and list size, the scheduler checks the CORESET duration and
+bundle size, and the register map holds the thresholds. Each adds at most a few gates
+beside flops, and none has been timed at full size.
 
 Every array over 4,096 bits is an ASAP7 macro behind a RAM wrapper, except the channel
 memory of `atl_rrec` (18 writes per cycle), and every unit over 40,000 cells has elaboration
-parameters for a reduced size. `make pnr` lays out each run of `syn/pnr_plan.txt` from one `syn/config.mk` and
-one `syn/constraint.sdc`, and `scripts/pnr_report.py` prints cells, macros, area, routed
-nets, router DRC violations, the worst setup and hold slack at WC and BC, run time and peak
-memory, and fails the run on any miss. The SDC gives every port of a unit wrapper a minimum
-and a maximum delay. A port listed as meeting a flop in the block takes 10% of the period,
-every other port 40%, and the reasons are in the SDC.
+parameters for a reduced size. `make pnr` lays out each run of the layout plan
+(`syn/pnr_plan.txt`) from one `syn/config.mk` and one `syn/constraint.sdc`, and
+`scripts/pnr_report.py` prints cells, macros, area, routed nets, router DRC violations, the
+worst setup and hold slack at WC and BC, run time and peak memory, and fails the run on any
+miss. The SDC gives every port of a unit wrapper a minimum and a maximum delay. A port that
+meets a flop in the unit on the other side, with no gate between, takes 10% of the period,
+every other port 40%, and the reasons are in the SDC. Every reduced size of the layout plan
+is under 40,000 cells, `atl_sc` only just.
 
-| Unit | Cells at full size (`make synth synth-report SYN_TOP=...`) | Layout run | Status |
-|---|---|---|---|
-| `atl_path` | 15,866 | whole, L_MAX = 8 | fails BC hold by 1.6 ps, see the known issues |
-| `atl_regs` | 8,518 | whole | not run |
-| `atl_out` with its status FIFO | 10,576 | whole | not run |
-| `atl_llrbuf` | 6,894 and 6 SRAM macros | whole | not run |
-| `atl_cons` | 19,081 and 3 register-file macros | whole | not run |
-| `atl_rrec` | 85,884 (33,834 at N_MAX = 128) | N_MAX = 128 | not run |
-| `atl_sched` | 72,589 and 1 SRAM macro (27,081 at CAND_MAX = 16) | CAND_MAX = 16 | not run |
-| `atl_crc` | 72,515 | L_MAX = 2 | not run, size at L_MAX = 2 not measured |
-| `atl_psum` | 57,034 | L_MAX = 4, N_MAX = 256 | not run, reduced size not measured |
-| `atl_sc` with its memories, elements and node datapath | about 320,000 (47,959 at L_MAX = 2, N_MAX = 256) | L_MAX = 2, N_MAX = 128 | not run, still over 40,000 at N_MAX = 256 |
+| Unit | Cells (`make synth synth-report SYN_TOP=...`) | Slow-corner slack before placement | Layout run | Layout result (`make pnr-unit`) |
+|---|---|---|---|---|
+| `atl_regs` | 8,467 | +152.5 ps | whole | pass: 11,592 nets routed, no DRC violation, WC setup +4.9 ps, hold +69.7 ps, BC setup +156.8 ps, hold +18.2 ps, 1.50 h, 4.6 GB |
+| `atl_out` with its status FIFO | 10,685 | +510.5 ps | whole | fails in clock tree synthesis, see the known issues |
+| `atl_llrbuf` | 6,963 and 6 SRAM macros | +633.5 ps | whole | fails in clock tree synthesis, see the known issues |
+| `atl_path` | 14,492 | +168.0 ps | whole, L_MAX = 8 | @PATH@ |
+| `atl_cons` | 19,081 and 3 register-file macros | +196.5 ps | whole | not run |
+| `atl_sched` | 72,589 and 1 SRAM macro at full size, 27,081 at CAND_MAX = 16 | +178.4 ps at CAND_MAX = 16 | CAND_MAX = 16 | not run |
+| `atl_crc` | 70,435 at full size, 24,983 at L_MAX = 2 | +115.7 ps at L_MAX = 2 | L_MAX = 2 | not run |
+| `atl_psum` | 57,034 at full size, 10,612 at L_MAX = 4, N_MAX = 256 | +261.7 ps at the reduced size | L_MAX = 4, N_MAX = 256 | not run |
+| `atl_rrec` | 85,884 at full size, 33,834 at N_MAX = 128 | +473.7 ps at N_MAX = 128 | N_MAX = 128 | not run |
+| `atl_sc` with its memories, elements and node datapath | about 320,000 at full size, 38,190 at L_MAX = 2, N_MAX = 128 | +196.7 ps at the reduced size | L_MAX = 2, N_MAX = 128 | not run |
+
+The `atl_crc` and `atl_sc` figures are of this tree. The others, and the layouts, are of the
+tree before the escalation thresholds per AL and the CORESET checks, which add registers to
+`atl_regs` and a few gates to `atl_sched`. The `atl_regs` layout also ran with the SDC
+before the per-port lists, in which every port of the unit took the logic share. The lists
+lower only the maximum delay of fifteen of its inputs.
 
 The gate-level targets simulate the synthesized `atl_top` in Icarus with the ASAP7 cell
-models and our macro models. The last run used the full-size netlist of the tree before the
-memory and timing changes of this release (754,556 cells). `make gate-reset` started every
-flop and net at X, held reset for 8 cycles and then found no X or Z on any control output
-over 264 cycles, with an ID read and an IRQ_ENABLE write and read. `make gate-test` decoded
-one AL 4 candidate (A = 140, N = 512, L = 8) in 1,470 cycles with its record equal to the
-model's. Synthesis took 74 minutes and the test 9 minutes on a loaded machine.
+models and our macro models, on the full-size netlist above. `make gate-reset` started every
+flop and net at X, held reset for 8 cycles and then found no X or Z on any control output in
+529 samples over 272 cycles, with an ID read and an IRQ_ENABLE write and read. `make
+gate-test` decoded one AL 4 candidate (A = 140, N = 512, L = 8) in 1,471 cycles with its
+record equal to the model's. The netlist built in 3 minutes, the reset check took 3 and the
+test 15 minutes on a loaded machine.
 
 ## Release status
 
