@@ -113,7 +113,7 @@ Dispatch reads the macro one cycle ahead of the candidate register. With the tab
 flops, the path from ``head_q`` through the 64-way table read and the CORESET base add to
 the candidate CCE register missed 575 MHz by 13.8 ps. It now starts at the macro output.
 The extra cycle is
-hidden behind the decode, except once per slot. ``make test-top-slot64`` gives 77,057
+hidden behind the decode, except once per slot. ``make test-top-slot64`` gives 77,059
 cycles (77,056 before) and ``make test-latency-target`` 1,337 cycles (1,336 before).
 
 ``CAND_MAX`` sets the table depth per context, so that the unit fits one layout run. The

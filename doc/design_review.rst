@@ -293,6 +293,17 @@ model (rows E6 to E12). Row E5 comes from the review of the memory changes.
      - The verification notes and the README still described the old rule and its
        threshold of 1.
      - low
-     - Both now describe the growth rule and the threshold of 7 from
+     - Both now describe the growth rule and the thresholds per AL from
        ``make energy-threshold``.
      - Read against the derived threshold file
+   * - E13
+     - A CORESET of duration 0, or an interleaved one whose bundle size the duration does not
+       allow (B = 3 at durations 1 and 2, B = 2 at duration 3), passed descriptor validation
+       and reached rate recovery, whose assertions forbid it. The model accepted it too.
+     - high
+     - The scheduler checks every geometry rule of the specification in the cycle of the
+       interleaver check, so every entry on such a CORESET reports ``INVALID``. The model
+       applies the same rules.
+     - ``make test-sched`` (28 CORESETs, each rule with a passing neighbour),
+       ``make test-model``, ``make test-top-errors`` (a slot with two bad CORESETs among good
+       ones)

@@ -119,20 +119,22 @@ metrics).
 | Multi-candidate slots against the model | 64 candidates, zero to four DCIs | every record equal, review cases R2, R3, R7 and S1 included | `make test-top-multi` |
 | Merges at full descriptor rate | | jobs of 3 to 12 back-to-back entries from a memory without wait states, every record equal to the model | `make test-top-mergerate`, `make test-sched` |
 | Early termination never changes a successful result | invariant | 1,000 candidate pairs (334 noise-only, 333 at BLER 1e-2, 333 at BLER 1e-3), every list size, escalation on, no pair differs and every record equals the model, 36 pairs per CI run | `make test-top-etinv TB_ETINV_COUNT=1000` |
+| Requests that meet on one address or resource | outcome given for each | back-to-back starts, starts with both contexts busy, RNTI writes during a decode, beats for a sealed half, descriptor errors inside jobs, Q-channel requests against starts under both policies, budgets across the slot end and the Q-channel stop, and reset with beats held, each checked against the specification or the model, 12,025 checks | `make test-top-meet` |
+| Escalated job stopped by the budget | record fields specified | stops at 2%, 50% and 95% of the second decode and 33 budgets across the end of the first decode, every record equal to the model | `make test-top-budget` |
 | Reset in mid-decode | each reset alone, in mid-traffic, access in the first cycle after it | resets in the tree walk of an L = 8 decode, in an escalated second decode and in a Q-channel drain, each followed by a stream beat and an APB access in the first cycle and a slot equal to the model | `make test-top-midreset`, `make test-top-reset` |
 | Core against the model | | 213 decodes per CI run, 1,545 in the full set, every step equal | `make test-core CORE_COUNT=56` |
 | BLER at the float peer's 1e-2 SNR, A = 40, AL 1 | at most 1.5e-2 | 1.26e-2 | `make accuracy` |
 | Same, A = 40, AL 4 | at most 1.5e-2 | 1.17e-2 | `make accuracy` |
-| Same, A = 100, AL 8 | at most 1.5e-2 | 0.99e-2 | `make accuracy` |
-| Noise-only SC-datapath enabled cycles against a full decode | at most 50% | 41.8% over all ALs (1,000 candidates, 328 escalated). Per AL alone (200 each), 8.3%, 48.0%, 53.0%, 49.8% and 49.7% for AL 1, 2, 4, 8 and 16, so AL 4 misses | `make energy` |
+| Same, A = 100, AL 8 | at most 1.5e-2 | 9.9e-3 | `make accuracy` |
+| Noise-only SC-datapath enabled cycles against a full decode | at most 50% | 41.8% over all ALs (1,000 candidates, 328 escalated). Per AL alone (200 each), 8.3%, 48.0%, 53.0%, 49.8% and 49.7% for AL 1, 2, 4, 8 and 16, so AL 4 alone is over 50% | `make energy` |
 | Escalation to L = 8 at the BLER 1e-3 SNR, A = 40 AL 1, A = 40 AL 4, A = 100 AL 8 | at most 10% | 0, 0 and 0 of 1,000 | `make energy` |
 | Scheduler records and path-memory ownership | proved | 7 of 7 proofs pass: core ownership unbounded with PDR at L_MAX = 4, N_MAX = 32 and at L_MAX = 2, N_MAX = 64, scheduler safety bounded at depth 17 (four entries) and 19 (two entries), progress at depth 21 (one entry), covers of both | `make formal` |
-| Line and branch coverage per unit | 90% each | every unit at or above 94.4% of lines and 95.6% of branches, 148 of 151 cover-point bins hit | `make coverage` |
+| Line and branch coverage per unit | 90% each | every unit at or above 94.4% of lines and 95.6% of branches, 153 of 154 cover-point bins hit | `make coverage` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 30 rows: 26 killed, 3 proved equivalent with eqy (rows 2, 21 and 30), 1 waived (row 12) | `make mutants` |
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met: 656,662 cells, 77,851 flops, 10 SRAM and register-file macros, 94,450 um2, worst setup slack +151.0 ps (+187.6 ps register to register), on the tree before the last changes listed under Synthesis and layout | `make synth synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
-| Layout, `atl_path` at L_MAX = 8 | every net routed, no DRC violation, no negative slack at WC and BC | every one of 14,568 nets routed, no DRC violation, WC setup +20.2 ps and hold +53.7 ps, BC setup +498.3 ps and hold -1.6 ps, so the run fails. 2.38 h, 5.5 GB | `make pnr-unit SYN_TOP=atl_path_syn SYN_PARAMS="L_MAX=8"` |
+| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | `atl_path` at L_MAX = 8 and `atl_regs` pass, `atl_out` and `atl_llrbuf` stop in clock tree synthesis, six runs not made (see Synthesis and layout) | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
 | Gate level, full-size netlist | one slot equal to the model, control outputs known after reset from X | pass on the same full-size netlist: no X or Z on a control output in 529 samples over 272 cycles after reset from X, one AL 4 candidate (A = 140, N = 512, L = 8) decoded in 1,471 cycles with its record equal to the model's | `make gate-synth gate-reset gate-test` |
-| CI | about 30 minutes on eight cores | 48 minutes on eight cores shared with a layout run and a full synthesis, 40 checks passed, 0 failed | `.ci/run` |
+| CI | about 30 minutes on eight cores | 31 minutes (1,870 s) on eight cores shared with a layout run, 42 checks passed, 0 failed, 135 minutes of CPU time | `.ci/run` |
 
 The accuracy figures come from the bit-exact model, with fast nodes, on 4,000 codewords per
 point. The RTL matches the model on every vector tested, but the accuracy run itself does
@@ -189,7 +191,7 @@ is under 40,000 cells, `atl_sc` only just.
 | `atl_regs` | 8,467 | +152.5 ps | whole | pass: 11,592 nets routed, no DRC violation, WC setup +4.9 ps, hold +69.7 ps, BC setup +156.8 ps, hold +18.2 ps, 1.50 h, 4.6 GB |
 | `atl_out` with its status FIFO | 10,685 | +510.5 ps | whole | fails in clock tree synthesis, see the known issues |
 | `atl_llrbuf` | 6,963 and 6 SRAM macros | +633.5 ps | whole | fails in clock tree synthesis, see the known issues |
-| `atl_path` | 14,492 | +168.0 ps | whole, L_MAX = 8 | @PATH@ |
+| `atl_path` | 14,492 | +168.0 ps | whole, L_MAX = 8 | pass: 15,068 nets routed, no DRC violation, WC setup +27.4 ps, hold +87.4 ps, BC setup +531.3 ps, hold +19.3 ps, 1.03 h, 7.0 GB |
 | `atl_cons` | 19,081 and 3 register-file macros | +196.5 ps | whole | not run |
 | `atl_sched` | 72,589 and 1 SRAM macro at full size, 27,081 at CAND_MAX = 16 | +178.4 ps at CAND_MAX = 16 | CAND_MAX = 16 | not run |
 | `atl_crc` | 70,435 at full size, 24,983 at L_MAX = 2 | +115.7 ps at L_MAX = 2 | L_MAX = 2 | not run |
@@ -213,32 +215,42 @@ test 15 minutes on a loaded machine.
 
 ## Release status
 
-This is not yet release 1.0. Between main and the release stand `make pnr` for every unit of
-the plan, the full-size timing at 575 MHz and the escalation rule's open review rows, all
-listed below.
+This is not yet release 1.0. Between main and the release stand `make pnr` for every run of
+the layout plan (the SDC's minimum port delays stop two runs in clock tree synthesis, and six
+runs have not been made), a full-size timing run of this tree, and the escalation rule's per-AL
+energy figure and open review rows, all listed below.
 
 ## Known issues
 
-- 575 MHz at full size is not shown for this tree. The last full-size run missed by
-  44.5 ps and 13.8 ps on two paths that have since been changed (see Synthesis and layout),
-  and the run on this tree did not finish in time. The `atl_path` layout has only +20.2 ps
-  of setup slack at WC after routing, so the fork loop has little margin left.
-- `make pnr` has laid out one run of the plan, `atl_path` at L_MAX = 8. Every net routed with no DRC violation, but three register-to-register
-  paths into `pm_quad_min_q` miss hold at BC by up to 1.6 ps after extraction. A second run
-  with a hold repair margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`) was started
-  and had not finished. The
-  other nine runs of `syn/pnr_plan.txt` have not been run. `atl_sc` is still over 40,000 cells
-  at L_MAX = 2, N_MAX = 256 (47,959), and the reduced sizes of `atl_crc`, `atl_psum` and
-  `atl_sc` in the plan have not been synthesized to check them against that limit.
-- At the threshold that meets both energy targets, escalation fires on 61 of the 74 L = 2
-  failures that L = 8 decodes at the A = 40 AL 1 BLER 1e-3 point, but on 1 of 31 at AL 4 and
-  6 of 15 at AL 8 (review row E1). No measure compared in the design notes reaches most AL 4
-  failures, including the metric against the channel LLR magnitude sum. The rule's review
-  found four more open faults (rows E6 to E10): a first CRC check that fails at once gives
-  the whole metric, one threshold for every AL lets AL 1 noise alone reach 0.678 of a full
-  decode, a candidate of another DCI size on a real DCI's CCEs escalates in about half the
-  cases, a budget stop in the second decode leaves the record's fields unspecified, and jobs
-  that start at L = 4 escalate against an L = 2 threshold.
+- `make pnr` has laid out two of the ten runs of the layout plan. `atl_out` and
+  `atl_llrbuf` stop in clock tree synthesis, where hold repair reaches the flow's buffer limit
+  (1,987 and 1,459 endpoints, worst -122.8 ps and -250.1 ps, 2,253 and 1,834 buffers
+  inserted). The endpoints are flops fed from input ports, such as the AXI write response into
+  the result-error flag of `atl_out` and the slot start into the sealed flags of `atl_llrbuf`.
+  The SDC's minimum input delay (2% of the period) stands for the clock-to-output delay of the
+  driving flop but leaves out that flop's clock insertion delay, while the capturing flop's
+  clock arrives after the unit's own tree. A virtual clock with a source latency equal to
+  the insertion delay would model a driver on the same tree, but it loosens hold at the ports,
+  so the constraint is unchanged. `atl_cons`, `atl_sched`, `atl_crc`, `atl_psum`, `atl_rrec`
+  and `atl_sc` have not been laid out.
+- The `atl_regs` layout passed with +4.9 ps of setup slack at WC after routing, so its APB
+  paths have little margin. The `atl_path` run passed on its second attempt, after the hold repair margin of 20 ps
+  (`HOLD_SLACK_MARGIN` in `syn/config.mk`). The first missed BC hold by 1.6 ps on three
+  register-to-register paths and ran with the step costs at the flop share, which the SDC now
+  gives only to ports that meet a flop. The fork loop keeps +27.4 ps at WC after routing.
+- 575 MHz at full size is shown before placement on the tree before the last changes (see
+  Synthesis and layout), not on this tree. A port whose other side is logic takes 40% of the
+  period at both ends, so a unit that meets its budgets does not show that a path across two
+  units meets; only the full-size run does.
+- With a threshold per AL the noise-only figure is 41.8% over all ALs, but 53.0% for AL 4
+  alone at the top level and 50.6% for AL 8 alone in the model, so `make energy` fails its
+  per-AL check (review row E7). AL 1 never escalates, because its threshold is 0, and list
+  size 2 there gives BLER 0.0595 at the float peer's 1e-2 SNR against 0.0126 at L = 8. At the
+  BLER 1e-3 points escalation fires on 5 of the 33 AL 4 failures that L = 8 decodes and on 34
+  of 49 at AL 8. Two review rows stay open: a first CRC check that fails at once gives the
+  whole metric (E6), and a candidate of another DCI size on a real DCI's CCEs escalates in
+  about half the cases (E8). `make energy` has not run again since the thresholds of jobs that
+  start at L = 4 were added.
 - Since the candidate entries moved into a macro, the scheduler dispatches at most one job
   every two cycles, and the progress bound of its proof grew from 13 to 14 cycles. The
   64-candidate slot takes 3 cycles more than before.
@@ -249,31 +261,25 @@ listed below.
   test and at the top level only.
 - The scheduler proofs are bounded (depth 17 at four entries, 19 at two, progress at depth
   21 with one entry) and do not reach the end of a four-entry slot of decoded entries. PDR
-  did not converge on the scheduler. `formal-sched-reach` takes about 10 minutes, most of it
-  writing cover traces. The new path-checker twins `a_map_gap` and `a_idle_slots` and the
-  scheduler twin `a_record_head_busy` have not been shown to fire on a planted fault.
+  did not converge on the scheduler. `formal-sched-reach` has a wall-clock time-out of
+  1,200 s in `dv/formal/sched.sby`, so `.ci/run` runs it at a higher priority. It passed in
+  435 s in the CI run of this tree.
+- `make planted` stops the tests on planted faults for the twins `a_idle_slots`,
+  `a_map_gap` and `a_record_head_busy`. `a_map_gap` fires first only on a fault outside the
+  path manager, and `a_record_head_busy` only at the top level.
 - The node cover bin `spc_2` is never hit, because single-parity-check nodes start at four
-  leaves and a two-leaf node with its first leaf frozen is a repetition node. Two more bins are missed in `make coverage`. Escalation not taken
-  on a failed decode (`cg_escalation`, `not_taken_failed`) is reached only by the
-  early-termination pairs, which the coverage set leaves out to save their case generation.
-  The descriptor rule for a CORESET size that the interleaver does not divide
-  (`cg_record`, `interleaver`) was reached by the random scheduler slots before the
-  back-to-back merge test moved their seeds, and it has no directed case yet.
-- The gate-level checks ran on the full-size netlist from before the candidate and
-  construction memories moved into macros and before the SC timing change. They have not
-  been run again on this tree, whose netlist has three more macro types with models of our
-  own. Each gate-level run decodes one candidate. No multi-candidate slot, error, Q-channel
-  handshake or reset under traffic has run on a netlist.
-- At unit level with 40 percent I/O budgets, `atl_crc` misses from `commit_count` to its flags
-  (-68.4 ps), and before the SC timing change the frozen read data of `atl_sc` reached its
-  read enable in 605 ps (-307.6 ps). In the block these inputs come from flops. The SDC
-  gives the flop share only to the ports listed for a wrapper, so far those of `atl_path`,
-  and neither unit has been timed with the per-port budgets.
+  leaves and a two-leaf node with its first leaf frozen is a repetition node.
+- The gate-level checks ran on the full-size netlist of the tree before the last changes,
+  like the timing run. Each gate-level run decodes one candidate. No multi-candidate slot,
+  error, Q-channel handshake or reset under traffic has run on a netlist.
+- The scheduler rejects the CORESET geometries that the interface specification lists.
+  Geometries that 3GPP TS 38.211 also forbids but the specification does not list (a shift
+  above 274, a CCE count that is not a multiple of the duration) are decoded as given.
+- `sw/atl_regs.h` was compared with the register map of the specification by reading. No
+  test compiles it against the RTL.
 - One mutant is waived as an unobservable reset value (row 12 of `dv/mutants.tsv`), and three
   are proved equivalent with eqy during `make mutants` (rows 2, 21 and 30). The eqy proof of
-  row 30 splits `atl_psum` into about 16,600 one-bit partitions and is the longest step of the
-  mutant run.
-- `.ci/run` took 48 minutes on eight cores shared with a layout run and a full
-  synthesis, against the aim of about 30. Coverage, which builds every testbench again with
-  coverage, is the longest step (32 minutes). On two cores the run is estimated at more than
-  two hours, past the CI limit, and it has not been measured there.
+  row 30 joins the bits of each net of `atl_psum` into one partition (281 partitions) and is
+  the longest step of the mutant run.
+- `.ci/run` has not been timed on two cores. From its 135 minutes of CPU time on eight cores
+  we estimate about 70 minutes on two idle cores.
