@@ -169,8 +169,8 @@ N_MAX=512"`, 2.3 hours on a loaded machine) gave 656,662 cells, 77,851 flops, 10
 to `pslverr` (+151.0 ps, both ports at the logic share), the worst register-to-register
 path from `head_q` of `atl_sched` to the decode cycle counter (+187.6 ps). The SC datapath
 is at +416.8 ps, the path manager at +512.8 ps and the CRC unit at +536.0 ps. This run was
-made on the tree before four later changes: the SC controller reads a flop-only settled
-state of the CRC unit in place of its idle output, the escalation compare selects one of
+made on the tree before four later changes: the SC controller reads the CRC unit's check
+state in place of its idle output, the escalation compare selects one of
 ten thresholds by the job's AL and list size, the scheduler checks the CORESET duration and
 bundle size, and the register map holds the thresholds. Each adds at most a few gates
 beside flops, and none has been timed at full size.
