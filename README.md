@@ -132,7 +132,7 @@ metrics).
 | Line and branch coverage per unit | 90% each | every unit at or above 94.4% of lines and 95.6% of branches, 153 of 154 cover-point bins hit | `make coverage` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 30 rows: 26 killed, 3 proved equivalent with eqy (rows 2, 21 and 30), 1 waived (row 12) | `make mutants` |
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met: 656,662 cells, 77,851 flops, 10 SRAM and register-file macros, 94,450 um2, worst setup slack +151.0 ps (+187.6 ps register to register), on the tree before the last changes listed under Synthesis and layout | `make synth synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
-| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | `atl_path` at L_MAX = 8 and `atl_regs` pass, `atl_out` and `atl_llrbuf` stop in clock tree synthesis, six runs not made (see Synthesis and layout) | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
+| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | `atl_path` at L_MAX = 8 and `atl_regs` pass, `atl_out` and `atl_llrbuf` stop in clock tree synthesis, `atl_cons` not finished, five runs not made (see Synthesis and layout) | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
 | Gate level, full-size netlist | one slot equal to the model, control outputs known after reset from X | pass on the same full-size netlist: no X or Z on a control output in 529 samples over 272 cycles after reset from X, one AL 4 candidate (A = 140, N = 512, L = 8) decoded in 1,471 cycles with its record equal to the model's | `make gate-synth gate-reset gate-test` |
 | CI | about 30 minutes on eight cores | 31 minutes (1,870 s) on eight cores shared with a layout run, 42 checks passed, 0 failed, 135 minutes of CPU time | `.ci/run` |
 
@@ -192,7 +192,7 @@ is under 40,000 cells, `atl_sc` only just.
 | `atl_out` with its status FIFO | 10,685 | +510.5 ps | whole | fails in clock tree synthesis, see the known issues |
 | `atl_llrbuf` | 6,963 and 6 SRAM macros | +633.5 ps | whole | fails in clock tree synthesis, see the known issues |
 | `atl_path` | 14,492 | +168.0 ps | whole, L_MAX = 8 | pass: 15,068 nets routed, no DRC violation, WC setup +27.4 ps, hold +87.4 ps, BC setup +531.3 ps, hold +19.3 ps, 1.03 h, 7.0 GB |
-| `atl_cons` | 19,081 and 3 register-file macros | +196.5 ps | whole | not run |
+| `atl_cons` | 19,081 and 3 register-file macros | +196.5 ps | whole | started, through clock tree synthesis and hold repair, not finished when these notes were written |
 | `atl_sched` | 72,589 and 1 SRAM macro at full size, 27,081 at CAND_MAX = 16 | +178.4 ps at CAND_MAX = 16 | CAND_MAX = 16 | not run |
 | `atl_crc` | 70,435 at full size, 24,983 at L_MAX = 2 | +115.7 ps at L_MAX = 2 | L_MAX = 2 | not run |
 | `atl_psum` | 57,034 at full size, 10,612 at L_MAX = 4, N_MAX = 256 | +261.7 ps at the reduced size | L_MAX = 4, N_MAX = 256 | not run |
@@ -216,8 +216,8 @@ test 15 minutes on a loaded machine.
 ## Release status
 
 This is not yet release 1.0. Between main and the release stand `make pnr` for every run of
-the layout plan (the SDC's minimum port delays stop two runs in clock tree synthesis, and six
-runs have not been made), a full-size timing run of this tree, and the escalation rule's per-AL
+the layout plan (the SDC's minimum port delays stop two runs in clock tree synthesis, one run
+had not finished and five have not been made), a full-size timing run of this tree, and the escalation rule's per-AL
 energy figure and open review rows, all listed below.
 
 ## Known issues
@@ -231,8 +231,9 @@ energy figure and open review rows, all listed below.
   driving flop but leaves out that flop's clock insertion delay, while the capturing flop's
   clock arrives after the unit's own tree. A virtual clock with a source latency equal to
   the insertion delay would model a driver on the same tree, but it loosens hold at the ports,
-  so the constraint is unchanged. `atl_cons`, `atl_sched`, `atl_crc`, `atl_psum`, `atl_rrec`
-  and `atl_sc` have not been laid out.
+  so the constraint is unchanged. The `atl_cons` run got through clock tree synthesis and
+  had not finished routing when these notes were written. `atl_sched`, `atl_crc`,
+  `atl_psum`, `atl_rrec` and `atl_sc` have not been laid out.
 - The `atl_regs` layout passed with +4.9 ps of setup slack at WC after routing, so its APB
   paths have little margin. The `atl_path` run passed on its second attempt, after the hold repair margin of 20 ps
   (`HOLD_SLACK_MARGIN` in `syn/config.mk`). The first missed BC hold by 1.6 ps on three
