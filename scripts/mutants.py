@@ -218,9 +218,8 @@ def prove_equivalent(row, proof, copy, jobs):
     return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
 
 
-def run_one(row, build_root, timeout, equivalent, jobs, variables):
-    copy = os.path.join(build_root, f"m{row['id']}")
-    copy_tree(copy)
+def apply_row(row, copy):
+    """Replace the row's old text by its new text in the copy. False when the line is gone."""
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
@@ -229,12 +228,20 @@ def run_one(row, build_root, timeout, equivalent, jobs, variables):
         # Edits above a row move its line; the nearest copy of the old text is the row's line
         matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
         if not matches:
-            return "line-gone"
+            return False
         number = min(matches, key=lambda match: abs(match - number))
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
+    return True
+
+
+def run_one(row, build_root, timeout, equivalent, jobs, variables):
+    copy = os.path.join(build_root, f"m{row['id']}")
+    copy_tree(copy)
+    if not apply_row(row, copy):
+        return "line-gone"
     # A mutant that does not elaborate is no kill
     built = subprocess.run(
         ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module",

@@ -24,24 +24,6 @@ def read_rows():
     return list(csv.DictReader(lines, delimiter="\t"))
 
 
-def plant(row, copy):
-    path = os.path.join(copy, row["file"])
-    with open(path) as handle:
-        lines = handle.readlines()
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        # A row follows its line as the mutant rows do, to the nearest copy of the old text
-        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
-        if not matches:
-            return False
-        number = min(matches, key=lambda match: abs(match - number))
-    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"] + "\n"
-    with open(path, "w") as handle:
-        handle.writelines(lines)
-    return True
-
-
 def first_failure(texts):
     """Name of the first assertion to fail, with its time and instance."""
     for text in texts:
@@ -54,7 +36,7 @@ def first_failure(texts):
 def run_one(number, row, build, timeout, jobs):
     copy = os.path.abspath(os.path.join(build, f"p{number}"))
     mutants.copy_tree(copy)
-    if not plant(row, copy):
+    if not mutants.apply_row(row, copy):
         return "line-gone", "", ""
     log = os.path.join(build, f"p{number}.log")
     try:
