@@ -236,6 +236,19 @@ module tb_atl_pwr;
     end
   end
 
+  // Every input the random activity drives, idle
+  task automatic clear_activity();
+    pwr.llrbuf_busy = 1'b0;
+    pwr.sched_busy = 1'b0;
+    pwr.rrec_busy = 1'b0;
+    pwr.cons_busy = 1'b0;
+    pwr.core_busy = 1'b0;
+    pwr.out_busy = 1'b0;
+    pwr.core_live = '0;
+    pwr.stream_valid = 1'b0;
+    pwr.apb_sel = 1'b0;
+  endtask
+
   // ENABLE CHECKS
   logic apb_sel_before;
   logic core_busy_before;
@@ -442,15 +455,7 @@ module tb_atl_pwr;
     work = 0;
     add_percent = 0;
     rand_activity = 1'b0;
-    pwr.llrbuf_busy = 1'b0;
-    pwr.sched_busy = 1'b0;
-    pwr.rrec_busy = 1'b0;
-    pwr.cons_busy = 1'b0;
-    pwr.core_busy = 1'b0;
-    pwr.out_busy = 1'b0;
-    pwr.core_live = '0;
-    pwr.stream_valid = 1'b0;
-    pwr.apb_sel = 1'b0;
+    clear_activity();
     pwr.slot_pending = 1'b0;
     pwr.policy_deny = 1'b0;
     esc.ss_lsize = LSIZE_2;
@@ -502,15 +507,7 @@ module tb_atl_pwr;
     // a busy core held through the resets below is no state the block can reach.
     rand_activity = 1'b0;
     @(negedge clk);
-    pwr.llrbuf_busy = 1'b0;
-    pwr.sched_busy = 1'b0;
-    pwr.rrec_busy = 1'b0;
-    pwr.cons_busy = 1'b0;
-    pwr.core_busy = 1'b0;
-    pwr.out_busy = 1'b0;
-    pwr.core_live = '0;
-    pwr.stream_valid = 1'b0;
-    pwr.apb_sel = 1'b0;
+    clear_activity();
     add_percent = 0;
     work = 50;
     pwr.policy_deny = 1'b1;
