@@ -241,10 +241,12 @@ A descriptor is 16 bytes, one AXI beat, little endian. Entry ``i`` is at table a
 An entry is ``INVALID`` and is not decoded when any of the following holds: ``al`` above 4,
 ``a`` outside 12 to 140, ``K = A + 24`` above ``E = 108 x AL``, ``rnti_mask`` zero,
 ``first_cce + AL`` above the CORESET's CCE count, or a CORESET geometry that 3GPP TS 38.211
-section 7.3.2.2 does not allow. The geometry is invalid when the CCE count is zero, the store
-range ends above CCE 128 or the duration is outside 1 to 3. An interleaved CORESET is also
-invalid when ``R`` is not 2, 3 or 6, ``B`` is not 2 or 6 at duration 1 or not the duration or
-6 at durations 2 and 3, or ``6 x CCE count`` is not a multiple of ``B x R``. A
+section 7.3.2.2 does not allow. The geometry is invalid when the duration is outside 1 to 3,
+the CCE count is zero or not a multiple of the duration, or the store range ends above CCE
+128. The CCE count must be a multiple of the duration because a CORESET spans a multiple of
+six resource blocks in every symbol. An interleaved CORESET is also invalid when ``R`` is not
+2, 3 or 6, ``B`` is not 2 or 6 at duration 1 or not the duration or 6 at durations 2 and 3,
+``6 x CCE count`` is not a multiple of ``B x R``, or the shift index is above 274. A
 non-interleaved CORESET ignores its bundle size, ``R`` and shift fields.
 
 The geometry is the slot's copy of ``NS_CORESET_GEOM``. The registers hold any value and

@@ -112,6 +112,7 @@ package atl_pkg;
   localparam int unsigned SsWidth = 4;
   localparam int unsigned CoresetNum = 4;
   localparam int unsigned CoresetWidth = 2;
+  localparam int unsigned ShiftMax = 274;  // largest n_shift of 3GPP TS 38.211
   localparam int unsigned CinitWidth = 31;
   localparam int unsigned CtxNum = 2;
   localparam int unsigned SeqWidth = 8;

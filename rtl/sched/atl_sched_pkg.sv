@@ -107,6 +107,15 @@ package atl_sched_pkg;
     return bundle == 3'(duration) || bundle == 3'd6;
   endfunction
 
+  // A CORESET spans a multiple of six resource blocks in each of its symbols
+  function automatic logic cces_fill_symbols(logic [7:0] cce_count, logic [1:0] duration);
+    case (duration)
+      2'd2: return !cce_count[0];
+      2'd3: return multiple_of_3(cce_count);
+      default: return 1'b1;
+    endcase
+  endfunction
+
   // Descriptor checks against the slot's CORESET geometry
   function automatic logic desc_invalid(desc_t desc, coreset_t geom);
     logic [8:0] k;
@@ -126,6 +135,8 @@ package atl_sched_pkg;
     bad |= geom.cce_count == '0;
     bad |= store_end > 9'(StoreCces);
     bad |= geom.duration == 2'd0;
+    bad |= !cces_fill_symbols(geom.cce_count, geom.duration);
+    bad |= geom.interleaved && geom.shift > 9'(ShiftMax);
     bad |= geom.interleaved && !bundle_allowed(geom.duration, geom.bundle);
     bad |= geom.interleaved && !interleaver_fits(geom.cce_count, geom.bundle, geom.r);
     return bad;
