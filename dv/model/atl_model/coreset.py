@@ -8,6 +8,7 @@ LLRS_PER_CCE = REGS_PER_CCE * LLRS_PER_REG
 SUBCARRIERS_PER_RB = 12
 DMRS_SUBCARRIERS = (1, 5, 9)
 STORE_CCES = 128
+SHIFT_MAX = 274  # largest n_shift of 3GPP TS 38.211 section 7.3.2.2
 
 
 @dataclass(frozen=True)
@@ -48,10 +49,15 @@ class Coreset:
             return False
         if not 1 <= self.duration <= 3:
             return False
+        # A CORESET spans a multiple of six resource blocks in every symbol
+        if self.cce_count % self.duration:
+            return False
         if not self.interleaved:
             return True
         bundles = (2, 6) if self.duration == 1 else (self.duration, 6)
         if self.r not in (2, 3, 6) or self.bundle not in bundles:
+            return False
+        if self.shift > SHIFT_MAX:
             return False
         return self.reg_count % (self.bundle * self.r) == 0
 

@@ -612,6 +612,76 @@ def geometry_slot(rng):
     return case
 
 
+def coreset_rule_slots(rng):
+    """Two slots for the CCE count and shift rules of the Descriptors section. Each has valid
+    CORESETs with DCIs beside CORESETs that break only one of the two rules. The bad CORESETs
+    carry a DCI each, mapped with their own geometry and with all their CCEs written, so only
+    the geometry check keeps those entries from being decoded and found."""
+    slots = []
+    # Slot 1: shift index. Valid: interleaved with shift 274, and non-interleaved with shift
+    # 511, which it ignores. Invalid: interleaved with shift 275 and with shift 511.
+    coresets = [coreset.Coreset(0, 24, 1, 6, True, 2, 274),
+                coreset.Coreset(24, 9, 3, 6, False, 2, 511),
+                coreset.Coreset(33, 24, 1, 6, True, 2, 275),
+                coreset.Coreset(57, 24, 2, 2, True, 3, 511)]
+    # (CORESET, first CCE, AL code, A, c_init, RNTI index) of each DCI
+    dcis = [(0, 0, 2, 40, 111, 0), (0, 8, 3, 60, 222, 1), (1, 0, 3, 50, 333, 2),
+            (2, 0, 2, 40, 444, 3), (3, 8, 3, 60, 555, 4)]
+    descriptors = [
+        slot.Descriptor(0, 0, 2, 40, 111, 0x01, 0),
+        slot.Descriptor(2, 0, 2, 40, 444, 0x08, 1),
+        slot.Descriptor(1, 0, 3, 50, 333, 0x04, 2),
+        slot.Descriptor(3, 8, 3, 60, 555, 0x10, 3),
+        slot.Descriptor(0, 8, 3, 60, 222, 0x02, 4),
+        slot.Descriptor(2, 16, 3, 60, 222, 0x02, 5),
+        slot.Descriptor(1, 8, 0, 20, 666, 0x20, 6),
+        slot.Descriptor(3, 0, 1, 30, 777, 0x40, 7),
+    ]
+    slots.append((coresets, dcis, descriptors))
+    # Slot 2: CCE count a multiple of the duration. Valid: 8 CCEs at duration 2 and an
+    # interleaved 9 at duration 3. Invalid: 8 CCEs at duration 3, interleaved (B = 3, R = 2
+    # passes the interleaver rules) and non-interleaved (shift 511 ignored).
+    coresets = [coreset.Coreset(0, 8, 2, 6, False, 2, 0),
+                coreset.Coreset(8, 9, 3, 3, True, 2, int(rng.integers(0, 275))),
+                coreset.Coreset(17, 8, 3, 3, True, 2, int(rng.integers(0, 275))),
+                coreset.Coreset(25, 8, 3, 6, False, 2, 511)]
+    dcis = [(0, 0, 3, 60, 1111, 5), (1, 0, 3, 50, 2222, 6), (2, 0, 3, 60, 3333, 7),
+            (3, 4, 2, 40, 4444, 0)]
+    descriptors = [
+        slot.Descriptor(2, 0, 3, 60, 3333, 0x80, 0),
+        slot.Descriptor(0, 0, 3, 60, 1111, 0x20, 1),
+        slot.Descriptor(3, 4, 2, 40, 4444, 0x01, 2),
+        slot.Descriptor(1, 0, 3, 50, 2222, 0x40, 3),
+        slot.Descriptor(1, 8, 0, 20, 5555, 0x03, 4),
+        slot.Descriptor(3, 0, 2, 40, 6666, 0x03, 5),
+    ]
+    slots.append((coresets, dcis, descriptors))
+
+    cases = []
+    for coresets, dcis, descriptors in slots:
+        config = slot.SlotConfig()
+        config.half = int(rng.integers(0, 2))
+        config.rnti = stimulus.random_rntis(rng)
+        config.coresets = coresets
+        config.ss_lsize = [slot.LSIZE_CODES[8]] * 16
+        config.table_count = len(descriptors)
+        grids = [coreset.ResourceGrid(geometry, rng, noise=2.0) for geometry in coresets]
+        sent = []
+        for index, first, al_code, a, c_init, rnti_index in dcis:
+            code = polar.construct(a, 108 << al_code)
+            payload = stimulus.random_payload(rng, a)
+            llrs = transmit(rng, code, payload, config.rnti[rnti_index], c_init, "noiseless",
+                            None)
+            grids[index].place(first, 1 << al_code, llrs)
+            sent.append((config.rnti[rnti_index], payload))
+        packets = [(config.half, geometry.store_base + cce, grid.packet(cce))
+                   for geometry, grid in zip(coresets, grids) for cce in range(geometry.cce_count)]
+        case = finish_case(rng, config, descriptors, packets)
+        case.sent = sent
+        cases.append(case)
+    return cases
+
+
 def slot64_slot(rng):
     """64 AL 8 candidates at A = 140 over 128 CCEs of noise, every one decoded at N = 512
     and L = 8 without early termination."""
@@ -705,6 +775,8 @@ def generate_top(args):
     if args.kind == "multi":
         # Drawn last and from its own generator, so the slots before it do not change
         cases.append(geometry_slot(np.random.default_rng([args.seed, 1])))
+        # The CCE count and shift rules, last again and from a generator of their own
+        cases += coreset_rule_slots(np.random.default_rng([args.seed, 2]))
 
     for number, case in enumerate(cases):
         case.config.seq = (args.first_seq + number) & 0xFF

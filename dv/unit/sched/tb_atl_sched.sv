@@ -146,13 +146,19 @@ module tb_atl_sched;
     return bundle == duration || bundle == 6;
   endfunction
 
+  // The largest shift index n_shift that 3GPP TS 38.211 section 7.3.2.2 allows
+  localparam int RefShiftMax = 274;
+
   function automatic bit ref_bad_geometry(coreset_t g);
     if (g.cce_count == 0) return 1;
     if (g.store_base + g.cce_count > 128) return 1;
     if (!(int'(g.duration) inside {[1 : 3]})) return 1;
+    // A CORESET spans a multiple of six resource blocks in every symbol
+    if (int'(g.cce_count) % int'(g.duration) != 0) return 1;
     if (!g.interleaved) return 0;
     if (!(int'(g.r) inside {2, 3, 6})) return 1;
     if (!ref_bundle_allowed(int'(g.duration), int'(g.bundle))) return 1;
+    if (int'(g.shift) > RefShiftMax) return 1;
     return ((6 * g.cce_count) % (g.bundle * g.r)) != 0;
   endfunction
 
@@ -817,10 +823,12 @@ module tb_atl_sched;
     RULE_DURATION,
     RULE_R_SIZE,
     RULE_BUNDLE_SIZE,
-    RULE_INTERLEAVER
+    RULE_INTERLEAVER,
+    RULE_CCE_MULTIPLE,
+    RULE_SHIFT
   } rule_e;
 
-  localparam int RuleNum = RULE_INTERLEAVER + 1;
+  localparam int RuleNum = RULE_SHIFT + 1;
 
   function automatic rule_e invalid_rule(desc_t d, coreset_t g);
     if (d.al > 4) return RULE_AL;
@@ -831,10 +839,15 @@ module tb_atl_sched;
     if (d.first_cce + (1 << d.al) > g.cce_count) return RULE_CCE_RANGE;
     if (g.store_base + g.cce_count > 128) return RULE_STORE_RANGE;
     if (!(int'(g.duration) inside {[1 : 3]})) return RULE_DURATION;
-    if (!g.interleaved) return RULE_NONE;
+    // An interleaved CORESET's CCE count rule is checked after the interleaver rule, so a
+    // count that breaks both still counts for the interleaver rule
+    if (!g.interleaved)
+      return int'(g.cce_count) % int'(g.duration) != 0 ? RULE_CCE_MULTIPLE : RULE_NONE;
     if (!(int'(g.r) inside {2, 3, 6})) return RULE_R_SIZE;
     if (!ref_bundle_allowed(int'(g.duration), int'(g.bundle))) return RULE_BUNDLE_SIZE;
     if (((6 * g.cce_count) % (g.bundle * g.r)) != 0) return RULE_INTERLEAVER;
+    if (int'(g.cce_count) % int'(g.duration) != 0) return RULE_CCE_MULTIPLE;
+    if (int'(g.shift) > RefShiftMax) return RULE_SHIFT;
     return RULE_NONE;
   endfunction
 
@@ -873,6 +886,8 @@ module tb_atl_sched;
       bins r_size = {RULE_R_SIZE};
       bins bundle_size = {RULE_BUNDLE_SIZE};
       bins interleaver = {RULE_INTERLEAVER};
+      bins cce_multiple = {RULE_CCE_MULTIPLE};
+      bins shift = {RULE_SHIFT};
     }
   endgroup
 
@@ -972,6 +987,9 @@ module tb_atl_sched;
     g.store_base = 7'(base);
     g.cce_count = 8'(count);
     g.duration = 2'(rnd_range(1, 3));
+    // A good CORESET's CCE count is a multiple of its duration: take the largest duration
+    // up to the one drawn that divides it, with no extra draw
+    while (count % int'(g.duration) != 0) g.duration = g.duration - 2'd1;
     g.interleaved = interleaved;
     g.bundle = 3'd6;
     if (interleaved) g.bundle = 3'(rnd_range(0, 1) != 0 ? 6 : (g.duration == 3 ? 3 : 2));
@@ -1663,7 +1681,7 @@ module tb_atl_sched;
     int bundle[Variants] = '{2, 2, 6, 3, 3, 6, 6, 6, 6, 6, 2, 3, 2, 3, 6, 2};
     int duration[Variants] = '{1, 2, 1, 3, 3, 2, 3, 1, 2, 1, 1, 3, 1, 3, 2, 2};
     int r[Variants] = '{2, 6, 2, 3, 6, 3, 6, 6, 6, 6, 3, 2, 2, 3, 3, 6};
-    int count[Variants] = '{35, 9, 15, 16, 35, 10, 35, 16, 9, 36, 35, 16, 36, 15, 12, 10};
+    int count[Variants] = '{35, 9, 15, 16, 35, 10, 35, 16, 9, 36, 35, 18, 36, 15, 12, 10};
     bit rejected[Variants] = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 0, 0, 0, 0, 0};
     int first_slot;
     int expected_records;
@@ -1719,25 +1737,48 @@ module tb_atl_sched;
 
   // CORESETs that break one geometry rule each, next to a neighbour that passes. The
   // duration field has two bits, so 0 is the only duration out of range and 3 the largest.
+  // The last twenty rows take the CCE count rule at durations 2 and 3 (interleaved rows pass
+  // the interleaver rules) and the shift index at 274 and above, which a non-interleaved
+  // CORESET ignores. A shift of -1 keeps the drawn one (0 to 274).
   task automatic case_geometry();
-    localparam int Variants = 28;
+    localparam int Variants = 48;
     localparam int EntriesPerCoreset = 3;
-    localparam int Cces = 24;  // 6 x 24 is a multiple of every allowed B x R
     bit interleaved[Variants] = '{
         0, 0, 1, 1, 0, 1, 1, 1, 1, 1, 1, 1, 1, 1,
-        1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 0, 1, 1, 1
+        1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 0, 1, 1, 1,
+        0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 1,
+        1, 1, 0, 0
     };
     int duration[Variants] = '{
         0, 1, 0, 1, 3, 3, 1, 1, 2, 2, 3, 3, 1, 1,
-        2, 2, 1, 1, 3, 3, 1, 1, 1, 2, 3, 0, 2, 1
+        2, 2, 1, 1, 3, 3, 1, 1, 1, 2, 3, 0, 2, 1,
+        2, 2, 3, 3, 3, 3, 2, 2, 3, 3, 1, 1, 1, 1, 3, 2,
+        3, 3, 3, 2
     };
     int bundle[Variants] = '{
         6, 6, 6, 6, 6, 6, 3, 2, 3, 2, 2, 3, 4, 0,
-        7, 6, 2, 2, 3, 3, 6, 2, 3, 0, 2, 3, 5, 1
+        7, 6, 2, 2, 3, 3, 6, 2, 3, 0, 2, 3, 5, 1,
+        6, 6, 6, 6, 3, 3, 2, 2, 6, 6, 6, 6, 6, 6, 6, 2,
+        3, 3, 6, 6
     };
     int r[Variants] = '{
         2, 2, 2, 2, 3, 3, 2, 2, 3, 3, 2, 2, 2, 2,
-        6, 6, 4, 0, 7, 6, 1, 3, 2, 0, 5, 3, 2, 6
+        6, 6, 4, 0, 7, 6, 1, 3, 2, 0, 5, 3, 2, 6,
+        2, 2, 2, 2, 2, 2, 3, 3, 2, 2, 2, 2, 2, 2, 2, 3,
+        6, 6, 2, 2
+    };
+    // 6 x 24 is a multiple of every allowed B x R, and 24 of every duration
+    int count[Variants] = '{
+        24, 24, 24, 24, 24, 24, 24, 24, 24, 24, 24, 24, 24, 24,
+        24, 24, 24, 24, 24, 24, 24, 24, 24, 24, 24, 24, 24, 24,
+        8, 9, 8, 9, 8, 9, 9, 8, 10, 12, 24, 24, 24, 24, 24, 24,
+        24, 24, 8, 2
+    };
+    int shift[Variants] = '{
+        -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1,
+        -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, -1,
+        -1, -1, -1, -1, -1, -1, -1, -1, -1, -1, 274, 275, 511, 511, 275, 275,
+        274, 276, 511, 300
     };
     rule_e rule[Variants] = '{
         RULE_DURATION, RULE_NONE, RULE_DURATION, RULE_NONE,
@@ -1746,7 +1787,12 @@ module tb_atl_sched;
         RULE_BUNDLE_SIZE, RULE_BUNDLE_SIZE, RULE_BUNDLE_SIZE, RULE_NONE,
         RULE_R_SIZE, RULE_R_SIZE, RULE_R_SIZE, RULE_NONE,
         RULE_R_SIZE, RULE_NONE, RULE_NONE, RULE_NONE,
-        RULE_NONE, RULE_DURATION, RULE_BUNDLE_SIZE, RULE_BUNDLE_SIZE
+        RULE_NONE, RULE_DURATION, RULE_BUNDLE_SIZE, RULE_BUNDLE_SIZE,
+        RULE_NONE, RULE_CCE_MULTIPLE, RULE_CCE_MULTIPLE, RULE_NONE,
+        RULE_CCE_MULTIPLE, RULE_NONE, RULE_CCE_MULTIPLE, RULE_NONE,
+        RULE_CCE_MULTIPLE, RULE_NONE, RULE_NONE, RULE_SHIFT,
+        RULE_SHIFT, RULE_NONE, RULE_NONE, RULE_SHIFT,
+        RULE_NONE, RULE_SHIFT, RULE_CCE_MULTIPLE, RULE_NONE
     };
     int first_slot;
     int expected[RuleNum];
@@ -1758,15 +1804,19 @@ module tb_atl_sched;
     for (int k = 0; k < Variants / CoresetNum; k++) begin
       slot_ctx_t cfg;
       plan_t plan[CandMax];
+      int base;
       cfg = make_cfg(CoresetNum * EntriesPerCoreset, next_table(rnd_range(0, 200)),
                      40'h80_00c0_0000 + 40'(k) * 40'h1000, k % 2, seq_next++);
+      base = 0;
       for (int c = 0; c < CoresetNum; c++) begin
         int v;
         v = CoresetNum * k + c;
-        cfg.coreset[c] = make_coreset(Cces * c, Cces, interleaved[v]);
+        cfg.coreset[c] = make_coreset(base, count[v], interleaved[v]);
         cfg.coreset[c].duration = 2'(duration[v]);
         cfg.coreset[c].bundle = 3'(bundle[v]);
         cfg.coreset[c].r = 3'(r[v]);
+        if (shift[v] >= 0) cfg.coreset[c].shift = 9'(shift[v]);
+        base += count[v];
       end
       for (int i = 0; i < CoresetNum * EntriesPerCoreset; i++) begin
         plan[i] = make_plan(make_good_desc(cfg, i % CoresetNum));
@@ -1786,9 +1836,10 @@ module tb_atl_sched;
         v = CoresetNum * k + int'(s.plan[e].desc.coreset);
         found = invalid_rule(s.plan[e].desc, s.cfg.coreset[s.plan[e].desc.coreset]);
         if (found != rule[v] || (s.x_tail[e].status == ST_INVALID) != (rule[v] != RULE_NONE))
-          fail($sformatf("%s duration %0d, B %0d, R %0d: entry %0d breaks %s, expected %s",
+          fail($sformatf("%s duration %0d, B %0d, R %0d, %0d CCEs, shift %0d: entry %0d breaks %s, expected %s",
                          interleaved[v] ? "interleaved" : "plain", duration[v], bundle[v], r[v],
-                         e, found.name(), rule[v].name()));
+                         count[v], s.cfg.coreset[s.plan[e].desc.coreset].shift, e, found.name(),
+                         rule[v].name()));
       end
     end
     for (int k = RULE_AL; k < RuleNum; k++) begin
@@ -1798,7 +1849,7 @@ module tb_atl_sched;
         fail($sformatf("%0d records for %s, expected %0d", rule_records[k] - earlier[k],
                        named.name(), expected[k]));
     end
-    finish_case("CORESET duration, bundle size and R");
+    finish_case("CORESET duration, bundle size, R, CCE count and shift");
   endtask
 
   // MAIN
