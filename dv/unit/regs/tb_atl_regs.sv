@@ -2,30 +2,180 @@ module tb_atl_regs;
   import atl_pkg::*;
 
   localparam int unsigned WatchdogCycles = 400_000;
+  localparam logic [31:0] IdValue = 32'h4154_4C01;
+
+  // REGISTER HEADER
+  import "DPI-C" function int atl_hdr_reg_num();
+  import "DPI-C" function string atl_hdr_reg_name(int row);
+  import "DPI-C" function int atl_hdr_reg_index(int row);
+  import "DPI-C" function longint atl_hdr_reg_offset(int row);
+  import "DPI-C" function int atl_hdr_find_reg(
+    string name,
+    int index
+  );
+  import "DPI-C" function int atl_hdr_field_num();
+  import "DPI-C" function string atl_hdr_field_reg(int row);
+  import "DPI-C" function string atl_hdr_field_name(int row);
+  import "DPI-C" function int atl_hdr_field_index(int row);
+  import "DPI-C" function int atl_hdr_field_lsb(int row);
+  import "DPI-C" function int atl_hdr_field_width(int row);
+  import "DPI-C" function longint atl_hdr_field_mask(int row);
+  import "DPI-C" function int atl_hdr_find_field(
+    string reg_name,
+    string name,
+    int index
+  );
+  import "DPI-C" function longint atl_hdr_const(string name);
+
+  // The lookups are kept out of line, because inlined they tripled the generated C++ and its
+  // build time.
+  function automatic logic [11:0] reg_addr(string name, int index = 0);
+    /* verilator no_inline_task */
+    int row;
+    row = atl_hdr_find_reg(name, index);
+    if (row < 0) $fatal(1, "register %s[%0d] is not in the header", name, index);
+    return 12'(atl_hdr_reg_offset(row));
+  endfunction
+
+  function automatic int field_row(string reg_name, string name, int index = 0);
+    /* verilator no_inline_task */
+    int row;
+    row = atl_hdr_find_field(reg_name, name, index);
+    if (row < 0) $fatal(1, "field %s %s[%0d] is not in the header", reg_name, name, index);
+    return row;
+  endfunction
+
+  function automatic logic [31:0] field_ones(int row);
+    /* verilator no_inline_task */
+    return 32'((64'd1 << atl_hdr_field_width(row)) - 64'd1);
+  endfunction
+
+  function automatic logic [31:0] field_put(string reg_name, string name, logic [31:0] value,
+                                            int index = 0);
+    /* verilator no_inline_task */
+    int row;
+    row = field_row(reg_name, name, index);
+    return (value & field_ones(row)) << atl_hdr_field_lsb(row);
+  endfunction
+
+  function automatic logic [31:0] field_get(logic [31:0] word, string reg_name, string name,
+                                            int index = 0);
+    /* verilator no_inline_task */
+    int row;
+    row = field_row(reg_name, name, index);
+    return (word >> atl_hdr_field_lsb(row)) & field_ones(row);
+  endfunction
+
+  function automatic logic [31:0] field_bits(string reg_name, string name, int index = 0);
+    /* verilator no_inline_task */
+    return field_put(reg_name, name, '1, index);
+  endfunction
+
+  function automatic logic [31:0] cause_bit(string name);
+    /* verilator no_inline_task */
+    return field_bits("IRQ_STATUS", name);
+  endfunction
+
+  function automatic logic [3:0] byte_strobe(logic [31:0] mask);
+    for (int b = 0; b < 4; b++) byte_strobe[b] = |mask[8*b+:8];
+  endfunction
 
   // REGISTER MAP
-  localparam logic [11:0] RegId = 12'h000;
-  localparam logic [11:0] RegCtrl = 12'h004;
-  localparam logic [11:0] RegStatus = 12'h008;
-  localparam logic [11:0] RegSlotStart = 12'h00C;
-  localparam logic [11:0] RegIrqStatus = 12'h010;
-  localparam logic [11:0] RegIrqEnable = 12'h014;
-  localparam logic [11:0] RegStatusPop = 12'h018;
-  localparam logic [11:0] RegTableLo = 12'h100;
-  localparam logic [11:0] RegTableHi = 12'h104;
-  localparam logic [11:0] RegTableCount = 12'h108;
-  localparam logic [11:0] RegResultLo = 12'h10C;
-  localparam logic [11:0] RegResultHi = 12'h110;
-  localparam logic [11:0] RegSlotCfg = 12'h114;
-  localparam logic [11:0] RegBudget = 12'h11C;
-  localparam logic [11:0] RegSsLsize = 12'h120;
-  localparam logic [11:0] RegEscThreshold = 12'h124;  // AL 1, then one word per AL
-  localparam logic [11:0] RegRnti = 12'h140;
-  localparam logic [11:0] RegCoresetGeom = 12'h180;
-  localparam logic [11:0] RegCoresetShift = 12'h184;
-  localparam logic [11:0] RegCounter = 12'h200;
+  typedef enum int {
+    ACC_RO,
+    ACC_RW,
+    ACC_WO,
+    ACC_W1C,
+    ACC_COUNTER
+  } access_e;
 
-  // Counter order and the causes of each event source
+  localparam int CounterNum = 13;
+  string counter_name[CounterNum] = '{
+      "CNT_STREAM_ERR",
+      "CNT_START_REFUSED",
+      "CNT_HALF_REFUSED",
+      "CNT_TABLE_OVERRUN",
+      "CNT_DESC_ERR",
+      "CNT_INVALID",
+      "CNT_LLR_MISSING",
+      "CNT_RESULT_ERR",
+      "CNT_FIFO_OVERFLOW",
+      "CNT_BUDGET",
+      "CNT_ESCALATED",
+      "CNT_DCI_FOUND",
+      "CNT_SLOTS_DONE"
+  };
+
+  access_e map_access[string];
+  int map_count[string];  // instances of an indexed register
+  string map_order[$];
+
+  function automatic void map_entry(string name, access_e access, int count = 1);
+    map_access[name] = access;
+    map_count[name]  = count;
+    map_order.push_back(name);
+  endfunction
+
+  function automatic void load_map();
+    map_entry("ID", ACC_RO);
+    map_entry("CTRL", ACC_RW);
+    map_entry("STATUS", ACC_RO);
+    map_entry("SLOT_START", ACC_WO);
+    map_entry("IRQ_STATUS", ACC_W1C);
+    map_entry("IRQ_ENABLE", ACC_RW);
+    map_entry("STATUS_POP", ACC_RO);
+    map_entry("NS_TABLE_ADDR_LO", ACC_RW);
+    map_entry("NS_TABLE_ADDR_HI", ACC_RW);
+    map_entry("NS_TABLE_COUNT", ACC_RW);
+    map_entry("NS_RESULT_ADDR_LO", ACC_RW);
+    map_entry("NS_RESULT_ADDR_HI", ACC_RW);
+    map_entry("NS_SLOT_CFG", ACC_RW);
+    map_entry("NS_BUDGET", ACC_RW);
+    map_entry("NS_SS_LSIZE", ACC_RW);
+    map_entry("NS_ESC_THRESHOLD", ACC_RW, 5);
+    map_entry("NS_RNTI", ACC_RW, 8);
+    map_entry("NS_CORESET_GEOM", ACC_RW, 4);
+    map_entry("NS_CORESET_SHIFT", ACC_RW, 4);
+    foreach (counter_name[i]) map_entry(counter_name[i], ACC_COUNTER);
+  endfunction
+
+  function automatic logic [31:0] map_reset(string name);
+    return name == "ID" ? IdValue : 32'h0;
+  endfunction
+
+  // Writable bits of every RW register from its header fields, the whole word when it has none
+  logic [31:0] writable[logic [11:0]];
+  logic [11:0] ns_addr[$];  // next-slot registers
+
+  function automatic void load_header();
+    for (int row = 0; row < atl_hdr_reg_num(); row++) begin
+      string name;
+      logic [31:0] mask;
+      name = atl_hdr_reg_name(row);
+      mask = '0;
+      for (int field = 0; field < atl_hdr_field_num(); field++) begin
+        if (atl_hdr_field_reg(field) == name) begin
+          mask |= field_ones(field) << atl_hdr_field_lsb(field);
+        end
+      end
+      if (mask == 0) mask = '1;
+      if (!map_access.exists(name) || map_access[name] != ACC_RW) mask = '0;
+      writable[12'(atl_hdr_reg_offset(row))] = mask;
+    end
+    foreach (map_order[i]) begin
+      if (map_order[i].substr(0, 2) == "NS_") begin
+        for (int index = 0; index < map_count[map_order[i]]; index++) begin
+          ns_addr.push_back(reg_addr(map_order[i], index));
+        end
+      end
+    end
+  endfunction
+
+  function automatic logic [31:0] rw_mask(logic [11:0] addr);
+    return writable.exists(addr) ? writable[addr] : 32'h0;
+  endfunction
+
+  // Counter and cause of each event source, empty for none
   typedef enum int {
     EV_STREAM_ERR,
     EV_DESC_ERR,
@@ -40,61 +190,60 @@ module tb_atl_regs;
   } event_e;
   localparam int EventNum = 10;
 
-  // Counter address index and cause bit of each event, -1 for none
-  function automatic int event_counter(int ev);
+  function automatic string event_counter(int ev);
     case (ev)
-      EV_STREAM_ERR: return 0;
-      EV_DESC_ERR: return 4;
-      EV_INVALID: return 5;
-      EV_LLR_MISSING: return 6;
-      EV_RESULT_ERR: return 7;
-      EV_FIFO_OVERFLOW: return 8;
-      EV_BUDGET: return 9;
-      EV_ESCALATED: return 10;
-      EV_DCI_FOUND: return 11;
-      EV_SLOT_DONE: return 12;
-      default: return -1;
+      EV_STREAM_ERR: return "CNT_STREAM_ERR";
+      EV_DESC_ERR: return "CNT_DESC_ERR";
+      EV_INVALID: return "CNT_INVALID";
+      EV_LLR_MISSING: return "CNT_LLR_MISSING";
+      EV_RESULT_ERR: return "CNT_RESULT_ERR";
+      EV_FIFO_OVERFLOW: return "CNT_FIFO_OVERFLOW";
+      EV_BUDGET: return "CNT_BUDGET";
+      EV_ESCALATED: return "CNT_ESCALATED";
+      EV_DCI_FOUND: return "CNT_DCI_FOUND";
+      EV_SLOT_DONE: return "CNT_SLOTS_DONE";
+      default: return "";
     endcase
   endfunction
 
-  function automatic int event_cause(int ev);
+  function automatic string event_cause(int ev);
     case (ev)
-      EV_SLOT_DONE: return 0;
-      EV_DCI_FOUND: return 1;
-      EV_STREAM_ERR: return 3;
-      EV_DESC_ERR: return 6;
-      EV_RESULT_ERR: return 7;
-      EV_FIFO_OVERFLOW: return 8;
-      EV_BUDGET: return 9;
-      default: return -1;
+      EV_SLOT_DONE: return "SLOT_DONE";
+      EV_DCI_FOUND: return "DCI_FOUND";
+      EV_STREAM_ERR: return "STREAM_ERR";
+      EV_DESC_ERR: return "DESC_ERR";
+      EV_RESULT_ERR: return "RESULT_ERR";
+      EV_FIFO_OVERFLOW: return "FIFO_OVERFLOW";
+      EV_BUDGET: return "BUDGET";
+      default: return "";
     endcase
   endfunction
 
-  localparam int CntStartRefused = 1;
-  localparam int CntHalfRefused = 2;
-  localparam int CntTableOverrun = 3;
-  localparam int CauseStatusAvail = 2;
-  localparam int CauseTableOverrun = 4;
-  localparam int CauseHalfRefused = 5;
+  // Register words from header fields
+  function automatic logic [31:0] status_value(logic [1:0] busy, logic [1:0] sealed, logic decoding,
+                                               int level, logic [7:0] seq);
+    /* verilator no_inline_task */
+    logic [31:0] word;
+    word = field_put("STATUS", "CTX_BUSY", 32'(busy));
+    word |= field_put("STATUS", "HALF_SEALED", 32'(sealed));
+    word |= field_put("STATUS", "DEC_BUSY", 32'(decoding));
+    word |= field_put("STATUS", "FIFO_LEVEL", 32'(level));
+    word |= field_put("STATUS", "SEQ", 32'(seq));
+    return word;
+  endfunction
 
-  // Writable bits of each register from the register table
-  function automatic logic [31:0] rw_mask(logic [11:0] addr);
-    case (addr)
-      RegCtrl: return 32'h0000_0001;
-      RegIrqEnable: return 32'h0000_03FF;
-      RegTableLo, RegResultLo, RegSsLsize: return 32'hFFFF_FFFF;
-      RegTableHi, RegResultHi, RegTableCount: return 32'h0000_00FF;
-      RegSlotCfg: return 32'h0000_0007;
-      RegBudget: return 32'h00FF_FFFF;
-      default: ;
-    endcase
-    if (addr >= RegEscThreshold && addr < RegEscThreshold + 20) return 32'hFFFF_FFFF;
-    if (addr >= RegRnti && addr < RegRnti + 32) return 32'h0F00_FFFF;
-    if (addr >= RegCoresetGeom && addr < RegCoresetGeom + 32) begin
-      if (addr[2] == 1'b0) return 32'h7173_FF7F;
-      return 32'h0000_01FF;
-    end
-    return 32'h0;
+  function automatic logic [31:0] slot_cfg(logic half, logic et = 1'b0, logic esc = 1'b0);
+    /* verilator no_inline_task */
+    logic [31:0] word;
+    word = field_put("NS_SLOT_CFG", "HALF", 32'(half));
+    word |= field_put("NS_SLOT_CFG", "ET", 32'(et));
+    word |= field_put("NS_SLOT_CFG", "ESC", 32'(esc));
+    return word;
+  endfunction
+
+  function automatic logic [31:0] counter_value(string name, int count);
+    /* verilator no_inline_task */
+    return field_put(name, "COUNT", 32'(count));
   endfunction
 
   // CLOCK AND DUT
@@ -192,7 +341,14 @@ module tb_atl_regs;
   end
 
   function automatic logic [31:0] word_value(word_t w);
-    return {1'b1, 7'd0, w.seq, 3'd0, w.rnti_idx, w.status, w.entry};
+    /* verilator no_inline_task */
+    logic [31:0] word;
+    word = field_put("STATUS_POP", "VALID", 1);
+    word |= field_put("STATUS_POP", "SEQ", 32'(w.seq));
+    word |= field_put("STATUS_POP", "RNTI_IDX", 32'(w.rnti_idx));
+    word |= field_put("STATUS_POP", "STATUS", 32'(w.status));
+    word |= field_put("STATUS_POP", "ENTRY", 32'(w.entry));
+    return word;
   endfunction
 
   // EVENTS
@@ -273,16 +429,8 @@ module tb_atl_regs;
   // SHADOW OF THE NEXT-SLOT REGISTERS
   logic [31:0] shadow[logic [11:0]];
   logic [7:0] expected_seq;
-  int expected_counter[13];
-  logic [9:0] expected_irq;
-
-  function automatic logic [11:0] rw_addr(int i);
-    if (i < 6) return RegTableLo + 12'(4 * i);
-    if (i < 13) return RegBudget + 12'(4 * (i - 6));
-    if (i < 21) return RegRnti + 12'(4 * (i - 13));
-    return RegCoresetGeom + 12'(4 * (i - 21));
-  endfunction
-  localparam int RwNum = 29;
+  int expected_counter[string];
+  logic [31:0] expected_irq;
 
   task automatic write_shadow(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
     logic [31:0] byte_mask;
@@ -291,38 +439,48 @@ module tb_atl_regs;
     shadow[addr] = ((shadow[addr] & ~byte_mask) | (data & byte_mask)) & rw_mask(addr);
   endtask
 
-  // Slot context expected from the shadow, with field positions of the register table
+  function automatic logic [31:0] ns_field(string reg_name, string name, int index = 0,
+                                           int field_index = 0);
+    /* verilator no_inline_task */
+    return field_get(shadow[reg_addr(reg_name, index)], reg_name, name, field_index);
+  endfunction
+
+  // Slot context expected from the shadow, with the header's field positions
   function automatic slot_ctx_t expected_ctx(logic [7:0] seq);
     slot_ctx_t ctx;
+    logic [31:0] table_lo;
+    logic [31:0] result_lo;
     logic [7:0] count;
-    ctx.table_addr = {shadow[RegTableHi][7:0], shadow[RegTableLo][31:4], 4'h0};
-    count = shadow[RegTableCount][7:0];
+    table_lo = shadow[reg_addr("NS_TABLE_ADDR_LO")];
+    result_lo = shadow[reg_addr("NS_RESULT_ADDR_LO")];
+    ctx.table_addr = {8'(ns_field("NS_TABLE_ADDR_HI", "ADDR")), table_lo[31:4], 4'h0};
+    count = 8'(ns_field("NS_TABLE_COUNT", "COUNT"));
     ctx.table_count = count > 64 ? 7'd64 : count[6:0];
-    ctx.result_addr = {shadow[RegResultHi][7:0], shadow[RegResultLo][31:5], 5'h0};
+    ctx.result_addr = {8'(ns_field("NS_RESULT_ADDR_HI", "ADDR")), result_lo[31:5], 5'h0};
     for (int c = 0; c < 4; c++) begin
-      logic [31:0] geom;
-      geom = shadow[RegCoresetGeom+12'(8*c)];
-      ctx.coreset[c].store_base = geom[6:0];
-      ctx.coreset[c].cce_count = geom[15:8];
-      ctx.coreset[c].duration = geom[17:16];
-      ctx.coreset[c].bundle = geom[22:20];
-      ctx.coreset[c].interleaved = geom[24];
-      ctx.coreset[c].r = geom[30:28];
-      ctx.coreset[c].shift = shadow[RegCoresetShift+12'(8*c)][8:0];
+      ctx.coreset[c].store_base = 7'(ns_field("NS_CORESET_GEOM", "STORE_BASE", c));
+      ctx.coreset[c].cce_count = 8'(ns_field("NS_CORESET_GEOM", "CCE_COUNT", c));
+      ctx.coreset[c].duration = 2'(ns_field("NS_CORESET_GEOM", "DURATION", c));
+      ctx.coreset[c].bundle = 3'(ns_field("NS_CORESET_GEOM", "BUNDLE", c));
+      ctx.coreset[c].interleaved = 1'(ns_field("NS_CORESET_GEOM", "INTERLEAVED", c));
+      ctx.coreset[c].r = 3'(ns_field("NS_CORESET_GEOM", "R", c));
+      ctx.coreset[c].shift = 9'(ns_field("NS_CORESET_SHIFT", "SHIFT", c));
     end
     for (int k = 0; k < 8; k++) begin
-      ctx.rnti[k] = shadow[RegRnti+12'(4*k)][15:0];
-      ctx.expected[k] = shadow[RegRnti+12'(4*k)][27:24];
+      ctx.rnti[k] = 16'(ns_field("NS_RNTI", "VALUE", k));
+      ctx.expected[k] = 4'(ns_field("NS_RNTI", "EXPECTED", k));
     end
-    for (int s = 0; s < 16; s++) ctx.ss_lsize[s] = lsize_e'(shadow[RegSsLsize][2*s+:2]);
+    for (int s = 0; s < 16; s++) begin
+      ctx.ss_lsize[s] = lsize_e'(2'(ns_field("NS_SS_LSIZE", "LSIZE", 0, s)));
+    end
     for (int a = 0; a < AlNum; a++) begin
-      ctx.esc_threshold[a] = shadow[RegEscThreshold+12'(4*a)][15:0];
-      ctx.esc_threshold_l4[a] = shadow[RegEscThreshold+12'(4*a)][31:16];
+      ctx.esc_threshold[a] = 16'(ns_field("NS_ESC_THRESHOLD", "L2", a));
+      ctx.esc_threshold_l4[a] = 16'(ns_field("NS_ESC_THRESHOLD", "L4", a));
     end
-    ctx.esc_enable = shadow[RegSlotCfg][2];
-    ctx.et_enable = shadow[RegSlotCfg][1];
-    ctx.budget = shadow[RegBudget][23:0];
-    ctx.half = shadow[RegSlotCfg][0];
+    ctx.esc_enable = 1'(ns_field("NS_SLOT_CFG", "ESC"));
+    ctx.et_enable = 1'(ns_field("NS_SLOT_CFG", "ET"));
+    ctx.budget = 24'(ns_field("NS_BUDGET", "BUDGET"));
+    ctx.half = 1'(ns_field("NS_SLOT_CFG", "HALF"));
     ctx.seq = seq;
     return ctx;
   endfunction
@@ -362,19 +520,20 @@ module tb_atl_regs;
   endtask
 
   task automatic check_counters(string what);
-    for (int i = 0; i < 13; i++) begin
-      read_expect(RegCounter + 12'(4 * i), 32'(expected_counter[i]), $sformatf(
-                  "counter %0d %s", i, what));
+    foreach (counter_name[i]) begin
+      string name;
+      name = counter_name[i];
+      read_expect(reg_addr(name), counter_value(name, expected_counter[name]), {name, " ", what});
     end
-    read_expect(RegIrqStatus, 32'(expected_irq), what);
+    read_expect(reg_addr("IRQ_STATUS"), expected_irq, what);
   endtask
 
   task automatic clear_all();
-    for (int i = 0; i < 13; i++) begin
-      apb_write(RegCounter + 12'(4 * i), $urandom, 4'($urandom));
-      expected_counter[i] = 0;
+    foreach (counter_name[i]) begin
+      apb_write(reg_addr(counter_name[i]), $urandom, 4'($urandom));
+      expected_counter[counter_name[i]] = 0;
     end
-    apb_write(RegIrqStatus, 32'hFFFF_FFFF);
+    apb_write(reg_addr("IRQ_STATUS"), 32'hFFFF_FFFF);
     expected_irq = '0;
   endtask
 
@@ -383,27 +542,27 @@ module tb_atl_regs;
     int starts_before;
     logic [7:0] count;
     starts_before = starts_seen;
-    count = shadow[RegTableCount][7:0];
-    apb_write(RegSlotStart, 32'h1);
+    count = 8'(ns_field("NS_TABLE_COUNT", "COUNT"));
+    apb_write(reg_addr("SLOT_START"), field_bits("SLOT_START", "GO"));
     repeat (2) @(posedge clk);
     if (expect_outcome == "accept") begin
       expected_seq++;
       check(starts_seen == starts_before + 1, "accepted start gives one start pulse");
-      check(last_start_half == shadow[RegSlotCfg][0], "start half");
+      check(last_start_half == 1'(ns_field("NS_SLOT_CFG", "HALF")), "start half");
       check(last_ctx == expected_ctx(expected_seq), "slot context copied from next-slot registers");
       if (count > 64) begin
-        expected_counter[CntTableOverrun]++;
-        expected_irq[CauseTableOverrun] = 1'b1;
+        expected_counter["CNT_TABLE_OVERRUN"]++;
+        expected_irq |= cause_bit("TABLE_OVERRUN");
       end
     end else begin
       check(starts_seen == starts_before, $sformatf(
             "refused start (%s) gives no pulse", expect_outcome));
       if (expect_outcome == "half") begin
-        expected_counter[CntHalfRefused]++;
-        expected_irq[CauseHalfRefused] = 1'b1;
+        expected_counter["CNT_HALF_REFUSED"]++;
+        expected_irq |= cause_bit("HALF_REFUSED");
       end else begin
-        expected_counter[CntStartRefused]++;
-        expected_irq[CauseTableOverrun] = 1'b1;
+        expected_counter["CNT_START_REFUSED"]++;
+        expected_irq |= cause_bit("TABLE_OVERRUN");
       end
     end
   endtask
@@ -412,11 +571,11 @@ module tb_atl_regs;
   task automatic two_waiting_starts();
     do_reset();
     sched_stall = 1'b1;
-    write_shadow(RegTableCount, 32'd5);
-    write_shadow(RegSlotCfg, 32'h0);
-    apb_write(RegSlotStart, 32'h1);
-    write_shadow(RegSlotCfg, 32'h1);
-    apb_write(RegSlotStart, 32'h1);
+    write_shadow(reg_addr("NS_TABLE_COUNT"), field_put("NS_TABLE_COUNT", "COUNT", 5));
+    write_shadow(reg_addr("NS_SLOT_CFG"), slot_cfg(1'b0));
+    apb_write(reg_addr("SLOT_START"), field_bits("SLOT_START", "GO"));
+    write_shadow(reg_addr("NS_SLOT_CFG"), slot_cfg(1'b1));
+    apb_write(reg_addr("SLOT_START"), field_bits("SLOT_START", "GO"));
     repeat (2) @(posedge clk);
     #1
     check(slot.start && slot.start_ctx == 1'b0 && slot.start_half == 1'b0,
@@ -429,6 +588,183 @@ module tb_atl_regs;
           "second waiting start shown after the first is taken");
     @(posedge clk);
     #1 check(!slot.start && ctx_busy == 2'b11, "both waiting starts taken");
+  endtask
+
+  // HEADER CHECKS
+  task automatic check_header();
+    int reg_num;
+    int field_num;
+    string owner[longint];
+    logic [31:0] all_causes;
+
+    reg_num   = atl_hdr_reg_num();
+    field_num = atl_hdr_field_num();
+    check(reg_num > 0 && field_num > 0, "header tables fit the lookup");
+
+    // Offsets
+    for (int row = 0; row < reg_num; row++) begin
+      string name;
+      string what;
+      int index;
+      longint offset;
+      name   = atl_hdr_reg_name(row);
+      index  = atl_hdr_reg_index(row);
+      offset = atl_hdr_reg_offset(row);
+      what   = $sformatf("%s[%0d] at 0x%0h", name, index, offset);
+      check(offset >= 0 && offset < 'h1000 && offset % 4 == 0, {what, " is an APB word"});
+      if (owner.exists(offset)) check(0, {what, " shares its offset with ", owner[offset]});
+      else owner[offset] = what;
+      check(map_access.exists(name) && index < map_count[name], {what, " is in the register map"});
+    end
+    foreach (map_order[i]) begin
+      for (int index = 0; index < map_count[map_order[i]]; index++) begin
+        check(atl_hdr_find_reg(map_order[i], index) >= 0, $sformatf(
+              "%s[%0d] of the register map is in the header", map_order[i], index));
+      end
+    end
+
+    // Fields
+    for (int row = 0; row < field_num; row++) begin
+      string reg_name;
+      string field_name;
+      string what;
+      int index;
+      int lsb;
+      int width;
+      longint mask;
+      reg_name = atl_hdr_field_reg(row);
+      field_name = atl_hdr_field_name(row);
+      index = atl_hdr_field_index(row);
+      lsb = atl_hdr_field_lsb(row);
+      width = atl_hdr_field_width(row);
+      mask = atl_hdr_field_mask(row);
+      what = $sformatf("%s %s[%0d] at [%0d+:%0d]", reg_name, field_name, index, lsb, width);
+      check(width > 0 && lsb >= 0 && lsb + width <= 32, {what, " lies inside 32 bits"});
+      check(mask == ((64'd1 << width) - 64'd1) << lsb, $sformatf(
+            "%s has a contiguous mask 0x%0h that agrees with its shift", what, mask));
+      check(atl_hdr_find_reg(reg_name, 0) >= 0, {what, " belongs to a register"});
+      for (int other = row + 1; other < field_num; other++) begin
+        if (atl_hdr_field_reg(other) == reg_name) begin
+          check((atl_hdr_field_mask(other) & mask) == 0, {
+                what, " does not overlap ", atl_hdr_field_name(other)});
+        end
+      end
+    end
+
+    // Limits
+    check(atl_hdr_const("ID_VALUE") == longint'(IdValue), "header ID value");
+    check(atl_hdr_const("AL_NUM") == longint'(map_count["NS_ESC_THRESHOLD"]), "header AL count");
+    check(atl_hdr_const("RNTI_NUM") == longint'(map_count["NS_RNTI"]), "header RNTI count");
+    check(atl_hdr_const("CORESET_NUM") == longint'(map_count["NS_CORESET_GEOM"]),
+          "header CORESET count");
+    check(atl_hdr_const("SS_NUM") == 16, "header search space count");
+    check(atl_hdr_const("TABLE_MAX") == 64, "header table maximum");
+    check(atl_hdr_const("STATUS_FIFO_DEPTH") == 64, "header status FIFO depth");
+    all_causes = '0;
+    for (int row = 0; row < field_num; row++) begin
+      if (atl_hdr_field_reg(row) == "IRQ_STATUS") all_causes |= 32'(atl_hdr_field_mask(row));
+    end
+    check(atl_hdr_const("IRQ_ALL") == longint'(all_causes), "header IRQ_ALL covers every cause");
+  endtask
+
+  // Every header register at its header offset, each from reset
+  task automatic walk_registers();
+    for (int row = 0; row < atl_hdr_reg_num(); row++) begin
+      string name;
+      string what;
+      logic [11:0] addr;
+      logic [31:0] data;
+      name = atl_hdr_reg_name(row);
+      addr = 12'(atl_hdr_reg_offset(row));
+      what = $sformatf("walk %s[%0d]", name, atl_hdr_reg_index(row));
+      if (!map_access.exists(name)) continue;  // failed in check_header
+      do_reset();
+      read_expect(addr, map_reset(name), {what, " reset"});
+      case (map_access[name])
+        ACC_RW: begin
+          apb_write(addr, 32'hFFFF_FFFF);
+          read_expect(addr, rw_mask(addr), {what, " writable bits"});
+          data = $urandom;
+          apb_write(addr, data);
+          read_expect(addr, data & rw_mask(addr), {what, " random word"});
+          apb_write(addr, 32'h0);
+          read_expect(addr, 0, {what, " cleared"});
+        end
+        ACC_RO: begin
+          apb_write(addr, 32'hFFFF_FFFF);
+          read_expect(addr, map_reset(name), {what, " ignores writes"});
+        end
+        ACC_WO: walk_slot_start(addr, what);
+        ACC_W1C: walk_irq_status(addr, what);
+        ACC_COUNTER: walk_counter(name, addr, what);
+        default: check(0, {what, " has no access type"});
+      endcase
+    end
+    do_reset();
+  endtask
+
+  task automatic walk_slot_start(logic [11:0] addr, string what);
+    logic [31:0] go;
+    int starts_before;
+    go = field_bits("SLOT_START", "GO");
+    starts_before = starts_seen;
+    apb_write(addr, ~go);
+    apb_write(addr, go, ~byte_strobe(go));
+    repeat (2) @(posedge clk);
+    check(starts_seen == starts_before, {what, " starts nothing without the start bit"});
+    read_expect(addr, 0, {what, " reads zero"});
+    apb_write(addr, go);
+    repeat (2) @(posedge clk);
+    check(starts_seen == starts_before + 1, {what, " start bit starts a slot"});
+    read_expect(addr, 0, {what, " reads zero after a start"});
+  endtask
+
+  task automatic walk_irq_status(logic [11:0] addr, string what);
+    logic [31:0] cause;
+    apb_write(addr, 32'hFFFF_FFFF);
+    read_expect(addr, 0, {what, " is not set by a write"});
+    for (int ev = 0; ev < EventNum; ev++) begin
+      if (event_cause(ev) == "") continue;
+      cause = cause_bit(event_cause(ev));
+      pulse_event(ev);
+      read_expect(addr, cause, {what, " ", event_cause(ev), " raised"});
+      apb_write(addr, ~cause);
+      read_expect(addr, cause, {what, " ", event_cause(ev), " kept by other bits"});
+      apb_write(addr, cause);
+      read_expect(addr, 0, {what, " ", event_cause(ev), " cleared by writing 1"});
+    end
+    @(negedge clk);
+    push_request = 1'b1;
+    push_word = '{default: '0};
+    @(negedge clk);
+    push_request = 1'b0;
+    read_expect(addr, cause_bit("STATUS_AVAIL"), {what, " STATUS_AVAIL raised"});
+  endtask
+
+  task automatic walk_counter(string name, logic [11:0] addr, string what);
+    apb_write(addr, 32'hFFFF_FFFF);
+    read_expect(addr, 0, {what, " is not set by a write"});
+    for (int ev = 0; ev < EventNum; ev++) begin
+      if (event_counter(ev) != name) continue;
+      pulse_event(ev, 3);
+      read_expect(addr, counter_value(name, 3), {what, " counts its event"});
+      apb_write(addr, 32'h0, 4'h0);
+      read_expect(addr, 0, {what, " cleared by a write"});
+    end
+  endtask
+
+  // Every other word address answers with an error, so the header misses no register
+  task automatic walk_unmapped();
+    logic [31:0] data;
+    bit mapped[logic [11:0]];
+    for (int row = 0; row < atl_hdr_reg_num(); row++) mapped[12'(atl_hdr_reg_offset(row))] = 1'b1;
+    for (int addr = 0; addr < 'h1000; addr += 4) begin
+      if (mapped.exists(12'(addr))) continue;
+      apb_read(12'(addr), data, 1'b1);
+      check(data == 0, $sformatf("unmapped 0x%03h reads zero", addr));
+      apb_write(12'(addr), 32'hFFFF_FFFF, 4'hF, 1'b1);
+    end
+    foreach (ns_addr[i]) read_expect(ns_addr[i], 0, "after writes to every unmapped word");
   endtask
 
   // TESTS
@@ -450,19 +786,23 @@ module tb_atl_regs;
     push_request = 1'b0;
     push_word = '{default: '0};
     ctx_half = '0;
-    for (int i = 0; i < RwNum; i++) shadow[rw_addr(i)] = '0;
+    load_map();
+    load_header();
+    check_header();
+    foreach (ns_addr[i]) shadow[ns_addr[i]] = '0;
+    foreach (counter_name[i]) expected_counter[counter_name[i]] = 0;
     do_reset();
 
     // Reset values
-    read_expect(RegId, 32'h4154_4C01, "ID");
-    read_expect(RegCtrl, 0);
-    read_expect(RegStatus, 0);
-    read_expect(RegSlotStart, 0);
-    read_expect(RegIrqStatus, 0);
-    read_expect(RegIrqEnable, 0);
-    read_expect(RegStatusPop, 0);
-    for (int i = 0; i < RwNum; i++) read_expect(rw_addr(i), 0, "reset");
-    for (int i = 0; i < 13; i++) read_expect(RegCounter + 12'(4 * i), 0, "reset");
+    read_expect(reg_addr("ID"), IdValue, "ID");
+    read_expect(reg_addr("CTRL"), 0);
+    read_expect(reg_addr("STATUS"), 0);
+    read_expect(reg_addr("SLOT_START"), 0);
+    read_expect(reg_addr("IRQ_STATUS"), 0);
+    read_expect(reg_addr("IRQ_ENABLE"), 0);
+    read_expect(reg_addr("STATUS_POP"), 0);
+    foreach (ns_addr[i]) read_expect(ns_addr[i], 0, "reset");
+    foreach (counter_name[i]) read_expect(reg_addr(counter_name[i]), 0, "reset");
 
     // Unmapped and unaligned addresses
     begin
@@ -492,38 +832,44 @@ module tb_atl_regs;
         apb_write(unmapped[i], 32'hFFFF_FFFF, 4'hF, 1'b1);
       end
     end
-    for (int i = 0; i < RwNum; i++) read_expect(rw_addr(i), 0, "after unmapped writes");
+    foreach (ns_addr[i]) read_expect(ns_addr[i], 0, "after unmapped writes");
 
     // Read-only registers ignore writes without error
-    apb_write(RegId, 32'h0);
-    apb_write(RegStatus, 32'hFFFF_FFFF);
-    apb_write(RegStatusPop, 32'hFFFF_FFFF);
-    read_expect(RegId, 32'h4154_4C01, "ID after write");
-    read_expect(RegStatus, 0, "STATUS after write");
+    apb_write(reg_addr("ID"), 32'h0);
+    apb_write(reg_addr("STATUS"), 32'hFFFF_FFFF);
+    apb_write(reg_addr("STATUS_POP"), 32'hFFFF_FFFF);
+    read_expect(reg_addr("ID"), IdValue, "ID after write");
+    read_expect(reg_addr("STATUS"), 0, "STATUS after write");
 
     // Every RW register with random data and strobes
     for (int round = 0; round < 8; round++) begin
-      for (int i = 0; i < RwNum; i++) write_shadow(rw_addr(i), $urandom, 4'($urandom));
-      for (int i = 0; i < RwNum; i++) read_expect(rw_addr(i), shadow[rw_addr(i)], "RW");
+      foreach (ns_addr[i]) write_shadow(ns_addr[i], $urandom, 4'($urandom));
+      foreach (ns_addr[i]) read_expect(ns_addr[i], shadow[ns_addr[i]], "RW");
     end
-    for (int s = 0; s < 4; s++) begin
-      apb_write(RegCtrl, 32'(s & 1), {3'b0, s[1]});
-      read_expect(RegCtrl, 32'(s == 3), "CTRL with strobe");
-      check(policy_deny == (s == 3), "policy_deny follows CTRL[0]");
+    begin
+      logic [31:0] deny;
+      deny = field_bits("CTRL", "POLICY_DENY");
+      for (int s = 0; s < 4; s++) begin
+        apb_write(reg_addr("CTRL"), s[0] ? deny : 32'h0, s[1] ? byte_strobe(deny) : 4'h0);
+        read_expect(reg_addr("CTRL"), s == 3 ? deny : 32'h0, "CTRL with strobe");
+        check(policy_deny == (s == 3), "policy_deny follows the CTRL policy bit");
+      end
     end
-    apb_write(RegCtrl, 0);
-    apb_write(RegIrqEnable, 32'hFFFF_FFFF, 4'h1);
-    read_expect(RegIrqEnable, 32'h0000_00FF, "IRQ_ENABLE low byte");
-    apb_write(RegIrqEnable, 32'hFFFF_FFFF, 4'h2);
-    read_expect(RegIrqEnable, 32'h0000_03FF, "IRQ_ENABLE both bytes");
+    apb_write(reg_addr("CTRL"), 0);
+    apb_write(reg_addr("IRQ_ENABLE"), 32'hFFFF_FFFF, 4'h1);
+    read_expect(reg_addr("IRQ_ENABLE"), rw_mask(reg_addr("IRQ_ENABLE")) & 32'h0000_00FF,
+                "IRQ_ENABLE low byte");
+    apb_write(reg_addr("IRQ_ENABLE"), 32'hFFFF_FFFF, 4'h2);
+    read_expect(reg_addr("IRQ_ENABLE"), rw_mask(reg_addr("IRQ_ENABLE")) & 32'h0000_FFFF,
+                "IRQ_ENABLE both bytes");
 
     // Events to counters and causes
     for (int ev = 0; ev < EventNum; ev++) begin
       int n;
       n = 1 + ev % 3;
       pulse_event(ev, n);
-      if (event_counter(ev) >= 0) expected_counter[event_counter(ev)] += n;
-      if (event_cause(ev) >= 0) expected_irq[event_cause(ev)] = 1'b1;
+      if (event_counter(ev) != "") expected_counter[event_counter(ev)] += n;
+      if (event_cause(ev) != "") expected_irq |= cause_bit(event_cause(ev));
     end
     check_counters("after events");
     @(negedge clk);
@@ -535,39 +881,40 @@ module tb_atl_regs;
     @(negedge clk);
     event_drive = '0;
     for (int ev = 0; ev < EventNum; ev++) begin
-      if (event_counter(ev) >= 0) expected_counter[event_counter(ev)]++;
+      if (event_counter(ev) != "") expected_counter[event_counter(ev)]++;
     end
     check_counters("after all events at once");
 
     // W1C with strobes
-    apb_write(RegIrqStatus, 32'h0000_0101, 4'h1);
-    expected_irq[0] = 1'b0;
-    read_expect(RegIrqStatus, 32'(expected_irq), "W1C low byte only");
-    apb_write(RegIrqStatus, 32'hFFFF_FFFF);
+    apb_write(reg_addr("IRQ_STATUS"), cause_bit("SLOT_DONE") | cause_bit("FIFO_OVERFLOW"),
+              byte_strobe(cause_bit("SLOT_DONE")));
+    expected_irq &= ~cause_bit("SLOT_DONE");
+    read_expect(reg_addr("IRQ_STATUS"), expected_irq, "W1C low byte only");
+    apb_write(reg_addr("IRQ_STATUS"), 32'hFFFF_FFFF);
     expected_irq = '0;
-    read_expect(RegIrqStatus, 0, "W1C all");
+    read_expect(reg_addr("IRQ_STATUS"), 0, "W1C all");
     @(negedge clk);
     check(irq == 1'b0, "irq low with no cause");
 
     // Cause without enable, then enable
-    apb_write(RegIrqEnable, 32'h0);
+    apb_write(reg_addr("IRQ_ENABLE"), 32'h0);
     pulse_event(EV_BUDGET);
-    expected_counter[9]++;
-    expected_irq[9] = 1'b1;
+    expected_counter["CNT_BUDGET"]++;
+    expected_irq |= cause_bit("BUDGET");
     @(negedge clk);
     check(irq == 1'b0, "disabled cause keeps irq low");
-    read_expect(RegIrqStatus, 32'(expected_irq), "disabled cause still sets its bit");
-    apb_write(RegIrqEnable, 32'h200);
+    read_expect(reg_addr("IRQ_STATUS"), expected_irq, "disabled cause still sets its bit");
+    apb_write(reg_addr("IRQ_ENABLE"), cause_bit("BUDGET"));
     @(negedge clk);
     check(irq == 1'b1, "enabling a set cause raises irq");
-    apb_write(RegIrqStatus, 32'h200);
-    expected_irq[9] = 1'b0;
+    apb_write(reg_addr("IRQ_STATUS"), cause_bit("BUDGET"));
+    expected_irq &= ~cause_bit("BUDGET");
     @(negedge clk);
     check(irq == 1'b0, "clearing the cause drops irq");
 
     // Set wins over a clearing write in the same cycle
     fork
-      apb_write(RegIrqStatus, 32'h0000_0001);
+      apb_write(reg_addr("IRQ_STATUS"), cause_bit("SLOT_DONE"));
       begin
         @(negedge clk);
         @(negedge clk);
@@ -576,13 +923,13 @@ module tb_atl_regs;
         event_drive[EV_SLOT_DONE] = 1'b0;
       end
     join
-    expected_counter[12]++;
-    expected_irq[0] = 1'b1;
-    read_expect(RegIrqStatus, 32'(expected_irq), "set wins over W1C");
+    expected_counter["CNT_SLOTS_DONE"]++;
+    expected_irq |= cause_bit("SLOT_DONE");
+    read_expect(reg_addr("IRQ_STATUS"), expected_irq, "set wins over W1C");
 
     // Increment and clearing write in the same cycle
     fork
-      apb_write(RegCounter + 12'(4 * 11), 32'h0);
+      apb_write(reg_addr("CNT_DCI_FOUND"), 32'h0);
       begin
         @(negedge clk);
         @(negedge clk);
@@ -591,8 +938,8 @@ module tb_atl_regs;
         event_drive[EV_DCI_FOUND] = 1'b0;
       end
     join
-    expected_counter[11] = 0;
-    expected_irq[1] = 1'b1;
+    expected_counter["CNT_DCI_FOUND"] = 0;
+    expected_irq |= cause_bit("DCI_FOUND");
     check_counters("increment meets clear");
 
     // Saturation
@@ -600,41 +947,41 @@ module tb_atl_regs;
     event_drive[EV_STREAM_ERR] = 1'b1;
     repeat (65_540) @(negedge clk);
     event_drive[EV_STREAM_ERR] = 1'b0;
-    expected_counter[0] = 65535;
-    expected_irq[3] = 1'b1;
+    expected_counter["CNT_STREAM_ERR"] = int'(field_get('1, "CNT_STREAM_ERR", "COUNT"));
+    expected_irq |= cause_bit("STREAM_ERR");
     check_counters("saturated");
     pulse_event(EV_STREAM_ERR, 2);
     check_counters("still saturated");
-    apb_write(RegCounter, 32'h0, 4'h0);
-    expected_counter[0] = 0;
+    apb_write(reg_addr("CNT_STREAM_ERR"), 32'h0, 4'h0);
+    expected_counter["CNT_STREAM_ERR"] = 0;
     check_counters("cleared by a write without strobes");
     clear_all();
 
     // SLOT START
-    for (int i = 0; i < RwNum; i++) write_shadow(rw_addr(i), $urandom);
-    write_shadow(RegTableCount, 32'd17);
-    write_shadow(RegSlotCfg, 32'h6);  // half 0
+    foreach (ns_addr[i]) write_shadow(ns_addr[i], $urandom);
+    write_shadow(reg_addr("NS_TABLE_COUNT"), field_put("NS_TABLE_COUNT", "COUNT", 17));
+    write_shadow(reg_addr("NS_SLOT_CFG"), slot_cfg(1'b0, 1'b1, 1'b1));
     slot_start("accept");
     check(last_start_ctx == 1'b0, "first start takes context 0");
-    read_expect(RegStatus, {8'h0, expected_seq, 8'h0, 4'h0, 4'b0101}, "one slot");
+    read_expect(reg_addr("STATUS"), status_value(2'b01, 2'b01, 1'b0, 0, expected_seq), "one slot");
 
     // Start with the sealed half and one context free
     slot_start("half");
-    write_shadow(RegSlotCfg, 32'h1);  // half 1
-    write_shadow(RegTableCount, 32'd200);
+    write_shadow(reg_addr("NS_SLOT_CFG"), slot_cfg(1'b1));
+    write_shadow(reg_addr("NS_TABLE_COUNT"), field_put("NS_TABLE_COUNT", "COUNT", 200));
     slot_start("accept");
     check(last_start_ctx == 1'b1, "second start takes context 1");
     check(last_ctx.table_count == 7'd64, "count over 64 truncated");
-    read_expect(RegStatus, {8'h0, expected_seq, 8'h0, 4'h0, 4'b1111}, "two slots");
+    read_expect(reg_addr("STATUS"), status_value(2'b11, 2'b11, 1'b0, 0, expected_seq), "two slots");
 
     // Both contexts busy and both halves sealed: the half is checked first
     slot_start("half");
     release_slot(1'b0);  // frees context 0 and half 0
     @(negedge clk);
-    write_shadow(RegSlotCfg, 32'h1);
+    write_shadow(reg_addr("NS_SLOT_CFG"), slot_cfg(1'b1));
     slot_start("half");
-    write_shadow(RegSlotCfg, 32'h0);
-    write_shadow(RegTableCount, 32'd64);
+    write_shadow(reg_addr("NS_SLOT_CFG"), slot_cfg(1'b0));
+    write_shadow(reg_addr("NS_TABLE_COUNT"), field_put("NS_TABLE_COUNT", "COUNT", 64));
     slot_start("accept");
     check(last_start_ctx == 1'b0, "freed context 0 reused");
     check(last_ctx.table_count == 7'd64, "count of 64 kept");
@@ -643,19 +990,20 @@ module tb_atl_regs;
     release_slot(1'b1);  // frees context 1 and half 1
     @(negedge clk);
     ctx_busy[1] = 1'b1;  // scheduler still holds context 1
-    write_shadow(RegSlotCfg, 32'h1);
+    write_shadow(reg_addr("NS_SLOT_CFG"), slot_cfg(1'b1));
     slot_start("busy");
     check_counters("after start refusals");
     ctx_busy[1] = 1'b0;
     @(negedge clk);
 
     // Refused starts change nothing
-    read_expect(RegStatus, {8'h0, expected_seq, 8'h0, 4'h0, 4'b0101}, "after refusals");
+    read_expect(reg_addr("STATUS"), status_value(2'b01, 2'b01, 1'b0, 0, expected_seq),
+                "after refusals");
 
     // Start in the cycle of a release gets the freed context and half
-    write_shadow(RegTableCount, 32'd3);
+    write_shadow(reg_addr("NS_TABLE_COUNT"), field_put("NS_TABLE_COUNT", "COUNT", 3));
     slot_start("accept");  // context 1, half 1
-    write_shadow(RegSlotCfg, 32'h0);
+    write_shadow(reg_addr("NS_SLOT_CFG"), slot_cfg(1'b0));
     fork
       slot_start("accept");
       begin
@@ -670,7 +1018,7 @@ module tb_atl_regs;
     check(last_start_ctx == 1'b0, "start meeting a release takes the released context");
 
     // Next-slot writes after a start leave the context alone
-    write_shadow(RegRnti, 32'hFFFF_FFFF);
+    write_shadow(reg_addr("NS_RNTI", 0), 32'hFFFF_FFFF);
     @(negedge clk);
     check(slot.ctx[0] == last_ctx, "context stable after next-slot write");
     check_counters("after slot starts");
@@ -679,8 +1027,9 @@ module tb_atl_regs;
     release_slot(1'b0);
     release_slot(1'b1);
     @(negedge clk);
-    write_shadow(RegSlotCfg, 32'h3);
-    write_shadow(RegRnti + 12'd4, 32'h0A00_1234);
+    write_shadow(reg_addr("NS_SLOT_CFG"), slot_cfg(1'b1, 1'b1));
+    data = field_put("NS_RNTI", "VALUE", 32'h1234) | field_put("NS_RNTI", "EXPECTED", 32'hA);
+    write_shadow(reg_addr("NS_RNTI", 1), data);
     slot_start("accept");
     check(last_ctx.rnti[1] == 16'h1234 && last_ctx.expected[1] == 4'hA,
           "start copies the value written just before");
@@ -689,7 +1038,7 @@ module tb_atl_regs;
     clear_all();
 
     // STATUS FIFO
-    read_expect(RegStatusPop, 0, "empty FIFO");
+    read_expect(reg_addr("STATUS_POP"), 0, "empty FIFO");
     for (int i = 0; i < 5; i++) begin
       @(negedge clk);
       push_request = 1'b1;
@@ -702,17 +1051,18 @@ module tb_atl_regs;
       @(negedge clk);
       push_request = 1'b0;
     end
-    expected_irq[CauseStatusAvail] = 1'b1;
-    read_expect(RegIrqStatus, 32'(expected_irq), "STATUS_AVAIL after pushes");
-    read_expect(RegStatus, {8'h0, expected_seq, 1'b0, 7'd5, 8'h0}, "FIFO level in STATUS");
+    expected_irq |= cause_bit("STATUS_AVAIL");
+    read_expect(reg_addr("IRQ_STATUS"), expected_irq, "STATUS_AVAIL after pushes");
+    read_expect(reg_addr("STATUS"), status_value(2'b00, 2'b00, 1'b0, 5, expected_seq),
+                "FIFO level in STATUS");
     begin
       word_t expect_words[$];
       expect_words = fifo;
       for (int i = 0; i < 5; i++) begin
-        read_expect(RegStatusPop, word_value(expect_words[i]), "status word");
+        read_expect(reg_addr("STATUS_POP"), word_value(expect_words[i]), "status word");
       end
     end
-    read_expect(RegStatusPop, 0, "drained FIFO");
+    read_expect(reg_addr("STATUS_POP"), 0, "drained FIFO");
     check(fifo.size() == 0, "every word popped once");
 
     // Push and pop in one cycle
@@ -721,10 +1071,10 @@ module tb_atl_regs;
     push_word = '{entry: 6'd9, status: 4'd1, rnti_idx: 3'd2, seq: 8'd7};
     @(negedge clk);
     push_request = 1'b0;
-    apb_write(RegIrqStatus, 32'h4);
-    expected_irq[CauseStatusAvail] = 1'b0;
+    apb_write(reg_addr("IRQ_STATUS"), cause_bit("STATUS_AVAIL"));
+    expected_irq &= ~cause_bit("STATUS_AVAIL");
     fork
-      read_expect(RegStatusPop, word_value(
+      read_expect(reg_addr("STATUS_POP"), word_value(
                   '{entry: 6'd9, status: 4'd1, rnti_idx: 3'd2, seq: 8'd7}),
                   "pop meeting a push");
       begin
@@ -736,25 +1086,27 @@ module tb_atl_regs;
         push_request = 1'b0;
       end
     join
-    expected_irq[CauseStatusAvail] = 1'b1;
-    read_expect(RegIrqStatus, 32'(expected_irq), "STATUS_AVAIL when push meets pop");
-    read_expect(RegStatusPop, word_value(
+    expected_irq |= cause_bit("STATUS_AVAIL");
+    read_expect(reg_addr("IRQ_STATUS"), expected_irq, "STATUS_AVAIL when push meets pop");
+    read_expect(reg_addr("STATUS_POP"), word_value(
                 '{entry: 6'd10, status: 4'd0, rnti_idx: 3'd0, seq: 8'd7}),
                 "word pushed during a pop");
-    read_expect(RegStatusPop, 0, "empty again");
+    read_expect(reg_addr("STATUS_POP"), 0, "empty again");
 
     // Decoder busy in STATUS
     core_busy = 1'b1;
-    read_expect(RegStatus, {8'h0, expected_seq, 8'h0, 4'h1, 4'h0}, "decoder busy");
+    read_expect(reg_addr("STATUS"), status_value(2'b00, 2'b00, 1'b1, 0, expected_seq),
+                "decoder busy");
     core_busy = 1'b0;
 
     // RESET IN MID-ACCESS
-    write_shadow(RegBudget, 32'h0012_3456);
+    write_shadow(reg_addr("NS_BUDGET"), field_put("NS_BUDGET", "BUDGET", 32'h12_3456));
     fork
       begin
         logic [31:0] rdata;
         logic err;
-        apb_transfer(1'b1, RegEscThreshold, 32'h0000_BEEF, 4'hF, rdata, err);
+        apb_transfer(1'b1, reg_addr("NS_ESC_THRESHOLD", 0), field_put(
+                     "NS_ESC_THRESHOLD", "L2", 32'hBEEF), 4'hF, rdata, err);
         check(err == 1'b0, "write held across reset completes without error");
       end
       begin
@@ -775,16 +1127,17 @@ module tb_atl_regs;
         expected_irq = '0;
       end
     join
-    shadow[RegEscThreshold] = 32'h0000_BEEF;
-    read_expect(RegEscThreshold, 32'h0000_BEEF, "write completed after reset");
-    read_expect(RegBudget, 0, "reset cleared the budget register");
-    read_expect(RegStatus, 0, "STATUS after reset");
+    shadow[reg_addr("NS_ESC_THRESHOLD", 0)] = field_put("NS_ESC_THRESHOLD", "L2", 32'hBEEF);
+    read_expect(reg_addr("NS_ESC_THRESHOLD", 0), shadow[reg_addr("NS_ESC_THRESHOLD", 0)],
+                "write completed after reset");
+    read_expect(reg_addr("NS_BUDGET"), 0, "reset cleared the budget register");
+    read_expect(reg_addr("STATUS"), 0, "STATUS after reset");
 
     // Reset in mid-access with the requester abandoning the transfer
     @(negedge clk);
     apb.psel   = 1'b1;
     apb.pwrite = 1'b1;
-    apb.paddr  = RegBudget;
+    apb.paddr  = reg_addr("NS_BUDGET");
     apb.pwdata = 32'hFFFF_FFFF;
     apb.pstrb  = 4'hF;
     @(negedge clk);
@@ -795,7 +1148,7 @@ module tb_atl_regs;
     apb.penable = 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
-    read_expect(RegBudget, 0, "abandoned write not applied");
+    read_expect(reg_addr("NS_BUDGET"), 0, "abandoned write not applied");
 
     // Write presented in the first cycle after reset, as setup (0) or access (1) phase
     for (int phase = 0; phase < 2; phase++) begin
@@ -803,7 +1156,7 @@ module tb_atl_regs;
       rst_n = 1'b0;
       repeat (2) @(negedge clk);
       apb.pwrite = 1'b1;
-      apb.paddr  = RegIrqEnable;
+      apb.paddr  = reg_addr("IRQ_ENABLE");
       apb.pwdata = 32'h155;
       apb.pstrb  = 4'hF;
       if (phase == 1) apb.psel = 1'b1;
@@ -819,7 +1172,8 @@ module tb_atl_regs;
       #1;
       apb.psel = 1'b0;
       apb.penable = 1'b0;
-      read_expect(RegIrqEnable, 32'h155, $sformatf("write presented at reset exit (%0d)", phase));
+      read_expect(reg_addr("IRQ_ENABLE"), 32'h155 & rw_mask(reg_addr("IRQ_ENABLE")), $sformatf(
+                  "write presented at reset exit (%0d)", phase));
     end
 
     // Read in the first cycle after reset
@@ -828,7 +1182,7 @@ module tb_atl_regs;
     @(negedge clk);
     apb.psel   = 1'b1;
     apb.pwrite = 1'b0;
-    apb.paddr  = RegId;
+    apb.paddr  = reg_addr("ID");
     @(negedge clk);
     rst_n = 1'b1;
     apb.penable = 1'b1;
@@ -836,12 +1190,16 @@ module tb_atl_regs;
     @(negedge clk);
     #1
     check(
-        apb.pready && apb.prdata == 32'h4154_4C01 && !apb.pslverr,
+        apb.pready && apb.prdata == IdValue && !apb.pslverr,
         "read held through reset exit returns ID");
     @(posedge clk);
     #1;
     apb.psel = 1'b0;
     apb.penable = 1'b0;
+
+    // HEADER WALK
+    walk_registers();
+    walk_unmapped();
 
     two_waiting_starts();
 

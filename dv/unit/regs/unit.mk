@@ -6,7 +6,8 @@ UNIT_FILES_regs := rtl/pkg/atl_pkg.sv rtl/if/atl_apb_if.sv rtl/if/atl_slot_if.sv
 test-regs:
 	mkdir -p $(BUILD)/regs
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -j 2 --timescale 1ns/100ps -Mdir $(BUILD)/regs/obj \
-		--top-module tb_atl_regs -o tb_atl_regs $(UNIT_FILES_regs) dv/unit/regs/tb_atl_regs.sv
+		--top-module tb_atl_regs -o tb_atl_regs -CFLAGS -I$(ROOT)/sw $(UNIT_FILES_regs) \
+		dv/unit/regs/tb_atl_regs.sv dv/unit/regs/atl_regs_hdr.c
 	$(BUILD)/regs/obj/tb_atl_regs +verilator+seed+1 +verilator+rand+reset+2 $(call cov_file,$@)
 
 TESTS += test-regs
