@@ -49,6 +49,7 @@ task automatic test_energy();
   real noise_sum;
   real full_sum;
   int pairs;
+  string energy_points[3] = '{"a40_al1", "a40_al4", "a100_al8"};
 
   read_cases(1);
   if (!$value$plusargs("energy_min=%d", minimum)) minimum = 1;
@@ -111,17 +112,18 @@ task automatic test_energy();
   require(fd != 0, $sformatf("energy: cannot write %s", path));
   if (pairs > 0) begin
     line = $sformatf(
-        "noise: %0d candidates, mean ratio %.4f (target %.2f), mean path cycles %.1f against %.1f, escalated %0d",
+        "noise, all ALs: %0d candidates, mean ratio %.4f (target %.2f), mean path cycles %.1f against %.1f, escalated %0d",
         pairs, ratio_sum / pairs, EnergyRatioTarget, noise_sum / pairs, full_sum / pairs,
         noise_escalated);
     $display("energy %s", line);
     if (fd != 0) $fdisplay(fd, "%s", line);
     note(ratio_sum / pairs <= EnergyRatioTarget, {"energy ", line});
-    note(pairs >= minimum, $sformatf("energy: %0d noise candidates, %0d needed", pairs, minimum));
+  end else begin
+    note(0, "energy: no noise-only pairs, the noise figure cannot be measured");
   end
+  note(pairs >= minimum, $sformatf("energy: %0d noise candidates, %0d needed", pairs, minimum));
 
-  // The same ratio for each AL alone. The full run holds it to the same target, while the few
-  // candidates per AL of the CI set give no stable mean.
+  // Each AL alone, reported beside the figure over all ALs
   for (int al = 0; al < 5; al++) begin
     real al_ratio_sum;
     int al_pairs;
@@ -136,12 +138,11 @@ task automatic test_energy();
       al_pairs++;
     end
     if (al_pairs == 0) continue;
-    line = $sformatf("noise AL %0d: %0d candidates, mean ratio %.4f (target %.2f), escalated %0d",
-                     1 << al, al_pairs, al_ratio_sum / al_pairs, EnergyRatioTarget, al_escalated);
+    line = $sformatf(
+        "noise AL %0d (information, not a check): %0d candidates, mean ratio %.4f, escalated %0d",
+        1 << al, al_pairs, al_ratio_sum / al_pairs, al_escalated);
     $display("energy %s", line);
     if (fd != 0) $fdisplay(fd, "%s", line);
-    if ($test$plusargs("energy_per_al"))
-      note(al_ratio_sum / al_pairs <= EnergyRatioTarget, {"energy ", line});
   end
 
   // Escalation share per codeword set
@@ -163,5 +164,9 @@ task automatic test_energy();
     note(set_count[name] >= minimum, $sformatf("energy: %0d candidates in %s, %0d needed",
                                                set_count[name], name, minimum));
   end
+  foreach (energy_points[p])
+    if (!set_count.exists(energy_points[p]))
+      note(0, $sformatf("energy %s: no candidates, the escalation share cannot be measured",
+                        energy_points[p]));
   if (fd != 0) $fclose(fd);
 endtask

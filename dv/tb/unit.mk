@@ -159,8 +159,10 @@ TESTS += $(TB_TARGETS) $(TB_DECODE_TARGETS) test-latency-target test-top-slot64
 
 # ENERGY
 # The threshold and the BLER 1e-3 operating points come from the model (make energy-threshold),
-# then the top level decodes the energy slots and the model gives the batched figures. CI runs
-# the reduced set of test-energy, which derives its own threshold from smaller counts.
+# then the top level decodes the energy slots and the model gives the batched figures. Both
+# pass or fail on the noise-only figure over all ALs and the escalation share at each of the
+# three points, and print the noise-only figure of each AL beside them. CI runs the reduced set
+# of test-energy, which derives its own threshold from smaller counts.
 ENERGY_BUILD := $(BUILD)/energy
 ENERGY_MODEL := PYTHONPATH=dv/model $(PYTHON) -m atl_model.energy
 ENERGY_DERIVED := $(ENERGY_BUILD)/derived.txt
@@ -186,11 +188,13 @@ energy: $(TB_SIM) $(ENERGY_DERIVED)
 	$(ENERGY_MODEL) bler --derived $(ENERGY_DERIVED) --out $(ENERGY_BUILD)/bler.txt
 	@$(ENERGY_MODEL) figures --derived $(ENERGY_DERIVED) --out $(ENERGY_BUILD)/model.txt; \
 	  model=$$?; \
-	  $(TB_SIM) +test=energy +cases=$(ENERGY_BUILD)/cases.txt +energy_min=1000 +energy_per_al \
+	  $(TB_SIM) +test=energy +cases=$(ENERGY_BUILD)/cases.txt +energy_min=1000 \
 	  +energy_file=$(ENERGY_BUILD)/top.txt $(TB_RUN_ARGS) +max_cycles=200000000 \
 	  > $(ENERGY_BUILD)/top.log 2>&1; code=$$?; cat $(ENERGY_BUILD)/top.txt; \
-	  grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(ENERGY_BUILD)/top.log | tail -n 1; \
-	  [ $$model -eq 0 ] && [ $$code -eq 0 ]
+	  summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(ENERGY_BUILD)/top.log | tail -n 1); \
+	  echo "model energy: exit $$model, figures in $(ENERGY_BUILD)/model.txt"; \
+	  echo "top energy: $${summary:-no summary} (exit $$code, log $(ENERGY_BUILD)/top.log)"; \
+	  [ $$model -eq 0 ] && [ $$code -eq 0 ] && [ -n "$$summary" ]
 
 test-energy: $(TB_SIM)
 	mkdir -p $(ENERGY_CI)

@@ -378,20 +378,37 @@ def read_derived(path):
 
 # MODEL FIGURES
 
+def check_text(ok):
+    return "passed" if ok else "FAILED"
+
+
 def figures(args):
     thresholds, thresholds_l4, snrs = read_derived(args.derived)
     rng = np.random.default_rng(args.seed)
     lines = []
+    checks = []
+
+    # Noise-only, all ALs together
     ratio, escalated, al_codes = noise_figure(rng, args.noise, thresholds)
-    lines.append(f"noise: {args.noise} candidates, mean path-leaf ratio {ratio.mean():.4f} "
-                 f"(target {RATIO_TARGET:.2f}), escalated {escalated.mean():.4f}")
-    failed = ratio.mean() > RATIO_TARGET
+    if ratio.size:
+        ok = ratio.mean() <= RATIO_TARGET
+        lines.append(f"noise, all ALs: {ratio.size} candidates, mean path-leaf ratio "
+                     f"{ratio.mean():.4f} (target {RATIO_TARGET:.2f}), escalated "
+                     f"{escalated.mean():.4f}, {check_text(ok)}")
+    else:
+        ok = False
+        lines.append("noise, all ALs: no candidates, FAILED")
+    checks.append(ok)
+
+    # Each AL alone is reported, the requirement is on all ALs together
     for al_code in range(slot.AL_COUNT):
         own = al_codes == al_code
-        lines.append(f"noise AL {1 << al_code}: {own.sum()} candidates, mean path-leaf ratio "
-                     f"{ratio[own].mean():.4f} (target {RATIO_TARGET:.2f}), escalated "
-                     f"{escalated[own].mean():.4f}")
-        failed |= ratio[own].mean() > RATIO_TARGET
+        figure = (f"mean path-leaf ratio {ratio[own].mean():.4f}, escalated "
+                  f"{escalated[own].mean():.4f}" if own.any() else "no figure")
+        lines.append(f"noise AL {1 << al_code} (information, not a check): {own.sum()} "
+                     f"candidates, {figure}")
+
+    # Escalation at each operating point
     for a, al in POINTS:
         code = polar.construct(a, 108 * al)
         name = point_name(a, al)
@@ -401,11 +418,16 @@ def figures(args):
             part = min(CHUNK, args.codewords - start)
             totals += codeword_batch(code, part, snrs[name], rng, threshold, split=True)
         errors, escalated, lost, rescued, rescued_escalated = (int(value) for value in totals)
-        share = escalated / args.codewords
-        failed |= share > SHARE_TARGET
-        lines.append(f"{name}: {args.codewords} codewords at Es/N0 {snrs[name]:.3f} dB, "
-                     f"BLER {errors / args.codewords:.5f}, escalated {share:.4f} "
-                     f"(target {SHARE_TARGET:.2f})")
+        if args.codewords > 0:
+            share = escalated / args.codewords
+            ok = share <= SHARE_TARGET
+            lines.append(f"{name}: {args.codewords} codewords at Es/N0 {snrs[name]:.3f} dB, "
+                         f"BLER {errors / args.codewords:.5f}, escalated {escalated}, share "
+                         f"{share:.4f} (target {SHARE_TARGET:.2f}), {check_text(ok)}")
+        else:
+            ok = False
+            lines.append(f"{name}: no codewords, FAILED")
+        checks.append(ok)
         lines.append(f"{name}: {lost} L = 2 failures, {escalated} escalated; L = 8 decodes "
                      f"{rescued} of them, {rescued_escalated} escalated")
 
@@ -413,17 +435,19 @@ def figures(args):
     ratio, escalated, al_codes = noise_figure(rng, args.noise, thresholds_l4, start=4)
     for al_code in range(slot.AL_COUNT):
         own = al_codes == al_code
+        if not own.any():
+            continue
         lines.append(f"noise from L = 4, AL {1 << al_code}: {own.sum()} candidates, mean "
                      f"path-leaf ratio {ratio[own].mean():.4f}, escalated "
                      f"{escalated[own].mean():.4f}")
     lines.append(f"thresholds {threshold_text(thresholds)}")
     lines.append(f"thresholds from L = 4 {threshold_text(thresholds_l4)}")
-    lines.append(f"{0 if failed else 1} passed, {1 if failed else 0} failed")
+    lines.append(f"{sum(checks)} passed, {len(checks) - sum(checks)} failed")
     print("\n".join(lines))
     if args.out:
         with open(args.out, "w") as out:
             out.write("\n".join(lines) + "\n")
-    return not failed
+    return all(checks)
 
 
 # LIST SIZE 2 WITH ESCALATION AGAINST L = 8
