@@ -1,15 +1,50 @@
 set clock_period 1739
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# PORT CLOCK
+# Every port delay is referred to a virtual clock of the same period whose source latency
+# stands for a flop on a unit's clock tree at the other end of the port. The early latency is
+# the smallest and the late latency the largest clock insertion delay measured at a register
+# clock pin after clock tree synthesis in the unit layouts, rising edge, with placement
+# parasitics. Setup takes the slow-corner figures, hold the smallest and largest of both
+# corners. This puts the clock arrival of the driving and the capturing flop into the port
+# delays, which a port delay referred to an ideal clock leaves out, and it eases no budget:
+# every share below still counts from the late latency.
+#   slow corner, smallest   149.4 ps  atl_path_syn L_MAX=8
+#   slow corner, largest    367.0 ps  atl_llrbuf_syn
+#   fast corner, smallest    93.2 ps  atl_path_syn L_MAX=8
+# The other figures of those runs: atl_regs_syn 176.9 to 210.8 ps slow and 108.2 to 132.1 ps
+# fast, atl_out_syn 178.0 to 210.1 ps and 108.7 to 133.3 ps, atl_path_syn up to 193.4 ps and
+# 131.9 ps, atl_llrbuf_syn from 291.2 ps and 214.4 to 264.3 ps.
+set setup_early 149.4
+set setup_late 367.0
+set hold_early 93.2
+set hold_late 367.0
+create_clock -name clk_port -period $clock_period
+set_clock_latency -source -early -max $setup_early [get_clocks clk_port]
+set_clock_latency -source -late -max $setup_late [get_clocks clk_port]
+set_clock_latency -source -early -min $hold_early [get_clocks clk_port]
+set_clock_latency -source -late -min $hold_late [get_clocks clk_port]
+
+# Before clock tree synthesis the core clock is ideal and is given the smallest slow-corner
+# tree, so a path through a unit from an input port to an output port is timed with the whole
+# spread between the two latencies, as it is after the tree is built. Once the clock is
+# propagated the measured tree replaces this figure.
+set_clock_latency $setup_early [get_clocks clk]
+set_clock_uncertainty 50 [get_clocks {clk clk_port}]
 
 # PORT BUDGETS
-# Share of the period spent outside the design on each port. A port that a flop drives in
-# the block (input) or that ends at a flop in the block (output) gets the flop share, clock to
-# output or setup plus the wire between units. Every other port gets the logic share, the
-# part of the cycle that the logic on the other side of the port takes.
+# Share of the period spent outside the unit on each port. A port that a flop drives in the
+# unit on the other side (input) or that ends at such a flop (output) gets the flop share,
+# clock to output or setup plus the wire between units. A port between two units with logic
+# at both ends gets half the period at each end, so the two budgets of one net add up to the
+# period and units that each meet their budgets also meet together. A port of the block
+# faces the SoC interconnect and gets the top share. A port whose two ends are split
+# otherwise is listed below with its share at both ends.
 set flop_share 0.10
-set logic_share 0.40
+set logic_share 0.50
+set top_share 0.40
 # Fast-corner clock to output of the driving flop
 set input_min_share 0.02
 # The receiving flop's hold time is about the wire delay to it
@@ -18,9 +53,75 @@ set output_min_share 0.0
 # Ports of each unit wrapper that meet a flop in the block. A port counts only when the flop
 # sits in the unit on the other side of the interface with no gate between them. A flop that
 # reaches the port through another unit's wiring, a RAM macro and a clock-gate enable all keep
-# the logic share. The top-level ports face the SoC interconnect and keep the logic share.
+# the logic share.
 set flop_inputs [dict create]
 set flop_outputs [dict create]
+
+# Ports of each unit wrapper that are ports of the block. Every port of atl_top is one.
+set top_ports [dict create]
+# The reset comes straight from the block's port into every unit.
+dict set top_ports atl_regs_syn {
+  rst_n paddr psel penable pwrite pwdata pstrb pprot prdata pready pslverr irq
+}
+dict set top_ports atl_out_syn {rst_n m_axi_*}
+dict set top_ports atl_llrbuf_syn {rst_n s_axis_*}
+dict set top_ports atl_sched_syn {rst_n axi_ar* axi_r*}
+foreach unit {atl_path_syn atl_sc_syn atl_crc_syn atl_psum_syn atl_cons_syn atl_rrec_syn} {
+  dict set top_ports $unit {rst_n}
+}
+
+# Nets between two units whose ends share the period unevenly. The sender's output takes the
+# given share and every receiver's input the rest of the period, so the two ends of a net add
+# up to the period by construction. The end that gives up time is the one with a few gates
+# or a wire behind the port. The power unit is not laid out alone, so its ends are checked
+# only in the full-size run.
+set split_inputs [dict create]
+set split_outputs [dict create]
+proc split_net {sender port output_share receivers} {
+  dict lappend ::split_outputs $sender $port $output_share
+  foreach {receiver receiver_port} $receivers {
+    dict lappend ::split_inputs $receiver $receiver_port [expr {1.0 - $output_share}]
+  }
+}
+
+# Check state of the CRC unit, a few gates from its flops, into the SC step and final request
+split_net atl_crc_syn ctl_check_idle 0.75 {atl_sc_syn crc_check_idle}
+# Step costs, the node datapath flops masked by the live slots, into the path manager's
+# minimum tree
+split_net atl_sc_syn leaf_cost 0.75 {atl_path_syn leaf_cost}
+# Payload size of the scheduler's job register, wired through the SC controller into the CRC
+# unit's window select (the SC controller takes dec_a at the flop share)
+split_net atl_sc_syn crc_a 0.70 {atl_crc_syn ctl_a}
+# RNTI list selected in the scheduler and wired through the SC controller to the CRC unit.
+# The scheduler end keeps half the period, the wire through the SC controller takes 15%.
+split_net atl_sc_syn crc_rnti 0.35 {atl_crc_syn ctl_rnti}
+# Path enables of the power unit, wired through the SC controller to the partial-sum gates
+split_net atl_sc_syn ps_path_en 0.25 {atl_psum_syn ps_path_en}
+# Partial-sum read and commit strobes and the construction read enable, from the SC read
+# pipeline and the construction data, into the partial-sum and construction read registers
+split_net atl_sc_syn ps_rd_en 0.40 {atl_psum_syn ps_rd_en}
+split_net atl_sc_syn ps_commit 0.45 {atl_psum_syn ps_commit}
+split_net atl_sc_syn cons_frozen_en 0.35 {atl_cons_syn rd_frozen_en}
+# Partial-sum read stage and chunk, a decrement and a select of SC flops
+split_net atl_sc_syn ps_rd_stage 0.65 {atl_psum_syn ps_rd_stage}
+split_net atl_sc_syn ps_rd_chunk 0.65 {atl_psum_syn ps_rd_chunk}
+# Decoder idle, a compare of the SC state, into the scheduler's start
+split_net atl_sc_syn dec_ready 0.75 {atl_sched_syn dec_ready}
+# Status pop, decoded from the APB access, into the status FIFO's read pointer
+split_net atl_regs_syn stat_pop 0.35 {atl_out_syn stat_pop}
+# Slot start, decoded from the APB write, into the scheduler, the LLR store and the power unit
+split_net atl_regs_syn slot_start 0.70 {atl_sched_syn slot_start atl_llrbuf_syn slot_start}
+# Construction and rate recovery ready, gated by the cancel and the reset, into the
+# scheduler's wait flags
+split_net atl_cons_syn cons_ready 0.25 {atl_sched_syn job_cons_ready}
+split_net atl_rrec_syn rrec_ready 0.30 {atl_sched_syn job_rrec_ready}
+# Result writer ready, gated by the reset, into the scheduler's record queue
+split_net atl_out_syn res_ready 0.33 {atl_sched_syn res_ready}
+# Busy flags of the units, compares of their state flops, into the scheduler's drain flag and
+# the power unit
+split_net atl_out_syn res_idle 0.75 {atl_sched_syn res_idle}
+split_net atl_cons_syn cons_busy 0.75 {atl_sched_syn job_cons_busy}
+split_net atl_rrec_syn rrec_busy 0.75 {atl_sched_syn job_rrec_busy}
 
 # PATH MANAGER
 # Start and list size from SC control flops, the frozen flag from its node pipeline. The
@@ -138,22 +239,50 @@ proc ports_of {patterns direction} {
   return $found
 }
 
+if {$design eq "atl_top"} {
+  set default_share $top_share
+} else {
+  set default_share $logic_share
+}
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max [expr {$clock_period * $logic_share}] -clock clk $data_inputs
-set_input_delay -min [expr {$clock_period * $input_min_share}] -clock clk $data_inputs
-set_output_delay -max [expr {$clock_period * $logic_share}] -clock clk [all_outputs]
-set_output_delay -min [expr {$clock_period * $output_min_share}] -clock clk [all_outputs]
+set_input_delay -max [expr {$clock_period * $default_share}] -clock clk_port $data_inputs
+set_input_delay -min [expr {$clock_period * $input_min_share}] -clock clk_port $data_inputs
+set_output_delay -max [expr {$clock_period * $default_share}] -clock clk_port [all_outputs]
+set_output_delay -min [expr {$clock_period * $output_min_share}] -clock clk_port [all_outputs]
 
+if {[dict exists $top_ports $design]} {
+  foreach pattern [dict get $top_ports $design] {
+    set ports [get_ports -quiet $pattern]
+    if {[llength $ports] == 0} { error "constraint.sdc: no port $pattern" }
+    foreach port $ports {
+      if {[get_property $port direction] eq "input"} {
+        set_input_delay -max [expr {$clock_period * $top_share}] -clock clk_port $port
+      } else {
+        set_output_delay -max [expr {$clock_period * $top_share}] -clock clk_port $port
+      }
+    }
+  }
+}
 if {[dict exists $flop_inputs $design]} {
   set ports [ports_of [dict get $flop_inputs $design] input]
   if {[llength $ports] > 0} {
-    set_input_delay -max [expr {$clock_period * $flop_share}] -clock clk $ports
+    set_input_delay -max [expr {$clock_period * $flop_share}] -clock clk_port $ports
   }
 }
 if {[dict exists $flop_outputs $design]} {
   set ports [ports_of [dict get $flop_outputs $design] output]
   if {[llength $ports] > 0} {
-    set_output_delay -max [expr {$clock_period * $flop_share}] -clock clk $ports
+    set_output_delay -max [expr {$clock_period * $flop_share}] -clock clk_port $ports
+  }
+}
+if {[dict exists $split_inputs $design]} {
+  foreach {pattern share} [dict get $split_inputs $design] {
+    set_input_delay -max [expr {$clock_period * $share}] -clock clk_port [ports_of $pattern input]
+  }
+}
+if {[dict exists $split_outputs $design]} {
+  foreach {pattern share} [dict get $split_outputs $design] {
+    set_output_delay -max [expr {$clock_period * $share}] -clock clk_port [ports_of $pattern output]
   }
 }
 
