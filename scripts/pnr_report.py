@@ -44,6 +44,15 @@ puts "RESULT macros $macros"
 puts "RESULT area [format %.1f $area]"
 puts "RESULT nets $nets"
 puts "RESULT routed $routed"
+# Clock insertion delay at the register clock pins, the figures the SDC's port clock takes
+set insertion_min 1e9
+set insertion_max -1e9
+foreach pin [all_registers -clock_pins] {
+  set insertion_min [expr {min($insertion_min, [get_property $pin arrival_min_rise])}]
+  set insertion_max [expr {max($insertion_max, [get_property $pin arrival_max_rise])}]
+}
+puts "RESULT insertion_min $insertion_min"
+puts "RESULT insertion_max $insertion_max"
 puts "SLACK setup"
 report_worst_slack -max -digits 1
 puts "SLACK hold"
@@ -56,6 +65,7 @@ ELAPSED = re.compile(
 VIOLATIONS = re.compile(r"Number of violations = (\d+)\.")
 RESULT = re.compile(r"^RESULT (\w+) (-?[0-9.]+(?:e[+-]?\d+)?)$")
 COUNTS = ["cells", "macros", "area", "nets", "routed"]
+INSERTION = ["insertion_min", "insertion_max"]
 SLACK = re.compile(r"^SLACK (setup|hold)\n(?:.*\n)*?worst slack (?:max |min )?(-?[0-9.]+)$", re.M)
 
 
@@ -121,7 +131,7 @@ def run_corner(work, corner, env):
             fail(f"unparsed line at {corner}: {line}")
     for match in SLACK.finditer(run.stdout):
         figures[match.group(1)] = float(match.group(2))
-    missing = [key for key in COUNTS + ["setup", "hold"] if key not in figures]
+    missing = [key for key in COUNTS + INSERTION + ["setup", "hold"] if key not in figures]
     if missing:
         fail(f"no figure for {', '.join(missing)} at {corner}, see {log}")
     return figures
@@ -152,6 +162,7 @@ def main():
         if corner == "WC":
             values.update({key: figures[key] for key in COUNTS})
         values[f"setup_{corner}"] = figures["setup"]
+        values[f"insertion_{corner}"] = (figures["insertion_min"], figures["insertion_max"])
         values[f"hold_{corner}"] = figures["hold"]
 
     drc = router_violations(logs)
@@ -171,7 +182,8 @@ def main():
     print(f"  nets {int(values['nets'])}, routed {int(values['routed'])}, router DRC violations {drc}")
     for corner in ("WC", "BC"):
         print(f"  {corner}: worst setup slack {values['setup_' + corner]:.1f} ps, "
-              f"worst hold slack {values['hold_' + corner]:.1f} ps")
+              f"worst hold slack {values['hold_' + corner]:.1f} ps, "
+              f"clock insertion {values['insertion_' + corner][0]:.1f} to {values['insertion_' + corner][1]:.1f} ps")
     print(f"  run time {seconds / 3600:.2f} h over {steps} steps, peak memory {peak / 1048576:.1f} GB")
     if problems:
         print(f"FAIL {args.name}: {'; '.join(problems)}")

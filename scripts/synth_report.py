@@ -117,19 +117,26 @@ def read_stat(path):
 
 
 def parse_paths(text):
-    """Worst path of each section of the STA output."""
+    """Worst path of each section of the STA output, over the path groups of both clocks."""
     sections = {}
     for match in re.finditer(r"^SECTION (.+?)\n(.*?)^END \1$", text, re.M | re.S):
         label, body = match.group(1), match.group(2)
         if "No paths found." in body:
             sections[label] = None
             continue
-        start = re.search(r"^Startpoint: (.+)$", body, re.M)
-        end = re.search(r"^Endpoint: (.+)$", body, re.M)
-        slack = re.search(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)$", body, re.M)
-        if not (start and end and slack):
-            fail(f"cannot parse the path report of section {label}")
-        sections[label] = (float(slack.group(1)), start.group(1).strip(), end.group(1).strip())
+        worst = None
+        for block in re.split(r"^(?=Startpoint: )", body, flags=re.M)[1:]:
+            start = re.search(r"^Startpoint: (.+)$", block, re.M)
+            end = re.search(r"^Endpoint: (.+)$", block, re.M)
+            slack = re.search(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)$", block, re.M)
+            if not (start and end and slack):
+                fail(f"cannot parse the path report of section {label}")
+            path = (float(slack.group(1)), start.group(1).strip(), end.group(1).strip())
+            if worst is None or path[0] < worst[0]:
+                worst = path
+        if worst is None:
+            fail(f"no path in section {label}")
+        sections[label] = worst
     if not sections.get("all") or not sections.get("reg2reg"):
         fail("the timing report has no overall or register-to-register path")
     return sections
