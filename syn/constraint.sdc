@@ -2,37 +2,45 @@ set clock_period 1739
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# PORT CLOCK
+# PORT CLOCKS
 # Every port delay is referred to a virtual clock of the same period whose source latency
-# stands for a flop on a unit's clock tree at the other end of the port. The early latency is
-# the smallest and the late latency the largest clock insertion delay measured at a register
-# clock pin after clock tree synthesis in the unit layouts, rising edge, with placement
-# parasitics. Setup takes the slow-corner figures, hold the smallest and largest of both
-# corners. This puts the clock arrival of the driving and the capturing flop into the port
-# delays, which a port delay referred to an ideal clock leaves out, and it eases no budget:
-# every share below still counts from the late latency.
-#   slow corner, smallest   149.4 ps  atl_path_syn L_MAX=8
-#   slow corner, largest    367.0 ps  atl_llrbuf_syn
-#   fast corner, smallest    93.2 ps  atl_path_syn L_MAX=8
-# The other figures of those runs: atl_regs_syn 176.9 to 210.8 ps slow and 108.2 to 132.1 ps
-# fast, atl_out_syn 178.0 to 210.1 ps and 108.7 to 133.3 ps, atl_path_syn up to 193.4 ps and
+# stands for a flop on a unit's clock tree at the other end of the port. The figures are the
+# clock insertion delays measured at the register clock pins after clock tree synthesis in the
+# unit layouts, rising edge, with placement parasitics (scripts/pnr_report.py prints them for
+# every run):
+#   smallest, fast corner   93.2 ps  atl_path_syn L_MAX=8
+#   smallest, slow corner  149.4 ps  atl_path_syn L_MAX=8
+#   largest, slow corner   367.0 ps  atl_llrbuf_syn
+# The other runs gave atl_regs_syn 176.9 to 210.8 ps slow and 108.2 to 132.1 ps fast,
+# atl_out_syn 178.0 to 210.1 ps and 108.7 to 133.3 ps, atl_path_syn up to 193.4 ps and
 # 131.9 ps, atl_llrbuf_syn from 291.2 ps and 214.4 to 264.3 ps.
-set setup_early 149.4
-set setup_late 367.0
-set hold_early 93.2
-set hold_late 367.0
-create_clock -name clk_port -period $clock_period
-set_clock_latency -source -early -max $setup_early [get_clocks clk_port]
-set_clock_latency -source -late -max $setup_late [get_clocks clk_port]
-set_clock_latency -source -early -min $hold_early [get_clocks clk_port]
-set_clock_latency -source -late -min $hold_late [get_clocks clk_port]
+# An input is launched early at the smallest and late at the largest insertion delay, so its
+# hold check starts from the fastest tree and its setup check from the slowest. An output is
+# captured for setup at the smallest slow-corner insertion delay. This puts the clock arrival
+# of the driving and the capturing flop into the port delays, which a port delay referred to
+# an ideal clock leaves out, and it eases no budget: every share below still counts from
+# these latencies.
+# Hold of a net between units is checked once, at the receiving unit's input. The capture
+# behind an output is taken at the smallest insertion delay of both corners for hold, by a
+# minimum output delay of the difference. A capture at the largest one would ask every output of
+# a unit on a small tree to hold its data for the whole spread between the trees (250 ps in
+# the first layouts), which the receiver's input check already covers.
+set insertion_fast_min 93.2
+set insertion_slow_min 149.4
+set insertion_slow_max 367.0
+create_clock -name clk_in -period $clock_period
+set_clock_latency -source -early $insertion_fast_min [get_clocks clk_in]
+set_clock_latency -source -late $insertion_slow_max [get_clocks clk_in]
+create_clock -name clk_out -period $clock_period
+set_clock_latency -source $insertion_slow_min [get_clocks clk_out]
+set output_hold_offset [expr {$insertion_slow_min - $insertion_fast_min}]
 
 # Before clock tree synthesis the core clock is ideal and is given the smallest slow-corner
 # tree, so a path through a unit from an input port to an output port is timed with the whole
 # spread between the two latencies, as it is after the tree is built. Once the clock is
 # propagated the measured tree replaces this figure.
-set_clock_latency $setup_early [get_clocks clk]
-set_clock_uncertainty 50 [get_clocks {clk clk_port}]
+set_clock_latency $insertion_slow_min [get_clocks clk]
+set_clock_uncertainty 50 [get_clocks {clk clk_in clk_out}]
 
 # PORT BUDGETS
 # Share of the period spent outside the unit on each port. A port that a flop drives in the
@@ -245,10 +253,11 @@ if {$design eq "atl_top"} {
   set default_share $logic_share
 }
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max [expr {$clock_period * $default_share}] -clock clk_port $data_inputs
-set_input_delay -min [expr {$clock_period * $input_min_share}] -clock clk_port $data_inputs
-set_output_delay -max [expr {$clock_period * $default_share}] -clock clk_port [all_outputs]
-set_output_delay -min [expr {$clock_period * $output_min_share}] -clock clk_port [all_outputs]
+set_input_delay -max [expr {$clock_period * $default_share}] -clock clk_in $data_inputs
+set_input_delay -min [expr {$clock_period * $input_min_share}] -clock clk_in $data_inputs
+set_output_delay -max [expr {$clock_period * $default_share}] -clock clk_out [all_outputs]
+set_output_delay -min [expr {$clock_period * $output_min_share + $output_hold_offset}] \
+  -clock clk_out [all_outputs]
 
 if {[dict exists $top_ports $design]} {
   foreach pattern [dict get $top_ports $design] {
@@ -256,9 +265,9 @@ if {[dict exists $top_ports $design]} {
     if {[llength $ports] == 0} { error "constraint.sdc: no port $pattern" }
     foreach port $ports {
       if {[get_property $port direction] eq "input"} {
-        set_input_delay -max [expr {$clock_period * $top_share}] -clock clk_port $port
+        set_input_delay -max [expr {$clock_period * $top_share}] -clock clk_in $port
       } else {
-        set_output_delay -max [expr {$clock_period * $top_share}] -clock clk_port $port
+        set_output_delay -max [expr {$clock_period * $top_share}] -clock clk_out $port
       }
     }
   }
@@ -266,23 +275,23 @@ if {[dict exists $top_ports $design]} {
 if {[dict exists $flop_inputs $design]} {
   set ports [ports_of [dict get $flop_inputs $design] input]
   if {[llength $ports] > 0} {
-    set_input_delay -max [expr {$clock_period * $flop_share}] -clock clk_port $ports
+    set_input_delay -max [expr {$clock_period * $flop_share}] -clock clk_in $ports
   }
 }
 if {[dict exists $flop_outputs $design]} {
   set ports [ports_of [dict get $flop_outputs $design] output]
   if {[llength $ports] > 0} {
-    set_output_delay -max [expr {$clock_period * $flop_share}] -clock clk_port $ports
+    set_output_delay -max [expr {$clock_period * $flop_share}] -clock clk_out $ports
   }
 }
 if {[dict exists $split_inputs $design]} {
   foreach {pattern share} [dict get $split_inputs $design] {
-    set_input_delay -max [expr {$clock_period * $share}] -clock clk_port [ports_of $pattern input]
+    set_input_delay -max [expr {$clock_period * $share}] -clock clk_in [ports_of $pattern input]
   }
 }
 if {[dict exists $split_outputs $design]} {
   foreach {pattern share} [dict get $split_outputs $design] {
-    set_output_delay -max [expr {$clock_period * $share}] -clock clk_port [ports_of $pattern output]
+    set_output_delay -max [expr {$clock_period * $share}] -clock clk_out [ports_of $pattern output]
   }
 }
 
