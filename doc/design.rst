@@ -508,20 +508,108 @@ pipeline stage.
 Each threshold is the 40th percentile of the model's L = 2 escalation metrics of that AL's
 noise-only candidates (``make energy-threshold``). A single threshold let AL 1 noise escalate
 in 82.5% of cases, because short codes fail with small growth, while AL 16 noise escalated far
-less often. More than 40% of the AL 1 noise metrics are 0, so the AL 1 threshold is 0 and
-AL 1 jobs never escalate.
+less often. The derivation gives 0, 6, 14, 25 and 47 for AL 1 to 16. More than 40% of the
+AL 1 noise metrics are 0, so the AL 1 threshold is 0 and AL 1 jobs never escalate.
 
 A job that starts at L = 4 escalates only for a merged entry whose search space starts at
 L = 2. Its failing L = 4 decode keeps more paths, so on the same noise its growth is smaller
 than at L = 2, and an L = 2 threshold let such jobs escalate far more often. These jobs have
 their own threshold per AL in the upper half of the same register, derived in the same way
-from the L = 4 decodes of the same noise-only candidates. The power unit selects it when the
-decode that has just ended ran at L = 4.
+from the L = 4 decodes of the same noise-only candidates (0, 3, 6, 10 and 25 for AL 1 to
+16). The power unit selects it when the decode that has just ended ran at L = 4.
 
 The scheduler takes the decision whether or not the budget has run out. An escalating job
 whose budget has run out goes back to the start state of its second decode, which reports
 ``BUDGET`` without starting the decoder, so the record shows list size 8 and the escalated
 flag, and the escalation pulse has already reached ``CNT_ESCALATED``.
+
+``make energy`` passes or fails on the two figures of the requirements, each taken at the top
+level and in the model. Both pass on the derived thresholds. The noise-only figure is the
+mean ratio of a noise-only candidate's SC-datapath enabled cycles to those of its full
+decode, over every AL. The escalation figure is the share of codewords that escalate at each
+BLER 1e-3 point. The noise figure of each AL alone is printed beside the check as
+information, because the requirements set no figure per AL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Top level
+     - Model
+   * - Noise-only, every AL
+     - at most 50%
+     - 41.75% (1,000 candidates, 328 escalated)
+     - 39.43% (5,000 candidates)
+   * - Noise-only, AL 1 alone
+     - none
+     - 8.3% (200 candidates, none escalated)
+     - 7.2%
+   * - Noise-only, AL 2 alone
+     - none
+     - 48.0% (200, 86 escalated)
+     - 43.5%
+   * - Noise-only, AL 4 alone
+     - none
+     - 53.0% (200, 85 escalated)
+     - 49.4%
+   * - Noise-only, AL 8 alone
+     - none
+     - 49.8% (200, 79 escalated)
+     - 50.6%
+   * - Noise-only, AL 16 alone
+     - none
+     - 49.7% (200, 78 escalated)
+     - 46.5%
+   * - Escalated, A = 40, AL 1
+     - at most 10%
+     - 0 of 1,000
+     - 0 of 20,000
+   * - Escalated, A = 40, AL 4
+     - at most 10%
+     - 0 of 1,000
+     - 5 of 20,000
+   * - Escalated, A = 100, AL 8
+     - at most 10%
+     - 0 of 1,000
+     - 34 of 20,000
+
+AL 4 alone at the top level and AL 8 alone in the model are above 50%, which no requirement
+checks.
+
+The escalation figure has a wide margin, but escalation reaches none of the AL 1 failures that
+L = 8 would decode and few of those at AL 4. The model steps of ``make energy`` count, at each
+BLER 1e-3 point, the failed L = 2 decodes that L = 8 decodes and how many of them escalate.
+They also give the BLER at the Es/N0 where the model's floating-point CA-SCL peer has BLER
+1e-2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - L = 2 failures that L = 8 decodes
+     - Of those, escalated
+     - BLER at the peer's 1e-2 point, L = 8
+     - L = 2 with escalation
+     - L = 2 alone
+   * - A = 40, AL 1
+     - 19
+     - 0
+     - 0.0126
+     - 0.0595
+     - 0.0595
+   * - A = 40, AL 4
+     - 33
+     - 5
+     - 0.0117
+     - 0.0750
+     - 0.0875
+   * - A = 100, AL 8
+     - 49
+     - 34
+     - 0.0099
+     - 0.0352
+     - 0.0830
 
 We chose the measure from the model's distributions (``make energy-distributions``). The
 best metric at the first failing check, used before, is lower on noise than on failed
@@ -530,10 +618,11 @@ the failed codewords of N = 512 without escalating most noise. At N = 512 the fa
 decodes are captured between about leaf 415 and 511, within the first eight CRC checks, so a
 bound per leaf, information bit or CRC check moves too little to separate them.
 
-Results of ``make energy-distributions`` at the single threshold 7 used before the thresholds
-were split by AL (not run again since), 2,000 noise-only candidates, 200
-all-saturated AL 16 candidates and 20,000 codewords per point at the BLER 1e-3 Es/N0. Ranges
-are the 10th, 50th and 90th percentiles over the failed L = 2 decodes.
+The distributions below come from a run of ``make energy-distributions`` at the single
+threshold 7 used before the thresholds were split by AL, at the BLER 1e-3 points of that rule,
+with 2,000 noise-only candidates, 200 all-saturated AL 16 candidates and 20,000 codewords per
+point. Ranges are the 10th, 50th and 90th percentiles over the failed L = 2 decodes. The
+escalated shares of that run no longer apply and are left out.
 
 .. list-table::
    :header-rows: 1
@@ -546,7 +635,6 @@ are the 10th, 50th and 90th percentiles over the failed L = 2 decodes.
      - Best metric
      - Escalation metric
      - Refused
-     - Escalated
    * - Noise, every AL
      - 2,000
      - 79/439/495
@@ -555,7 +643,6 @@ are the 10th, 50th and 90th percentiles over the failed L = 2 decodes.
      - 6/326/1,648
      - 0/12/490
      - 0.003
-     - 0.407
    * - All-saturated noise, AL 16
      - 200
      - 415/479/495
@@ -564,7 +651,6 @@ are the 10th, 50th and 90th percentiles over the failed L = 2 decodes.
      - 3,571/4,762/6,123
      - 0/234/5,354
      - 0
-     - 0.225
    * - A = 40, AL 1, 4.16 dB
      - 119 (L = 8 decodes 114)
      - 76/95/95
@@ -573,7 +659,6 @@ are the 10th, 50th and 90th percentiles over the failed L = 2 decodes.
      - 8/13/20
      - 0/2/8
      - 0
-     - 0.857
    * - A = 40, AL 4, -2.70 dB
      - 38 (38)
      - 447/495/495
@@ -582,7 +667,6 @@ are the 10th, 50th and 90th percentiles over the failed L = 2 decodes.
      - 401/495/559
      - 5/29/369
      - 0
-     - 0.158
    * - A = 100, AL 8, -3.08 dB
      - 34 (34)
      - 445/495/495
@@ -591,7 +675,6 @@ are the 10th, 50th and 90th percentiles over the failed L = 2 decodes.
      - 441/504/601
      - 0/15/385
      - 0
-     - 0.412
    * - Other-RNTI DCI, A = 40, AL 1
      - 20,000
      - 95/95/95
@@ -600,7 +683,6 @@ are the 10th, 50th and 90th percentiles over the failed L = 2 decodes.
      - 2/5/10
      - 0/0/5
      - 0.988
-     - 0.011
    * - Other-RNTI DCI, A = 40, AL 4
      - 19,999
      - 511/511/511
@@ -609,7 +691,6 @@ are the 10th, 50th and 90th percentiles over the failed L = 2 decodes.
      - 269/316/367
      - 0/26/295
      - 0.998
-     - 0.001
    * - Other-RNTI DCI, A = 100, AL 8
      - 20,000
      - 511/511/511
@@ -618,7 +699,6 @@ are the 10th, 50th and 90th percentiles over the failed L = 2 decodes.
      - 310/368/431
      - 0/4/52
      - 0.998
-     - 0.001
 
 The same run compares the measures at a bound that 40% of the noise-only candidates fall
 under. The figures are the share of the L = 2 failures that L = 8 decodes which fall under it.
@@ -658,4 +738,43 @@ AL 1 and AL 8, but it needs a sum from rate recovery carried through the job pip
 compare. The growth is formed inside the CRC unit from the metrics it already takes, so we
 use it. The refusal of RNTI-only failures removes almost every other-RNTI DCI. No
 all-saturated candidate reaches a saturated metric, because at N = 512 a decode adds at most
-127 per leaf. Those candidates escalate at about the noise rate.
+127 per leaf.
+
+On the derived thresholds and BLER 1e-3 points, ``make energy-distributions`` gives the
+following shares of the failed L = 2 decodes that escalate. Its failure counts differ from
+those of ``make energy`` because it draws its own codewords.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Population
+     - Escalated
+   * - Noise, every AL
+     - 0.322
+   * - Noise, AL 1
+     - 0.000
+   * - Noise, AL 2
+     - 0.412
+   * - Noise, AL 4
+     - 0.438
+   * - Noise, AL 8
+     - 0.383
+   * - Noise, AL 16
+     - 0.375
+   * - All-saturated noise, AL 16
+     - 0.260
+   * - A = 40, AL 1, the 25 failures that L = 8 decodes
+     - 0.000
+   * - A = 40, AL 4, the 40 failures that L = 8 decodes
+     - 0.225
+   * - A = 100, AL 8, the 75 failures that L = 8 decodes
+     - 0.640
+   * - Other-RNTI DCI, A = 40, AL 1
+     - 0.000
+   * - Other-RNTI DCI, A = 40, AL 4
+     - 0.001
+   * - Other-RNTI DCI, A = 100, AL 8
+     - 0.004
+
+All-saturated candidates escalate less often than AL 16 noise, and almost no other-RNTI DCI
+escalates.

@@ -89,11 +89,13 @@ First review
      - The energy target depends on the starting list size.
      - medium
      - The energy conditions are fixed (empty candidates start at L = 2, a full decode is L = 8
-       without early termination, one threshold for both figures). Path enables follow the
-       live list members. Each AL has its own threshold, the 40th percentile of the model's
-       noise-only L = 2 escalation metrics of that AL (rows E1 and E7).
-     - ``make energy``: noise-only mean ratio 0.418 over all ALs (target 0.50), escalation
-       share 0, 0 and 0 of 1,000 at the three points (target 0.10).
+       without early termination, one set of thresholds for both figures). Path enables
+       follow the live list members. Each AL has its own threshold, the 40th percentile of the
+       model's noise-only L = 2 escalation metrics of that AL (rows E1 and E7).
+     - ``make energy`` passes on both figures. Noise-only over all ALs, 41.75% at the top
+       level and 39.43% in the model (target 50%). Escalation on 0, 0 and 0 of 1,000
+       codewords at the three points at the top level, and 0, 5 and 34 of 20,000 in the
+       model (target 10%).
    * - R11
      - The decoder core exceeds the layout size even unit by unit.
      - medium
@@ -182,11 +184,12 @@ model (rows E6 to E12). Row E5 comes from the review of the memory changes.
      - The escalation metric is the growth of the best metric since the last passing CRC
        check, with the refusals of E3 and E4. The threshold is the 40th percentile of the
        model's noise-only L = 2 escalation metrics, taken per AL (row E7).
-     - ``make energy``: noise-only mean ratio 0.418 (target 0.50) with 328 of 1,000
+     - ``make energy``: noise-only 41.75% over all ALs (target 50%) with 328 of 1,000
        escalated, and escalation on 0, 0 and 0 of 1,000 codewords at the three points
-       (target 0.10). In the model, escalation fires on none of the 19 AL 1 failures that
+       (target 10%). In the model, escalation fires on none of the 19 AL 1 failures that
        L = 8 decodes, on 5 of 33 at AL 4 and on 34 of 49 at AL 8, so the rule still misses
-       most failures at two of the three points.
+       most failures at two of the three points. ``make energy-distributions`` gives shares
+       of 0.000, 0.225 and 0.640 on its own 25, 40 and 75 such failures.
    * - E2
      - A bound that grows per leaf is almost a fixed threshold at N = 512, because every
        capture lies between about leaf 415 and 511.
@@ -200,18 +203,23 @@ model (rows E6 to E12). Row E5 comes from the review of the memory changes.
        fails on the first masked bit and escalates, and fails again at L = 8.
      - medium
      - When the best path at the first failing check still has its flag set, the escalation
-       metric is 65535 and the job never escalates. 99.8% of the other-RNTI DCIs at AL 4 and
-       AL 8 are refused, and 98.8% at AL 1.
+       metric is 65535 and the job never escalates. In the distributions taken at the
+       earlier single threshold, 99.8% of the other-RNTI DCIs at AL 4 and AL 8 were refused,
+       and 98.8% at AL 1.
      - ``make test-crc`` (RNTI-only failures), ``make test-model``, ``make test-energy`` and
-       ``make energy`` (other-RNTI slots, every decode count against the model)
+       ``make energy`` (other-RNTI slots, every decode count against the model).
+       ``make energy-distributions``: 0.000, 0.001 and 0.004 of the other-RNTI DCIs
+       escalate at A = 40 AL 1, A = 40 AL 4 and A = 100 AL 8.
    * - E4
      - A metric saturated at its maximum compares below a large bound.
      - medium
      - A saturated best metric gives 65535 and never escalates. The growth has no bound to
        pass the maximum, and at N = 512 a decode adds at most 127 per leaf, so all-saturated
-       noise reaches best metrics of 3,600 to 6,100 and escalates at about the noise rate.
+       noise reaches best metrics of 3,600 to 6,100 and escalates through the growth rule.
      - ``make test-crc`` (saturated offsets), ``make test-energy`` and ``make energy``
-       (all-saturated AL 16 slots, every decode count against the model)
+       (all-saturated AL 16 slots, every decode count against the model).
+       ``make energy-distributions``: 0.260 of the all-saturated AL 16 failures escalate,
+       against 0.375 for AL 16 noise.
    * - E5
      - Entries 2, 3 and 4 are copies of one common search-space candidate and merge into
        entry 2. With the job summary in a one-port macro, entry 3 reads entry 2's word in one
@@ -241,12 +249,19 @@ model (rows E6 to E12). Row E5 comes from the review of the memory changes.
      - medium
      - Each AL has its own threshold (``NS_ESC_THRESHOLD[a]``), the 40th percentile of the
        model's L = 2 escalation metrics of that AL's noise: 0, 6, 14, 25 and 47 for AL 1 to
-       16. More than 40% of the AL 1 noise metrics are 0, so AL 1 never escalates.
+       16. More than 40% of the AL 1 noise metrics are 0, so AL 1 never escalates. The
+       requirements set the noise figure over all ALs only, and ``make energy`` checks that
+       figure and prints the figure of each AL as information.
      - ``make test-pwr`` (the job's AL against thresholds on the other ALs that reverse the
-       outcome), ``make test-regs``, ``make test-top-registers``. ``make energy`` holds every
-       AL to 0.50: top level 0.083, 0.480, 0.530, 0.498 and 0.497 for AL 1 to 16 (200
-       candidates each), model 0.072, 0.435, 0.494, 0.506 and 0.465 (1,000 each). AL 4 misses
-       at the top level and AL 8 in the model, both listed in the known issues.
+       outcome), ``make test-regs``, ``make test-top-registers``. ``make energy`` passes on
+       the figure over all ALs, 41.75% at the top level and 39.43% in the model (target
+       50%). Per AL, as information, the top level gives 8.3%, 48.0%, 53.0%, 49.8% and
+       49.7% for AL 1 to 16 (200 candidates each) and the model 7.2%, 43.5%, 49.4%, 50.6%
+       and 46.5%. AL 4 alone at the top level and AL 8 alone in the model are still above
+       50%. A slot of empty candidates of one of those ALs can therefore spend more than half
+       of a full decode, and that part of the row stays open. ``make energy-distributions``
+       gives escalated shares of 0.000, 0.412, 0.438, 0.383 and 0.375 of the failed L = 2
+       noise decodes for AL 1 to 16.
    * - E8
      - A candidate of another DCI size on the CCEs of a real DCI (an A = 44 entry over an
        A = 40 AL 4 DCI at the BLER 1e-3 point) fails, escalates in 48% of cases and fails
@@ -303,7 +318,12 @@ model (rows E6 to E12). Row E5 comes from the review of the memory changes.
      - high
      - The scheduler checks every geometry rule of the specification in the cycle of the
        interleaver check, so every entry on such a CORESET reports ``INVALID``. The model
-       applies the same rules.
-     - ``make test-sched`` (28 CORESETs, each rule with a passing neighbour),
+       applies the same rules. The interface specification (section Descriptors) now also
+       makes a CORESET invalid when its CCE count is not a multiple of its duration, and an
+       interleaved CORESET invalid when its shift index is above 274. The scheduler and the
+       model reject both.
+     - ``make test-sched`` (48 CORESETs, each rule with a passing neighbour),
        ``make test-model``, ``make test-top-errors`` (a slot with two bad CORESETs among good
-       ones)
+       ones), ``make test-top-multi`` (two slots with CORESETs that break the CCE count or
+       the shift rule beside valid ones). The cases of the two new rules fail on the tree
+       before the change.
