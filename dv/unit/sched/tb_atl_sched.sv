@@ -149,7 +149,7 @@ module tb_atl_sched;
   // The largest shift index n_shift that 3GPP TS 38.211 section 7.3.2.2 allows
   localparam int RefShiftMax = 274;
 
-  function automatic bit ref_bad_geometry(coreset_t g);
+  function automatic bit ref_bad_geometry(coreset_t g, bit interleaver_rule = 1);
     if (g.cce_count == 0) return 1;
     if (g.store_base + g.cce_count > 128) return 1;
     if (!(int'(g.duration) inside {[1 : 3]})) return 1;
@@ -159,7 +159,7 @@ module tb_atl_sched;
     if (!(int'(g.r) inside {2, 3, 6})) return 1;
     if (!ref_bundle_allowed(int'(g.duration), int'(g.bundle))) return 1;
     if (int'(g.shift) > RefShiftMax) return 1;
-    return ((6 * g.cce_count) % (g.bundle * g.r)) != 0;
+    return interleaver_rule && ((6 * g.cce_count) % (g.bundle * g.r)) != 0;
   endfunction
 
   function automatic bit ref_invalid(desc_t d, coreset_t g);
@@ -1672,16 +1672,19 @@ module tb_atl_sched;
     finish_case("descriptors on an empty CORESET");
   endtask
 
-  // Interleaved CORESETs of every bundle size and R whose product can fail to divide six times
-  // the CCE count, each with a count it rejects, and counts just accepted. Bundle sizes follow
-  // the duration as the specification requires, so only the interleaver rule decides.
+  // Interleaved CORESETs that break only the rule that B x R divides six times the CCE count,
+  // one for each duration, B and R that can break it alone, next to counts just accepted.
+  // Because the count is a multiple of the duration, six times it is always a multiple of
+  // B x R at B = 3, and at B = 2 with duration 2. B = 6 with R = 3 at duration 1 stands in for
+  // B = 3 with R = 6. No pair but B = 3 with R = 3 gives the product 9, so that row takes the
+  // one combination left, B = 6 with R = 2 at duration 3.
   task automatic case_interleaver();
     localparam int Variants = 16;
     localparam int EntriesPerCoreset = 3;
-    int bundle[Variants] = '{2, 2, 6, 3, 3, 6, 6, 6, 6, 6, 2, 3, 2, 3, 6, 2};
-    int duration[Variants] = '{1, 2, 1, 3, 3, 2, 3, 1, 2, 1, 1, 3, 1, 3, 2, 2};
-    int r[Variants] = '{2, 6, 2, 3, 6, 3, 6, 6, 6, 6, 3, 2, 2, 3, 3, 6};
-    int count[Variants] = '{35, 9, 15, 16, 35, 10, 35, 16, 9, 36, 35, 18, 36, 15, 12, 10};
+    int bundle[Variants] = '{2, 2, 6, 6, 6, 6, 6, 6, 6, 6, 2, 3, 2, 3, 6, 2};
+    int duration[Variants] = '{1, 1, 1, 3, 1, 2, 3, 1, 2, 1, 1, 3, 1, 3, 2, 2};
+    int r[Variants] = '{2, 6, 2, 2, 3, 3, 6, 6, 6, 6, 3, 2, 2, 3, 3, 6};
+    int count[Variants] = '{35, 9, 15, 15, 35, 10, 33, 16, 10, 36, 35, 18, 36, 15, 12, 10};
     bit rejected[Variants] = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 0, 0, 0, 0, 0, 0, 0};
     int first_slot;
     int expected_records;
@@ -1704,6 +1707,15 @@ module tb_atl_sched;
         cfg.coreset[c].bundle = 3'(bundle[v]);
         cfg.coreset[c].duration = 2'(duration[v]);
         cfg.coreset[c].r = 3'(r[v]);
+        // Every other rule must pass
+        if (ref_bad_geometry(cfg.coreset[c], 0))
+          fail($sformatf(
+               "B %0d, R %0d, duration %0d, %0d CCEs break another geometry rule",
+               bundle[v],
+               r[v],
+               duration[v],
+               count[v]
+               ));
         base += count[v];
       end
       for (int i = 0; i < CoresetNum * EntriesPerCoreset; i++) begin
@@ -1721,12 +1733,22 @@ module tb_atl_sched;
       for (int e = 0; e < int'(s.cfg.table_count); e++) begin
         int v;
         bit invalid;
+        rule_e found;
         v = CoresetNum * k + int'(s.plan[e].desc.coreset);
         invalid = ref_invalid(s.plan[e].desc, s.cfg.coreset[s.plan[e].desc.coreset]);
-        if (invalid != rejected[v] || (s.x_tail[e].status == ST_INVALID) != rejected[v])
-          fail($sformatf("B %0d, R %0d, %0d CCEs: entry %0d %s, expected %s", bundle[v], r[v],
-                         count[v], e, invalid ? "invalid" : "valid",
-                         rejected[v] ? "invalid" : "valid"));
+        found = invalid_rule(s.plan[e].desc, s.cfg.coreset[s.plan[e].desc.coreset]);
+        if (invalid != rejected[v] || found != (rejected[v] ? RULE_INTERLEAVER : RULE_NONE) ||
+            (s.x_tail[e].status == ST_INVALID) != rejected[v])
+          fail($sformatf(
+               "B %0d, R %0d, %0d CCEs: entry %0d %s (%s), expected %s",
+               bundle[v],
+               r[v],
+               count[v],
+               e,
+               invalid ? "invalid" : "valid",
+               found.name(),
+               rejected[v] ? "invalid" : "valid"
+               ));
       end
     end
     if (interleaver_records - records_before != expected_records)
