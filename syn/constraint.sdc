@@ -101,8 +101,9 @@ split_net atl_sc_syn leaf_cost 0.75 {atl_path_syn leaf_cost}
 # unit's window select (the SC controller takes dec_a at the flop share)
 split_net atl_sc_syn crc_a 0.70 {atl_crc_syn ctl_a}
 # RNTI list selected in the scheduler and wired through the SC controller to the CRC unit.
-# The scheduler end keeps half the period, the wire through the SC controller takes 15%.
-split_net atl_sc_syn crc_rnti 0.35 {atl_crc_syn ctl_rnti}
+# The wire through the SC controller takes 18% of the period.
+split_net atl_sched_syn dec_rnti 0.55 {atl_sc_syn dec_rnti}
+split_net atl_sc_syn crc_rnti 0.37 {atl_crc_syn ctl_rnti}
 # Path enables of the power unit, wired through the SC controller to the partial-sum gates
 split_net atl_sc_syn ps_path_en 0.25 {atl_psum_syn ps_path_en}
 # Partial-sum read and commit strobes and the construction read enable, from the SC read
