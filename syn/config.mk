@@ -47,6 +47,9 @@ export ADDER_MAP_FILE :=
 # Hold is repaired with some margin, because the slack after detailed routing and extraction
 # moves by a few picoseconds from the estimate the repair works on.
 export HOLD_SLACK_MARGIN ?= 20
+# Hold repair buffer limit, see syn/hold_repair.tcl
+export PRE_CTS_TCL = $(SYN_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_ROOT)/syn/hold_repair.tcl
 
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
