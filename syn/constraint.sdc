@@ -5,15 +5,14 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # PORT CLOCKS
 # Every port delay is referred to a virtual clock of the same period whose source latency
 # stands for a flop on a unit's clock tree at the other end of the port. The figures are the
-# clock insertion delays measured at the register clock pins after clock tree synthesis in the
-# unit layouts, rising edge, with placement parasitics (scripts/pnr_report.py prints them for
-# every run):
-#   smallest, fast corner   93.2 ps  atl_path_syn L_MAX=8
-#   smallest, slow corner  149.4 ps  atl_path_syn L_MAX=8
-#   largest, slow corner   367.0 ps  atl_llrbuf_syn
-# The other runs gave atl_regs_syn 176.9 to 210.8 ps slow and 108.2 to 132.1 ps fast,
-# atl_out_syn 178.0 to 210.1 ps and 108.7 to 133.3 ps, atl_path_syn up to 193.4 ps and
-# 131.9 ps, atl_llrbuf_syn from 291.2 ps and 214.4 to 264.3 ps.
+# clock insertion delays at the register clock pins of the routed unit layouts, rising edge,
+# with extracted parasitics, as scripts/pnr_report.py prints them:
+#   smallest, fast corner   88.8 ps  atl_out_syn
+#   smallest, slow corner  152.8 ps  atl_out_syn
+#   largest, slow corner   246.6 ps  atl_llrbuf_syn
+# The other routed runs gave atl_llrbuf_syn 188.5 ps slow and 137.2 to 182.0 ps fast,
+# atl_psum_syn L_MAX=4 N_MAX=256 192.9 to 223.5 ps and 105.9 to 124.3 ps, atl_out_syn up to
+# 181.1 ps and 108.5 ps.
 # An input is launched early at the smallest and late at the largest insertion delay, so its
 # hold check starts from the fastest tree and its setup check from the slowest. An output is
 # captured for setup at the smallest slow-corner insertion delay. This puts the clock arrival
@@ -22,12 +21,12 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # these latencies.
 # Hold of a net between units is checked once, at the receiving unit's input. The capture
 # behind an output is taken at the smallest insertion delay of both corners for hold, by a
-# minimum output delay of the difference. A capture at the largest one would ask every output of
-# a unit on a small tree to hold its data for the whole spread between the trees (250 ps in
-# the first layouts), which the receiver's input check already covers.
-set insertion_fast_min 93.2
-set insertion_slow_min 149.4
-set insertion_slow_max 367.0
+# minimum output delay of the difference. A capture at the largest one would ask every
+# output of a unit on a small tree to hold its data for the whole spread between the trees,
+# which the receiver's input check already covers.
+set insertion_fast_min 88.8
+set insertion_slow_min 152.8
+set insertion_slow_max 246.6
 create_clock -name clk_in -period $clock_period
 set_clock_latency -source -early $insertion_fast_min [get_clocks clk_in]
 set_clock_latency -source -late $insertion_slow_max [get_clocks clk_in]
