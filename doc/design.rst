@@ -350,7 +350,8 @@ element input multiplexer to the write. The worst path of that netlist was -44.5
 and the CRC unit's idle to the step issue of ``atl_sc`` and ended in the path manager's
 sorter. The step issue now reads the CRC unit's ``check_idle``, which comes from flops. A
 step issues only with no step in flight and no commit pending, so no map or commit reaches
-the CRC unit in its cycle. A full-size run of the changed tree has not finished yet.
+the CRC unit in its cycle. The full-size figures above were taken on the netlist before this
+change.
 
 The end of the decode reads the same flag. The CRC unit has no other idle output, because one
 that followed the commit strobe took it from ``atl_sc`` through the CRC unit and back, port to
@@ -463,11 +464,12 @@ metric relies on. ``make synth synth-report SYN_TOP=atl_crc_syn SYN_PARAMS="L_MA
 70,435 cells and +545.3 ps register to register at the slow corner, on the commit path and not
 through the check stages.
 
-With fast nodes the N = 512, K = 164, L = 8 decode of the core test takes 1,189 cycles, down
-from about 2,560 with leaves only. Its 119 forks take six cycles each from step to step, about
-710 in all. An information node adds six cycles from its last map to its first step: the
-commit, the two cycles of the g operation that computes the next node input, the two pipeline
-stages of the node datapath and the step. Rate-0 nodes mostly overlap the walk.
+With fast nodes the N = 512, K = 164, L = 8 decode of the core test (``make test-core``)
+takes 1,189 cycles, down from about 2,560 with leaves only. Its 119 forks take six cycles each
+from step to step, about 710 in all. An information node adds six cycles from its last map to
+its first step: the commit, the two cycles of the g operation that computes the next node
+input, the two pipeline stages of the node datapath and the step. Rate-0 nodes mostly overlap
+the walk.
 
 Power
 ~~~~~

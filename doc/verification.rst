@@ -34,7 +34,9 @@ Tests
    * - ``test-model``
      - Encoder against py3gpp at AL 8 and 16, CRC round trip, distributed-CRC order for
        every K, REG mapping example, rate-matching boundaries, early termination on and
-       off, metric normalization at AL 16, record packing, merging and the found map
+       off, metric normalization at AL 16, record packing, merging and the found map,
+       fast-node classes, the CORESET geometry rules, the escalation rule with its per-AL
+       and L = 4 thresholds, and the records of a budget stop in an escalated job
      - py3gpp, the scalar decoder, the specification's examples
    * - ``tables-check``
      - The committed table package equals a fresh generation from py3gpp
@@ -136,7 +138,7 @@ write response.
 TB_COUNT=2000`` the full 2,000-codeword set. CI runs the smaller default sets. The bit-exact
 slots draw per slot the list size (2, 4 or 8 in every search space, or a random mix), early
 termination and escalation, with a threshold of 0 (never met), 65535 (met by every failed
-decode) or a random value.
+decode whose metric is not refused) or a random value.
 
 Early-termination invariant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -359,9 +361,9 @@ We ran a ``--coverage-user`` build of the testbench at seed 1 on the CI sets of
 ``test-top-midreset``, ``-mergerate``, ``-budget``, ``-etinv``, ``-reset``, ``-errors``,
 ``-registers``, ``-qchannel``, ``-merge``, ``-bitexact`` and ``-multi``, and merged the data
 files with ``verilator_coverage``. Together they hit all 77 bins. The latency, 64-candidate and energy
-tests were not run with it. ``make coverage`` counts these bins over its own run set, which
-leaves out the early-termination pairs. The threshold slot of ``test-top-mergerate`` reaches
-the bin that only they reached before.
+tests were not run with it. ``make coverage`` counts these bins over the whole CI set, which
+also holds the early-termination pairs, the latency, 64-candidate, energy and
+requests-that-meet tests (see Coverage).
 
 Energy
 ------
@@ -553,10 +555,13 @@ Mutants
 -------
 
 ``dv/mutants.tsv`` holds 30 one-line faults drawn with ``shuf`` over every unit, half on
-control lines, each with the test that must catch it. ``make mutants`` applies each row to a
-copy of the tree and runs that test. A row that no longer elaborates is reported, and a
-timeout is no kill. A survivor needs a new test or an equivalence proof. Up to two may be
-waived with a reason in ``dv/mutant_waivers.tsv``.
+control lines, each with the test that must catch it. ``make mutants`` applies each row of
+the units listed in ``dv/mutant_units.txt`` (all eleven) to a copy of the tree and runs that
+test, ``JOBS`` rows at a time. A row fails when it no longer elaborates, when its line is
+gone or when its test times out, because none of these is a kill. A survivor needs a new test
+or an equivalence proof. Up to two may be waived with a reason in ``dv/mutant_waivers.tsv``,
+which holds one (row 12).
+``scripts/mutants.py`` does not count the waivers, so that limit is kept by hand.
 
 An equivalence proof runs eqy on the unit's instance in the original tree against the same
 instance in the mutated copy, with the ``sat`` strategy at depth 5. ``dv/mutant_equivalent.tsv``
@@ -566,9 +571,14 @@ about 16,600 partitions. Row 30 therefore joins the bits of each net (``join *``
 same claim on the same full-size unit takes 281 partitions. Run alone with ``eqy -j 2`` on
 the row's configuration, the proof passed in 17 minutes of CPU time, where the per-bit proof
 took about 45 minutes on two cores. Merging the 64 read selects (``left``) into one
-partition as well ran out of memory. A row whose line has gone leaves the table, and
-``scripts/mutants.py draw`` adds a replacement row for the same unit. A row whose line moved
-or was renamed follows it.
+partition as well ran out of memory. A proof runs only on a row that its test did not
+kill, and it needs ``FLOW_HOME`` for the macro views. ``dv/mutant_equivalent.tsv`` lists rows
+2, 21, 23 and 30.
+
+The runner finds a line that has moved by the row's old text, taking the copy nearest the
+table's line number. A row whose line has gone leaves the table, and
+``scripts/mutants.py draw`` adds a replacement row for the same unit. A row whose line was
+edited is moved to the new text or replaced by hand.
 
 Formal
 ------
@@ -620,7 +630,8 @@ the loaded machine, so the depths are the largest that finish well inside CI tim
   proof fails at step 19, so a one-entry slot can go 13 cycles without a handshake on the
   scheduler's ports, and 14 is the smallest bound that the proof confirms. The bound was 13
   before the candidate entries moved into a macro, whose read adds a cycle to dispatch. The cover
-  ``c_gap_near`` reaches a gap of 11 cycles at two entries.
+  ``c_gap_near`` of ``formal-sched-reach`` asks for a gap of 12 cycles, two below the bound, at
+  two entries.
 
 PDR did not converge on the four-entry model within 15 minutes, 6 of them spent converting
 it to an AIG. The same conversion alone took over 8 minutes for the progress model, so abc
@@ -753,7 +764,12 @@ what the proof needs on one free core. The wall times are longer because of the 
      - 108 s
      - 135 s
 
-The seven proofs take 1,377 s (23 minutes) of CPU time together. ``make formal
+The ``formal-sched-live`` row was measured after the candidate entries moved into a macro,
+and the other rows and the full run below before that change. No row has been measured again
+since the scheduler gained the CORESET duration, bundle size, CCE count and shift rules and
+the SC controller began to take the CRC unit's settled state.
+
+The seven rows add up to 1,425 s (24 minutes) of CPU time. ``make formal
 FORMAL_JOBS=8`` runs them all at once, so on eight free cores it takes about as long as the
 longest proof, ``formal-sched-reach`` at about 12 minutes. With the default of two jobs on
 two cores it takes about 13 minutes, because ``formal-sched-reach`` fills one core while the
@@ -849,7 +865,7 @@ Coverage counts every test of the CI set, ``test-top-bitexact``, ``test-top-slot
 ``test-top-latency``. The build of the top-level testbench with coverage takes most of the
 time of a coverage run.
 
-.. list-table:: Line and branch coverage, ``make coverage``
+.. list-table:: Line and branch coverage, ``make coverage-report`` after the CI tests
    :header-rows: 1
 
    * - Unit
@@ -910,13 +926,13 @@ time of a coverage run.
      - 
 
 In the CI run of this tree every simulating test ran with ``COVERAGE=1`` and
-``make coverage-report`` merged the 32 data files of the 26 tests and passed. 153 of the 154
+``make coverage-report`` merged the 32 data files of the 26 tests and passed. 155 of the 156
 bins were hit, counting the top-level covergroups. The top-level bin ``not_taken_failed`` of
 ``cg_escalation`` is reached by ``test-top-etinv`` and by the threshold slot of
 ``test-top-mergerate``, and the scheduler's descriptor rules by the directed CORESET cases of
 ``test-sched``.
 
-.. list-table:: Cover points, ``make coverage``
+.. list-table:: Cover points, ``make coverage-report`` after the CI tests
    :header-rows: 1
 
    * - Covergroup
@@ -984,16 +1000,23 @@ shared machine when it kept less than half a core. At the higher priority it pas
 in a run of ``.ci/run`` pinned to two cores.
 
 We measured the CPU time of each step with ``/usr/bin/time`` on a shared, loaded machine,
-and estimated what we could not measure. The total is about 150 minutes of CPU time, so two
-idle cores should take about 80 minutes and eight about 25. The old flow built and ran every
-testbench twice and proved row 30 bit by bit, which we estimate at roughly twice the CPU
-time. A whole run of ``.ci/run`` on a fresh clone of this tree took 1,870 s on eight cores
-shared with a layout run, and used 135 minutes of CPU time (user and system, from
-``time``), so two idle cores should take about 70 minutes. It has not been timed on two
-cores. A run pinned to two cores of the shared machine got
-0.8 of a core on average, built the top-level testbench in 47 minutes and hit the time-out
-of ``formal-sched-reach`` before that proof had its higher priority, so it says nothing about
-an idle machine.
+and estimated what we could not measure. The table below comes from an earlier tree, which
+had no ``test-top-meet`` and whose ``test-regs`` did not yet reach the registers through the
+software header, and it has not been measured again. Its ``test-regs`` time and the estimate
+for the mutant rows, which rests on that test, belong to the old register test, and
+``test-top-meet`` is in no row. On that tree the total was about 150 minutes of CPU time, so
+two idle cores should take about 80 minutes and eight about 25. The old flow built and ran
+every testbench twice and proved row 30 bit by bit, which we estimate at roughly twice the
+CPU time.
+
+A whole run of ``.ci/run`` on a fresh clone of an earlier tree took 1,870 s on eight cores
+shared with a layout run, and used 135 minutes of CPU time (user and system, from ``time``),
+so two idle cores should take about 70 minutes. On this tree it took 2,399 s on eight cores
+shared with five layout runs and the gate-level simulation, and its CPU time was not
+measured. It has not been timed on two cores. A run pinned to two cores of the shared
+machine got 0.8 of a core on average, built the top-level testbench in 47 minutes and hit the
+time-out of ``formal-sched-reach`` before that proof had its higher priority, so it says
+nothing about an idle machine.
 
 .. list-table:: CPU time per step of ``.ci/run``
    :header-rows: 1
@@ -1011,8 +1034,8 @@ an idle machine.
    * - Top-level testbench with coverage, and its case files
      - 1,025 s
      - ``make COVERAGE=1 build-top``
-   * - Fourteen top-level test targets with coverage, ``test-top-multi`` (59 s) and
-       ``test-top-etinv`` (53 s) the longest
+   * - The fourteen top-level test targets of that tree with coverage, ``test-top-multi``
+       (59 s) and ``test-top-etinv`` (53 s) the longest
      - 224 s
      - ``make COVERAGE=1`` and the target
    * - Coverage report
@@ -1026,8 +1049,9 @@ an idle machine.
      - 1,018 s, about 280 s and about 60 s
      - eqy on row 30 alone, ``scripts/mutants.py run --ids 21`` and ``--ids 2``
    * - 30 mutant rows without their proofs, 17 s each for the elaboration check
-     - about 3,400 s, estimated from the rows of ``atl_regs`` (31 s each with the cache
-       against 103 s for ``test-regs``) and of ``test-core``, where the cache saves little
+     - about 3,400 s, an estimate and not a measurement of the whole set, scaled from the
+       rows of ``atl_regs`` on the old register test (31 s each with the cache against 103 s
+       for ``test-regs``) and from the rows of ``test-core``, where the cache saves little
      - ``scripts/mutants.py run --coverage``
 
 Gate-level checks
@@ -1130,7 +1154,7 @@ and no multi-candidate slot, error case or Q-channel handshake has been run on a
 Not yet covered
 ---------------
 
-- The scheduler proofs are bounded at depths 17 to 20. At four entries they do not reach the
+- The scheduler proofs are bounded at depths 17 to 21. At four entries they do not reach the
   end of a slot whose entries are decoded, and progress is proved at one entry only. Those
   slots are checked in simulation only, by the checker's assertions and their twins.
 - ``formal-sched-reach`` takes about 12 minutes of CPU time, most of it writing cover traces.
