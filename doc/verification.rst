@@ -561,7 +561,7 @@ test, ``JOBS`` rows at a time. A row fails when it no longer elaborates, when it
 gone or when its test times out, because none of these is a kill. A survivor needs a new test
 or an equivalence proof. Up to two may be waived with a reason in ``dv/mutant_waivers.tsv``,
 which holds one (row 12).
-``scripts/mutants.py`` does not count the waivers, so that limit is kept by hand.
+``make mutants`` fails at once when the waiver table holds more than two rows.
 
 An equivalence proof runs eqy on the unit's instance in the original tree against the same
 instance in the mutated copy, with the ``sat`` strategy at depth 5. ``dv/mutant_equivalent.tsv``

@@ -14,6 +14,7 @@ import tempfile
 
 TABLE = "dv/mutants.tsv"
 WAIVERS = "dv/mutant_waivers.tsv"
+WAIVERS_MAX = 2
 EQUIVALENT = "dv/mutant_equivalent.tsv"
 ENABLED = "dv/mutant_units.txt"
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "test", "old", "new"]
@@ -306,6 +307,10 @@ def run(args):
     if os.path.exists(WAIVERS):
         with open(WAIVERS, newline="") as handle:
             waived = {row["id"] for row in csv.DictReader(handle, delimiter="\t")}
+    if len(waived) > WAIVERS_MAX:
+        print(f"mutant waivers: {len(waived)} rows in {WAIVERS}, at most {WAIVERS_MAX} allowed")
+        print("0 passed, 1 failed")
+        return 1
     equivalent = read_equivalent()
     rows = enabled_rows()
     if args.ids:
