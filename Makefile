@@ -32,13 +32,18 @@ RTL_F := rtl/atl.f
 EMPTY :=
 SPACE := $(EMPTY) $(EMPTY)
 
-.PHONY: all lint test elab mutants model synth synth-report pnr pnr-unit pnr-report clean
+.PHONY: all lint test test-scripts elab mutants model synth synth-report pnr pnr-unit pnr-report clean
 
 all: lint test elab
 
 TESTS :=
 include $(wildcard dv/model/unit.mk dv/unit/*/unit.mk dv/tb/unit.mk dv/formal/unit.mk \
   dv/coverage/unit.mk dv/gate/unit.mk)
+
+# Verdicts of the layout, synthesis and gate-level reports on fabricated flow results
+TESTS += test-scripts
+test-scripts:
+	$(PYTHON) -B -m unittest discover -s scripts/tests
 
 test: $(TESTS)
 

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import glob
+import gzip
 import os
 import re
 import subprocess
@@ -56,11 +57,10 @@ foreach unit [lsort [dict keys $ends]] {
 }
 """
 
-SEQUENTIAL = {
-    "flops": re.compile(r"^(ASYNC_)?S?DFF"),
-    "latches": re.compile(r"^D[HL]L"),
-    "clock gates": re.compile(r"^ICG"),
-}
+LIBERTY_CELL = re.compile(r'cell\s*\(\s*"?([^")\s]+)"?\s*\)')
+LIBERTY_KIND = re.compile(r"(ff|ff_bank|latch|latch_bank|statetable)\s*\(")
+LIBERTY_GROUPS = {"ff": "flops", "ff_bank": "flops", "latch": "latches", "latch_bank": "latches",
+                  "statetable": "state table"}
 MACRO = re.compile(r"^fake(ram|regfile)")
 
 
@@ -116,9 +116,38 @@ def read_stat(path):
     return cells, area, types
 
 
+def liberty_kinds(paths):
+    """Sequential kind of every Liberty cell, from its function rather than its name."""
+    kinds = {}
+    for path in paths:
+        opener = gzip.open if path.endswith(".gz") else open
+        name = None
+        with opener(path, "rt", errors="replace") as handle:
+            for line in handle:
+                text = line.lstrip()
+                cell = LIBERTY_CELL.match(text) if text.startswith("cell") else None
+                if cell:
+                    name = cell.group(1)
+                    kinds[name] = None
+                elif name is None:
+                    continue
+                elif text.startswith("clock_gating_integrated_cell"):
+                    kinds[name] = "clock gates"
+                elif kinds[name] is None and text.startswith(("ff", "latch", "statetable")):
+                    group = LIBERTY_KIND.match(text)
+                    if group:
+                        kinds[name] = LIBERTY_GROUPS[group.group(1)]
+        if name is None:
+            fail(f"{path}: no cell group")
+    return kinds
+
+
 def parse_paths(text):
     """Worst path of each section of the STA output, over the path groups of both clocks."""
     sections = {}
+    opened = re.findall(r"^SECTION (.+)$", text, re.M)
+    if len(opened) != len(set(opened)):
+        fail("a section of the timing report appears twice")
     for match in re.finditer(r"^SECTION (.+?)\n(.*?)^END \1$", text, re.M | re.S):
         label, body = match.group(1), match.group(2)
         if "No paths found." in body:
@@ -137,6 +166,9 @@ def parse_paths(text):
         if worst is None:
             fail(f"no path in section {label}")
         sections[label] = worst
+    unclosed = sorted(set(opened) - set(sections))
+    if unclosed or len(re.findall(r"^END ", text, re.M)) != len(opened):
+        fail(f"unterminated sections in the timing report: {', '.join(unclosed) or 'stray END'}")
     if not sections.get("all") or not sections.get("reg2reg"):
         fail("the timing report has no overall or register-to-register path")
     return sections
@@ -150,6 +182,7 @@ def main():
     parser.add_argument("--libs", required=True, help="Liberty files of the slow corner")
     parser.add_argument("--out", default="", help="folder for the timing report, else the reports folder")
     parser.add_argument("--split", default="u_core", help="wrapper instances reported by their units")
+    parser.add_argument("--timeout", type=float, default=3600, help="seconds for the timing run")
     args = parser.parse_args()
 
     base = os.path.join(args.work, "{}", "asap7", "*", "base")
@@ -160,7 +193,16 @@ def main():
         fail(f"missing Liberty files in '{args.libs}'")
 
     cells, area, types = read_stat(stat)
-    counts = {kind: sum(n for name, n in types.items() if pattern.match(name)) for kind, pattern in SEQUENTIAL.items()}
+    kinds = liberty_kinds(libs)
+    leaf_types = [name for name in types if name.endswith("_ASAP7_75t_R") or MACRO.match(name)]
+    unknown = sorted(name for name in leaf_types if name not in kinds)
+    if unknown:
+        fail(f"cell types without a Liberty cell: {unknown}")
+    unclassified = sorted(name for name in leaf_types if kinds[name] == "state table")
+    if unclassified:
+        fail(f"sequential cell types that are neither flop, latch nor clock gate: {unclassified}")
+    counts = {kind: sum(types[name] for name in leaf_types if kinds[name] == kind)
+              for kind in ("flops", "latches", "clock gates")}
     macros = sum(n for name, n in types.items() if MACRO.match(name))
 
     folder = args.out or os.path.dirname(stat)
@@ -172,8 +214,13 @@ def main():
     env = dict(os.environ, REPORT_LIBS=" ".join(libs), REPORT_NETLIST=netlist, REPORT_TOP=args.top,
                REPORT_SDC=os.path.abspath(args.sdc), REPORT_SPLIT=args.split)
     with open(report, "w") as handle:
-        result = subprocess.run(["sta", "-no_init", "-no_splash", "-exit", script], stdout=handle,
-                                stderr=subprocess.STDOUT, env=env)
+        try:
+            result = subprocess.run(["sta", "-no_init", "-no_splash", "-exit", script], stdout=handle,
+                                    stderr=subprocess.STDOUT, env=env, timeout=args.timeout)
+        except OSError as error:
+            fail(f"cannot run sta: {error}")
+        except subprocess.TimeoutExpired:
+            fail(f"sta did not finish within {args.timeout} s, see {report}")
     with open(report) as handle:
         text = handle.read()
     if result.returncode != 0 or re.search(r"^Error", text, re.M):
@@ -191,13 +238,18 @@ def main():
         slack, start, end = paths[label]
         print(f"worst slack {label:8s} {slack:8.1f} ps  {start} -> {end}")
     print("worst path per unit (ps, slow corner, 575 MHz):")
+    unconstrained = []
     for label in sorted(label for label in paths if label.startswith("unit ")):
         if paths[label] is None:
             print(f"  {label[5:]:14s} no constrained path")
+            unconstrained.append(label[5:])
             continue
         slack, start, end = paths[label]
         print(f"  {label[5:]:14s} {slack:8.1f}  {start} -> {end}")
     print(f"timing report {report}")
+    if unconstrained:
+        print(f"synth-report: no constrained path to the endpoints of {', '.join(unconstrained)}")
+        return 1
     return 0
 
 

@@ -2,9 +2,10 @@
 GATE_PARAMS ?= L_MAX=8 N_MAX=512
 GATE_TAG := $(subst $(SPACE),,$(foreach param,$(GATE_PARAMS),_$(subst =,,$(param))))
 GATE_SYN_WORK := $(BUILD)/syn/atl_top$(GATE_TAG)
-# The flow writes its synthesized Verilog as 1_2_yosys.v next to 1_synth.odb
-GATE_NETLIST = $(firstword $(wildcard $(GATE_SYN_WORK)/results/asap7/*/*/1_synth.v \
-  $(GATE_SYN_WORK)/results/asap7/*/*/1_2_yosys.v))
+# The flow writes its synthesized Verilog as 1_2_yosys.v next to 1_synth.odb, in the folder
+# named after the design. Only that file is taken, so a netlist left by an older flow version
+# or another variant in the same work folder is never simulated.
+GATE_NETLIST := $(GATE_SYN_WORK)/results/asap7/atl_top$(GATE_TAG)/base/1_2_yosys.v
 GATE_BUILD := $(BUILD)/gate$(GATE_TAG)
 GATE_SIM := $(GATE_BUILD)/atl_gate_tb.vvp
 GATE_STDCELL = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -24,39 +25,56 @@ gate-synth:
 	@mkdir -p $(BUILD)/syn; start=$$(date +%s); \
 	$(MAKE) --no-print-directory synth SYN_TOP=atl_top SYN_PARAMS="$(GATE_PARAMS)" \
 	  SYN_CORES=$(GATE_SYN_CORES) > $(GATE_SYN_WORK).log 2>&1; code=$$?; \
-	netlist=$$(ls $(GATE_SYN_WORK)/results/asap7/*/*/1_synth.v \
-	  $(GATE_SYN_WORK)/results/asap7/*/*/1_2_yosys.v 2> /dev/null | head -n 1); \
+	netlist=$(GATE_NETLIST); \
 	seconds=$$(( $$(date +%s) - start )); \
-	if [ $$code -ne 0 ] || [ -z "$$netlist" ]; then \
+	if [ $$code -ne 0 ] || [ ! -s $$netlist ]; then \
 	  echo "gate synth: FAIL (exit $$code, $$seconds s, log $(GATE_SYN_WORK).log)"; exit 1; \
 	fi; \
 	cells=$$(grep -cE '^\s*[A-Za-z0-9_]+_ASAP7_75t_[RLS]\s' $$netlist); \
 	macros=$$(grep -cE '^\s*fake(ram|regfile)[A-Za-z0-9_]*\s' $$netlist); \
+	if ! [ "$$cells" -gt 0 ] 2> /dev/null; then \
+	  echo "gate synth: FAIL, no standard cell in $$netlist"; exit 1; \
+	fi; \
 	echo "gate synth: PASS $$netlist, $$cells cells, $$macros macros, $$seconds s"
 
-# Every SRAM macro model in rtl/lib, and a netlist and models free of initial values
+# A missing netlist stops the build here instead of leaving an older simulation in place
+$(GATE_NETLIST):
+	@echo "gate build: FAIL, no netlist $@, run make gate-synth"; exit 1
+
+# Every SRAM macro model in rtl/lib, and a netlist and models free of initial values.
+# iverilog only warns when a port of the testbench and the netlist differ in width, so the
+# build log is searched for that warning.
 $(GATE_SIM): dv/gate/atl_gate_tb.sv $(GATE_MACROS) $(GATE_NETLIST)
 	@test -n "$(FLOW_HOME)" || { echo "gate build: FAIL, FLOW_HOME is not set"; exit 1; }
-	@test -n "$(GATE_NETLIST)" || { \
-	  echo "gate build: FAIL, no netlist under $(GATE_SYN_WORK), run make gate-synth"; exit 1; }
+	@test -s $(GATE_NETLIST) || { echo "gate build: FAIL, empty netlist $(GATE_NETLIST)"; exit 1; }
 	@test -n "$(GATE_MACROS)" || { echo "gate build: FAIL, no macro model in rtl/lib"; exit 1; }
 	@cells=$$(ls $(GATE_STDCELL)/*RVT*.v $(GATE_STDCELL)/empty.v) || { \
 	  echo "gate build: FAIL, ASAP7 cell models missing"; exit 1; }
-	@if grep -nE '^\s*initial\b|^\s*(reg|logic)\b[^;(]*=' $(GATE_NETLIST) $(GATE_MACROS); then \
-	  echo "gate build: FAIL, initial values in the netlist or a macro model"; exit 1; fi
+	@grep -nE '^\s*initial\b|^\s*(reg|logic)\b[^;(]*=' $(GATE_NETLIST) $(GATE_MACROS); status=$$?; \
+	if [ $$status -eq 0 ]; then \
+	  echo "gate build: FAIL, initial values in the netlist or a macro model"; exit 1; \
+	elif [ $$status -ne 1 ]; then \
+	  echo "gate build: FAIL, cannot read the netlist or a macro model"; exit 1; \
+	fi
 	mkdir -p $(GATE_BUILD)
 	@start=$$(date +%s); \
 	iverilog -g2012 -s atl_gate_tb -o $@ dv/gate/atl_gate_tb.sv $(GATE_NETLIST) $(GATE_MACROS) \
 	  $(GATE_STDCELL)/*RVT*.v $(GATE_STDCELL)/empty.v > $(GATE_BUILD)/build.log 2>&1; code=$$?; \
 	echo "gate build: exit $$code, $$(( $$(date +%s) - start )) s, log $(GATE_BUILD)/build.log"; \
 	[ $$code -eq 0 ] || { rm -f $@; exit 1; }
+	@if grep -E '^dv/gate/atl_gate_tb\.sv:[0-9]+: warning: Port .* expects [0-9]+ bit' $(GATE_BUILD)/build.log; then \
+	  echo "gate build: FAIL, port widths of the testbench and the netlist differ"; rm -f $@; exit 1; \
+	fi
 
 gate-build: $(GATE_SIM)
 
+# Written under another name first, so an interrupted run leaves no short case file behind
 $(GATE_CASES): $(wildcard dv/model/atl_model/*.py)
 	mkdir -p $(GATE_BUILD)
-	PYTHONPATH=dv/model $(PYTHON) -m atl_model.vectors top --out $@ --count 12 --seed 1 \
+	PYTHONPATH=dv/model $(PYTHON) -m atl_model.vectors top --out $@.part --count 12 --seed 1 \
 	  --lsize $(GATE_LSIZE) --et 0 --esc 0
+	test -s $@.part
+	mv $@.part $@
 
 # Runs one test of the gate testbench under a wall-clock limit: $1 test, $2 extra arguments
 define GATE_RUN
