@@ -58,9 +58,11 @@ set input_min_share 0.02
 set output_min_share 0.0
 
 # Ports of each unit wrapper that meet a flop in the block. A port counts only when the flop
-# sits in the unit on the other side of the interface with no gate between them. A flop that
-# reaches the port through another unit's wiring, a RAM macro and a clock-gate enable all keep
-# the logic share.
+# sits in the unit on the other side of the interface with no gate between them. The hold
+# mux or reset gate in front of a flop counts as part of the flop, because the ASAP7 library
+# has neither enable nor synchronous-reset flops, but an enable that fans out to a register
+# bank is split like a net with logic at both ends. A flop that reaches the port through
+# another unit's wiring, a RAM macro and a clock-gate enable all keep the logic share.
 set flop_inputs [dict create]
 set flop_outputs [dict create]
 
@@ -117,12 +119,16 @@ split_net atl_sc_syn ps_rd_chunk 0.65 {atl_psum_syn ps_rd_chunk}
 split_net atl_sc_syn dec_ready 0.75 {atl_sched_syn dec_ready}
 # Status pop, decoded from the APB access, into the status FIFO's read pointer
 split_net atl_regs_syn stat_pop 0.35 {atl_out_syn stat_pop}
-# Slot start, decoded from the APB write, into the scheduler, the LLR store and the power unit
+# Slot start, the pending start flops masked by the scheduler's busy flags, into the scheduler
+# and the LLR store
 split_net atl_regs_syn slot_start 0.70 {atl_sched_syn slot_start atl_llrbuf_syn slot_start}
 # Construction and rate recovery ready, gated by the cancel and the reset, into the
 # scheduler's wait flags
 split_net atl_cons_syn cons_ready 0.25 {atl_sched_syn job_cons_ready}
 split_net atl_rrec_syn rrec_ready 0.30 {atl_sched_syn job_rrec_ready}
+# Enable of the rate recovery output registers, a compare of the SC read pipeline that fans
+# out to the hold muxes of every channel register
+split_net atl_sc_syn chan_en 0.40 {atl_rrec_syn chan_en}
 # Result writer ready, gated by the reset, into the scheduler's record queue
 split_net atl_out_syn res_ready 0.33 {atl_sched_syn res_ready}
 # Busy flags of the units, compares of their state flops, into the scheduler's drain flag and
@@ -151,8 +157,7 @@ dict set flop_inputs atl_sc_syn {
   crc_ready crc_fail_all crc_final_valid crc_found crc_rnti_idx crc_payload crc_metric
   crc_esc_valid crc_esc_metric
 }
-# Enable of the rate recovery output registers
-dict set flop_outputs atl_sc_syn {chan_en}
+dict set flop_outputs atl_sc_syn {}
 
 # CRC UNIT
 # Start, commit count and bits from SC flops, survivor maps and metrics from path flops, the
