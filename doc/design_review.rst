@@ -101,9 +101,10 @@ First review
      - medium
      - ``L_MAX`` and ``N_MAX`` are elaboration parameters. The full size is synthesized and
        the layout runs at a reduced ``L_MAX``.
-     - ``make lint`` (both builds), ``make test-core-small``. ``make synth synth-report`` at
-       full size: 740,267 cells, of which ``atl_sc`` is about 320,000. ``atl_sc`` is 38,190
-       cells at L_MAX = 2, N_MAX = 128, the size of its layout run.
+     - ``make lint`` (both builds), ``make test-core-small`` (the core at L_MAX = 4,
+       N_MAX = 256, run by hand and not part of ``make test``). ``make gate-synth`` at full
+       size: 663,465 cells. ``atl_sc`` is 38,190 cells at L_MAX = 2, N_MAX = 128, the size of
+       its layout run.
    * - P1
      - py3gpp encodes and rate-matches correctly only for N = 512 with repetition, has no DCI
        function and decodes with plain SC.
@@ -323,7 +324,45 @@ model (rows E6 to E12). Row E5 comes from the review of the memory changes.
        interleaved CORESET invalid when its shift index is above 274. The scheduler and the
        model reject both.
      - ``make test-sched`` (48 CORESETs, each rule with a passing neighbour),
-       ``make test-model``, ``make test-top-errors`` (a slot with two bad CORESETs among good
-       ones), ``make test-top-multi`` (two slots with CORESETs that break the CCE count or
-       the shift rule beside valid ones). The cases of the two new rules fail on the tree
+       ``make test-model``, ``make test-top-multi`` (a slot with CORESETs of duration 0 and
+       of a forbidden bundle size among good ones, and two slots with CORESETs that break the
+       CCE count or the shift rule beside valid ones). The cases of the two new rules fail on the tree
        before the change.
+
+Timing constraints
+------------------
+
+The unit layouts and the per-unit synthesis reports were checked against the port budgets
+of the SDC. The rows below are the faults they showed in the constraints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A port with logic on the other side took 40% of the period at both ends, so two units
+       that each met their budgets could need 120% of the period on one net between them.
+     - high
+     - A net between units with logic at both ends takes half the period at each end, or a
+       split that the SDC writes as the sender's share and the rest of the period at every
+       receiver. Ports of the block keep 40%. The paths that miss under this rule need RTL
+       changes that have not been made (README, known issues).
+     - ``make synth-report`` for every unit of the layout plan and at full size,
+       ``make pnr-unit``
+   * - T2
+     - The minimum input delay stood for the driving flop's clock-to-output delay alone,
+       while the capturing flop's clock arrived after the unit's own tree, so hold repair
+       reached the flow's buffer limit and stopped the ``atl_out`` and ``atl_llrbuf`` layouts
+       in clock tree synthesis.
+     - high
+     - Port delays are referred to virtual clocks whose latencies are the smallest and
+       largest clock insertion delays measured in the unit layouts. The hold of a net is
+       checked at its receiver. Timing repair may insert buffers for up to 40% of the
+       instances.
+     - ``make pnr-unit SYN_TOP=atl_out_syn`` and ``SYN_TOP=atl_llrbuf_syn`` get through clock
+       tree synthesis with hold repaired (3,210 and 310 hold buffers)

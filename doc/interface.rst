@@ -118,6 +118,12 @@ Every AXI transaction uses ID 0, ``awsize``/``arsize`` 4 (16 bytes), ``INCR`` bu
 ``cache`` ``4'b0011`` and ``prot`` ``3'b000``. Write strobes are all ones. An error response
 is ``SLVERR`` or ``DECERR`` (``resp[1]`` set). ``EXOKAY`` is taken as ``OKAY``.
 
+The top module ``atl_top`` has two elaboration parameters, ``L_MAX`` (largest list size) and
+``N_MAX`` (largest mother code length). The block is delivered at ``L_MAX`` = 8 and
+``N_MAX`` = 512, and everything in this document assumes those values. Smaller values exist
+only to lay out and test parts of the design at a reduced size, and such a build does not
+decode every candidate this document allows.
+
 Reset
 -----
 
@@ -470,7 +476,7 @@ List size and escalation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The starting list size of a job is the list size of its search space, from the slot's
-``SS_LSIZE`` register. When a job is not found at ``L < 8``, escalation is enabled in the slot,
+copy of ``NS_SS_LSIZE``. When a job is not found at ``L < 8``, escalation is enabled in the slot,
 the search space starts at ``L = 2`` and the escalation metric is strictly below the slot's
 threshold for the job's AL and starting list size, the job is decoded again at ``L = 8`` from
 the same LLRs. The thresholds are in ``NS_ESC_THRESHOLD[a]`` for AL ``2^a``, one field for jobs
