@@ -151,9 +151,11 @@ Second review
      - A slot could end, and its half reopen, while rate recovery still read it for a
        cancelled job.
      - high
-     - A slot ends only when no preparation for it is running, and a stop cancels the
-       preparation.
-     - ``make test-sched``
+     - A slot ends only when no preparation for it is running, and a budget stop cancels
+       the preparation. An early stop on the expected DCI counts lets a running preparation
+       finish and reports its job ``SKIPPED``.
+     - ``make test-sched`` (``case_cancel_release``: budget stops while a preparation runs,
+       with the decoder idle or aborted and the preparation's busy held up to 60 cycles)
    * - S5
      - ``qreq_n`` was treated as synchronous to the clock it stops.
      - medium
@@ -294,7 +296,8 @@ model (rows E6 to E12). Row E5 comes from the review of the memory changes.
        0% (AL 1) and 39% to 42% (AL 2 to 16) of cases and spend 0.25 and 0.64 to 0.75 of a full
        decode in path-leaves. No target applies to them.
      - ``make test-pwr`` (list size and AL against thresholds that reverse the outcome),
-       ``make test-sched`` (thresholds that differ by list size), ``make test-model``,
+       ``make test-sched`` (``case_threshold_by_lsize``: fields that differ by list size and
+       reverse the outcome, three escalations and three refusals on each), ``make test-model``,
        ``make test-top-multi`` (merged jobs at random thresholds). Figures from the model
        steps of ``make energy``; the top-level energy slots never start at L = 4.
    * - E11
@@ -350,8 +353,8 @@ of the SDC. The rows below are the faults they showed in the constraints.
      - high
      - A net between units with logic at both ends takes half the period at each end, or a
        split that the SDC writes as the sender's share and the rest of the period at every
-       receiver. Ports of the block keep 40%. The paths that miss under this rule need RTL
-       changes that have not been made (README, known issues).
+       receiver. Ports of the block keep 40%. Every unit of the layout plan meets these
+       budgets in synthesis, the worst by +41.9 ps (``atl_sched``).
      - ``make synth-report`` for every unit of the layout plan and at full size,
        ``make pnr-unit``
    * - T2
@@ -362,7 +365,18 @@ of the SDC. The rows below are the faults they showed in the constraints.
      - high
      - Port delays are referred to virtual clocks whose latencies are the smallest and
        largest clock insertion delays measured in the unit layouts. The hold of a net is
-       checked at its receiver. Timing repair may insert buffers for up to 40% of the
-       instances.
-     - ``make pnr-unit SYN_TOP=atl_out_syn`` and ``SYN_TOP=atl_llrbuf_syn`` get through clock
-       tree synthesis with hold repaired (3,210 and 310 hold buffers)
+       checked at its receiver. The early latency is a fast-corner figure that OpenSTA also
+       applies at the slow corner, where every unit's own tree is at least 64 ps later, so
+       timing repair may insert as many buffers as the unit has instances.
+     - ``make pnr-unit SYN_TOP=atl_out_syn`` and ``SYN_TOP=atl_llrbuf_syn`` (README, layout
+       table)
+   * - T3
+     - The SC controller's ``chan_en`` took the flop share, although it is the enable of
+       every rate recovery output register and fans out to their hold muxes. The two ends of
+       that net added up to 60% of the period.
+     - medium
+     - ``chan_en`` is split, 40% outside the SC controller and 60% outside rate recovery.
+       The SDC now says that a hold mux or reset gate in front of a single flop counts as
+       part of the flop, and that an enable of a register bank does not.
+     - ``make pnr-unit SYN_TOP=atl_rrec_syn SYN_PARAMS=N_MAX=128``, full-size
+       ``make synth-report``

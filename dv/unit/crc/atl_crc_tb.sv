@@ -138,6 +138,8 @@ module atl_crc_tb #(
   int unsigned failed;
   int unsigned checks_seen;
   int unsigned final_latency_max;
+  int unsigned refused_rnti;  // compared jobs whose escalation metric is a refusal
+  int unsigned refused_saturated;
 
   int unsigned reports;
 
@@ -197,6 +199,8 @@ module atl_crc_tb #(
     passed = 0;
     failed = 0;
     checks_seen = 0;
+    refused_rnti = 0;
+    refused_saturated = 0;
     reports = 0;
     final_latency_max = 0;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors file given");
@@ -349,22 +353,26 @@ module atl_crc_tb #(
         int unsigned esc_valid;
         int unsigned esc_metric;
         int first_fail;
+        string esc_kind;
         int unsigned latency;
         void'($fscanf(
             fd,
-            "%d %d %h %d %d %d %d",
+            "%d %d %h %d %d %d %d %s",
             found,
             rnti_idx,
             payload,
             metric_value,
             esc_valid,
             esc_metric,
-            first_fail
+            first_fail,
+            esc_kind
         ));
         if (event_index < 0) begin
           job++;
           continue;
         end
+        if (esc_kind == "refused_rnti") refused_rnti++;
+        if (esc_kind == "refused_saturated") refused_saturated++;
 
         if (!final_with_event) begin
           wait_idle(job);
@@ -453,10 +461,20 @@ module atl_crc_tb #(
     $display("%0d commits: %0d single, %0d of sixteen, %0d held by ready, %0d after a map",
              commits_watched, commits_single, commits_full, commits_waited, commits_after_map);
     $display("%0d settled cycles, %0d with fail_all high", settled_cycles, settled_failing);
+    $display("escalations refused: %0d on RNTI bits, %0d saturated", refused_rnti,
+             refused_saturated);
     if (maps_watched == 0 || commits_watched == 0 || settled_failing == 0 ||
         settled_failing == settled_cycles || esc_violations != 0) begin
       failed++;
       $display("escalation flag apart from fail_all in %0d settled cycles", esc_violations);
+    end else begin
+      passed++;
+    end
+
+    // Both kinds of refused escalation compared
+    if (refused_rnti == 0 || refused_saturated == 0) begin
+      failed++;
+      $display("no job with an escalation refused on RNTI bits, or none saturated");
     end else begin
       passed++;
     end

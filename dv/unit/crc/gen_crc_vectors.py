@@ -2,6 +2,7 @@
 
 import argparse
 import random
+import sys
 
 import numpy as np
 from py3gpp import nrCRCEncode
@@ -19,6 +20,11 @@ A_MAX = 140
 MAP_SPACING = 3
 
 JOB_KINDS = ("clean", "clean", "error", "lost", "other_rnti", "noise", "partial")
+
+# Escalation metric kinds as the testbench reads them, and the refusals the run must reach
+ESC_TOKENS = {None: "none", "growth": "growth", "growth from 0": "growth_from_0",
+              "refused on RNTI bits": "refused_rnti", "saturated": "refused_saturated"}
+REFUSALS = ("refused on RNTI bits", "saturated")
 
 _crc_cache = {}
 
@@ -308,9 +314,9 @@ def write_job(out, job):
             out.write("C %d %s %d %d\n" % (event["count"],
                                            " ".join("%x" % b for b in event["bits"]),
                                            event["gap"], last))
-    out.write("E %d %d %x %d %d %d %d\n" % (job["found"], job["rnti_idx"], job["payload"],
-                                           job["metric"], job["esc_valid"], job["esc_metric"],
-                                           job["first_fail"]))
+    out.write("E %d %d %x %d %d %d %d %s\n" % (job["found"], job["rnti_idx"], job["payload"],
+                                              job["metric"], job["esc_valid"], job["esc_metric"],
+                                              job["first_fail"], ESC_TOKENS[job["esc_kind"]]))
 
 
 def main():
@@ -345,6 +351,9 @@ def main():
         "%d %s" % (v, k) for k, v in sorted(counts.items()))))
     print("commits by size: %s" % " ".join(
         "%d:%d" % (size, node_counts[size]) for size in sorted(node_counts)))
+    missing = [kind for kind in REFUSALS if not counts.get("escalation " + kind)]
+    if missing:
+        sys.exit("crc vectors: no escalation %s" % " and none ".join(missing))
 
 
 if __name__ == "__main__":

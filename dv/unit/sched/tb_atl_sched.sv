@@ -202,6 +202,8 @@ module tb_atl_sched;
     int esc_metric;
     payload_t payload;
     int cons_delay;
+    int rrec_delay;  // -1 draws one
+    int dec_delay;  // -1 draws one
   } plan_t;
 
   typedef struct {
@@ -460,6 +462,7 @@ module tb_atl_sched;
   // Rate recovery: random acceptance and run time, LLR_MISSING from the plan
   int   rrec_timer = 0;
   bit   rrec_active = 0;
+  int   rrec_drain = 0;
   job_t rrec_job;
   int   order_al = -1;
   int   order_entry = -1;
@@ -467,7 +470,13 @@ module tb_atl_sched;
   int   cons_finished;
   int   cons_timer = 0;
   bit   cons_active = 0;
+  int   cons_drain = 0;
   job_t cons_job;
+
+  // A cancelled unit keeps its busy high this many cycles, as reads still in flight would
+  int   cancel_drain = 0;
+  int   rrec_cancels = 0;
+  int   cons_cancels = 0;
   bit   dec_active = 0;
   int   dec_entry = 0;
   int   dec_half = 0;
@@ -505,12 +514,18 @@ module tb_atl_sched;
       job.rrec_llr_missing <= 1'b0;
       job.rrec_busy <= 1'b0;
       rrec_active = 0;
+      rrec_drain = 0;
     end else begin
       job.rrec_done <= 1'b0;
       job.rrec_llr_missing <= 1'b0;
       if (job.cancel && rrec_active) begin
         rrec_active = 0;
-        job.rrec_busy <= 1'b0;
+        rrec_cancels++;
+        rrec_drain = cancel_drain;
+        if (rrec_drain == 0) job.rrec_busy <= 1'b0;
+      end else if (rrec_drain != 0) begin
+        rrec_drain--;
+        if (rrec_drain == 0) job.rrec_busy <= 1'b0;
       end else if (rrec_active) begin
         if (rrec_timer == 0) begin
           rrec_active = 0;
@@ -544,10 +559,11 @@ module tb_atl_sched;
           fail("preparation writes the channel half under decode");
         prep_half_of[job.job.entry] = int'(job.job.chan_half);
         rrec_active = 1;
-        rrec_timer = rnd_range(3, 40);
+        rrec_timer = slots[head_slot].plan[job.job.entry].rrec_delay >= 0 ?
+            slots[head_slot].plan[job.job.entry].rrec_delay : rnd_range(3, 40);
         job.rrec_busy <= 1'b1;
       end
-      job.rrec_ready <= !rrec_active && (rnd() % 3) != 0;
+      job.rrec_ready <= !rrec_active && rrec_drain == 0 && (rnd() % 3) != 0;
     end
   end
 
@@ -559,11 +575,17 @@ module tb_atl_sched;
       job.cons_entry <= '0;
       job.cons_busy  <= 1'b0;
       cons_active = 0;
+      cons_drain = 0;
     end else begin
       job.cons_done <= 1'b0;
       if (job.cancel && cons_active) begin
         cons_active = 0;
-        job.cons_busy <= 1'b0;
+        cons_cancels++;
+        cons_drain = cancel_drain;
+        if (cons_drain == 0) job.cons_busy <= 1'b0;
+      end else if (cons_drain != 0) begin
+        cons_drain--;
+        if (cons_drain == 0) job.cons_busy <= 1'b0;
       end else if (cons_active) begin
         if (cons_timer == 0) begin
           int pick;
@@ -587,7 +609,7 @@ module tb_atl_sched;
         cons_timer  = slots[head_slot].plan[job.job.entry].cons_delay;
         job.cons_busy <= 1'b1;
       end
-      job.cons_ready <= !cons_active && (rnd() % 3) != 0;
+      job.cons_ready <= !cons_active && cons_drain == 0 && (rnd() % 3) != 0;
     end
   end
 
@@ -701,7 +723,7 @@ module tb_atl_sched;
         decode_count[dec_entry]++;
         dec_lsize_seen = dec.lsize;
         dec_active = 1;
-        dec_timer = rnd_range(10, 150);
+        dec_timer = p.dec_delay >= 0 ? p.dec_delay : rnd_range(10, 150);
       end
       dec.ready <= !dec_active && !dec.start && (rnd() % 4) != 0;
     end
@@ -709,15 +731,58 @@ module tb_atl_sched;
 
   // POWER UNIT MODEL
   // List size straight from the search space; escalation decided with one register stage.
+  logic esc_compared;  // a threshold field decides
+  metric_t esc_limit;
+
   assign esc.job_lsize = esc.ss_lsize;
+  assign esc_compared = esc.esc_valid && esc.esc_enable && esc.starts_at_2 &&
+      esc.dec_lsize inside {LSIZE_2, LSIZE_4};
+  assign esc_limit = esc.dec_lsize == LSIZE_4 ? esc.esc_threshold_l4[esc.dec_al] :
+      esc.esc_threshold[esc.dec_al];
 
   always @(posedge clk) begin
     if (!rst_n) esc.escalate <= 1'b0;
-    else
-      esc.escalate <= esc.esc_valid && esc.esc_enable && esc.starts_at_2 &&
-          esc.dec_lsize != LSIZE_8 && esc.dec_lsize != LSIZE_8_RSVD &&
-          esc.esc_metric < (esc.dec_lsize == LSIZE_4 ? esc.esc_threshold_l4[esc.dec_al] :
-                            esc.esc_threshold[esc.dec_al]);
+    else esc.escalate <= esc_compared && esc.esc_metric < esc_limit;
+  end
+
+  // Escalation inputs one cycle after each decode ends, when they show that decode
+  covergroup cg_esc_decision with function sample (bit l4_field, bit escalates);
+    cp_field: coverpoint l4_field {
+      bins l2 = {0};
+      bins l4 = {1};
+    }
+    cp_decision: coverpoint escalates {
+      bins refused = {0};
+      bins escalated = {1};
+    }
+    x_field_decision: cross cp_field, cp_decision;
+  endgroup
+
+  cg_esc_decision esc_cover = new();
+  int esc_decisions[2][2] = '{default: 0};  // by field (L = 2, L = 4) and outcome
+  logic dec_done_q;
+
+  always @(posedge clk) begin
+    dec_done_q <= rst_n && dec.done;
+    if (rst_n && dec_done_q && esc.esc_valid && head_slot < slots.size()) begin
+      slot_t s;
+      int expect_l;
+      bit l4_field;
+      bit escalates;
+      s = slots[head_slot];
+      expect_l = decode_count[dec_entry] > 1 ? 3 : s.job_lsize[dec_entry];
+      if (esc.esc_threshold != s.cfg.esc_threshold || esc.esc_threshold_l4 != s.cfg.esc_threshold_l4
+          || esc.dec_al != al_e'(s.plan[dec_entry].desc.al) || lsize_code(esc.dec_lsize) != expect_l
+          || esc.starts_at_2 != s.job_starts_2[dec_entry] || esc.esc_enable != s.cfg.esc_enable)
+        fail($sformatf("escalation inputs of entry %0d: AL code %0d, list size %0d, L = 2 entry %0d",
+                       dec_entry, esc.dec_al, lsize_code(esc.dec_lsize), esc.starts_at_2));
+      if (esc_compared) begin
+        l4_field = esc.dec_lsize == LSIZE_4;
+        escalates = esc.esc_metric < esc_limit;
+        esc_cover.sample(l4_field, escalates);
+        esc_decisions[l4_field][escalates]++;
+      end
+    end
   end
 
   logic hold = 1'b0;
@@ -1078,6 +1143,8 @@ module tb_atl_sched;
     p.payload = '0;
     for (int i = 0; i < int'(d.a) && i < AMax; i++) p.payload[i] = 1'(rnd());
     p.cons_delay = rnd_range(2, 30);
+    p.rrec_delay = -1;
+    p.dec_delay = -1;
     return p;
   endfunction
 
@@ -1874,6 +1941,146 @@ module tb_atl_sched;
     finish_case("CORESET duration, bundle size, R, CCE count and shift");
   endtask
 
+  // Thresholds that differ by list size, reversed between AL 4 and AL 2: at AL 4 the L = 2
+  // field is 600 and the L = 4 field 300, at AL 2 the other way round. Metrics of 450 and
+  // 599 and the values next to each threshold then escalate from one field and not the other.
+  // A job starts at L = 4 by merging an L = 4 entry with an L = 2 copy at the end of the table.
+  // The last job starts at L = 4 with no L = 2 entry, so it never escalates.
+  task automatic case_threshold_by_lsize();
+    localparam int Jobs = 13;
+    int al[Jobs] = '{2, 2, 2, 2, 2, 2, 1, 1, 1, 1, 1, 1, 1};
+    int start[Jobs] = '{2, 4, 2, 2, 4, 4, 2, 4, 4, 4, 2, 2, 4};
+    bit with_l2_copy[Jobs] = '{0, 1, 0, 0, 1, 1, 0, 1, 1, 1, 0, 0, 0};
+    int metric[Jobs] = '{450, 450, 599, 600, 299, 300, 450, 450, 599, 600, 299, 300, 0};
+    bit escalates[Jobs] = '{1, 0, 1, 0, 1, 0, 0, 1, 1, 0, 1, 0, 0};
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    int count;
+    int copy_of[CandMax];
+    int decisions_before[2][2];
+    int expected[2][2];
+    string outcome_name[2] = '{"refused", "escalated"};
+    slot_t s;
+
+    cfg = make_cfg(0, next_table(60), 40'h80_00d0_0000, 1, seq_next++);
+    cfg.ss_lsize[0] = LSIZE_2;
+    cfg.ss_lsize[1] = LSIZE_4;
+    cfg.esc_threshold = '0;
+    cfg.esc_threshold_l4 = '0;
+    cfg.esc_threshold[2] = 16'd600;
+    cfg.esc_threshold_l4[2] = 16'd300;
+    cfg.esc_threshold[1] = 16'd300;
+    cfg.esc_threshold_l4[1] = 16'd600;
+    cfg.esc_enable = 1'b1;
+    cfg.expected = '0;
+    expected = '{default: 0};
+
+    // One entry per job on its own CCEs of CORESET 0, found only at L = 8
+    count = 0;
+    for (int j = 0; j < Jobs; j++) begin
+      desc_t d;
+      d = make_good_desc(cfg, 0);
+      d.al = 3'(al[j]);
+      d.first_cce = 7'(al[j] == 2 ? 4 * j : 24 + 2 * (j - 6));
+      d.a = 8'(rnd_range(12, 80));
+      d.ss = start[j] == 2 ? 4'd0 : 4'd1;
+      plan[count] = make_plan(d);
+      plan[count].found_from = 3;
+      plan[count].esc_metric = metric[j];
+      copy_of[count] = -1;
+      count++;
+      if (with_l2_copy[j] || start[j] == 2)
+        expected[start[j] == 4][escalates[j]]++;
+    end
+    for (int j = 0; j < Jobs; j++) begin
+      if (!with_l2_copy[j]) continue;
+      plan[count] = make_plan(plan[j].desc);
+      plan[count].desc.ss = 4'd0;
+      copy_of[count] = j;
+      count++;
+    end
+    cfg.table_count = 7'(count);
+    for (int e = 0; e < count; e++) begin
+      if (ref_invalid(plan[e].desc, cfg.coreset[0])) fail($sformatf("entry %0d is invalid", e));
+    end
+
+    decisions_before = esc_decisions;
+    add_slot(cfg, plan, 0);
+    wait_slots_done("thresholds by list size");
+
+    // The reference must take the decision of the table, so that the records check it
+    s = slots[slots.size()-1];
+    for (int e = 0; e < count; e++) begin
+      int j;
+      j = copy_of[e] < 0 ? e : copy_of[e];
+      if (s.x_tail[e].escalated != escalates[j] ||
+          lsize_code(s.x_tail[e].lsize) != (escalates[j] ? 3 : start[j] == 4 ? 2 : 1))
+        fail($sformatf("entry %0d: reference list size %0d, escalated %0d, expected %0d",
+                       e, lsize_code(s.x_tail[e].lsize), s.x_tail[e].escalated, escalates[j]));
+    end
+    for (int field = 0; field < 2; field++) begin
+      for (int outcome = 0; outcome < 2; outcome++) begin
+        int seen;
+        seen = esc_decisions[field][outcome] - decisions_before[field][outcome];
+        if (seen != expected[field][outcome] || seen == 0)
+          fail($sformatf("%0d decisions %s on the L = %0d field, expected %0d", seen,
+                         outcome_name[outcome], field ? 4 : 2, expected[field][outcome]));
+      end
+    end
+    finish_case("escalation thresholds by starting list size");
+  endtask
+
+  // The budget runs out while the next job is still being prepared, so the stop cancels that
+  // preparation just before the slot ends. The decoder either waits for the job or is aborted
+  // in a long decode of its own. In rounds 1 and 3 the cancelled units stay busy for 60 cycles
+  // after the cancel, and the release must wait for them.
+  task automatic case_cancel_release();
+    for (int round = 0; round < 4; round++) begin
+      slot_ctx_t cfg;
+      plan_t plan[CandMax];
+      bit aborted;
+      int cancels_before;
+      int budget_before;
+      aborted = round >= 2;
+      cancel_drain = round % 2 == 0 ? 0 : 60;
+      cfg = make_cfg(4, next_table(30), 40'h80_00e0_0000 + 40'(round) * 40'h1000, round % 2,
+                     seq_next++);
+      cfg.expected = '0;
+      cfg.budget = 24'd900;
+      for (int i = 0; i < 4; i++) begin
+        desc_t d;
+        d = make_good_desc(cfg, 0);
+        d.al = i == 0 ? 3'd4 : i == 1 ? 3'd3 : 3'd1;
+        d.first_cce = i == 0 ? 7'd0 : i == 1 ? 7'd16 : 7'(32 + 2 * i);
+        d.a = 8'd40;
+        d.rnti_mask = 8'h01;
+        plan[i] = make_plan(d);
+        plan[i].found_from = i == 0 && !aborted ? 1 : 4;
+        plan[i].rnti_idx = 0;
+        plan[i].cons_delay = 4;
+        plan[i].rrec_delay = 4;
+      end
+      plan[1].rrec_delay = 3000;
+      plan[1].cons_delay = 3000;
+      if (aborted) plan[0].dec_delay = 3000;
+      cancels_before = rrec_cancels + cons_cancels;
+      budget_before = status_seen[ST_BUDGET];
+      budget_pulses = 0;
+      budget_watch = 1;
+      add_slot(cfg, plan, 1);
+      wait_slots_done("cancel before release");
+      budget_watch = 0;
+      cancel_drain = 0;
+      if (rrec_cancels + cons_cancels == cancels_before)
+        fail($sformatf("round %0d: no preparation cancelled", round));
+      if (budget_pulses != 1 || status_seen[ST_BUDGET] - budget_before != (aborted ? 4 : 3))
+        fail($sformatf("round %0d: %0d budget events and %0d budget records, expected 1 and %0d",
+                       round, budget_pulses, status_seen[ST_BUDGET] - budget_before,
+                       aborted ? 4 : 3));
+    end
+    finish_case("preparation cancelled by the budget just before the slot ends");
+  endtask
+
   // MAIN
   initial begin
     start_pending = 1'b0;
@@ -1902,6 +2109,8 @@ module tb_atl_sched;
     case_empty_coreset();
     case_interleaver();
     case_geometry();
+    case_threshold_by_lsize();
+    case_cancel_release();
     if (starts_held == 0) begin
       fail("no slot start had to wait for the scheduler clock");
       cases_failed++;
