@@ -216,6 +216,8 @@ package atl_tb_pkg;
     string energy_set;  // measurement set of an energy slot, empty otherwise
     int energy_candidate;
     int energy_escalate;  // escalation predicted by the model
+    int counts[CounterNum];  // counter increments predicted by the model for the slot alone
+    bit has_counts;
 
     // Last value written to a register offset, or the default
     function automatic logic [31:0] reg_value(logic [11:0] offset, logic [31:0] default_value);
@@ -317,6 +319,21 @@ package atl_tb_pkg;
         "expect": begin
           code = $fscanf(fd, "%d %h %h", expected.entry, expected.record, expected.mask);
           if (current != null) current.expects.push_back(expected);
+        end
+        "counters": begin
+          int parsed;
+          int counts[CounterNum];
+          parsed = 0;
+          for (int i = 0; i < CounterNum; i++) parsed += $fscanf(fd, "%d", counts[i]);
+          if (parsed != CounterNum) begin
+            $display("case file %s: counters line with %0d values", path, parsed);
+            $fclose(fd);
+            return -1;
+          end
+          if (current != null) begin
+            current.counts = counts;
+            current.has_counts = 1'b1;
+          end
         end
         "energy": begin
           if (current != null) begin

@@ -793,9 +793,44 @@ task automatic check_decoded_once(input slot_case slot, input int entries[$]);
        "merge: copy records answered over %0d cycles, one decode takes %0d", last - first, cycles));
 endtask
 
+// MODEL COUNTS
+int counts_due[CounterNum];  // model counts since the counters were last cleared
+
+function automatic void counts_add(input slot_case slot);
+  note(slot.has_counts, $sformatf("slot %s: the case file gives no counter values", slot.id));
+  for (int i = 0; i < CounterNum; i++) counts_due[i] += slot.counts[i];
+endfunction
+
+// Reads every counter and compares the whole word with the model's count. The counters
+// saturate at 16 bits and reads leave them as they are. A counter that disagrees is taken
+// at the value read, so one lost or extra event fails one check and not every later one.
+task automatic counts_check(input string what);
+  for (int i = 0; i < CounterNum; i++) begin
+    counter_e counter;
+    logic [31:0] value;
+    logic [31:0] expected;
+    counter = counter_e'(i);
+    expected = counts_due[i] > 'hFFFF ? 32'hFFFF : 32'(counts_due[i]);
+    reg_read(counter_addr(counter), value);
+    note(value === expected, $sformatf(
+         "%s: %s reads %0d, the model expects %0d", what, counter.name(), value, expected));
+    if (value !== expected) counts_due[i] = int'(value[15:0]);
+  end
+endtask
+
+// Any write clears a counter, whatever its data and strobes
+task automatic counts_clear(input string what);
+  for (int i = 0; i < CounterNum; i++)
+    reg_write(counter_addr(counter_e'(i)), $urandom, 4'($urandom_range(15, 0)));
+  foreach (counts_due[i]) counts_due[i] = 0;
+  slots_done = 0;
+  counts_check(what);
+endtask
+
 // MULTI-CANDIDATE SLOTS
 // Every slot alone, then pairs on both contexts, then the busiest slot stopped by its budget
-// half way. Expected records come from the model, except where the budget cuts the slot.
+// half way. Expected records and counts come from the model, except where the budget cuts
+// the slot.
 task automatic test_multi();
   longint slot_cycles[$];
   longint started;
@@ -803,6 +838,7 @@ task automatic test_multi();
   read_cases(4);
   axis.gap_percent = 30;
   apb.max_gap = 2;
+  counts_check("counters after reset");
   foreach (cases[i]) begin
     mem.set_profile(0, 20, 70, 20);
     $display("cycle %0d: slot %s", cycle, cases[i].id);
@@ -813,7 +849,12 @@ task automatic test_multi();
     started = cycle;
     finish_slot(cases[i], seq);
     slot_cycles.push_back(cycle - started);
+    counts_add(cases[i]);
+    counts_check($sformatf("slot %s", cases[i].id));
   end
+
+  // The pairs start from cleared counters
+  counts_clear("counters cleared before the pairs");
 
   // Pairs whose status words fit the 64-entry FIFO together
   for (int i = 0; i + 1 < cases.size(); i += 2) begin
@@ -845,11 +886,15 @@ task automatic test_multi();
     expect_words(second.expects, seq, words);
     check_status_words("slots on both contexts", words);
     reg_write(RegIrqStatus, IrqMask);
+    counts_add(first);
+    counts_add(second);
+    counts_check($sformatf("slots %s and %s on both contexts", first.id, second.id));
   end
 
   busiest = 0;
   foreach (slot_cycles[i]) if (slot_cycles[i] > slot_cycles[busiest]) busiest = i;
   budget_cut(cases[busiest], 32'(slot_cycles[busiest] / 2));
+  counts_check("counters read again at the end");
 endtask
 
 function automatic bit fixed_status(logic [3:0] status);
@@ -859,9 +904,9 @@ endfunction
 // The budget ends the slot at one point of the decode order: every job before it reports as
 // the model says, and every entry of the jobs from there on reports BUDGET.
 task automatic budget_cut(input slot_case slot, input logic [31:0] budget);
-  int baseline[CounterNum];
-  int changes[int];
   int job_of[int];
+  bit model_escalated[int];
+  bit seen_escalated[int];
   int order[$];
   desc_fields_t descs[int];
   bit cut[int];
@@ -870,7 +915,6 @@ task automatic budget_cut(input slot_case slot, input logic [31:0] budget);
   int cut_seen;
   slot.regs.insert(slot.regs.size() - 1, '{RegBudget, budget});
   slot.id = $sformatf("%s with a budget of %0d cycles", slot.id, budget);
-  counters_read(baseline);
   mem.clear();
   load_tables(slot);
   send_packets(slot);
@@ -885,6 +929,7 @@ task automatic budget_cut(input slot_case slot, input logic [31:0] budget);
     entry = slot.expects[e].entry;
     void'(slot.find_mem({slot.table_addr() [39:4], 4'd0} + 40'(16 * entry), beat));
     descs[entry] = unpack_desc(beat);
+    model_escalated[entry] = slot.expects[e].record[RecEscalatedBit];
     if (fixed_status(rec_status(slot.expects[e].record))) continue;
     job_of[entry] = entry;
     foreach (order[j]) begin
@@ -909,6 +954,7 @@ task automatic budget_cut(input slot_case slot, input logic [31:0] budget);
     int entry;
     if (sb.writes[w].addr - base >= 40'(64 * 32)) continue;
     entry = int'((sb.writes[w].addr - base) >> 5);
+    seen_escalated[entry] = sb.writes[w].record[RecEscalatedBit];
     if (job_of.exists(entry) && rec_status(sb.writes[w].record) == StBudget) cut[job_of[entry]] = 1;
   end
   cut_seen = -1;
@@ -937,18 +983,29 @@ task automatic budget_cut(input slot_case slot, input logic [31:0] budget);
     expect_words(expects, seq, words);
     check_status_words(slot.id, words);
   end
-  changes[CNT_BUDGET] = 1;
-  foreach (expects[e]) begin
-    counter_e counter;
-    case (rec_status(expects[e].record))
-      StInvalid: counter = CNT_INVALID;
-      StLlrMissing: counter = CNT_LLR_MISSING;
-      StDescError: counter = CNT_DESC_ERR;
-      default: continue;
-    endcase
-    changes[counter] = changes.exists(counter) ? changes[counter] + 1 : 1;
+
+  // Counts of the cut slot. A job that escalates counts once the budget lets its first decode
+  // end, and only the escalated flag of its BUDGET records shows whether that happened.
+  slot.counts[CNT_BUDGET] = 1;
+  slot.counts[CNT_DCI_FOUND] = 0;
+  foreach (expects[e]) if (rec_status(expects[e].record) == StFound) slot.counts[CNT_DCI_FOUND]++;
+  slot.counts[CNT_ESCALATED] = 0;
+  foreach (order[j]) begin
+    int entry;
+    entry = order[j];
+    if (cut_seen < 0 || j < cut_seen) begin
+      slot.counts[CNT_ESCALATED] += int'(model_escalated[entry]);
+    end else if (j == cut_seen && seen_escalated.exists(entry) && seen_escalated[entry]) begin
+      note(model_escalated[entry], $sformatf(
+           "slot %s: job of entry %0d stopped in a second decode the model does not predict",
+           slot.id,
+           entry
+           ));
+      slot.counts[CNT_ESCALATED] += int'(model_escalated[entry]);
+    end
   end
-  counters_expect(baseline, changes, slot.id);
+  counts_add(slot);
+  counts_check(slot.id);
   reg_write(RegIrqStatus, IrqMask);
 endtask
 

@@ -83,6 +83,63 @@ def test_top_file_format(tmp_path):
         for tokens in block:
             if tokens[0] == "pkt":
                 assert len(tokens) == 111
+        assert "counters" not in kinds
+
+
+def counts_of(case, records):
+    return dict(zip(vectors.COUNTERS, vectors.slot_counts(case, records)))
+
+
+def test_counts_take_one_escalation_per_job():
+    descriptors = [slot.Descriptor(0, 0, 2, 40, 7, 0x01, 0),
+                   slot.Descriptor(0, 0, 2, 40, 7, 0x02, 1),
+                   slot.Descriptor(0, 4, 2, 40, 7, 0x01, 0),
+                   slot.Descriptor(0, 8, 2, 40, 9, 0x01, 0),
+                   slot.Descriptor(0, 0, 5, 40, 7, 0x01, 0)]
+    case = vectors.SlotCase(slot.SlotConfig(table_count=5), descriptors, [], 0, 0)
+    records = {
+        0: slot.Record(0, slot.FOUND, 40, 1, escalated=1, lsize=3),
+        1: slot.Record(1, slot.NOT_FOUND, 40, 1, escalated=1, lsize=3),
+        2: slot.Record(2, slot.BUDGET, 40, 1, escalated=1, lsize=3),
+        3: slot.Record(3, slot.SKIPPED, 40, 1),
+        4: slot.Record(4, slot.INVALID, 40, 1),
+    }
+    counts = counts_of(case, records)
+    assert counts["ESCALATED"] == 2
+    assert counts["DCI_FOUND"] == 1 and counts["INVALID"] == 1 and counts["BUDGET"] == 1
+    assert counts["SLOTS_DONE"] == 1 and counts["TABLE_OVERRUN"] == 0
+
+
+def test_counts_of_a_truncated_table():
+    invalid = slot.Descriptor(0, 0, 5, 40, 1, 0x01)
+    case = vectors.SlotCase(slot.SlotConfig(table_count=70), [invalid] * 70, [], 0, 0)
+    counts = counts_of(case, vectors.records_of(case))
+    assert counts == {**dict.fromkeys(vectors.COUNTERS, 0), "TABLE_OVERRUN": 1, "INVALID": 64,
+                      "SLOTS_DONE": 1}
+
+
+def test_counts_of_the_coreset_rule_slots():
+    cases = vectors.coreset_rule_slots(np.random.default_rng(5))
+    counts = [counts_of(case, vectors.records_of(case)) for case in cases]
+    assert [slot_counts["INVALID"] for slot_counts in counts] == [4, 3]
+    assert [slot_counts["DCI_FOUND"] for slot_counts in counts] == [3, 2]
+    assert all(slot_counts["LLR_MISSING"] == 0 for slot_counts in counts)
+
+
+def test_multi_file_counters(tmp_path):
+    path = tmp_path / "multi.txt"
+    vectors.main(["top", "--out", str(path), "--count", "1", "--seed", "2", "--kind", "multi"])
+    blocks = read_blocks(path, "slot")
+    for block in blocks:
+        lines = [tokens for tokens in block if tokens[0] == "counters"]
+        assert len(lines) == 1 and len(lines[0]) == 1 + len(vectors.COUNTERS)
+        assert block[-2] == lines[0]
+        counts = dict(zip(vectors.COUNTERS, (int(value) for value in lines[0][1:])))
+        statuses = [int(tokens[2], 16) >> 144 & 0xF for tokens in block if tokens[0] == "expect"]
+        assert counts["SLOTS_DONE"] == 1
+        assert counts["INVALID"] == statuses.count(slot.INVALID)
+        assert counts["DCI_FOUND"] == statuses.count(slot.FOUND)
+    assert sum(int(block[-2][1 + vectors.COUNTERS.index("ESCALATED")]) for block in blocks) > 0
 
 
 @pytest.mark.slow
