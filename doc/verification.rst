@@ -41,6 +41,11 @@ Tests
    * - ``tables-check``
      - The committed table package equals a fresh generation from py3gpp
      - py3gpp
+   * - ``test-scripts``
+     - Verdicts of the layout, synthesis and gate-level reports on fabricated flow results:
+       a missing report or section, an unrouted net, a DRC entry, a negative or unparsed
+       slack, an ideal clock, an unclocked register and stale results each fail
+     - Fabricated flow results
    * - ``test-cons``
      - Frozen map, fast-node class words and interleaver sequence for all 589 valid (A, AL)
        pairs, hits, misses, evictions under locks, invalidate and cancel, clock-gate and
@@ -66,7 +71,8 @@ Tests
        at L_MAX = 8, the escalation metric is a growth from a passed check in 143, from zero
        in 29, a refusal of an RNTI-only failure in 46 and of a saturated metric in 3. In every
        cycle with ``check_idle`` high and no map or commit, the fail flag is checked against
-       the first failing commit and the escalation flag against the fail flag.
+       the first failing commit and the escalation flag against the fail flag. The test fails
+       when no compared decode refuses an escalation on RNTI bits or on saturation.
      - py3gpp CRC vectors and a bit-serial reference
    * - ``test-psum``
      - Partial sums read for g after random maps and node commits of every size, at L_MAX = 8
@@ -93,7 +99,10 @@ Tests
        map, early stop, escalation re-decode and slot release. The scheduler runs on a gated
        clock that restarts up to four cycles late, so slot starts must wait for it. Two slot
        starts waiting at once, a Q-channel request withdrawn in the drain, an early stop
-       after the first job and descriptors on an empty CORESET.
+       after the first job and descriptors on an empty CORESET. Jobs that start at L = 2 and
+       L = 4 against threshold fields that differ and reverse the outcome, with three
+       escalations and three refusals on each field, and budget stops that cancel a running
+       preparation with the decoder idle or aborted.
      - Independent testbench code
    * - ``test-top-*``
      - Top level through the ports: bit-exact single candidates, latency, reset in
@@ -101,7 +110,9 @@ Tests
        from the record cycles and write responses), budget before any decode, in the
        middle of an L = 8 decode and in an escalated second decode, and multi-candidate slots
        (review cases R2, R3, R7 and S1, random slots, slots on both contexts and a budget
-       stop in mid-slot checked against the decode order)
+       stop in mid-slot checked against the decode order). The multi-candidate test reads
+       every event counter after reset, after each slot and pair, after a clearing write and
+       after the budget stop, against the model's counts.
      - Model case files
    * - ``test-top-etinv``
      - Candidate pairs decoded with early termination off and on, noise-only and at the
