@@ -150,6 +150,7 @@ module atl_regs
   // STATE
   logic alive;  // low in reset and in the first cycle after it
   decode_t decode_q;
+  logic decode_error_q;  // decode_q names no register
   logic [ApbDataWidth-1:0] rdata_q;
   logic pop_valid_q;
   logic ctrl_q;
@@ -215,12 +216,14 @@ module atl_regs
     if (!rst_n) begin
       alive <= 1'b0;
       decode_q <= '{kind: SEL_NONE, ns_idx: '0, cnt_idx: '0};
+      decode_error_q <= 1'b1;
       rdata_q <= '0;
       pop_valid_q <= 1'b0;
     end else begin
       alive <= 1'b1;
       if (apb.psel) begin
         decode_q <= decode_now;
+        decode_error_q <= decode_now.kind == SEL_NONE;
         rdata_q <= rdata_now;
         pop_valid_q <= !stat.empty;
       end
@@ -241,7 +244,9 @@ module atl_regs
 
   assign apb.pready = alive && rst_n;
   assign apb.prdata = rdata_q;
-  assign apb.pslverr = access && decode_q.kind == SEL_NONE;
+  // The error flag has a flop of its own, so pslverr is one gate from psel and penable. The
+  // access cycle leaves only a fifth of the period between the input and output budgets.
+  assign apb.pslverr = access && decode_error_q;
 
   // pprot is ignored, and the FIFO word is read field by field.
   logic inputs_unused;

@@ -9,6 +9,8 @@ bind atl_regs atl_regs_chk #(
     .penable(apb.penable),
     .pready(apb.pready),
     .pslverr(apb.pslverr),
+    .decode_none(decode_q.kind == SEL_NONE),
+    .decode_error(decode_error_q),
     .start(slot.start),
     .start_ctx(slot.start_ctx),
     .start_half(slot.start_half),
