@@ -937,7 +937,7 @@ time of a coverage run.
      - 
 
 In the CI run of this tree every simulating test ran with ``COVERAGE=1`` and
-``make coverage-report`` merged the 32 data files of the 26 tests and passed. 155 of the 156
+``make coverage-report`` merged the 32 data files of the 26 tests and passed. 163 of the 164
 bins were hit, counting the top-level covergroups. The top-level bin ``not_taken_failed`` of
 ``cg_escalation`` is reached by ``test-top-etinv`` and by the threshold slot of
 ``test-top-mergerate``, and the scheduler's descriptor rules by the directed CORESET cases of
@@ -975,6 +975,11 @@ bins were hit, counting the top-level covergroups. The top-level bin ``not_taken
        validation rule broken by each invalid descriptor
      - sched
      - 26
+     - all hit
+   * - ``cg_esc_decision``: the threshold field an escalation decision uses (jobs that start
+       at L = 2 or at L = 4) against its outcome, with their cross
+     - sched
+     - 8
      - all hit
    * - ``cg_packet``: good packets and every malformed kind (early ``tlast``, missing
        ``tlast``, wrong ``tkeep``, ``tuser`` changed within the packet)
