@@ -368,8 +368,9 @@ of the SDC. The rows below are the faults they showed in the constraints.
        checked at its receiver. The early latency is a fast-corner figure that OpenSTA also
        applies at the slow corner, where every unit's own tree is at least 64 ps later, so
        timing repair may insert as many buffers as the unit has instances.
-     - ``make pnr-unit SYN_TOP=atl_out_syn`` and ``SYN_TOP=atl_llrbuf_syn`` (README, layout
-       table)
+     - ``make pnr-unit SYN_TOP=atl_out_syn`` and ``SYN_TOP=atl_llrbuf_syn`` get through clock
+       tree synthesis with hold repaired (5,200 and 4,801 hold buffers). Neither has been
+       routed under this SDC yet.
    * - T3
      - The SC controller's ``chan_en`` took the flop share, although it is the enable of
        every rate recovery output register and fans out to their hold muxes. The two ends of
