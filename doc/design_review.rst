@@ -379,5 +379,6 @@ of the SDC. The rows below are the faults they showed in the constraints.
      - ``chan_en`` is split, 40% outside the SC controller and 60% outside rate recovery.
        The SDC now says that a hold mux or reset gate in front of a single flop counts as
        part of the flop, and that an enable of a register bank does not.
-     - ``make pnr-unit SYN_TOP=atl_rrec_syn SYN_PARAMS=N_MAX=128``, full-size
-       ``make synth-report``
+     - Full-size ``make synth-report``, where the whole net meets at the slow corner before
+       placement. ``make pnr-unit SYN_TOP=atl_rrec_syn SYN_PARAMS=N_MAX=128`` with the split
+       has not been routed yet.
