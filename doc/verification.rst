@@ -1118,10 +1118,12 @@ Every run ends with an ``N passed, N failed`` line, stops on a cycle watchdog, a
 target adds a wall-clock limit (``GATE_TIMEOUT``, one hour).
 
 We ran the checks on two netlists. The full-size one, the default, is ``atl_top`` at
-L_MAX = 8 and N_MAX = 512 with an AL 4 candidate (A = 140, N = 512, L = 8). The reduced one
-is ``atl_top`` at L_MAX = 2 and N_MAX = 256 (``GATE_PARAMS="L_MAX=2 N_MAX=256" GATE_AL=1
-GATE_LSIZE=2``) with an AL 2 candidate (A = 70, N = 256, L = 2). Times were taken on a shared machine with a
-load of about 28, and the ranges of the reduced netlist are over two runs:
+L_MAX = 8 and N_MAX = 512 with an AL 4 candidate (A = 140, N = 512, L = 8). Its figures below
+come from the tree just before the decode error of ``atl_regs`` got a flop of its own, on a
+machine shared with layout runs. The reduced one is ``atl_top`` at L_MAX = 2 and N_MAX = 256
+(``GATE_PARAMS="L_MAX=2 N_MAX=256" GATE_AL=1 GATE_LSIZE=2``) with an AL 2 candidate (A = 70,
+N = 256, L = 2), run on an earlier tree with a load of about 28, and its ranges are over two
+runs:
 
 .. list-table::
    :header-rows: 1
@@ -1136,8 +1138,9 @@ load of about 28, and the ranges of the reduced netlist are over two runs:
      - 29 min on 2 cores, timed on the ``make synth`` run that ``gate-synth`` wraps
    * - ``gate-synth``
      - full size
-     - PASS, 754,556 cells and 6 ``fakeram_256x128`` macros, 104,568 um2
-     - 74 min on 2 cores
+     - PASS, 663,455 standard cells and 10 macros (663,465 cells, 95,123.7 um2 in
+       ``make synth-report``)
+     - 119 min on 2 cores
    * - ``gate-build``
      - reduced
      - compiled with no error
@@ -1145,7 +1148,7 @@ load of about 28, and the ranges of the reduced netlist are over two runs:
    * - ``gate-build``
      - full size
      - compiled with no error
-     - 112 s
+     - 228 s
    * - ``gate-reset``
      - reduced
      - PASS, 3 passed, 0 failed, no X or Z in 529 samples
@@ -1153,15 +1156,15 @@ load of about 28, and the ranges of the reduced netlist are over two runs:
    * - ``gate-reset``
      - full size
      - PASS, 3 passed, 0 failed, no X or Z in 529 samples
-     - 101 s
+     - 166 s
    * - ``gate-test``
      - reduced
      - PASS, 8 passed, 0 failed, record equal to the model's, 613 cycles
      - 191 to 238 s
    * - ``gate-test``
      - full size
-     - PASS, 8 passed, 0 failed, record equal to the model's, 1,470 cycles
-     - 516 s
+     - PASS, 8 passed, 0 failed, record equal to the model's, 1,483 cycles
+     - 799 s
 
 The full-size netlist simulates well within an hour, so it is the reference run. The reset
 and record tests found no design problem at either size. Each run decodes one candidate,

@@ -20,8 +20,8 @@ export SDC_FILE = $(SYN_ROOT)/syn/constraint.sdc
 # 256 words, 6,144 bits. Every writable array stays at or under 4,096 bits or is a macro.
 export SYNTH_MEMORY_MAX_BITS = 8192
 
-# The whole block maps about 570,000 cells, which the final ABC pass does not get through in
-# an hour as one flat netlist, so atl_top is mapped module by module (about 30 minutes).
+# The whole block maps about 660,000 cells, which the final ABC pass does not get through in
+# an hour as one flat netlist, so atl_top is mapped module by module.
 # The unit wrappers stay flat.
 ifeq ($(SYN_TOP),atl_top)
   export SYNTH_HIERARCHICAL = 1
