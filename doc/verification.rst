@@ -1027,8 +1027,8 @@ CPU time.
 
 A whole run of ``.ci/run`` on a fresh clone of an earlier tree took 1,870 s on eight cores
 shared with a layout run, and used 135 minutes of CPU time (user and system, from ``time``),
-so two idle cores should take about 70 minutes. On this tree it took 2,399 s on eight cores
-shared with five layout runs and the gate-level simulation, and its CPU time was not
+so two idle cores should take about 70 minutes. On this tree it took 1,701 s on eight cores
+shared with one layout run (``formal-sched-reach`` 627 s), and its CPU time was not
 measured. It has not been timed on two cores. A run pinned to two cores of the shared
 machine got 0.8 of a core on average, built the top-level testbench in 47 minutes and hit the
 time-out of ``formal-sched-reach`` before that proof had its higher priority, so it says
