@@ -7,12 +7,13 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # stands for a flop on a unit's clock tree at the other end of the port. The figures are the
 # clock insertion delays at the register clock pins of the routed unit layouts, rising edge,
 # with extracted parasitics, as scripts/pnr_report.py prints them:
-#   smallest, fast corner   88.8 ps  atl_out_syn
-#   smallest, slow corner  152.8 ps  atl_out_syn
-#   largest, slow corner   246.6 ps  atl_llrbuf_syn
-# The other routed runs gave atl_llrbuf_syn 188.5 ps slow and 137.2 to 182.0 ps fast,
-# atl_psum_syn L_MAX=4 N_MAX=256 192.9 to 223.5 ps and 105.9 to 124.3 ps, atl_out_syn up to
-# 181.1 ps and 108.5 ps.
+#   smallest, fast corner   77.0 ps  atl_path_syn L_MAX=8
+#   smallest, slow corner  129.5 ps  atl_path_syn L_MAX=8
+#   largest, slow corner   246.6 ps  atl_llrbuf_syn, routed under the previous port clocks
+# The other routed runs gave atl_path_syn L_MAX=8 up to 154.2 ps slow and 96.8 ps fast,
+# atl_regs_syn 155.4 to 185.8 ps and 90.5 to 111.4 ps, atl_psum_syn L_MAX=4 N_MAX=256 193.7 to
+# 223.4 ps and 104.8 to 126.2 ps, and under the previous port clocks atl_out_syn 152.8 to
+# 181.1 ps and 88.8 to 108.5 ps, atl_llrbuf_syn from 188.5 ps and 137.2 to 182.0 ps.
 # An input is launched early at the smallest and late at the largest insertion delay, so its
 # hold check starts from the fastest tree and its setup check from the slowest. An output is
 # captured for setup at the smallest slow-corner insertion delay. This puts the clock arrival
@@ -24,8 +25,8 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # minimum output delay of the difference. A capture at the largest one would ask every
 # output of a unit on a small tree to hold its data for the whole spread between the trees,
 # which the receiver's input check already covers.
-set insertion_fast_min 88.8
-set insertion_slow_min 152.8
+set insertion_fast_min 77.0
+set insertion_slow_min 129.5
 set insertion_slow_max 246.6
 create_clock -name clk_in -period $clock_period
 set_clock_latency -source -early $insertion_fast_min [get_clocks clk_in]
@@ -95,6 +96,9 @@ proc split_net {sender port output_share receivers} {
 
 # Check state of the CRC unit, a few gates from its flops, into the SC step and final request
 split_net atl_crc_syn ctl_check_idle 0.75 {atl_sc_syn crc_check_idle}
+# Step valid, decoded from the SC state and the CRC unit's settled flag, which fans out to every
+# sort key of the path manager
+split_net atl_sc_syn leaf_valid 0.53 {atl_path_syn leaf_valid}
 # Step costs, the node datapath flops masked by the live slots, into the path manager's
 # minimum tree
 split_net atl_sc_syn leaf_cost 0.75 {atl_path_syn leaf_cost}
