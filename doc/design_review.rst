@@ -366,7 +366,7 @@ of the SDC. The rows below are the faults they showed in the constraints.
      - Port delays are referred to virtual clocks whose latencies are the smallest and
        largest clock insertion delays measured in the unit layouts. The hold of a net is
        checked at its receiver. The early latency is a fast-corner figure that OpenSTA also
-       applies at the slow corner, where every unit's own tree is at least 64 ps later, so
+       applies at the slow corner, where every unit's own tree is at least 52.5 ps later, so
        timing repair may insert as many buffers as the unit has instances.
      - ``make pnr-unit SYN_TOP=atl_out_syn`` and ``SYN_TOP=atl_llrbuf_syn`` get through clock
        tree synthesis with hold repaired (5,200 and 4,801 hold buffers). Neither has been
