@@ -134,7 +134,7 @@ metrics).
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met on the tree before the last RTL change: 663,465 cells, 78,277 flops, 10 SRAM and register-file macros, 95,123.7 um2, worst slack +20.1 ps (`psel` to `pslverr`), +169.0 ps register to register | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
 | Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | All made with the earlier port clock figures, so all must be made again. `atl_psum` passed. `atl_regs` misses WC setup by 8.6 ps on the tree before the last RTL change. `atl_path` misses WC setup by 19.9 ps, before the split of `leaf_valid`. The other runs were stopped before they finished (see Synthesis and layout) | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
 | Gate level, full-size netlist | one slot equal to the model, control outputs known after reset from X | pass on the full-size netlist of the tree before the last RTL change: no X or Z on a control output in 529 samples over 272 cycles after reset from X, one AL 4 candidate (A = 140, N = 512, L = 8) decoded in 1,483 cycles with its record equal to the model's | `make gate-synth gate-reset gate-test` |
-| CI | about 30 minutes on eight cores | 28 minutes (1,701 s) on eight cores shared with one layout run, 43 checks passed, 0 failed | `.ci/run` |
+| CI | about 30 minutes on eight cores | 24 minutes (1,427 s) on eight cores, 43 checks passed, 0 failed | `.ci/run` |
 
 The accuracy figures come from the bit-exact model, with fast nodes, on 4,000 codewords per
 point. The RTL matches the model on every vector tested, but the accuracy run itself does
