@@ -19,6 +19,12 @@ LSIZE_CODES = {2: 1, 4: 2, 8: 3}
 FOUND_MAP_AL16_CCES = 8
 
 
+def job_key(descriptor):
+    """Entries with equal keys are merged into one decode."""
+    return (descriptor.coreset, descriptor.first_cce, descriptor.al, descriptor.a,
+            descriptor.c_init)
+
+
 def lsize_from_code(code):
     return {1: 2, 2: 4, 3: 8}.get(code & 3, 8)
 
@@ -167,8 +173,7 @@ def build_jobs(config, descriptors, store):
             continue
         geometry = config.coresets[descriptor.coreset]
         store_cce = geometry.store_base + descriptor.first_cce
-        key = (descriptor.coreset, descriptor.first_cce, descriptor.al, descriptor.a,
-               descriptor.c_init)
+        key = job_key(descriptor)
         lsize = lsize_from_code(config.ss_lsize[descriptor.ss])
         if key not in jobs:
             gathered = coreset_module.gather(

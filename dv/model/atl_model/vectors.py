@@ -760,9 +760,7 @@ def slot_counts(case, records):
     for entry, record in records.items():
         if record.escalated and record.status not in (slot.INVALID, slot.LLR_MISSING,
                                                       slot.DESC_ERROR):
-            descriptor = case.descriptors[entry]
-            jobs.add((descriptor.coreset, descriptor.first_cce, descriptor.al, descriptor.a,
-                      descriptor.c_init))
+            jobs.add(slot.job_key(case.descriptors[entry]))
     counts = dict.fromkeys(COUNTERS, 0)
     counts["TABLE_OVERRUN"] = int((case.config.table_count & 0xFF) > slot.TABLE_MAX)
     counts["DESC_ERR"] = statuses.count(slot.DESC_ERROR)
