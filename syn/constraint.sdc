@@ -3,44 +3,25 @@ set clock_period 1739
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # PORT CLOCKS
-# Every port delay is referred to a virtual clock of the same period whose source latency
-# stands for a flop on a unit's clock tree at the other end of the port. The figures are the
-# clock insertion delays at the register clock pins of the routed unit layouts, rising edge,
-# with extracted parasitics, as scripts/pnr_report.py prints them:
-#   smallest, fast corner   77.0 ps  atl_path_syn L_MAX=8
-#   smallest, slow corner  129.5 ps  atl_path_syn L_MAX=8
-#   largest, slow corner   246.6 ps  atl_llrbuf_syn, routed under the previous port clocks
-# The other routed runs gave atl_path_syn L_MAX=8 up to 154.2 ps slow and 96.8 ps fast,
-# atl_regs_syn 155.4 to 185.8 ps and 90.5 to 111.4 ps, atl_psum_syn L_MAX=4 N_MAX=256 193.7 to
-# 223.4 ps and 104.8 to 126.2 ps, and under the previous port clocks atl_out_syn 152.8 to
-# 181.1 ps and 88.8 to 108.5 ps, atl_llrbuf_syn from 188.5 ps and 137.2 to 182.0 ps.
-# An input is launched early at the smallest and late at the largest insertion delay, so its
-# hold check starts from the fastest tree and its setup check from the slowest. An output is
-# captured for setup at the smallest slow-corner insertion delay. This puts the clock arrival
-# of the driving and the capturing flop into the port delays, which a port delay referred to
-# an ideal clock leaves out, and it eases no budget: every share below still counts from
-# these latencies.
-# Hold of a net between units is checked once, at the receiving unit's input. The capture
-# behind an output is taken at the smallest insertion delay of both corners for hold, by a
-# minimum output delay of the difference. A capture at the largest one would ask every
-# output of a unit on a small tree to hold its data for the whole spread between the trees,
-# which the receiver's input check already covers.
-set insertion_fast_min 77.0
-set insertion_slow_min 129.5
-set insertion_slow_max 246.6
-create_clock -name clk_in -period $clock_period
-set_clock_latency -source -early $insertion_fast_min [get_clocks clk_in]
-set_clock_latency -source -late $insertion_slow_max [get_clocks clk_in]
-create_clock -name clk_out -period $clock_period
-set_clock_latency -source $insertion_slow_min [get_clocks clk_out]
-set output_hold_offset [expr {$insertion_slow_min - $insertion_fast_min}]
+# Every port delay is referred to the clock arrival at one reference register clock pin of
+# the unit's own tree (-reference_pin), which OpenSTA evaluates at each corner. The pin stands
+# for a flop of the neighbouring unit on the assembled block's one balanced clock tree. This
+# is a model of the launching and capturing clock, not an easing: every share below still
+# counts from the clock edge at that pin, and the skew allowance is added to each port.
+# The core clock has no latency of its own. Before clock tree synthesis OpenSTA gives a
+# reference-pin port its source latency and the capturing flop the ideal network latency,
+# so any latency set here would reach only the ports and make the early stages optimistic.
+# For an output delay OpenSTA reads the reference arrival in the data path's own early or
+# late analysis, which is a few picoseconds optimistic against a strict early-late split.
+# No timing derate is set in the unit runs.
+set clock_uncertainty 50
+set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 
-# Before clock tree synthesis the core clock is ideal and is given the smallest slow-corner
-# tree, so a path through a unit from an input port to an output port is timed with the whole
-# spread between the two latencies, as it is after the tree is built. Once the clock is
-# propagated the measured tree replaces this figure.
-set_clock_latency $insertion_slow_min [get_clocks clk]
-set_clock_uncertainty 50 [get_clocks {clk clk_in clk_out}]
+# Skew that the assembled block's clock tree must hold, at both corners, between every
+# register of a unit and the reference register of each unit it exchanges data with. It is
+# added in the direction that makes each check harder: maximum input and output delays
+# later, minimum input delays earlier.
+set skew_allowance 60.0
 
 # PORT BUDGETS
 # Share of the period spent outside the unit on each port. A port that a flop drives in the
@@ -79,6 +60,17 @@ dict set top_ports atl_sched_syn {rst_n axi_ar* axi_r*}
 foreach unit {atl_path_syn atl_sc_syn atl_crc_syn atl_psum_syn atl_cons_syn atl_rrec_syn} {
   dict set top_ports $unit {rst_n}
 }
+
+# Outputs of each unit wrapper that reach the power unit, which is never laid out alone. They
+# keep the skew allowance in their minimum delay, like the outputs of the block.
+set pwr_outputs [dict create]
+dict set pwr_outputs atl_regs_syn {policy_deny}
+dict set pwr_outputs atl_llrbuf_syn {llrbuf_busy}
+dict set pwr_outputs atl_out_syn {out_busy}
+dict set pwr_outputs atl_sched_syn {slot_ctx_busy esc_* pwr_sched_busy drained}
+dict set pwr_outputs atl_rrec_syn {rrec_busy}
+dict set pwr_outputs atl_cons_syn {cons_busy}
+dict set pwr_outputs atl_sc_syn {pwr_core_busy pwr_core_live}
 
 # Nets between two units whose ends share the period unevenly. The sender's output takes the
 # given share and every receiver's input the rest of the period, so the two ends of a net add
@@ -256,17 +248,51 @@ proc ports_of {patterns direction} {
   return $found
 }
 
+# REFERENCE REGISTER
+# The first flop by instance name of those that capture a data input with no register
+# between. Synthesis gives these names and resizing keeps them, and write_sdc carries the
+# chosen pin into every later stage. The SRAM and register-file macros are registers to
+# OpenSTA and are skipped, because their clock pins do not stand for a flop.
+proc reference_clock_pin {inputs} {
+  set flops [dict create]
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    set cell [get_cells -of_objects $pin]
+    if {![get_property $cell is_memory]} {
+      dict set flops [get_full_name $cell] $pin
+    }
+  }
+  set names {}
+  foreach cell [get_fanout -from $inputs -endpoints_only -only_cells -flat] {
+    set name [get_full_name $cell]
+    if {[dict exists $flops $name]} { lappend names $name }
+  }
+  if {[llength $names] == 0} { error "constraint.sdc: no flop captures a data input" }
+  return [dict get $flops [lindex [lsort $names] 0]]
+}
+
+set data_inputs [all_inputs -no_clocks]
+set reference_inputs {}
+foreach port $data_inputs {
+  if {[get_full_name $port] ni {rst_n qreq_n}} { lappend reference_inputs $port }
+}
+set reference_pin [reference_clock_pin $reference_inputs]
+puts "constraint.sdc: reference register clock pin [get_full_name $reference_pin]"
+
+proc port_delay {command share ports} {
+  $command -max [expr {$::clock_period * $share + $::skew_allowance}] \
+    -clock clk -reference_pin $::reference_pin $ports
+}
+
+# PORT DELAYS
 if {$design eq "atl_top"} {
   set default_share $top_share
 } else {
   set default_share $logic_share
 }
-set data_inputs [all_inputs -no_clocks]
-set_input_delay -max [expr {$clock_period * $default_share}] -clock clk_in $data_inputs
-set_input_delay -min [expr {$clock_period * $input_min_share}] -clock clk_in $data_inputs
-set_output_delay -max [expr {$clock_period * $default_share}] -clock clk_out [all_outputs]
-set_output_delay -min [expr {$clock_period * $output_min_share + $output_hold_offset}] \
-  -clock clk_out [all_outputs]
+port_delay set_input_delay $default_share $data_inputs
+set_input_delay -min [expr {$clock_period * $input_min_share - $skew_allowance}] \
+  -clock clk -reference_pin $reference_pin $data_inputs
+port_delay set_output_delay $default_share [all_outputs]
 
 if {[dict exists $top_ports $design]} {
   foreach pattern [dict get $top_ports $design] {
@@ -274,9 +300,9 @@ if {[dict exists $top_ports $design]} {
     if {[llength $ports] == 0} { error "constraint.sdc: no port $pattern" }
     foreach port $ports {
       if {[get_property $port direction] eq "input"} {
-        set_input_delay -max [expr {$clock_period * $top_share}] -clock clk_in $port
+        port_delay set_input_delay $top_share $port
       } else {
-        set_output_delay -max [expr {$clock_period * $top_share}] -clock clk_out $port
+        port_delay set_output_delay $top_share $port
       }
     }
   }
@@ -284,24 +310,57 @@ if {[dict exists $top_ports $design]} {
 if {[dict exists $flop_inputs $design]} {
   set ports [ports_of [dict get $flop_inputs $design] input]
   if {[llength $ports] > 0} {
-    set_input_delay -max [expr {$clock_period * $flop_share}] -clock clk_in $ports
+    port_delay set_input_delay $flop_share $ports
   }
 }
 if {[dict exists $flop_outputs $design]} {
   set ports [ports_of [dict get $flop_outputs $design] output]
   if {[llength $ports] > 0} {
-    set_output_delay -max [expr {$clock_period * $flop_share}] -clock clk_out $ports
+    port_delay set_output_delay $flop_share $ports
   }
 }
 if {[dict exists $split_inputs $design]} {
   foreach {pattern share} [dict get $split_inputs $design] {
-    set_input_delay -max [expr {$clock_period * $share}] -clock clk_in [ports_of $pattern input]
+    port_delay set_input_delay $share [ports_of $pattern input]
   }
 }
 if {[dict exists $split_outputs $design]} {
   foreach {pattern share} [dict get $split_outputs $design] {
-    set_output_delay -max [expr {$clock_period * $share}] -clock clk_out [ports_of $pattern output]
+    port_delay set_output_delay $share [ports_of $pattern output]
   }
+}
+
+# MINIMUM OUTPUT DELAYS
+# Hold of a net between two laid-out units is checked once, at the receiving input, which
+# launches early by the allowance with only the flop share of clock to output. An output to
+# another laid-out unit therefore asks only for the clock to output that the receiver
+# assumes. A path from an input straight to such an output is not hold checked here, because
+# both ends refer to one pin and the receiver's check covers the whole net. Outputs of the
+# block and outputs to the power unit keep the allowance.
+set kept_patterns {}
+if {$design ne "atl_top"} {
+  foreach table [list $top_ports $pwr_outputs] {
+    if {[dict exists $table $design]} { lappend kept_patterns {*}[dict get $table $design] }
+  }
+}
+set kept_outputs {}
+set unit_outputs {}
+foreach port [all_outputs] {
+  set kept [expr {$design eq "atl_top"}]
+  set name [regsub {\[.*$} [get_full_name $port] {}]
+  foreach pattern $kept_patterns {
+    if {[string match $pattern $name]} { set kept 1 }
+  }
+  if {$kept} { lappend kept_outputs $port } else { lappend unit_outputs $port }
+}
+if {[llength $kept_outputs] > 0} {
+  set_output_delay -min [expr {$clock_period * $output_min_share - $skew_allowance}] \
+    -clock clk -reference_pin $reference_pin $kept_outputs
+}
+if {[llength $unit_outputs] > 0} {
+  set_output_delay -min [expr {$clock_uncertainty - $clock_period * $input_min_share}] \
+    -clock clk -reference_pin $reference_pin $unit_outputs
+  set_false_path -hold -from $data_inputs -to $unit_outputs
 }
 
 # The Q-channel request is asynchronous and enters through a two-flop synchronizer.
