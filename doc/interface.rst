@@ -127,12 +127,48 @@ decode every candidate this document allows.
 Reset
 -----
 
-``rst_n`` is sampled on the rising edge of ``clk``. Reset ends at the first rising edge that
-samples ``rst_n`` high. Until that edge the block accepts nothing and starts nothing:
-``pready``, ``s_axis_tready``, ``arvalid``, ``awvalid``, ``wvalid``, ``bready``, ``rready`` and
-``irq`` are low, ``qaccept_n`` is high and ``qdeny`` and ``qactive`` are low. In the cycle that
-starts at that edge the ports work normally, so an APB access or a stream beat presented in
-it is taken at the next edge.
+``rst_n`` is sampled on the rising edge of ``clk``. Reset starts at the first rising edge that
+samples ``rst_n`` low and ends at the first rising edge that samples it high. Every output of
+the block comes from a flop with a synchronous reset, and no output has a path from ``rst_n``
+or any other input. An output therefore keeps its previous value until reset starts (after
+power-up that value is unknown), and from then until reset ends it holds the value below, also
+in a cycle in which ``rst_n`` is already high but not yet sampled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - From the edge that starts reset until it ends
+   * - ``pready``, ``pslverr``, ``irq``, ``s_axis_tready``, ``arvalid``, ``rready``,
+       ``awvalid``, ``wvalid``, ``wlast``, ``bready``, ``qdeny``, ``qactive``
+     - Low
+   * - ``qaccept_n``
+     - High
+   * - ``prdata``, ``araddr``, ``arlen``
+     - Zero
+   * - ``awaddr``, ``wdata``
+     - Not reset
+   * - ``awid``, ``awlen``, ``awsize``, ``awburst``, ``awcache``, ``awprot``, ``wstrb``,
+       ``arid``, ``arsize``, ``arburst``, ``arcache``, ``arprot``
+     - Constant at all times
+
+The AXI address and data fields and ``wlast`` have a meaning only while their valid is high,
+and ``prdata`` and ``pslverr`` only in an access phase with ``pready`` high, so their values in
+reset are not part of the interface.
+
+No port accepts a transfer while the logic behind it is in reset, because every ready is low
+from the edge that starts reset until the edge that ends it. A handshake that completes at the
+edge that starts reset (an APB access phase with ``pready`` high, a stream beat, a read beat,
+a write response or an address or data beat taken by the subordinate) is lost, because reset
+wins over every other event at that edge. The AXI subordinate is reset with the block, so it
+drops the same transfers. No transfer is started in reset.
+
+In the cycle that starts at the edge that ends reset, ``pready``, ``s_axis_tready`` and
+``rready`` are high and the ports work normally, so an APB access or a stream beat presented in
+it is taken at the next edge. ``arvalid``, ``awvalid``, ``wvalid``, ``bready``, ``qdeny`` and
+``irq`` are still low and ``qaccept_n`` is still high in that cycle, because nothing can be
+pending yet. ``qactive`` can already be high, because its flop samples ``psel`` and
+``s_axis_tvalid`` at that edge.
 
 Reset clears every register to the value in the register map, both slot contexts, both LLR
 store written maps, the stream beats held for a sealed half, the status FIFO, the

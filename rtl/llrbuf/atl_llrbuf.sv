@@ -64,7 +64,7 @@ module atl_llrbuf
   logic  port_fire;
   logic  beat_fire;  // the head beat is processed
 
-  assign axis.tready = rst_n && armed && !pwr.hold && !skid_valid;
+  assign axis.tready = armed && !pwr.hold && !skid_valid;
   assign port_fire   = axis.tvalid && axis.tready;
   assign head_load   = !head_valid || beat_fire;
 

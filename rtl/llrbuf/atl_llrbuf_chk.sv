@@ -44,9 +44,6 @@ module atl_llrbuf_chk
   always_ff @(posedge clk) past_reset <= !rst_n;
 
   // STREAM HANDSHAKE
-  a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !tready);
-
   a_ready_low_after_reset :
   assert property (@(posedge clk) past_reset |-> !tready);
 

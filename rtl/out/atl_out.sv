@@ -34,15 +34,14 @@ module atl_out
   localparam int unsigned InfoWidth = $bits(info_t);
 
   // RESET EXIT
-  logic alive;
+  // The valid and ready outputs come from flops with no path from rst_n or another input, so
+  // they are low from the first edge that samples rst_n low, like every output of the block.
   logic active;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) alive <= 1'b0;
-    else alive <= 1'b1;
+    if (!rst_n) active <= 1'b0;
+    else active <= 1'b1;
   end
-
-  assign active = alive && rst_n;
 
   // RECORD ASSEMBLY
   record_tail_t tail;

@@ -150,7 +150,7 @@ module atl_regs
   // STATE
   logic alive;  // low in reset and in the first cycle after it
   decode_t decode_q;
-  logic decode_error_q;  // decode_q names no register
+  logic error_q;  // the coming access phase answers with pslverr
   logic [ApbDataWidth-1:0] rdata_q;
   logic pop_valid_q;
   logic ctrl_q;
@@ -216,14 +216,14 @@ module atl_regs
     if (!rst_n) begin
       alive <= 1'b0;
       decode_q <= '{kind: SEL_NONE, ns_idx: '0, cnt_idx: '0};
-      decode_error_q <= 1'b1;
+      error_q <= 1'b0;
       rdata_q <= '0;
       pop_valid_q <= 1'b0;
     end else begin
       alive <= 1'b1;
+      error_q <= apb.psel && !apb.penable && decode_now.kind == SEL_NONE;
       if (apb.psel) begin
         decode_q <= decode_now;
-        decode_error_q <= decode_now.kind == SEL_NONE;
         rdata_q <= rdata_now;
         pop_valid_q <= !stat.empty;
       end
@@ -236,17 +236,20 @@ module atl_regs
   logic read;
   logic [31:0] write_mask;
 
-  // Gate with the reset input too, so no transfer completes while rst_n is low.
+  // Gate with the reset input too, so a transfer that meets the edge that starts reset has no
+  // effect.
   assign access = apb.psel && apb.penable && alive && rst_n;
   assign write = access && apb.pwrite;
   assign read = access && !apb.pwrite;
   assign write_mask = strobe_mask(apb.pstrb);
 
-  assign apb.pready = alive && rst_n;
+  // The ready and the error response come from flops with no path from rst_n or an APB
+  // input. A path from a block input to a block output would leave too little time for both
+  // its setup and its hold at the block boundary. The error flop is set in the setup phase,
+  // so it is high in exactly the access phase that follows.
+  assign apb.pready = alive;
   assign apb.prdata = rdata_q;
-  // The error flag has a flop of its own, so pslverr is one gate from psel and penable. The
-  // access cycle leaves only a fifth of the period between the input and output budgets.
-  assign apb.pslverr = access && decode_error_q;
+  assign apb.pslverr = error_q;
 
   // pprot is ignored, and the FIFO word is read field by field.
   logic inputs_unused;
@@ -429,7 +432,7 @@ module atl_regs
   end
 
   assign policy_deny = ctrl_q;
-  assign irq = irq_q && rst_n;
+  assign irq = irq_q;
 
   // COUNTERS
   logic [CounterNum-1:0] count_event;

@@ -10,7 +10,7 @@ bind atl_regs atl_regs_chk #(
     .pready(apb.pready),
     .pslverr(apb.pslverr),
     .decode_none(decode_q.kind == SEL_NONE),
-    .decode_error(decode_error_q),
+    .error(error_q),
     .start(slot.start),
     .start_ctx(slot.start_ctx),
     .start_half(slot.start_half),

@@ -13,7 +13,7 @@ module atl_regs_chk
     input logic pready,
     input logic pslverr,
     input logic decode_none,
-    input logic decode_error,
+    input logic error,
 
     input logic start,
     input logic start_ctx,
@@ -43,8 +43,8 @@ module atl_regs_chk
   a_pslverr_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable && pready);
 
-  a_decode_error_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) decode_error == decode_none);
+  a_error_response :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready |-> error == decode_none);
 
   // SLOT START
   a_start_free_context :
