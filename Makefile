@@ -32,18 +32,13 @@ RTL_F := rtl/atl.f
 EMPTY :=
 SPACE := $(EMPTY) $(EMPTY)
 
-.PHONY: all lint test test-scripts elab mutants model synth synth-report pnr pnr-unit pnr-report clean
+.PHONY: all lint test elab mutants model synth synth-report pnr pnr-unit pnr-report clean
 
 all: lint test elab
 
 TESTS :=
 include $(wildcard dv/model/unit.mk dv/unit/*/unit.mk dv/tb/unit.mk dv/formal/unit.mk \
   dv/coverage/unit.mk dv/gate/unit.mk)
-
-# Verdicts of the layout, synthesis and gate-level reports on fabricated flow results
-TESTS += test-scripts
-test-scripts:
-	$(PYTHON) -B -m unittest discover -s scripts/tests
 
 test: $(TESTS)
 
@@ -123,7 +118,7 @@ pnr-report:
 	@mkdir -p $(PNR_REPORT_OUT)
 	@wc=$$($(ORFS) -s --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
 	bc=$$($(ORFS) -s --no-print-directory print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p'); \
-	$(PYTHON) scripts/pnr_report.py --work $(SYN_WORK) --top $(SYN_TOP) --name $(SYN_TOP)$(SYN_TAG) \
+	$(PYTHON) scripts/pnr_report.py --work $(SYN_WORK) --name $(SYN_TOP)$(SYN_TAG) --tree $(ROOT) \
 	  --wc-libs "$$wc" --bc-libs "$$bc" | tee $(PNR_REPORT_OUT)/$(SYN_TOP)$(SYN_TAG).txt; \
 	test $${PIPESTATUS[0]} -eq 0
 

@@ -1,13 +1,14 @@
 #!/usr/bin/env python3
 import argparse
 import glob
+import hashlib
 import os
 import re
 import subprocess
 import sys
 
-# Final design: instance counts, routing and slack at one corner with the extracted
-# parasitics. Filler, tap and end cells are physical only and are not counted as cells.
+# Filler, tap and end cells are physical only and are not counted as cells. A register clock
+# pin that no clock reaches reads an arrival of zero, so it is counted and left out.
 OPENROAD_SCRIPT = r"""
 foreach lib $::env(REPORT_LIBS) { read_liberty $lib }
 read_db $::env(REPORT_ODB)
@@ -16,86 +17,51 @@ read_spef $::env(REPORT_SPEF)
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
-set cells 0
-set macros 0
-set area 0.0
+array set n {cells 0 macros 0 area 0.0 nets 0 routed 0 ideal_clocks 0 flops 0 unclocked_pins 0}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  set type [$master getType]
-  if {[$master isBlock]} {
-    incr macros
-  } elseif {$type ne "CORE" && $type ne "CORE_TIEHIGH" && $type ne "CORE_TIELOW"} {
-    continue
-  } else {
-    incr cells
-  }
-  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  set kind [expr {[$master isBlock] ? "macros" : "cells"}]
+  if {$kind eq "cells" && [$master getType] ni {CORE CORE_TIEHIGH CORE_TIELOW}} { continue }
+  incr n($kind)
+  set n(area) [expr {$n(area) + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
 }
-set nets 0
-set routed 0
 foreach net [$block getNets] {
   if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} { continue }
   if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} { continue }
-  incr nets
-  if {[$net getWire] ne "NULL"} { incr routed }
+  incr n(nets)
+  if {[$net getWire] ne "NULL"} { incr n(routed) }
 }
-puts "RESULT cells $cells"
-puts "RESULT macros $macros"
-puts "RESULT area [format %.1f $area]"
-puts "RESULT nets $nets"
-puts "RESULT routed $routed"
 
 # CLOCKS
-# A clock that is still ideal here times the layout with the SDC's own latency, not the tree.
-set ideal 0
+set n(clocks) [llength [all_clocks]]
 foreach clock [all_clocks] {
-  if {![get_property $clock is_virtual] && ![get_property $clock is_propagated]} { incr ideal }
+  if {![get_property $clock is_virtual] && ![get_property $clock is_propagated]} { incr n(ideal_clocks) }
 }
-puts "RESULT clocks [llength [all_clocks]]"
-puts "RESULT ideal_clocks $ideal"
-
-# Clock insertion delay at the register clock pins, the figures the SDC's port clocks take.
-# A pin that no clock reaches reads an arrival of zero, so it is counted and left out.
-set clock_pins 0
-set unclocked 0
-set insertion_min 1e9
-set insertion_max -1e9
+array set n {flop_early 1e9 flop_late -1e9}
 foreach pin [all_registers -clock_pins] {
-  incr clock_pins
-  if {[llength [get_property $pin clocks]] == 0} {
-    incr unclocked
-    continue
-  }
-  set insertion_min [expr {min($insertion_min, [get_property $pin arrival_min_rise])}]
-  set insertion_max [expr {max($insertion_max, [get_property $pin arrival_max_rise])}]
+  if {[llength [get_property $pin clocks]] == 0} { incr n(unclocked_pins); continue }
+  if {[get_property [get_cells -of_objects $pin] is_memory]} { continue }
+  incr n(flops)
+  set n(flop_early) [expr {min($n(flop_early), [get_property $pin arrival_min_rise])}]
+  set n(flop_late) [expr {max($n(flop_late), [get_property $pin arrival_max_rise])}]
 }
-puts "RESULT clock_pins $clock_pins"
-puts "RESULT unclocked_pins $unclocked"
-puts "RESULT insertion_min $insertion_min"
-puts "RESULT insertion_max $insertion_max"
+set reference [get_pins $::env(REPORT_REFERENCE)]
+set n(reference_clocks) [llength [get_property $reference clocks]]
+set n(reference_early) [get_property $reference arrival_min_rise]
+set n(reference_late) [get_property $reference arrival_max_rise]
 
-# WORST SLACK
 # Full precision, because a slack that rounds to -0.0 is still negative
-puts "RESULT setup [worst_slack -max]"
-puts "RESULT hold [worst_slack -min]"
+set n(setup) [worst_slack -max]
+set n(hold) [worst_slack -min]
+foreach key [lsort [array names n]] { puts "RESULT $key $n($key)" }
 """
-
-ELAPSED = re.compile(
-    r"^Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\. CPU time: .* Peak memory: (\d+)KB\.$"
-)
-# Logs of the flow's own steps (2_1_floorplan.log, 6_report.log), each ended by the time wrapper
-STEP_LOG = re.compile(r"^\d_(\d+_\w+|report)\.log$")
-STEP_FAILED = re.compile(r"^Command (exited with non-zero status|terminated by signal) .*$", re.M)
-VIOLATIONS = re.compile(r"Number of violations = (\d+)\.")
-DRC_MARKER = re.compile(r"^\s*violation type: ")
-RESULT = re.compile(r"^RESULT (\w+) (-?[0-9.]+(?:e[+-]?\d+)?)$")
-FIGURES = ["cells", "macros", "area", "nets", "routed", "clocks", "ideal_clocks", "clock_pins",
-           "unclocked_pins", "insertion_min", "insertion_max", "setup", "hold"]
-COUNTS = ["cells", "macros", "area", "nets", "routed"]
+FIGURES = {"cells", "macros", "area", "nets", "routed", "clocks", "ideal_clocks", "flops",
+           "unclocked_pins", "flop_early", "flop_late", "reference_clocks", "reference_early",
+           "reference_late", "setup", "hold"}
+ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\. "
+                     r"CPU time: .* Peak memory: (\d+)KB\.")
 # OpenSTA returns about 1e42 for the worst slack of a check with no constrained path
 UNCONSTRAINED = 1e30
-FINAL_RESULTS = ["6_final.odb", "6_final.sdc", "6_final.spef"]
-REQUIRED_LOGS = ["5_2_route.log", "6_report.log"]
 
 
 def fail(message):
@@ -103,173 +69,163 @@ def fail(message):
     sys.exit(1)
 
 
-def run_time_and_memory(log_dir):
-    """Wall time summed over the flow's steps and the largest peak memory of any step."""
-    unfinished = sorted(glob.glob(os.path.join(log_dir, "*.tmp.log")))
-    if unfinished:
-        fail(f"unfinished steps in {log_dir}: {', '.join(os.path.basename(path) for path in unfinished)}")
-    logs = sorted(glob.glob(os.path.join(log_dir, "*.log")))
-    for name in REQUIRED_LOGS:
-        if os.path.join(log_dir, name) not in logs:
-            fail(f"no {name} in {log_dir}")
-    seconds = 0.0
-    peak = 0
-    steps = 0
-    for path in logs:
-        with open(path, errors="replace") as handle:
-            text = handle.read()
-        step = STEP_LOG.match(os.path.basename(path))
-        failed = STEP_FAILED.search(text)
-        if step and failed:
-            fail(f"{path}: {failed.group(0)}")
-        timed = 0
-        for line in text.splitlines():
-            if not line.startswith("Elapsed time:"):
-                continue
-            match = ELAPSED.match(line)
-            if not match:
-                fail(f"{path}: unparsed line: {line}")
-            hours, minutes, secs, memory = match.groups()
-            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
-            peak = max(peak, int(memory))
-            timed += 1
-        if step and timed == 0:
-            fail(f"{path}: the step reports no run time")
-        steps += timed
-    return seconds, peak, steps
-
-
-def router_violations(log_dir, report_dir):
-    """Violation count of the last detailed-routing pass, which its marker report must confirm."""
-    path = os.path.join(log_dir, "5_2_route.log")
+def read(path):
+    if not os.path.isfile(path):
+        fail(f"no {path}")
     with open(path, errors="replace") as handle:
-        counts = VIOLATIONS.findall(handle.read())
-    if not counts:
-        fail(f"{path}: no violation count from the detailed router")
-    report = os.path.join(report_dir, "5_route_drc.rpt")
-    if not os.path.isfile(report):
-        fail(f"no router DRC report {report}")
-    with open(report, errors="replace") as handle:
-        lines = [line for line in handle.read().splitlines() if line.strip()]
-    markers = sum(1 for line in lines if DRC_MARKER.match(line))
-    if lines and not markers:
-        fail(f"{report}: no violation entry in a report that is not empty")
-    return max(int(counts[-1]), markers)
+        return handle.read()
 
 
-def check_age(results, log_dir):
-    """The final results must come from the routing whose log is read."""
-    route_log = os.path.join(log_dir, "5_2_route.log")
-    for name in FINAL_RESULTS:
-        path = os.path.join(results, name)
-        if not os.path.isfile(path):
-            fail(f"no {path}")
-        if os.path.getmtime(path) < os.path.getmtime(route_log):
-            fail(f"{path} is older than {route_log}")
+def run(command, timeout, **options):
+    try:
+        return subprocess.run(command, capture_output=True, text=True, timeout=timeout, **options)
+    except OSError as error:
+        fail(f"cannot run {command[0]}: {error}")
+    except subprocess.TimeoutExpired:
+        fail(f"{command[0]} did not finish within {timeout} s")
 
 
 def run_corner(work, corner, env, timeout):
     script = os.path.join(work, "pnr_report.tcl")
     with open(script, "w") as handle:
         handle.write(OPENROAD_SCRIPT)
+    done = run(["openroad", "-no_init", "-no_splash", "-exit", script], timeout, env=env)
     log = os.path.join(work, f"pnr_report_{corner}.log")
-    try:
-        run = subprocess.run(["openroad", "-no_init", "-no_splash", "-exit", script], env=env,
-                             capture_output=True, text=True, timeout=timeout)
-    except OSError as error:
-        fail(f"cannot run openroad at {corner}: {error}")
-    except subprocess.TimeoutExpired:
-        fail(f"openroad did not finish within {timeout} s at {corner}")
     with open(log, "w") as handle:
-        handle.write(run.stdout + run.stderr)
-    if run.returncode != 0:
-        fail(f"openroad exited with {run.returncode} at {corner}, see {log}")
-    if re.search(r"^(\[ERROR|Error)", run.stdout + run.stderr, re.M):
-        fail(f"openroad reported an error at {corner}, see {log}")
+        handle.write(done.stdout + done.stderr)
+    if done.returncode != 0 or re.search(r"^(\[ERROR|Error)", done.stdout + done.stderr, re.M):
+        fail(f"openroad failed at {corner}, see {log}")
 
     figures = {}
-    for line in run.stdout.splitlines():
-        if not line.startswith("RESULT"):
-            continue
-        match = RESULT.match(line)
-        if not match:
-            fail(f"unparsed line at {corner}: {line}")
-        if match.group(1) in figures:
-            fail(f"two figures for {match.group(1)} at {corner}, see {log}")
+    for line in (line for line in done.stdout.splitlines() if line.startswith("RESULT")):
+        match = re.fullmatch(r"RESULT (\w+) (-?[0-9.]+(?:e[+-]?\d+)?)", line)
+        if not match or match.group(1) in figures:
+            fail(f"unparsed or repeated line at {corner}: {line}")
         figures[match.group(1)] = float(match.group(2))
-    missing = [key for key in FIGURES if key not in figures]
-    if missing:
-        fail(f"no figure for {', '.join(missing)} at {corner}, see {log}")
+    if FIGURES - set(figures):
+        fail(f"no figure for {', '.join(sorted(FIGURES - set(figures)))} at {corner}, see {log}")
 
-    # Figures that cannot be decided
-    if figures["cells"] < 1 or figures["nets"] < 1:
-        fail(f"no cells or nets in the final design at {corner}")
-    if figures["clocks"] < 1:
-        fail(f"no clock defined at {corner}")
-    if figures["ideal_clocks"] > 0:
-        fail(f"{int(figures['ideal_clocks'])} clocks are ideal at {corner}, the final SDC does not propagate them")
-    if figures["clock_pins"] < 1:
-        fail(f"no register clock pin at {corner}, no clock insertion delay")
-    if figures["unclocked_pins"] > 0:
-        fail(f"{int(figures['unclocked_pins'])} register clock pins are reached by no clock at {corner}")
-    for check in ("setup", "hold"):
-        if abs(figures[check]) >= UNCONSTRAINED:
-            fail(f"no constrained {check} path at {corner}")
+    checks = {"no cells or nets in the final design": figures["cells"] < 1 or figures["nets"] < 1,
+              "no clock defined": figures["clocks"] < 1,
+              "an ideal clock, the final SDC does not propagate every clock": figures["ideal_clocks"] > 0,
+              "no flop clock pin": figures["flops"] < 1,
+              f"{figures['unclocked_pins']:.0f} register clock pins without a clock":
+                  figures["unclocked_pins"] > 0,
+              "no clock at the reference pin": figures["reference_clocks"] < 1,
+              "no constrained setup path": abs(figures["setup"]) >= UNCONSTRAINED,
+              "no constrained hold path": abs(figures["hold"]) >= UNCONSTRAINED}
+    for message in (message for message, failed in checks.items() if failed):
+        fail(f"{message} at {corner}")
     return figures
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--work", required=True, help="WORK_HOME of the layout run")
-    parser.add_argument("--top", required=True)
     parser.add_argument("--name", required=True, help="design nickname, the run's folder name")
     parser.add_argument("--wc-libs", required=True)
     parser.add_argument("--bc-libs", required=True)
-    parser.add_argument("--timeout", type=float, default=7200, help="seconds for each corner's OpenROAD run")
+    parser.add_argument("--tree", default=".", help="source tree whose Makefile made the run")
+    parser.add_argument("--timeout", type=float, default=7200, help="seconds for each OpenROAD run")
     args = parser.parse_args()
-
     results, logs, reports = (os.path.join(args.work, kind, "asap7", args.name, "base")
                               for kind in ("results", "logs", "reports"))
-    for folder in (results, logs, reports):
-        if not os.path.isdir(folder):
-            fail(f"no folder {folder}")
-    seconds, peak, steps = run_time_and_memory(logs)
-    drc = router_violations(logs, reports)
-    check_age(results, logs)
 
-    env = dict(os.environ)
-    env.update(
-        REPORT_ODB=os.path.join(results, "6_final.odb"),
-        REPORT_SDC=os.path.join(results, "6_final.sdc"),
-        REPORT_SPEF=os.path.join(results, "6_final.spef"),
-    )
-    values = {}
+    # STEP LOGS
+    if glob.glob(os.path.join(logs, "*.tmp.log")):
+        fail(f"unfinished steps: {', '.join(sorted(glob.glob(os.path.join(logs, '*.tmp.log'))))}")
+    read(os.path.join(logs, "6_report.log"))
+    seconds, peak, steps = 0.0, 0, 0
+    for path in sorted(glob.glob(os.path.join(logs, "*.log"))):
+        text = read(path)
+        step = re.fullmatch(r"\d_(\d+_\w+|report)\.log", os.path.basename(path))
+        failed = re.search(r"^Command (exited with non-zero status|terminated by signal) .*$", text, re.M)
+        if step and failed:
+            fail(f"{path}: {failed.group(0)}")
+        timed = [line for line in text.splitlines() if line.startswith("Elapsed time:")]
+        if step and not timed:
+            fail(f"{path}: the step reports no run time")
+        for line in timed:
+            match = ELAPSED.fullmatch(line)
+            if not match:
+                fail(f"{path}: unparsed line: {line}")
+            seconds += int(match[1] or 0) * 3600 + int(match[2]) * 60 + float(match[3])
+            peak = max(peak, int(match[4]))
+        steps += len(timed)
+
+    # ROUTING
+    counts = re.findall(r"Number of violations = (\d+)\.", read(os.path.join(logs, "5_2_route.log")))
+    if not counts:
+        fail("5_2_route.log: no violation count from the detailed router")
+    drc_report = read(os.path.join(reports, "5_route_drc.rpt"))
+    drc_lines = [line for line in drc_report.splitlines() if line.strip()]
+    markers = sum(1 for line in drc_lines if re.match(r"\s*violation type: ", line))
+    if drc_lines and not markers:
+        fail("5_route_drc.rpt: no violation entry in a report that is not empty")
+    drc = max(int(counts[-1]), markers)
+
+    # HOLD BUFFERS
+    buffers = []
+    for name in ("4_1_cts.log", "5_1_grt.log"):
+        text = read(os.path.join(logs, name))
+        inserted = [re.fullmatch(r"\[INFO RSZ-0032\] Inserted (\d+) hold buffers\.", line)
+                    for line in re.findall(r"^\[INFO RSZ-0032\].*$", text, re.M)]
+        if not all(inserted):
+            fail(f"{name}: unparsed hold buffer count")
+        if not inserted and "[INFO RSZ-0033] No hold violations found." not in text:
+            fail(f"{name}: no result of the hold repair")
+        buffers.append(sum(int(match[1]) for match in inserted))
+
+    # FINAL RESULTS
+    # They must come from the routing whose log is read.
+    final = {kind: os.path.join(results, f"6_final.{kind}") for kind in ("odb", "sdc", "spef")}
+    for path in final.values():
+        if not os.path.isfile(path):
+            fail(f"no {path}")
+        if os.path.getmtime(path) < os.path.getmtime(os.path.join(logs, "5_2_route.log")):
+            fail(f"{path} is older than 5_2_route.log")
+    final_sdc = read(final["sdc"])
+    options = final_sdc.count("-reference_pin")
+    references = set(re.findall(r"-reference_pin \[get_pins \{([^{}]+)\}\]", final_sdc))
+    if options == 0:
+        fail(f"{final['sdc']}: no reference pin")
+    if len(references) != 1 or options != final_sdc.count("-reference_pin [get_pins {"):
+        fail(f"{final['sdc']}: {options} reference pin options name {len(references)} pins "
+             "as get_pins, not one")
+    reference = references.pop()
+    read(os.path.join(results, "1_synth.sdc"))
+    with open(os.path.join(results, "1_synth.sdc"), "rb") as handle:
+        synth_sdc = hashlib.sha256(handle.read()).hexdigest()[:12]
+    commit = run(["git", "rev-parse", "--verify", "HEAD"], 60, cwd=args.tree)
+    if commit.returncode != 0:
+        fail(f"no commit of the tree {args.tree}: {commit.stderr.strip()}")
+
+    corners = {}
     for corner, libs in (("WC", args.wc_libs), ("BC", args.bc_libs)):
         if not libs.split() or not all(os.path.isfile(lib) for lib in libs.split()):
             fail(f"missing Liberty file of the {corner} corner")
-        figures = run_corner(args.work, corner, dict(env, REPORT_LIBS=libs), args.timeout)
-        if corner == "WC":
-            values.update({key: figures[key] for key in COUNTS})
-        values[f"setup_{corner}"] = figures["setup"]
-        values[f"insertion_{corner}"] = (figures["insertion_min"], figures["insertion_max"])
-        values[f"hold_{corner}"] = figures["hold"]
+        env = dict(os.environ, REPORT_LIBS=libs, REPORT_ODB=final["odb"], REPORT_SDC=final["sdc"],
+                   REPORT_SPEF=final["spef"], REPORT_REFERENCE=reference)
+        corners[corner] = run_corner(args.work, corner, env, args.timeout)
 
-    problems = []
-    if values["routed"] != values["nets"]:
-        problems.append(f"{int(values['nets'] - values['routed'])} nets unrouted")
-    if drc:
-        problems.append(f"{drc} router DRC violations")
-    for key in ("setup_WC", "hold_WC", "setup_BC", "hold_BC"):
-        if values[key] < 0:
-            problems.append(f"negative {key.replace('_', ' slack at ')}")
-
+    # VERDICT
+    wc = corners["WC"]
+    problems = [f"{wc['nets'] - wc['routed']:.0f} nets unrouted"] if wc["routed"] != wc["nets"] else []
+    problems += [f"{drc} router DRC violations"] if drc else []
+    problems += [f"negative {check} slack at {corner}" for corner in corners for check in ("setup", "hold")
+                 if corners[corner][check] < 0]
     print(f"layout {args.name}")
-    print(f"  cells {int(values['cells'])}, macros {int(values['macros'])}, area {values['area']:.1f} um2")
-    print(f"  nets {int(values['nets'])}, routed {int(values['routed'])}, router DRC violations {drc}")
-    for corner in ("WC", "BC"):
-        print(f"  {corner}: worst setup slack {values['setup_' + corner]:.1f} ps, "
-              f"worst hold slack {values['hold_' + corner]:.1f} ps, "
-              f"clock insertion {values['insertion_' + corner][0]:.1f} to {values['insertion_' + corner][1]:.1f} ps")
+    print(f"  commit {commit.stdout.strip()}, SDC after synthesis {synth_sdc}")
+    print(f"  cells {wc['cells']:.0f}, macros {wc['macros']:.0f}, area {wc['area']:.1f} um2")
+    print(f"  nets {wc['nets']:.0f}, routed {wc['routed']:.0f}, router DRC violations {drc}")
+    print(f"  hold buffers {sum(buffers)} "
+          f"({buffers[0]} at clock tree synthesis, {buffers[1]} at global routing)")
+    print(f"  reference pin {reference}")
+    for corner, figures in corners.items():
+        print(f"  {corner}: worst setup slack {figures['setup']:.1f} ps, "
+              f"worst hold slack {figures['hold']:.1f} ps")
+        print(f"  {corner}: flop clock arrival {figures['flop_early']:.1f} to {figures['flop_late']:.1f} ps, "
+              f"reference pin {figures['reference_early']:.1f} to {figures['reference_late']:.1f} ps")
     print(f"  run time {seconds / 3600:.2f} h over {steps} steps, peak memory {peak / 1048576:.1f} GB")
     if problems:
         print(f"FAIL {args.name}: {'; '.join(problems)}")

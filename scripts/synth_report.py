@@ -19,11 +19,10 @@ set data_inputs {}
 foreach port [all_inputs -no_clocks] {
   if {[get_full_name $port] ne "rst_n"} { lappend data_inputs $port }
 }
-set reg_starts [all_registers -clock_pins]
-set reg_ends [all_registers -data_pins]
-set gate_ends {}
+set starts [concat [all_registers -clock_pins] $data_inputs]
+set ends [all_registers -data_pins]
 foreach cell [get_cells -quiet -hierarchical -filter "ref_name =~ ICG*"] {
-  lappend gate_ends [get_pins [get_full_name $cell]/ENA]
+  lappend ends [get_pins [get_full_name $cell]/ENA]
 }
 
 # Units inside a wrapper instance (REPORT_SPLIT) are reported one by one
@@ -31,37 +30,27 @@ foreach cell [get_cells -quiet -hierarchical -filter "ref_name =~ ICG*"] {
 proc unit_of {name} {
   regsub {/[^/]*$} $name {} name
   if {![regexp {^\\?([A-Za-z_][A-Za-z0-9_]*)[./](.*)$} $name -> unit rest]} { return "top" }
-  if {[lsearch -exact $::env(REPORT_SPLIT) $unit] >= 0
-      && [regexp {^([A-Za-z_][A-Za-z0-9_]*)[./]} $rest -> inner]} {
+  if {$unit in $::env(REPORT_SPLIT) && [regexp {^([A-Za-z_][A-Za-z0-9_]*)[./]} $rest -> inner]} {
     return "$unit.$inner"
   }
   return $unit
 }
-
-set ends [dict create]
-foreach pin [concat $reg_ends $gate_ends] {
-  dict lappend ends [unit_of [get_full_name $pin]] $pin
-}
-dict set ends ports [all_outputs]
+set units [dict create ports [all_outputs]]
+foreach pin $ends { dict lappend units [unit_of [get_full_name $pin]] $pin }
 
 proc worst {label from to} {
   puts "SECTION $label"
   report_checks -path_delay max -from $from -to $to -format full -digits 1 -group_path_count 1
   puts "END $label"
 }
-
-worst "all" [concat $reg_starts $data_inputs] [concat $reg_ends $gate_ends [all_outputs]]
-worst "reg2reg" $reg_starts [concat $reg_ends $gate_ends]
-foreach unit [lsort [dict keys $ends]] {
-  worst "unit $unit" [concat $reg_starts $data_inputs] [dict get $ends $unit]
-}
+worst "all" $starts [concat $ends [all_outputs]]
+worst "reg2reg" [all_registers -clock_pins] $ends
+foreach unit [lsort [dict keys $units]] { worst "unit $unit" $starts [dict get $units $unit] }
 """
 
-LIBERTY_CELL = re.compile(r'cell\s*\(\s*"?([^")\s]+)"?\s*\)')
-LIBERTY_KIND = re.compile(r"(ff|ff_bank|latch|latch_bank|statetable)\s*\(")
-LIBERTY_GROUPS = {"ff": "flops", "ff_bank": "flops", "latch": "latches", "latch_bank": "latches",
-                  "statetable": "state table"}
-MACRO = re.compile(r"^fake(ram|regfile)")
+LEAF = re.compile(r"^fake(ram|regfile)|_ASAP7_75t_R$")
+KINDS = {"ff": "flops", "ff_bank": "flops", "latch": "latches", "latch_bank": "latches",
+         "statetable": "state table"}
 
 
 def fail(message):
@@ -77,66 +66,53 @@ def one_file(pattern):
 
 
 def read_stat(path):
-    """Cell types and area of the whole design, from the stat report of the flow."""
+    """Cell types and area of the whole design, from the last section of the flow's stat report."""
     with open(path) as handle:
         lines = handle.read().splitlines()
-    # A hierarchical netlist ends with the totals of the design hierarchy section
-    start = [index for index, line in enumerate(lines) if line.startswith("=== design hierarchy ===")]
-    if not start:
-        start = [index for index, line in enumerate(lines) if line.startswith("=== ")]
-        if len(start) != 1:
-            fail(f"{path}: {len(start)} module sections and no design hierarchy section")
-    section = lines[start[-1]:]
-    cells = None
-    area = None
-    types = {}
-    for line in section:
-        text = line.strip()
-        match = re.fullmatch(r"(\d+)\s+\S+\s+cells", text)
-        if match:
-            if cells is not None:
-                fail(f"{path}: two cell totals in the last section")
-            cells = int(match.group(1))
-            continue
-        match = re.fullmatch(r"(\d+)\s+(\S+)\s+([A-Za-z]\w*)", text)
-        if match and cells is not None:
-            float(match.group(2))
-            types[match.group(3)] = types.get(match.group(3), 0) + int(match.group(1))
-            continue
-        match = re.fullmatch(r"Chip area for (?:top )?module '\\(\S+)': ([0-9.]+)", text)
-        if match:
-            area = float(match.group(2))
+    starts = [index for index, line in enumerate(lines) if line.startswith("=== design hierarchy ===")]
+    if not starts:
+        starts = [index for index, line in enumerate(lines) if line.startswith("=== ")]
+        if len(starts) != 1:
+            fail(f"{path}: {len(starts)} module sections and no design hierarchy section")
+    cells, area, types = None, None, {}
+    for text in (line.strip() for line in lines[starts[-1]:]):
+        total = re.fullmatch(r"(\d+)\s+\S+\s+cells", text)
+        row = re.fullmatch(r"(\d+)\s+[-+.0-9Ee]+\s+([A-Za-z]\w*)", text)
+        chip = re.fullmatch(r"Chip area for (?:top )?module '\\(\S+)': ([0-9.]+)", text)
+        if total and cells is not None:
+            fail(f"{path}: two cell totals in the last section")
+        elif total:
+            cells = int(total.group(1))
+        elif row and cells is not None:
+            types[row.group(2)] = types.get(row.group(2), 0) + int(row.group(1))
+        elif chip:
+            area = float(chip.group(2))
     if cells is None or area is None or not types:
         fail(f"{path}: no cell total, cell list or chip area in the last section")
     # Submodule instances are listed beside the cells in a hierarchical report
-    leaf_cells = sum(count for name, count in types.items() if name.endswith("_ASAP7_75t_R") or MACRO.match(name))
-    if leaf_cells != cells:
-        unknown = sorted(name for name in types if not (name.endswith("_ASAP7_75t_R") or MACRO.match(name)))
-        fail(f"{path}: cell list sums to {leaf_cells}, total is {cells}, unknown types {unknown}")
-    return cells, area, types
+    leaves = {name: count for name, count in types.items() if LEAF.search(name)}
+    if sum(leaves.values()) != cells:
+        fail(f"{path}: cell list sums to {sum(leaves.values())}, total is {cells}, "
+             f"unknown types {sorted(set(types) - set(leaves))}")
+    return cells, area, leaves
 
 
 def liberty_kinds(paths):
     """Sequential kind of every Liberty cell, from its function rather than its name."""
     kinds = {}
     for path in paths:
-        opener = gzip.open if path.endswith(".gz") else open
         name = None
-        with opener(path, "rt", errors="replace") as handle:
-            for line in handle:
-                text = line.lstrip()
-                cell = LIBERTY_CELL.match(text) if text.startswith("cell") else None
+        with (gzip.open if path.endswith(".gz") else open)(path, "rt", errors="replace") as handle:
+            for text in (line.lstrip() for line in handle):
+                cell = re.match(r'cell\s*\(\s*"?([^")\s]+)"?\s*\)', text)
+                group = re.match(r"(ff|ff_bank|latch|latch_bank|statetable)\s*\(", text)
                 if cell:
                     name = cell.group(1)
                     kinds[name] = None
-                elif name is None:
-                    continue
-                elif text.startswith("clock_gating_integrated_cell"):
+                elif name and text.startswith("clock_gating_integrated_cell"):
                     kinds[name] = "clock gates"
-                elif kinds[name] is None and text.startswith(("ff", "latch", "statetable")):
-                    group = LIBERTY_KIND.match(text)
-                    if group:
-                        kinds[name] = LIBERTY_GROUPS[group.group(1)]
+                elif name and group and kinds[name] is None:
+                    kinds[name] = KINDS[group.group(1)]
         if name is None:
             fail(f"{path}: no cell group")
     return kinds
@@ -145,30 +121,22 @@ def liberty_kinds(paths):
 def parse_paths(text):
     """Worst path of each section of the STA output, over the path groups of both clocks."""
     sections = {}
-    opened = re.findall(r"^SECTION (.+)$", text, re.M)
-    if len(opened) != len(set(opened)):
-        fail("a section of the timing report appears twice")
     for match in re.finditer(r"^SECTION (.+?)\n(.*?)^END \1$", text, re.M | re.S):
-        label, body = match.group(1), match.group(2)
-        if "No paths found." in body:
-            sections[label] = None
-            continue
-        worst = None
+        label, body = match.groups()
+        paths = []
         for block in re.split(r"^(?=Startpoint: )", body, flags=re.M)[1:]:
             start = re.search(r"^Startpoint: (.+)$", block, re.M)
             end = re.search(r"^Endpoint: (.+)$", block, re.M)
             slack = re.search(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)$", block, re.M)
             if not (start and end and slack):
                 fail(f"cannot parse the path report of section {label}")
-            path = (float(slack.group(1)), start.group(1).strip(), end.group(1).strip())
-            if worst is None or path[0] < worst[0]:
-                worst = path
-        if worst is None:
+            paths.append((float(slack.group(1)), start.group(1).strip(), end.group(1).strip()))
+        if not paths and "No paths found." not in body:
             fail(f"no path in section {label}")
-        sections[label] = worst
-    unclosed = sorted(set(opened) - set(sections))
-    if unclosed or len(re.findall(r"^END ", text, re.M)) != len(opened):
-        fail(f"unterminated sections in the timing report: {', '.join(unclosed) or 'stray END'}")
+        sections[label] = min(paths, key=lambda path: path[0]) if paths else None
+    opened = re.findall(r"^SECTION (.+)$", text, re.M)
+    if sorted(opened) != sorted(sections) or len(re.findall(r"^END ", text, re.M)) != len(opened):
+        fail(f"repeated or unterminated sections in the timing report: {sorted(set(opened) - set(sections))}")
     if not sections.get("all") or not sections.get("reg2reg"):
         fail("the timing report has no overall or register-to-register path")
     return sections
@@ -194,16 +162,14 @@ def main():
 
     cells, area, types = read_stat(stat)
     kinds = liberty_kinds(libs)
-    leaf_types = [name for name in types if name.endswith("_ASAP7_75t_R") or MACRO.match(name)]
-    unknown = sorted(name for name in leaf_types if name not in kinds)
-    if unknown:
-        fail(f"cell types without a Liberty cell: {unknown}")
-    unclassified = sorted(name for name in leaf_types if kinds[name] == "state table")
-    if unclassified:
-        fail(f"sequential cell types that are neither flop, latch nor clock gate: {unclassified}")
-    counts = {kind: sum(types[name] for name in leaf_types if kinds[name] == kind)
+    if set(types) - set(kinds):
+        fail(f"cell types without a Liberty cell: {sorted(set(types) - set(kinds))}")
+    if any(kinds[name] == "state table" for name in types):
+        fail(f"sequential cell types that are neither flop, latch nor clock gate: "
+             f"{sorted(name for name in types if kinds[name] == 'state table')}")
+    counts = {kind: sum(n for name, n in types.items() if kinds[name] == kind)
               for kind in ("flops", "latches", "clock gates")}
-    macros = sum(n for name, n in types.items() if MACRO.match(name))
+    macros = sum(n for name, n in types.items() if name.startswith("fake"))
 
     folder = args.out or os.path.dirname(stat)
     os.makedirs(folder, exist_ok=True)
@@ -238,20 +204,18 @@ def main():
         slack, start, end = paths[label]
         print(f"worst slack {label:8s} {slack:8.1f} ps  {start} -> {end}")
     print("worst path per unit (ps, slow corner, 575 MHz):")
-    unconstrained = []
-    for label in sorted(label for label in paths if label.startswith("unit ")):
-        if paths[label] is None:
-            print(f"  {label[5:]:14s} no constrained path")
-            unconstrained.append(label[5:])
-            continue
-        slack, start, end = paths[label]
-        print(f"  {label[5:]:14s} {slack:8.1f}  {start} -> {end}")
+    units = sorted(label[5:] for label in paths if label.startswith("unit "))
+    for unit in units:
+        if paths["unit " + unit]:
+            slack, start, end = paths["unit " + unit]
+            print(f"  {unit:14s} {slack:8.1f}  {start} -> {end}")
+        else:
+            print(f"  {unit:14s} no constrained path")
     print(f"timing report {report}")
+    unconstrained = [unit for unit in units if not paths["unit " + unit]]
     if unconstrained:
-        print(f"synth-report: no constrained path to the endpoints of {', '.join(unconstrained)}")
-        return 1
-    return 0
+        fail(f"no constrained path to the endpoints of {', '.join(unconstrained)}")
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    main()

@@ -7,7 +7,7 @@ COV_EXCLUSIONS := dv/coverage/exclusions.tsv
 COV_JOBS ?= 2
 # Every test of the CI set that simulates. test-latency-target only reads the figure of
 # test-top-latency.
-COV_TESTS ?= $(filter-out test-model tables-check test-latency-target test-scripts,$(TESTS))
+COV_TESTS ?= $(filter-out test-model tables-check test-latency-target,$(TESTS))
 
 .PHONY: coverage coverage-report
 
