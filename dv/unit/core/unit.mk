@@ -21,7 +21,7 @@ CORE_OTHER_CHK := rtl/path/atl_path_chk.sv rtl/path/atl_path_bind.sv rtl/crc/atl
 CORE_SETS := $(foreach n,5 6 7 8 9,$(foreach l,2 4 8,random-$(n)-$(l))) planted pairs \
   saturated zero chan127 chanzero sat4095 kmin kmax
 
-TESTS += test-core
+TESTS += test-core test-core-small
 .PHONY: test-core test-core-small
 
 $(CORE_BUILD)/Vatl_core_tb: $(CORE_SOURCES) $(CHK_FILES_core) $(CORE_OTHER_CHK) \
@@ -61,4 +61,4 @@ test-core-small: $(CORE_BUILD)/small/Vatl_core_tb
 	  --seed $(CORE_SEED) $(call core_set_args,$(set)) &&) true
 	cat $(foreach set,$(CORE_SMALL_SETS),$(CORE_BUILD)/small/vectors/$(set).txt) \
 	  > $(CORE_BUILD)/small/vectors.txt
-	$(CORE_BUILD)/small/Vatl_core_tb +vectors=$(CORE_BUILD)/small/vectors.txt
+	$(CORE_BUILD)/small/Vatl_core_tb +vectors=$(CORE_BUILD)/small/vectors.txt $(call cov_file,$@)

@@ -9,6 +9,9 @@ import numpy as np
 from py3gpp import nrPRBS
 from py3gpp.nrRateMatchPolar import subblock_interleaving
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+from atl_model import coreset, polar, receiver  # noqa: E402
+
 REPEAT, PUNCTURE, SHORTEN = 0, 1, 2
 CH_LLR_MAX = 31
 LLR_MAX = 127
@@ -86,23 +89,32 @@ def recover(r, c_init, k):
     return n_log2, mode, s, d
 
 
-def model_check(s, r, c_init, a, e, d):
-    """Compare with the reference model's descrambling and rate recovery."""
-    sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
-    from atl_model import polar, receiver
+def model_coreset(geo):
+    return coreset.Coreset(geo["store_base"], geo["cce_count"], geo["duration"], geo["bundle"],
+                           geo["interleaved"], geo["r"], geo["shift"])
 
-    if not np.array_equal(receiver.descramble(r, c_init), s):
+
+def model_check(case):
+    """Compare with the reference model's gather, descrambling and rate recovery."""
+    store = np.zeros((STORE_CCES, 6, 18), dtype=np.int64)
+    for address, word in zip(case["addresses"], case["words"]):
+        store[divmod(address, 6)] = word
+    gathered = coreset.gather(model_coreset(case["geo"]), store, case["first_cce"], case["al"])
+    if not np.array_equal(gathered, case["r"]):
         return False
-    return np.array_equal(receiver.rate_recover(polar.construct(a, e), s), d)
+    if not np.array_equal(receiver.descramble(case["r"], case["c_init"]), case["s"]):
+        return False
+    code = polar.construct(case["a"], case["e"])
+    return np.array_equal(receiver.rate_recover(code, case["s"]), case["d"])
 
 
-def random_geometry(rng, duration=None, interleaved=None):
+def random_geometry(rng, duration=None, interleaved=None, bundle=None):
     duration = duration or int(rng.integers(1, 4))
     interleaved = bool(rng.integers(0, 2)) if interleaved is None else interleaved
-    bundle = int(rng.choice([3, 6] if duration == 3 else [2, 6]))
+    bundle = bundle or int(rng.choice([3, 6] if duration == 3 else [2, 6]))
     rows = int(rng.choice([2, 3, 6]))
     while True:
-        cce_count = int(rng.integers(1, STORE_CCES + 1))
+        cce_count = duration * int(rng.integers(1, STORE_CCES // duration + 1))
         if not interleaved or (6 * cce_count) % (bundle * rows) == 0:
             break
     return {
@@ -123,7 +135,28 @@ def fit_geometry(rng, al, **kwargs):
             return geo
 
 
-def make_case(rng, geo, al, a, saturated=False, missing=False, cancel=0):
+# CORESETs outside the specification, which the scheduler marks INVALID, so the block never
+# gives them to rate recovery. They check rate recovery alone. Each has a CCE count that is
+# not a multiple of its duration and keeps every other geometry rule.
+OUTSIDE_SPEC = [
+    # name, geometry, ALs
+    ("outside-spec-d2-cce25", {"store_base": 90, "cce_count": 25, "duration": 2, "bundle": 6,
+                               "interleaved": False, "r": 0, "shift": 0}, [1, 16]),
+    ("outside-spec-d3-cce40", {"store_base": 3, "cce_count": 40, "duration": 3, "bundle": 6,
+                               "interleaved": False, "r": 0, "shift": 0}, [1, 8]),
+    ("outside-spec-d2-b2-cce33", {"store_base": 17, "cce_count": 33, "duration": 2, "bundle": 2,
+                                  "interleaved": True, "r": 3, "shift": 274}, [1, 4]),
+    ("outside-spec-d2-b6-cce45", {"store_base": 0, "cce_count": 45, "duration": 2, "bundle": 6,
+                                  "interleaved": True, "r": 3, "shift": 131}, [1, 16]),
+    ("outside-spec-d3-b3-cce64", {"store_base": 64, "cce_count": 64, "duration": 3, "bundle": 3,
+                                  "interleaved": True, "r": 2, "shift": 7}, [1, 2]),
+    ("outside-spec-d3-b6-cce20", {"store_base": 108, "cce_count": 20, "duration": 3,
+                                  "bundle": 6, "interleaved": True, "r": 2, "shift": 250},
+     [1, 8]),
+]
+
+
+def make_case(rng, geo, al, a, saturated=False, missing=False, cancel=0, name=""):
     """A cancel above zero abandons the job after that many cycles, below zero resets it."""
     e = 108 * al
     k = a + 24
@@ -139,6 +172,7 @@ def make_case(rng, geo, al, a, saturated=False, missing=False, cancel=0):
     c_init = int(rng.integers(0, 1 << 31))
     n_log2, mode, s, d = recover(words.reshape(-1), c_init, k)
     return {
+        "name": name,
         "geo": geo,
         "half": int(rng.integers(0, 2)),
         "first_cce": first_cce,
@@ -175,9 +209,10 @@ def build_cases(rng, count):
 
     # Every duration and bundle size, interleaved or not, at every AL
     for duration in [1, 2, 3]:
-        for interleaved in [False, True]:
+        for bundle in [None, 3 if duration == 3 else 2, 6]:
             for al in [1, 2, 4, 8, 16]:
-                geo = fit_geometry(rng, al, duration=duration, interleaved=interleaved)
+                geo = fit_geometry(rng, al, duration=duration, interleaved=bundle is not None,
+                                   bundle=bundle)
                 cases.append(make_case(rng, geo, al, random_a(rng, al)))
 
     # Unwritten CCE and abandoned preparations
@@ -195,6 +230,11 @@ def build_cases(rng, count):
     while len(cases) < count:
         al = int(rng.choice([1, 2, 4, 8, 16]))
         cases.append(make_case(rng, fit_geometry(rng, al), al, random_a(rng, al)))
+
+    # Outside the specification, rate recovery alone
+    for name, geo, levels in OUTSIDE_SPEC:
+        for al in levels:
+            cases.append(make_case(rng, dict(geo), al, random_a(rng, al), name=name))
     return cases
 
 
@@ -203,7 +243,7 @@ def write_cases(cases, path):
         out.write(f"# {len(cases)} cases\n")
         for index, case in enumerate(cases):
             geo = case["geo"]
-            out.write(f"case {index}\n")
+            out.write(f"case {index} {case['name']}".rstrip() + "\n")
             out.write(
                 f"geo {geo['store_base']} {geo['cce_count']} {geo['duration']} {geo['bundle']} "
                 f"{int(geo['interleaved'])} {geo['r']} {geo['shift']}\n"
@@ -223,7 +263,7 @@ def write_cases(cases, path):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--count", type=int, default=120)
+    parser.add_argument("--count", type=int, default=135)
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--n-max", type=int, default=512, help="largest code of the build")
     args = parser.parse_args()
@@ -231,16 +271,22 @@ def main():
     rng = np.random.default_rng(args.seed)
     cases = [c for c in build_cases(rng, args.count) if (1 << c["n_log2"]) <= args.n_max]
 
-    mismatches = 0
-    for case in cases:
-        if not model_check(case["s"], case["r"], case["c_init"], case["a"], case["e"], case["d"]):
-            mismatches += 1
+    mismatches = sum(not model_check(case) for case in cases)
     if mismatches:
         print(f"gen_cases: {mismatches} cases differ from the reference model", file=sys.stderr)
         return 1
 
+    # The named cases, and only they, hold geometries that the model rejects
+    misplaced = [index for index, case in enumerate(cases)
+                 if model_coreset(case["geo"]).valid_geometry() == bool(case["name"])]
+    if misplaced:
+        print(f"gen_cases: cases {misplaced} have the wrong geometry validity", file=sys.stderr)
+        return 1
+
     write_cases(cases, args.out)
-    print(f"gen_cases: {len(cases)} cases, all agreeing with the reference model")
+    outside = sum(bool(case["name"]) for case in cases)
+    print(f"gen_cases: {len(cases)} cases, {outside} of them outside the specification, "
+          "all agreeing with the reference model")
     return 0
 
 

@@ -107,6 +107,7 @@ module tb_atl_rrec
 
   typedef struct {
     int index;
+    string name;
     coreset_t geo;
     logic half;
     int first_cce;
@@ -141,6 +142,9 @@ module tb_atl_rrec
     end
     if (code != 1 || token == "end") return 0;
     c.index = read_int();
+    void'($fgets(token, fd));
+    c.name = "";
+    void'($sscanf(token, "%s", c.name));
     void'($fscanf(fd, "%s", token));
     c.geo.store_base = cce_t'(read_int());
     c.geo.cce_count = 8'(read_int());
@@ -276,6 +280,9 @@ module tb_atl_rrec
     bit missing;
     bit ok;
     rm_param_t rm;
+    string label;
+
+    label = (c.name == "") ? $sformatf("%0d", c.index) : $sformatf("%0d %s", c.index, c.name);
 
     // The package function that gives job.rm, checked on its own
     rm = rm_params(k_t'(c.k), e_t'(c.e));
@@ -365,12 +372,12 @@ module tb_atl_rrec
     if (ok) passed++;
     else begin
       failed++;
-      $display("FAIL case %0d: AL %0d A %0d D %0d B %0d int %0d R %0d shift %0d N %0d mode %0d",
-               c.index, 1 << c.al_code, c.a, c.geo.duration, c.geo.bundle, c.geo.interleaved,
-               c.geo.r, c.geo.shift, 1 << c.n_log2, c.mode);
+      $display("FAIL case %s: AL %0d A %0d D %0d CCEs %0d B %0d int %0d R %0d shift %0d N %0d mode %0d",
+               label, 1 << c.al_code, c.a, c.geo.duration, c.geo.cce_count, c.geo.bundle,
+               c.geo.interleaved, c.geo.r, c.geo.shift, 1 << c.n_log2, c.mode);
     end
     if (!c.missing) begin
-      $display("case %0d: AL %0d N %0d mode %0d, %0d cycles", c.index, 1 << c.al_code, c.n, c.mode,
+      $display("case %s: AL %0d N %0d mode %0d, %0d cycles", label, 1 << c.al_code, c.n, c.mode,
                cycles);
     end
   endtask
