@@ -128,11 +128,12 @@ Reset
 -----
 
 ``rst_n`` is sampled on the rising edge of ``clk``. Reset starts at the first rising edge that
-samples ``rst_n`` low and ends at the first rising edge that samples it high. Every output of
-the block comes from a flop with a synchronous reset, and no output has a path from ``rst_n``
-or any other input. An output therefore keeps its previous value until reset starts (after
-power-up that value is unknown), and from then until reset ends it holds the value below, also
-in a cycle in which ``rst_n`` is already high but not yet sampled.
+samples ``rst_n`` low and ends at the first rising edge that samples it high. No output of the
+block has a path from ``rst_n`` or any other input. Every output is a flop or a function of
+flops alone, and the flops behind the control outputs have a synchronous reset. An output
+therefore keeps its previous value until reset starts (after power-up that value is unknown),
+and from then until reset ends it holds the value below, also in a cycle in which ``rst_n`` is
+already high but not yet sampled.
 
 .. list-table::
    :header-rows: 1

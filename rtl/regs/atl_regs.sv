@@ -221,7 +221,7 @@ module atl_regs
       pop_valid_q <= 1'b0;
     end else begin
       alive <= 1'b1;
-      error_q <= apb.psel && !apb.penable && decode_now.kind == SEL_NONE;
+      error_q <= apb.psel && !(apb.penable && alive) && decode_now.kind == SEL_NONE;
       if (apb.psel) begin
         decode_q <= decode_now;
         rdata_q <= rdata_now;
@@ -245,8 +245,9 @@ module atl_regs
 
   // The ready and the error response come from flops with no path from rst_n or an APB
   // input. A path from a block input to a block output would leave too little time for both
-  // its setup and its hold at the block boundary. The error flop is set in the setup phase,
-  // so it is high in exactly the access phase that follows.
+  // its setup and its hold at the block boundary. The error flop is loaded in the setup phase
+  // and in an access phase that waits for the end of reset, so it is high in the access phase
+  // that completes.
   assign apb.pready = alive;
   assign apb.prdata = rdata_q;
   assign apb.pslverr = error_q;
