@@ -11,8 +11,11 @@ module atl_tb_port_chk (
     input logic        pslverr,
     input logic        s_axis_tready,
     input logic        arvalid,
+    input logic [39:0] araddr,
+    input logic [ 7:0] arlen,
     input logic        awvalid,
     input logic        wvalid,
+    input logic        wlast,
     input logic        bready,
     input logic        rready,
     input logic        irq,
@@ -22,7 +25,7 @@ module atl_tb_port_chk (
 );
 
   int   errors;
-  logic reset_seen;  // a reset has been applied since time zero
+  logic reset_seen = 1'b0;  // a reset has been applied since time zero
   logic rst_n_q;
 
   function automatic void fail(string message);
@@ -36,26 +39,32 @@ module atl_tb_port_chk (
   end
 
   // RESET
-  // Checked in every cycle that follows an edge with rst_n low, which covers the reset itself
-  // and the cycle in which rst_n is first seen high.
+  // Checked in every cycle that follows an edge with rst_n low, from the edge that starts reset
+  // to the edge that ends it, so also in a cycle in which rst_n is high but not yet sampled.
   assert property (@(posedge clk) reset_seen && !$past(
       rst_n
-  ) |-> !pready && !s_axis_tready && !arvalid && !awvalid && !wvalid && !bready && !rready &&
-      !irq && qaccept_n && !qdeny && !qactive)
+  ) |-> !pready && !pslverr && !s_axis_tready && !arvalid && !awvalid && !wvalid && !wlast &&
+      !bready && !rready && !irq && qaccept_n && !qdeny && !qactive && prdata == '0 &&
+      araddr == '0 && arlen == '0)
   else
     fail($sformatf(
-         "port active in reset: pready %b tready %b arvalid %b awvalid %b wvalid %b bready %b rready %b irq %b qaccept_n %b qdeny %b qactive %b",
+         "port active in reset: pready %b pslverr %b tready %b arvalid %b awvalid %b wvalid %b wlast %b bready %b rready %b irq %b qaccept_n %b qdeny %b qactive %b prdata %h araddr %h arlen %h",
          pready,
+         pslverr,
          s_axis_tready,
          arvalid,
          awvalid,
          wvalid,
+         wlast,
          bready,
          rready,
          irq,
          qaccept_n,
          qdeny,
-         qactive
+         qactive,
+         prdata,
+         araddr,
+         arlen
          ));
 
   // APB

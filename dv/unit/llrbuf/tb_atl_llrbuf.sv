@@ -91,18 +91,32 @@ module tb_atl_llrbuf;
   endfunction
 
   // Stream monitor feeds the reference
+  // A beat taken at the edge that starts reset is lost, so the reference never sees it.
   int   taken = 0;
-  int   taken_in_reset = 0;
-  logic rst_seen;
+  int   taken_in_reset = 0;  // at a later edge of reset or at the edge that ends it
+  int   lost_at_reset = 0;  // at the edge that starts reset
+  logic rst_sampled = 1'b0;  // rst_n at the last rising edge
+  logic rst_sampled_before = 1'b0;  // rst_n at the edge before that
 
   always @(posedge clk) begin
-    rst_seen <= !rst_n;
+    rst_sampled <= rst_n;
+    rst_sampled_before <= rst_sampled;
     if (axis.tvalid && axis.tready) begin
-      if (!rst_n || rst_seen) taken_in_reset <= taken_in_reset + 1;
+      if (!rst_n && rst_sampled) lost_at_reset <= lost_at_reset + 1;
+      else if (!rst_n || !rst_sampled) taken_in_reset <= taken_in_reset + 1;
       else begin
         ref_take(axis.tdata, axis.tkeep, axis.tlast, axis.tuser);
         taken <= taken + 1;
       end
+    end
+  end
+
+  // Every reset here is applied with the hold off, so tready must rise right after it.
+  always @(negedge clk) begin
+    if (!rst_sampled) begin
+      check(!axis.tready, "tready low from the edge that starts reset to the edge that ends it");
+    end else if (!rst_sampled_before) begin
+      check(axis.tready, "tready high in the cycle after the edge that ends reset");
     end
   end
 
@@ -536,9 +550,36 @@ module tb_atl_llrbuf;
     check(rd.written[1] == (StoreCces'(1) << 6) && rd.written[0] == '0,
           "maps after a reset in traffic");
     check(taken_in_reset == 0, "no beat taken in or just after the second reset");
+    check(lost_at_reset == 1, $sformatf(
+          "one beat at the edge that starts the second reset, %0d seen", lost_at_reset));
     start_half(1);
     check_half(1, "half 1 after a reset in traffic");
     release_half(1);
+
+    // Last beat of a packet at the edge that starts a reset of one cycle. With a single edge in
+    // reset, no later reset edge can hide a beat that wrongly won over the reset.
+    random_llrs(llrs, 0);
+    queue_packet(0, 50, llrs, PKT_GOOD);
+    while (!(axis.tvalid && axis.tready && axis.tlast)) settle();
+    rst_n = 1'b0;
+    source_flush = 1;
+    settle();
+    source_flush = 0;
+    rst_n = 1'b1;
+    ref_reset();
+    wait_idle();
+    check(lost_at_reset == 2, $sformatf(
+          "last beat at the edge that starts a one-cycle reset, %0d beats lost", lost_at_reset));
+    check(taken_in_reset == 0, "no beat taken in or just after the one-cycle reset");
+    check(rd.written[0] == '0 && rd.written[1] == '0,
+          "packet ending at the edge that starts reset not stored");
+    check_errors("packet ending at the edge that starts reset");
+    random_llrs(llrs, 0);
+    queue_packet(0, 51, llrs, PKT_GOOD);
+    wait_idle();
+    start_half(0);
+    check_half(0, "half 0 after a one-cycle reset");
+    release_half(0);
 
     // Random slots, both halves, with hold and malformed packets
     gap_max = 2;

@@ -287,15 +287,29 @@ module tb_atl_out;
   end
 
   // RESET CHECKS
-  logic rst_seen;
-  always @(posedge clk) rst_seen <= rst_n;
+  logic rst_sampled = 1'b0;  // rst_n at the last rising edge
+  logic rst_sampled_before = 1'b0;  // rst_n at the edge before that
+
+  always @(posedge clk) begin
+    rst_sampled <= rst_n;
+    rst_sampled_before <= rst_sampled;
+  end
 
   always @(negedge clk) begin
-    if (!rst_n || !rst_seen) begin
-      check(!axi.awvalid && !axi.wvalid && !axi.bready && !res.ready,
-            "no AXI valid, bready or record ready in reset and the cycle after");
+    if (!rst_sampled) begin
+      check(!axi.awvalid && !axi.wvalid && !axi.bready && !res.ready, $sformatf(
+            "awvalid %b, wvalid %b, bready %b, record ready %b after an edge with rst_n low",
+            axi.awvalid, axi.wvalid, axi.bready, res.ready));
+    end else if (!rst_sampled_before) begin
+      check(!axi.awvalid && !axi.wvalid && !axi.bready, $sformatf(
+            "awvalid %b, wvalid %b, bready %b in the cycle after the edge that ends reset",
+            axi.awvalid, axi.wvalid, axi.bready));
     end
   end
+
+  int aw_seen;  // address handshakes since time zero
+
+  always @(posedge clk) if (rst_n && axi.awvalid && axi.awready) aw_seen++;
 
   // SEQUENCES
   task automatic set_traffic(int gap, int aw_percent, int w_percent, int latency, int errors,
@@ -429,6 +443,37 @@ module tb_atl_out;
       wait_drained();
       pop_percent = 100;
       repeat (100) @(posedge clk);
+    end
+
+    // Record offered at the edge that starts a reset of one cycle, with records in flight. With
+    // a single edge in reset, no later reset edge can hide a record that wrongly won over it.
+    begin
+      int waited;
+      int aw_before;
+      int accepted_before;
+      set_traffic(0, 100, 100, 20, 0, 100);
+      accepted_before = accepted_count;
+      send(8);
+      waited = 0;
+      while (!(accepted_count >= accepted_before + 2 && res.valid && res.ready) && waited < 1000)
+      begin
+        @(negedge clk);
+        waited++;
+      end
+      check(res.valid && res.ready, "record offered with ready high before a one-cycle reset");
+      rst_n = 1'b0;
+      to_send.delete();
+      @(negedge clk);
+      rst_n = 1'b1;
+      aw_before = aw_seen;
+      repeat (100) @(posedge clk);
+      check(aw_seen == aw_before && sent.size() == 0 && res.idle, $sformatf(
+            "record at the edge that starts reset not written, %0d addresses seen",
+            aw_seen - aw_before));
+      before_resp = response_count;
+      send(10);
+      wait_drained();
+      check(response_count - before_resp == 10, "records after a one-cycle reset answered");
     end
 
     $display("records %0d, errors %0d, found %0d, overflows %0d, pops %0d", response_count,

@@ -146,6 +146,7 @@ module tb_atl_regs;
   // Writable bits of every RW register from its header fields, the whole word when it has none
   logic [31:0] writable[logic [11:0]];
   logic [11:0] ns_addr[$];  // next-slot registers
+  bit mapped_addr[logic [11:0]];
 
   function automatic void load_header();
     for (int row = 0; row < atl_hdr_reg_num(); row++) begin
@@ -161,6 +162,7 @@ module tb_atl_regs;
       if (mask == 0) mask = '1;
       if (!map_access.exists(name) || map_access[name] != ACC_RW) mask = '0;
       writable[12'(atl_hdr_reg_offset(row))] = mask;
+      mapped_addr[12'(atl_hdr_reg_offset(row))] = 1'b1;
     end
     foreach (map_order[i]) begin
       if (map_order[i].substr(0, 2) == "NS_") begin
@@ -426,6 +428,34 @@ module tb_atl_regs;
           "read 0x%03h %s: 0x%08h, expected 0x%08h", addr, what, data, expected));
   endtask
 
+  // RESET AND ERROR RESPONSE MONITOR
+  // Sampled 1 ns after the falling edge, once the requester has driven the bus
+  logic rst_sampled = 1'b0;  // rst_n at the last rising edge
+  logic rst_sampled_before = 1'b0;  // rst_n at the edge before that
+  logic setup_unmapped = 1'b0;  // the last edge took a setup phase to an unmapped address
+
+  always @(posedge clk) begin
+    rst_sampled <= rst_n;
+    rst_sampled_before <= rst_sampled;
+    setup_unmapped <= rst_n && apb.psel && !apb.penable && !mapped_addr.exists(apb.paddr);
+  end
+
+  always @(negedge clk) begin
+    #1;
+    if (!rst_sampled) begin
+      check(!apb.pready && !apb.pslverr && !irq, $sformatf(
+            "pready %b, pslverr %b, irq %b after an edge with rst_n low",
+            apb.pready, apb.pslverr, irq));
+    end else if (!rst_sampled_before) begin
+      check(apb.pready && !irq, $sformatf(
+            "pready %b, irq %b in the cycle after the edge that ends reset", apb.pready, irq));
+    end
+    if (apb.pslverr) begin
+      check(setup_unmapped && apb.psel && apb.penable,
+            "pslverr only in the access phase after a setup phase to an unmapped address");
+    end
+  end
+
   // SHADOW OF THE NEXT-SLOT REGISTERS
   logic [31:0] shadow[logic [11:0]];
   logic [7:0] expected_seq;
@@ -508,15 +538,46 @@ module tb_atl_regs;
     release_valid = 1'b0;
   endtask
 
+  function automatic void forget_expected();
+    foreach (shadow[a]) shadow[a] = '0;
+    expected_seq = '0;
+    foreach (expected_counter[i]) expected_counter[i] = 0;
+    expected_irq = '0;
+  endfunction
+
   task automatic do_reset(int cycles = 4);
     @(negedge clk);
     rst_n = 1'b0;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
-    foreach (shadow[a]) shadow[a] = '0;
-    expected_seq = '0;
-    foreach (expected_counter[i]) expected_counter[i] = 0;
-    expected_irq = '0;
+    forget_expected();
+  endtask
+
+  // Write whose access phase meets the edge that starts a reset of one cycle. With a single
+  // edge in reset, no later reset edge can hide a write that wrongly won over the reset.
+  task automatic write_at_reset_edge(logic [11:0] addr, logic [31:0] data, logic expect_err);
+    @(negedge clk);
+    apb.psel = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite = 1'b1;
+    apb.paddr = addr;
+    apb.pwdata = data;
+    apb.pstrb = 4'hF;
+    @(negedge clk);
+    apb.penable = 1'b1;
+    rst_n = 1'b0;
+    #1
+    check(apb.pready && apb.pslverr == expect_err, $sformatf(
+          "write 0x%03h: pready %b, pslverr %b before the edge that starts reset, expected 1, %0b",
+          addr, apb.pready, apb.pslverr, expect_err));
+    @(negedge clk);
+    apb.psel = 1'b0;
+    apb.penable = 1'b0;
+    rst_n = 1'b1;
+    #1
+    check(!apb.pready && !apb.pslverr && !irq, $sformatf(
+          "write 0x%03h: pready, pslverr and irq low after one edge in reset", addr));
+    forget_expected();
   endtask
 
   task automatic check_counters(string what);
@@ -1100,55 +1161,56 @@ module tb_atl_regs;
     core_busy = 1'b0;
 
     // RESET IN MID-ACCESS
+    // The access phase meets the edge that starts reset, so the write completes there and is
+    // lost. irq is raised first to see it held up to that edge and cleared from it.
     write_shadow(reg_addr("NS_BUDGET"), field_put("NS_BUDGET", "BUDGET", 32'h12_3456));
+    apb_write(reg_addr("IRQ_ENABLE"), 32'hFFFF_FFFF);
+    pulse_event(EV_SLOT_DONE);
+    repeat (2) @(negedge clk);
+    check(irq == 1'b1, "irq high before the reset in mid-access");
     fork
       begin
         logic [31:0] rdata;
         logic err;
         apb_transfer(1'b1, reg_addr("NS_ESC_THRESHOLD", 0), field_put(
                      "NS_ESC_THRESHOLD", "L2", 32'hBEEF), 4'hF, rdata, err);
-        check(err == 1'b0, "write held across reset completes without error");
+        check(err == 1'b0, "write completing at the edge that starts reset has no error");
       end
       begin
         @(negedge clk);
         @(negedge clk);  // access phase
         rst_n = 1'b0;
-        #1 check(apb.pready == 1'b0, "pready low as soon as rst_n is low");
+        #1
+        check(apb.pready && !apb.pslverr && irq,
+              "pready, pslverr and irq keep their values until the edge that starts reset");
         repeat (3) begin
           @(negedge clk);
           check(apb.pready == 1'b0, "pready low in reset");
+          check(apb.pslverr == 1'b0, "pslverr low in reset");
           check(irq == 1'b0, "irq low in reset");
         end
         rst_n = 1'b1;
-        #1 check(apb.pready == 1'b0, "pready low in the first cycle after reset");
-        foreach (shadow[a]) shadow[a] = '0;
-        expected_seq = '0;
-        foreach (expected_counter[i]) expected_counter[i] = 0;
-        expected_irq = '0;
+        #1
+        check(!apb.pready && !apb.pslverr && !irq,
+              "pready, pslverr and irq low while rst_n is high but not yet sampled");
+        @(negedge clk);
+        #1
+        check(apb.pready && !apb.pslverr && !irq,
+              "pready high, pslverr and irq low in the cycle after the edge that ends reset");
+        forget_expected();
       end
     join
-    shadow[reg_addr("NS_ESC_THRESHOLD", 0)] = field_put("NS_ESC_THRESHOLD", "L2", 32'hBEEF);
-    read_expect(reg_addr("NS_ESC_THRESHOLD", 0), shadow[reg_addr("NS_ESC_THRESHOLD", 0)],
-                "write completed after reset");
+    read_expect(reg_addr("NS_ESC_THRESHOLD", 0), 0, "write at the edge that starts reset lost");
     read_expect(reg_addr("NS_BUDGET"), 0, "reset cleared the budget register");
     read_expect(reg_addr("STATUS"), 0, "STATUS after reset");
+    read_expect(reg_addr("IRQ_ENABLE"), 0, "IRQ_ENABLE after reset");
 
-    // Reset in mid-access with the requester abandoning the transfer
-    @(negedge clk);
-    apb.psel   = 1'b1;
-    apb.pwrite = 1'b1;
-    apb.paddr  = reg_addr("NS_BUDGET");
-    apb.pwdata = 32'hFFFF_FFFF;
-    apb.pstrb  = 4'hF;
-    @(negedge clk);
-    apb.penable = 1'b1;
-    rst_n = 1'b0;
-    @(negedge clk);
-    apb.psel = 1'b0;
-    apb.penable = 1'b0;
-    @(negedge clk);
-    rst_n = 1'b1;
-    read_expect(reg_addr("NS_BUDGET"), 0, "abandoned write not applied");
+    // Writes at the edge that starts a reset of one cycle
+    write_shadow(reg_addr("NS_BUDGET"), field_put("NS_BUDGET", "BUDGET", 32'h65_4321));
+    write_at_reset_edge(reg_addr("NS_BUDGET"), 32'hFFFF_FFFF, 1'b0);
+    read_expect(reg_addr("NS_BUDGET"), 0, "write at the edge that starts a one-cycle reset lost");
+    write_at_reset_edge(12'h800, 32'hFFFF_FFFF, 1'b1);
+    foreach (ns_addr[i]) read_expect(ns_addr[i], 0, "after an unmapped write at a reset edge");
 
     // Write presented in the first cycle after reset, as setup (0) or access (1) phase
     for (int phase = 0; phase < 2; phase++) begin
