@@ -175,7 +175,9 @@ Reset clears every register to the value in the register map, both slot contexts
 store written maps, the stream beats held for a sealed half, the status FIFO, the
 construction cache and every counter. A reset during traffic abandons every slot and every
 AXI transaction, so the AXI subordinate must be reset with the block. A packet cut by the
-reset is dropped. There is one clock domain, so there is no partial reset.
+reset is dropped. If the stream source is not reset with the block, the beats of that packet
+that follow reset form a packet of their own, whose ``tlast`` comes early, so
+``CNT_STREAM_ERR`` counts it. There is one clock domain, so there is no partial reset.
 
 LLR stream
 ----------

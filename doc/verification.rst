@@ -25,6 +25,9 @@ path-by-path decoder checks the batched one step by step, fast nodes included.
 Tests
 -----
 
+``make test`` runs every target below, and CI runs the same set. ``make test-model-slow``
+runs the model tests marked slow, which ``test-model`` leaves out.
+
 .. list-table::
    :header-rows: 1
 
@@ -41,19 +44,15 @@ Tests
    * - ``tables-check``
      - The committed table package equals a fresh generation from py3gpp
      - py3gpp
-   * - ``test-scripts``
-     - Verdicts of the layout, synthesis and gate-level reports on fabricated flow results:
-       a missing report or section, an unrouted net, a DRC entry, a negative or unparsed
-       slack, an ideal clock, an unclocked register and stale results each fail
-     - Fabricated flow results
    * - ``test-cons``
      - Frozen map, fast-node class words and interleaver sequence for all 589 valid (A, AL)
        pairs, hits, misses, evictions under locks, invalidate and cancel, clock-gate and
        synchronizer wrappers
      - Model construction and node classes
    * - ``test-rrec``
-     - Channel memory for every AL and CORESET geometry, saturated inputs, AL 16, the
-       puncturing and shortening boundary, missing CCEs, cancel, reset mid-job
+     - Channel memory for every AL on CORESET geometries that the scheduler accepts,
+       saturated inputs, AL 16, the puncturing and shortening boundary, missing CCEs,
+       cancel and reset mid-job, at N_MAX = 512, 256 and 128
      - Independent Python rate recovery, cross-checked with the model
    * - ``test-llrbuf``
      - Saturation, every malformed packet kind, sealing and release, gaps, back-pressure,
@@ -66,22 +65,16 @@ Tests
      - A plain sort of the 2L keys in the testbench
    * - ``test-crc``
      - Found, RNTI index, payload, first failing commit and escalation metric for every A
-       from 12 to 140, with the information bits split into node commits of 1 to 16 bits,
-       clones, bit errors, several RNTIs, back-to-back commits and maps. Of the 400 decodes
-       at L_MAX = 8, the escalation metric is a growth from a passed check in 143, from zero
-       in 29, a refusal of an RNTI-only failure in 46 and of a saturated metric in 3. In every
-       cycle with ``check_idle`` high and no map or commit, the fail flag is checked against
-       the first failing commit and the escalation flag against the fail flag. The test fails
-       when no compared decode refuses an escalation on RNTI bits or on saturation.
+       from 12 to 140 at L_MAX = 8 and 2, with the information bits split into node commits
+       of 1 to 16 bits, clones, bit errors, several RNTIs, back-to-back commits and maps
      - py3gpp CRC vectors and a bit-serial reference
    * - ``test-psum``
      - Partial sums read for g after random maps and node commits of every size, at L_MAX = 8
        and 2
      - Per-path copies of every stage array in the testbench
-   * - ``test-core``
-     - Every step's survivor map, live metrics and the final result of 213 decodes at N = 32
-       to 512 and L = 2, 4 and 8, with nodes of every class and size, saturated and all-zero
-       LLRs, smallest and largest K, metrics at 4095, early termination on and off, aborts
+   * - ``test-core``, ``test-core-small``
+     - Every step's survivor map, live metrics and the final result of whole decodes (see
+       Decoder core)
      - Model core vectors
    * - ``test-regs``
      - Every register of the software header at the header's offset, each from reset: reset
@@ -93,61 +86,116 @@ Tests
      - The register map of the specification, with ``sw/atl_regs.h`` compiled into the
        testbench
    * - ``test-out``, ``test-pwr``, ``test-sched``
-     - Record layout and write errors, escalation table, path
-       enables that follow the core's live set and end with its walk, Q-channel at random
-       phases, fetch bursts, validation, merging, decode order, found
-       map, early stop, escalation re-decode and slot release. The scheduler runs on a gated
-       clock that restarts up to four cycles late, so slot starts must wait for it. Two slot
-       starts waiting at once, a Q-channel request withdrawn in the drain, an early stop
-       after the first job and descriptors on an empty CORESET. Jobs that start at L = 2 and
-       L = 4 against threshold fields that differ and reverse the outcome, with three
-       escalations and three refusals on each field, and budget stops that cancel a running
-       preparation with the decoder idle or aborted.
+     - Record layout and write errors, the status FIFO, escalation table, path enables that
+       follow the core's live set and end with its walk, Q-channel at random phases, fetch
+       bursts, validation, merging, decode order, found map, early stop, escalation
+       re-decode and slot release. The scheduler runs on a gated clock that restarts up to
+       four cycles late, so slot starts must wait for it. Two slot starts waiting at once, a
+       Q-channel request withdrawn in the drain, an early stop after the first job and
+       descriptors on an empty CORESET. Jobs that start at L = 2 and L = 4 against threshold
+       fields that differ and reverse the outcome, with three escalations and three refusals
+       on each field, and budget stops that cancel a running preparation with the decoder
+       idle or aborted.
      - Independent testbench code
-   * - ``test-top-*``
+   * - ``test-top-bitexact``, ``-latency``, ``-reset``, ``-errors``, ``-registers``,
+       ``-qchannel``, ``-merge``, ``-budget``, ``-multi``
      - Top level through the ports: bit-exact single candidates, latency, reset in
        mid-traffic, error handling, registers, Q-channel, merge (one decode for four copies,
-       from the record cycles and write responses), budget before any decode, in the
-       middle of an L = 8 decode and in an escalated second decode, and multi-candidate slots
-       (review cases R2, R3, R7 and S1, random slots, slots on both contexts and a budget
-       stop in mid-slot checked against the decode order). The multi-candidate test reads
-       every event counter after reset, after each slot and pair, after a clearing write and
-       after the budget stop, against the model's counts.
+       from the record cycles and write responses), budget before any decode, in the middle
+       of an L = 8 decode and in an escalated second decode, and multi-candidate slots
      - Model case files
    * - ``test-top-etinv``
-     - Candidate pairs decoded with early termination off and on, noise-only and at the
-       BLER 1e-2 and 1e-3 points, every list size, escalation on. FOUND records and
-       escalation decisions equal in both modes.
+     - Early termination off and on give the same FOUND records and escalation decisions
      - Model case files
    * - ``test-top-midreset``
-     - Reset in the tree walk of an L = 8 decode, in an escalated second decode and in a
-       Q-channel drain, each followed by a stream beat and an APB read in the first cycle
-       after reset and a whole slot. A deny and a drain in mid-decode.
+     - Reset in the tree walk, in an escalated second decode and in a Q-channel drain
      - Model case files, the Reset and Q-channel sections of the specification
    * - ``test-top-mergerate``
-     - Jobs of three to twelve entries back to back with one RNTI each, read from a memory
-       without wait states, the DCI under the RNTI of the middle entry
+     - Merged jobs of three to twelve entries at full descriptor rate
      - Model case files
    * - ``test-top-meet``
-     - Requests that meet on one address or resource: back-to-back starts, next-slot writes
-       during a decode, stream beats for a sealed half, a packet racing its half's seal, a
-       descriptor error inside a job, Q-channel requests against starts, clearing writes
-       against events, a pop of a full status FIFO against a push, reset with both contexts
-       busy
+     - Requests that meet on one address or resource
      - Model case files, the Requests that meet section of the specification
+   * - ``test-top-slot64``
+     - A table of 64 AL 8 candidates at N = 512 and L = 8 without early termination, which
+       fails above 95,000 cycles from the first descriptor read to the last write response
+     - Model case files
+   * - ``test-latency-target``
+     - The single-candidate latency of ``test-top-latency``, which fails above 1,400 cycles
+     - The latency target
    * - ``test-energy``
      - Enabled path cycles of noise-only candidates against full decodes, escalation share at
        the BLER 1e-3 operating points, other-RNTI DCIs and all-saturated AL 16 noise with
        escalation on, every escalation against the model
      - Model case files and threshold
 
-``make test-top-slot64`` decodes a table of 64 AL 8 candidates at N = 512 and L = 8 without
-early termination and fails above 95,000 cycles from the first descriptor read to the last
-write response.
+Unit tests
+~~~~~~~~~~
 
-``make test-core CORE_COUNT=56`` runs the full 1,545-decode set and ``make test-top-bitexact
-TB_COUNT=2000`` the full 2,000-codeword set. CI runs the smaller default sets. The bit-exact
-slots draw per slot the list size (2, 4 or 8 in every search space, or a random mix), early
+The random cases of ``make test-rrec`` use only CORESET geometries that the scheduler
+accepts. The CCE count is a multiple of the duration, the interleaver shift index is at most
+274 and every other validation rule of the Descriptors section of the interface
+specification holds. Geometries that the scheduler rejects are kept as named directed cases,
+each of which states that it lies outside the specification. The builds at N_MAX = 256 and
+128 take only the cases whose code fits, and N_MAX = 128 is the size that is laid out.
+
+``make test-regs``, ``make test-llrbuf`` and ``make test-out`` check the reset rule of the
+interface specification at the units' own ports. Every ready, valid, ``pslverr`` and ``irq``
+must be low from the edge that starts reset until the edge that ends it, ``pready`` and
+``s_axis_tready`` must be high in the cycle after, and a handshake at the edge that starts
+reset (an APB write, a stream beat that ends a packet, a record offered to the result writer)
+must leave no trace. ``pslverr`` may be high only in the access phase that follows a setup
+phase to an unmapped address.
+
+Of the 400 decodes of ``make test-crc`` at L_MAX = 8, the escalation metric is a growth from
+a passed check in 143, from zero in 29, a refusal of an RNTI-only failure in 46 and of a
+saturated metric in 3 (``make test-crc``). The test fails when no compared decode refuses an
+escalation on RNTI bits or on saturation. In every cycle with ``check_idle`` high and no map
+or commit, the fail flag is checked against the first failing commit and the escalation flag
+against the fail flag.
+
+Decoder core
+~~~~~~~~~~~~
+
+``make test-core`` builds the core at L_MAX = 8 and N_MAX = 512 with the checkers of the SC
+controller, the partial sums, the path manager and the CRC unit bound. Its vectors are:
+
+- ``CORE_COUNT`` random codewords (8 by default) for every N from 32 to 512 at L = 2, 4 and 8.
+- ``CORE_COUNT`` codes with a planted node structure.
+- PDCCH (A, AL) pairs, a spread of them by default and every pair when ``CORE_COUNT`` is 24
+  or more.
+- Eight decodes each of saturated and all-zero stream LLRs, channel LLRs at full scale and at
+  zero, metrics held at 4095, and the smallest and largest K.
+- Four decodes of the metric-ceiling channels with early termination on and off.
+
+Across the sets the decodes cover nodes of every class and size, early termination on and
+off, and aborts. CI runs 213 decodes (``make test-core``), and
+``make test-core CORE_COUNT=56`` runs the full set of 1,545.
+
+``make test-core-small`` builds the same testbench and checkers at L_MAX = 4 and
+N_MAX = 256, the reduced size that the flow lays out. It decodes ``CORE_COUNT`` random
+codewords for every N from 32 to 256 at L = 2 and 4, and checks them as ``test-core`` does.
+
+Top level
+---------
+
+The top-level testbench reads case files written by ``atl_model.vectors top`` and
+``atl_model.topcases``. A scoreboard compares every record with the model's, and checkers
+watch the AXI, Q-channel and other ports. The port checker requires APB accesses without wait
+states, known read data and ``pslverr``, and no unknown control output outside reset. From
+the edge that starts reset until the edge that ends it, every output must hold the value that
+the Reset section of the interface specification gives (control outputs low, ``qaccept_n``
+high, ``prdata``, ``araddr`` and ``arlen`` zero).
+
+The multi-candidate test covers a job dispatched before a later descriptor merges into it,
+one DCI counted twice toward the early stop, a merged job whose L = 2 entry must escalate,
+an AL 8 DCI that also decodes at AL 16, random slots, slots on both contexts and a budget
+stop in mid-slot checked against the decode order. It reads every event counter after
+reset, after each slot and pair, after a clearing write and after the budget stop, against
+the model's counts.
+
+CI runs 200 bit-exact slots, and ``make test-top-bitexact TB_COUNT=2000`` runs 2,000. Each
+slot draws the list size (2, 4 or 8 in every search space, or a random mix), early
 termination and escalation, with a threshold of 0 (never met), 65535 (met by every failed
 decode whose metric is not refused) or a random value.
 
@@ -162,45 +210,16 @@ differ only in ``SLOT_CFG[1]``. The candidates take turns in three kinds:
 - Codewords at the Es/N0 where the model gives BLER 1e-2, from the model's accuracy search
   with 400 codewords per step.
 - Codewords at the Es/N0 where the model, starting at L = 2 with escalation, gives BLER 1e-3,
-  from the model's energy derivation at reduced counts (500 noise-only candidates and 2,000
-  codewords per step).
+  from the energy derivation at 500 noise-only candidates and 2,000 codewords per step.
 
 The codewords use the three accuracy codes (A = 40 at AL 1 and 4, A = 100 at AL 8). The list
 size cycles through 2, 4, 8 and 2, and escalation is on with the derived threshold, 65535 or
 a random value. For each pair the test compares the status, escalated flag and list size of
 every record, and every field but the cycles of a FOUND record, between the two modes. Both
 slots are also checked against the model. The escalation rule is read from the model's
-records only, so the test follows whatever rule the model implements. The generator applies
-the same comparison to the model's records and fails when the model breaks the invariant.
-
-CI runs 36 pairs. ``make test-top-etinv TB_ETINV_COUNT=1000`` runs 1,000, with these results
-at seed 1 under the escalation rule of the model at the time of the run:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Candidates
-     - Pairs
-     - Found
-     - Escalated
-     - Pairs differing between the modes
-   * - Noise-only
-     - 334
-     - 0
-     - 105
-     - 0
-   * - Codewords at BLER 1e-2
-     - 333
-     - 324
-     - 13
-     - 0
-   * - Codewords at BLER 1e-3
-     - 333
-     - 333
-     - 0
-     - 0
-
-Every one of the 2,000 slots matched the model.
+records only, so the test follows whatever rule the model implements, and the generator
+fails when the model's own records break the invariant. CI runs 36 pairs, and
+``make test-top-etinv TB_ETINV_COUNT=1000`` runs 1,000.
 
 Resets in mid-decode
 ~~~~~~~~~~~~~~~~~~~~
@@ -208,30 +227,25 @@ Resets in mid-decode
 Forks cannot be seen at the ports, so ``make test-top-midreset`` places each reset by its
 cycle offset from the start of a decode. The memory answers without wait states and the
 stream and APB models leave no gaps, so a slot repeats with the same timing. A measuring run
-of each slot gives the decode start as the first record address minus that record's cycles
-field, counted from the last descriptor beat, and the decode length as the cycles field. A
-reset run repeats the slot and resets at the decode start plus the offset:
+gives the decode start as the first record address minus that record's cycles field, counted
+from the last descriptor beat, and the decode length as the cycles field. Each slot is
+measured twice and the second run counts, because every reset run finds its code in the
+construction cache. A reset run then resets at the decode start plus the offset:
 
 - Tree walk: 30, 45, 60, 75 and 90% of an L = 8 decode at N = 512 (A = 140, AL 8, early
   termination off). Most forks of an N = 512 code lie in the second half of the walk.
-- Escalated decode: the same L = 2 candidate is measured with escalation off and on. The
-  first run gives the length of the first decode, and the resets fall at 15, 40, 65 and 90%
-  of the second.
+- Escalated decode: the same L = 2 candidate is measured with escalation off and on, and the
+  resets fall at 15, 40, 65 and 90% of the second decode.
 - Q-channel drain: in a slot of four AL 8 jobs at L = 8, the request comes a third into the
-  first job and the reset 2, 25 and 50% of that job later. The job is then still decoding,
-  so ``qaccept_n`` must still be high.
-
-Each slot is measured twice and the second run counts, because every reset run finds its code
-in the construction cache as the second run does. At seed 1 the L = 8 decode takes 1,195
-cycles, the escalated job 261 cycles without and 820 with its second decode, and the first
-job of the drain slot 985 cycles (``make test-top-midreset``).
+  first job and the reset 2, 25 and 50% of that job later, while ``qaccept_n`` must still be
+  high.
 
 Every offset gets 0 to 4 more cycles from the seed, so the resets meet different cycles of a
-fork. The test fails when no path enable is on at a reset inside a decode. After each reset
-an APB read of ``ID`` and a stream beat come in the first cycle, the Q-channel outputs, the
-registers and the counters must be at their reset values, and the interrupted slot runs
-again in full against the model. The test also checks a deny with ``CTRL[0] = 1`` and a drain
-with ``CTRL[0] = 0`` in mid-decode of the same slot.
+fork, and the test fails when no path enable is on at a reset inside a decode. After each
+reset an APB read of ``ID`` and a stream beat come in the first cycle, the Q-channel outputs,
+registers and counters must be at their reset values, and the interrupted slot runs again in
+full against the model. The test also checks a deny with ``CTRL[0] = 1`` and a drain with
+``CTRL[0] = 0`` in mid-decode of the same slot.
 
 Merges at full descriptor rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -245,33 +259,30 @@ Merges at full descriptor rate
 - Seven jobs of 3 to 7 entries, all back to back.
 - Jobs of 12 and 9 entries, in which the RNTIs repeat after eight entries.
 - A noise-only job of three entries at L = 2 whose escalation metric equals the threshold,
-  and a lone noise-only job of the same AL with a lower metric. The first must stay at
-  L = 2 and the second must escalate.
+  which must stay at L = 2, and a lone noise-only job of the same AL with a lower metric,
+  which must escalate.
 
-In the first four slots each entry of a job lists one RNTI, and the DCI carries the RNTI of the middle entry, so that
-entry alone reports ``FOUND``. Every record is checked against the model, and the entries of
-a job must report the same cycles and have their write responses within one decode.
+In the first four slots each entry of a job lists one RNTI and the DCI carries the RNTI of
+the middle entry, so that entry alone reports ``FOUND``. Every record is checked against the
+model, and the entries of a job must report the same cycles and have their write responses
+within one decode.
 
 Budget in mid-decode
 ~~~~~~~~~~~~~~~~~~~~
 
-``make test-top-budget`` also takes a single-candidate slot at AL 8 or 16 and L = 8, times its
-decode as above and sets the budget to end half way through it. The record must report
-``BUDGET`` with the list size of the aborted decode and fewer cycles than the whole decode,
-``CNT_BUDGET`` must count the slot and the ``BUDGET`` cause must be raised.
+``make test-top-budget`` times an AL 8 or 16 decode at L = 8 as above and sets the budget to
+end half way through it. The record must report ``BUDGET`` with the list size of the aborted
+decode and fewer cycles than the whole decode, ``CNT_BUDGET`` must count the slot and the
+``BUDGET`` cause must be raised.
 
-The same target then stops an escalated job (review row E9). The model writes an AL 2,
-A = 40 candidate that escalates from L = 2 and is found at L = 8, once with escalation off and
-once on, and the records of a budget stop in its second and in its first decode. The
-testbench times both slots and sets budgets that end 2%, 50% and 95% of the way through the
-second decode. Each record must equal the model's (``BUDGET``, list size 8, escalated flag
-set, metric zero), the decoder must have started twice, and the cycles must lie between those
-of the first decode and those of the whole job. A sweep of 33 budgets, one cycle apart around
-the end of the first decode, then stops the job in its first decode (the model's record with
-list size 2 and no flag) or later (list size 8 and the flag). The sweep must stop at least
-one job in its first decode and at least one between its decodes, where the decoder started
-once and the record still shows the escalation. ``CNT_BUDGET`` must count every slot and
-``CNT_ESCALATED`` every job whose record shows the flag.
+The same target then stops an escalated job, an AL 2, A = 40 candidate that escalates from
+L = 2 and is found at L = 8. Budgets that end 2%, 50% and 95% of the way through the second
+decode must give the model's record (``BUDGET``, list size 8, escalated flag set, metric
+zero), two decoder starts and cycles between those of the first decode and the whole job. A
+sweep of 33 budgets, one cycle apart around the end of the first decode, must stop at least
+one job in its first decode (list size 2, no flag) and at least one between its decodes,
+where the decoder started once and the record still shows the escalation. ``CNT_BUDGET``
+must count every slot and ``CNT_ESCALATED`` every job whose record shows the flag.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -279,16 +290,15 @@ Requests that meet
 ``make test-top-meet`` drives two requests onto one address or resource and checks the
 outcome that the specification gives for it. The decoded slots come from
 ``atl_model.topcases meet``, and the other expectations from the register map and the
-descriptor rules. The memory answers without wait states and the stream and APB models leave
-no gaps, so every run repeats with the same timing. The directed cases are:
+descriptor rules. Every run repeats with the same timing. The directed cases are:
 
 - Two ``SLOT_START`` writes back to back, a start without ``pstrb[0]``, and a change of half
   with a start followed by a start on each half while both contexts are busy.
 - The next slot's registers written while a slot decodes, its RNTIs last, ``SLOT_START``
   right behind them and junk in the next transfers. The second slot moves the AL 8 DCI to
   another RNTI index, drops the AL 4 DCI's RNTI and changes list size and early termination.
-- A slot whose half is rewritten while it is sealed: two beats taken, the stream held, and the
-  next slot seeing only the new packets.
+- A slot whose half is rewritten while it is sealed, with two beats taken, the stream held,
+  and the next slot seeing only the new packets.
 - Descriptor errors on the first entry of a job, on the only entry listing the DCI's RNTI and
   on the first beat of the second burst, with every response turned to ``DECERR`` or
   ``EXOKAY`` at the block's inputs and one record write failing.
@@ -300,11 +310,14 @@ no gaps, so every run repeats with the same timing. The directed cases are:
 
 Where the meeting cycle cannot be placed from the ports, one request moves a cycle at a time
 across the other. Each run is checked against the rule for the order that the ports show,
-nothing may be lost or counted twice, and the outcome must change once. At seed 1:
+nothing may be lost or counted twice, and the outcome must change once. The sweeps cannot
+tell on which side of the crossing the meeting cycle itself falls, because the latency from a
+port event to a cause, a counter or the FIFO is not specified. At seed 1
+(``make test-top-meet``):
 
-- A packet racing the start that seals its half, with the start moved over ten cycles. The
-  packet belongs to the slot when its last beat is taken up to one cycle after the start's
-  edge, and to the next fill from two cycles on.
+- A packet racing the start that seals its half, with the start moved over ten cycles,
+  belongs to the slot when its last beat is taken up to one cycle after the start's edge,
+  and to the next fill from two cycles on.
 - A W1C of ``STREAM_ERR`` and a clear of ``CNT_STREAM_ERR`` moved over 21 cycles across the
   error of a packet without ``tlast``. The cause survives a W1C issued one cycle later than
   the last clear that the count survives. That is the specified order if the error moves both
@@ -312,69 +325,47 @@ nothing may be lost or counted twice, and the outcome must change once. At seed 
 - A ``STATUS_POP`` of a full FIFO moved from 19 cycles before to 41 cycles after the write
   response of one more record. Pops up to the response edge leave room for the word, and
   later pops find it dropped and counted.
-- The budget moved across the end of a three-job slot of 2,105 cycles, by one cycle over the
-  last 60. The last ``BUDGET`` record comes with a budget of 2,094 cycles and the slot is
-  counted up to 2,102 cycles, so for eight budgets the slot is counted with no record
-  changed.
-- A second start on the half of an empty slot, moved over 24 cycles. It is accepted from two
+- The budget moved by one cycle over the last 60 of a three-job slot of 2,105 cycles. The
+  last ``BUDGET`` record comes with a budget of 2,094 cycles and the slot is counted up to
+  2,102 cycles, so for eight budgets the slot is counted with no record changed.
+- A second start on the half of an empty slot, moved over 24 cycles, is accepted from two
   cycles after the first.
 
-The sweeps cannot tell which side of the crossing the meeting cycle itself falls on, because
-the latency from a port event to a cause, a counter or the FIFO is not specified. The run
-takes 253,082 cycles and passes 12,025 checks.
+The run takes 253,082 cycles and passes 12,025 checks (``make test-top-meet``).
 
 Cover points
 ~~~~~~~~~~~~
 
-The top-level testbench holds the covergroups below. They are sampled from the records that
-the scoreboard matched, the case data of the slot, ``IRQ_STATUS`` reads, the path enables
-and the Q-channel ports. ``make coverage`` builds the testbench with ``--coverage-user`` and
-reads their counts from its data files. Node class and node size are covered in the unit
-testbenches.
+The top-level covergroups are sampled from the records that the scoreboard matched, the
+case data of the slot, ``IRQ_STATUS`` reads, the path enables and the Q-channel ports. The CI
+set hits all 77 of their bins (``make coverage-report``).
 
-.. list-table::
-   :header-rows: 1
+.. table:: Top-level covergroups
 
-   * - Covergroup
-     - Bins
-     - Sampled
-   * - ``cg_outcome``
-     - Every record status of the specification
-     - Every checked record
-   * - ``cg_decode``
-     - AL, list size and their cross, early termination on or off crossed with found or not
-     - Every decoded entry
-   * - ``cg_escalation``
-     - Taken, not taken and found, not taken and failed
-     - Decoded entries of jobs starting at L = 2 with escalation on
-   * - ``cg_job``
-     - One, two, three to eight and more entries per job, one outcome or found and not found
-       in one job
-     - Every decoded job
-   * - ``cg_skip``
-     - Found map, early stop
-     - Every ``SKIPPED`` record
-   * - ``cg_slot_stop``
-     - Expected counts met or open, budget abort in a decode or before any decode
-     - Slots with expected counts or with ``BUDGET`` records
-   * - ``cg_irq_cause``
-     - Every interrupt cause
-     - ``IRQ_STATUS`` reads
-   * - ``cg_qchannel``
-     - Accepted or denied, crossed with idle or mid-decode at the request
-     - Every ``qaccept_n`` fall and ``qdeny`` rise
-   * - ``cg_reset``
-     - Stream packet, descriptor burst, record write, tree walk, escalated decode, drain
-     - Each reset of ``test-top-reset`` and ``test-top-midreset`` whose phase the ports and
-       enables confirm
-
-We ran a ``--coverage-user`` build of the testbench at seed 1 on the CI sets of
-``test-top-midreset``, ``-mergerate``, ``-budget``, ``-etinv``, ``-reset``, ``-errors``,
-``-registers``, ``-qchannel``, ``-merge``, ``-bitexact`` and ``-multi``, and merged the data
-files with ``verilator_coverage``. Together they hit all 77 bins. The latency, 64-candidate and energy
-tests were not run with it. ``make coverage`` counts these bins over the whole CI set, which
-also holds the early-termination pairs, the latency, 64-candidate, energy and
-requests-that-meet tests (see Coverage).
+   =================  ===========================================  ============================
+   Covergroup         Bins                                         Sampled
+   =================  ===========================================  ============================
+   ``cg_outcome``     Every record status of the specification     Every checked record
+   ``cg_decode``      AL, list size and their cross, early         Every decoded entry
+                      termination on or off crossed with found or
+                      not
+   ``cg_escalation``  Taken, not taken and found, not taken and    Entries of jobs starting at
+                      failed                                       L = 2 with escalation on
+   ``cg_job``         One, two, three to eight and more entries    Every decoded job
+                      per job, one outcome or found and not found
+                      in one job
+   ``cg_skip``        Found map, early stop                        Every ``SKIPPED`` record
+   ``cg_slot_stop``   Expected counts met or open, budget abort    Slots with expected counts
+                      in a decode or before any decode             or ``BUDGET`` records
+   ``cg_irq_cause``   Every interrupt cause                        ``IRQ_STATUS`` reads
+   ``cg_qchannel``    Accepted or denied, crossed with idle or     Every ``qaccept_n`` fall and
+                      mid-decode at the request                    ``qdeny`` rise
+   ``cg_reset``       Stream packet, descriptor burst, record      Each reset of
+                      write, tree walk, escalated decode, drain    ``test-top-reset`` and
+                                                                   ``test-top-midreset`` whose
+                                                                   phase the ports and enables
+                                                                   confirm
+   =================  ===========================================  ============================
 
 Energy
 ------
@@ -389,178 +380,105 @@ We measure two figures with one threshold per AL:
 - Noise-only candidates of every AL, with A drawn over its range, carry Gaussian noise at the
   stream scaling of the code's reference Es/N0 (``stimulus.reference_snr``). Each is decoded
   starting at L = 2 with early termination and escalation, and again at L = 8 without early
-  termination. The figure is the mean of the per-candidate ratio of enabled cycles over all
-  noise-only candidates, every AL together, and must be at most 0.50.
+  termination. The mean of the per-candidate ratio of enabled cycles over all noise-only
+  candidates must be at most 0.50.
 - Codewords at the Es/N0 where the model, starting at L = 2 with escalation, gives BLER 1e-3,
   for A = 40 at AL 1 and 4 and A = 100 at AL 8. The share of escalated candidates must be at
   most 0.10 at each of the three points.
 
-``make energy`` passes or fails on these four checks, made once at the top level and once in
-the model, and on the decode count of every top-level slot. The top level must also see at
-least 1,000 noise-only pairs and 1,000 codewords per point, and a figure without candidates
-fails. The mean ratio of each AL alone is printed beside the noise figure, marked as
-information, and is not checked.
-
 Each AL's threshold is the 40th percentile of the model's L = 2 escalation metrics of that
-AL's 1,000 noise-only candidates (5,000 in all), so at most about 40% of them escalate. Jobs
-that start at L = 4 and escalate for a merged L = 2 entry have a second threshold per AL, the
-40th percentile of the L = 4 escalation metrics of the same candidates.
-``make energy-threshold`` computes both sets and the three operating points (20,000 codewords
-per Es/N0 step of 0.25 dB, log-linear between steps). ``make energy`` then runs 1,000 noise-only candidates and 1,000 codewords per
-point through the top level, with 200 other-RNTI DCIs per point and 200 all-saturated AL 16
-noise candidates whose decodes are checked against the model without a target. The model
-gives both figures on 5,000 noise-only candidates and 20,000 codewords per point, the L = 2
-failures at each point that L = 8 decodes and how many of them escalate, and the BLER of list
-size 2 with escalation at the float peer's 1e-2 Es/N0 of ``make accuracy``. The model has no
-cycle timing, so its noise figure counts live paths summed over the decoded leaves. Beside
-the targets, the model also gives the noise figure of jobs that start at L = 4 with escalation,
-per AL. The top-level energy slots hold one candidate each and never start at L = 4 with an
-L = 2 entry, so the L = 4 thresholds reach the top level only in ``make test-top-multi``, at
-random values. ``make test-energy`` in CI derives its own thresholds from smaller sets and runs 20
+AL's 1,000 noise-only candidates, so at most about 40% of them escalate. Jobs that start at
+L = 4 and escalate for a merged L = 2 entry have a second threshold per AL, the 40th
+percentile of the L = 4 metrics of the same candidates. ``make energy-threshold`` computes
+both sets and the three operating points (20,000 codewords per Es/N0 step of 0.25 dB,
+log-linear between steps).
+
+``make energy`` then runs 1,000 noise-only candidates and 1,000 codewords per point through
+the top level, with 200 other-RNTI DCIs per point and 200 all-saturated AL 16 noise
+candidates that are checked against the model without a target. The model gives both figures
+on 5,000 noise-only candidates and 20,000 codewords per point, counting live paths summed over
+the decoded leaves because it has no cycle timing. The target passes or fails on the four
+checks at the top level and in the model and on the decode count of every top-level slot.
+The top level must see at least 1,000 noise-only pairs and 1,000 codewords per point, and a
+figure without candidates fails. The figure of each AL alone, and in the
+model the figure of jobs that start at L = 4, are printed as information. The top-level
+energy slots never start at L = 4 with an L = 2 entry, so the L = 4 thresholds reach the top
+level only in ``make test-top-multi``, at random values.
+
+``make test-energy`` in CI derives its own thresholds from smaller sets and runs 20
 noise-only candidates, 12 codewords per point, 6 other-RNTI DCIs per point and 12
-all-saturated candidates. It makes the same top-level checks as ``make energy``, with at
-least one candidate per set, and prints the figure of each AL as information in the same way.
+all-saturated candidates, with the same top-level checks and at least one candidate per set.
+It passes 1,599 checks with a noise-only figure of 0.306 (``make test-energy``).
 
-Results of ``make energy`` on three cores, which derived thresholds 0, 6, 14, 25 and 47 for
-AL 1, 2, 4, 8 and 16 and BLER 1e-3 points of 4.614, -2.707 and -3.294 dB. The run took
-28 minutes, of which 10 went to the testbench build, 11 to the model steps and 7 to the
-top-level slots. Both sides passed their four checks, so the target passes.
+Results
+~~~~~~~
 
-.. list-table::
-   :header-rows: 1
+``make energy`` derived thresholds of 0, 6, 14, 25 and 47 for AL 1, 2, 4, 8 and 16, and 0, 3,
+6, 10 and 25 for jobs that start at L = 4. The BLER 1e-3 points of list size 2 with
+escalation are 4.614, -2.707 and -3.294 dB. The AL 1 threshold is 0 because more than 40% of
+the AL 1 noise metrics are 0, so AL 1 never escalates. Both sides passed their four checks.
 
-   * - Figure
-     - Target
-     - Top level
-     - Model
-   * - Noise-only over all ALs, mean ratio to a full decode
-     - at most 0.50
-     - 0.418 (1,000 candidates, 328 escalated)
-     - 0.394 in path-leaves (5,000 candidates, 31.3% escalated)
-   * - Same, AL 1 alone
-     - none, information
-     - 0.083 (200 candidates, none escalated)
-     - 0.072 (1,000 candidates, none escalated)
-   * - Same, AL 2 alone
-     - none, information
-     - 0.480 (200, 86 escalated)
-     - 0.435 (1,000, 39.8% escalated)
-   * - Same, AL 4 alone
-     - none, information
-     - 0.530 (200, 85 escalated)
-     - 0.494 (1,000, 39.7% escalated)
-   * - Same, AL 8 alone
-     - none, information
-     - 0.498 (200, 79 escalated)
-     - 0.506 (1,000, 40.9% escalated)
-   * - Same, AL 16 alone
-     - none, information
-     - 0.497 (200, 78 escalated)
-     - 0.465 (1,000, 36.0% escalated)
-   * - Escalation share, A = 40, AL 1, Es/N0 4.61 dB
-     - at most 0.10
-     - 0 of 1,000
-     - 0 of 20,000
-   * - Same, A = 40, AL 4, Es/N0 -2.71 dB
-     - at most 0.10
-     - 0 of 1,000
-     - 5 of 20,000
-   * - Same, A = 100, AL 8, Es/N0 -3.29 dB
-     - at most 0.10
-     - 0 of 1,000
-     - 34 of 20,000
+.. table:: Energy figures, ``make energy``
 
-Beside the targets, from the model:
+   ========================  ============  ====================  ==============================
+   Figure                    Target        Top level             Model
+   ========================  ============  ====================  ==============================
+   Noise-only, all ALs       at most 0.50  0.418 (1,000, 328     0.394 (5,000, 31.3% escalated)
+                                           escalated)
+   Noise-only, AL 1          information   0.083 (200, 0)        0.072 (1,000, 0%)
+   Noise-only, AL 2          information   0.480 (200, 86)       0.435 (1,000, 39.8%)
+   Noise-only, AL 4          information   0.530 (200, 85)       0.494 (1,000, 39.7%)
+   Noise-only, AL 8          information   0.498 (200, 79)       0.506 (1,000, 40.9%)
+   Noise-only, AL 16         information   0.497 (200, 78)       0.465 (1,000, 36.0%)
+   Escalated, A = 40, AL 1   at most 0.10  0 of 1,000            0 of 20,000
+   Escalated, A = 40, AL 4   at most 0.10  0 of 1,000            5 of 20,000
+   Escalated, A = 100, AL 8  at most 0.10  0 of 1,000            34 of 20,000
+   ========================  ============  ====================  ==============================
 
-.. list-table::
-   :header-rows: 1
-
-   * - Point
-     - L = 2 failures at BLER 1e-3
-     - Of those, L = 8 decodes
-     - Of those, escalated
-     - BLER at the float 1e-2 Es/N0, L = 8
-     - L = 2 with escalation
-     - L = 2 alone
-   * - A = 40, AL 1
-     - 20
-     - 19
-     - 0
-     - 0.0126 (3.06 dB)
-     - 0.0595
-     - 0.0595
-   * - A = 40, AL 4
-     - 33
-     - 33
-     - 5
-     - 0.0117 (-4.30 dB)
-     - 0.0750
-     - 0.0875
-   * - A = 100, AL 8
-     - 49
-     - 49
-     - 34
-     - 0.0099 (-4.35 dB)
-     - 0.0352
-     - 0.0830
-
-The AL 1 threshold is 0, because more than 40% of the AL 1 noise metrics are 0, so AL 1 never
-escalates. List size 2 at AL 1 then gives BLER 0.0595 at the float peer's 1e-2 point, against
-0.0177 with the single threshold 7 used before. At AL 8 escalation now fires on 34 of the 49
-failures that L = 8 decodes (6 of 15 before), and at AL 4 on 5 of 33 (1 of 31). The BLER 1e-3
-points are those of list size 2 with escalation, so the AL 1 point moved from 4.16 dB to
-4.61 dB and the AL 8 point from -3.08 dB to -3.29 dB.
-
-The same run derived 0, 3, 6, 10 and 25 for AL 1 to 16 as the thresholds of jobs that start
-at L = 4. In the model such jobs on noise spend 0.246, 0.644, 0.718, 0.734 and 0.747 of a full
-decode in path-leaves for AL 1 to 16, with 0%, 40.1%, 39.4%, 40.8% and 42.0% escalated. The
-top-level slots do not include them.
+The noise-only figures are mean ratios to a full decode, with the candidates and the
+escalated ones in parentheses, and the model's are in path-leaves.
 
 Every decode count of the 5,800 top-level slots matched the model, and 87,009 checks passed
 with none failed. The noise-only slots took 2,489 path cycles on average, against 5,289 for
 the full decodes. One of the 600 other-RNTI DCIs escalated (at AL 8) and 52 of the 200
-all-saturated AL 16 candidates did, as the model predicts. ``make test-energy`` passed
-1,599 checks on its reduced set, with a noise-only figure of 0.306 over 20 candidates.
+all-saturated AL 16 candidates did, as the model predicts (``make energy``). In the model,
+jobs that start at L = 4 on noise spend 0.246, 0.644, 0.718, 0.734 and 0.747 of a full decode
+for AL 1 to 16, with 0%, 40.1%, 39.4%, 40.8% and 42.0% escalated.
 
-``make energy-distributions`` ran on the same thresholds and operating points in 3 minutes,
-with 2,000 noise-only candidates, 200 all-saturated AL 16 candidates and 20,000 codewords per
-point. It gives the share of failed L = 2 decodes that escalate:
+.. table:: Failures and BLER at the operating points, model, ``make energy``
 
-.. list-table::
-   :header-rows: 1
+   =============  ==============  =======  =========  ==================  ==========  ======
+   Point          L = 2 failures  L = 8    Escalated  BLER at float 1e-2  L = 2 with  L = 2
+                  at BLER 1e-3    decodes             Es/N0, L = 8        escalation  alone
+   =============  ==============  =======  =========  ==================  ==========  ======
+   A = 40, AL 1   20              19       0          0.0126 (3.06 dB)    0.0595      0.0595
+   A = 40, AL 4   33              33       5          0.0117 (-4.30 dB)   0.0750      0.0875
+   A = 100, AL 8  49              49       34         0.0099 (-4.35 dB)   0.0352      0.0830
+   =============  ==============  =======  =========  ==================  ==========  ======
 
-   * - Population
-     - Failed at L = 2
-     - Escalated
-   * - Noise-only, all ALs
-     - 2,000
-     - 32.2%
-   * - Noise-only, AL 1, 2, 4, 8 and 16
-     - 400 each
-     - 0%, 41.2%, 43.8%, 38.3% and 37.5%
-   * - All-saturated AL 16
-     - 200
-     - 26.0%
-   * - A = 40, AL 1, failures that L = 8 decodes
-     - 25
-     - 0%
-   * - A = 40, AL 4, failures that L = 8 decodes
-     - 40
-     - 22.5%
-   * - A = 100, AL 8, failures that L = 8 decodes
-     - 75
-     - 64.0%
-   * - Other-RNTI DCIs at A = 40 AL 1, A = 40 AL 4 and A = 100 AL 8
-     - 20,000, 19,999 and 20,000
-     - 0%, 0.1% and 0.4%
+Of the L = 2 failures at the BLER 1e-3 point, the table gives those that L = 8 decodes and,
+of these, those that escalate. The last three columns give the BLER at the float peer's 1e-2
+Es/N0 of ``make accuracy``.
 
-At the single threshold 7 used before, stopping the path clocks at the end of the walk took
-the noise-only figure from 0.476 to 0.473 on the same 1,000 pairs (2,499 to 2,458 mean path
-cycles, against 5,346 to 5,289 for the full decodes). The earlier figure comes from the same
-top-level energy slots run on a build whose power unit and live set kept the paths clocked
-until the result. In that run every decode count of the 5,800 slots matched the model and
-87,009 checks passed. None of the 600 other-RNTI DCIs escalated, and 42 of the 200
-all-saturated AL 16 candidates did, as the model predicts.
+``make energy-distributions`` runs on the same thresholds and operating points with 2,000
+noise-only candidates, 200 all-saturated AL 16 candidates and 20,000 codewords per point, and
+gives the share of failed L = 2 decodes that escalate.
+
+.. table:: Escalation of failed L = 2 decodes, ``make energy-distributions``
+
+   =============================================  ==================  ==========================
+   Population                                     Failed at L = 2     Escalated
+   =============================================  ==================  ==========================
+   Noise-only, all ALs                            2,000               32.2%
+   Noise-only, AL 1, 2, 4, 8 and 16               400 each            0%, 41.2%, 43.8%, 38.3%
+                                                                      and 37.5%
+   All-saturated AL 16                            200                 26.0%
+   A = 40, AL 1, failures that L = 8 decodes      25                  0%
+   A = 40, AL 4, failures that L = 8 decodes      40                  22.5%
+   A = 100, AL 8, failures that L = 8 decodes     75                  64.0%
+   Other-RNTI DCIs, A = 40 AL 1, A = 40 AL 4 and  20,000, 19,999 and  0%, 0.1% and 0.4%
+   A = 100 AL 8                                   20,000
+   =============================================  ==================  ==========================
 
 Mutants
 -------
@@ -570,21 +488,17 @@ control lines, each with the test that must catch it. ``make mutants`` applies e
 the units listed in ``dv/mutant_units.txt`` (all eleven) to a copy of the tree and runs that
 test, ``JOBS`` rows at a time. A row fails when it no longer elaborates, when its line is
 gone or when its test times out, because none of these is a kill. A survivor needs a new test
-or an equivalence proof. Up to two may be waived with a reason in ``dv/mutant_waivers.tsv``,
-which holds one (row 12).
-``make mutants`` fails at once when the waiver table holds more than two rows.
+or an equivalence proof. Up to two rows may be waived with a reason in
+``dv/mutant_waivers.tsv``, which holds one (row 12), and ``make mutants`` fails at once when
+that table holds more.
 
 An equivalence proof runs eqy on the unit's instance in the original tree against the same
-instance in the mutated copy, with the ``sat`` strategy at depth 5. ``dv/mutant_equivalent.tsv``
-names the instance of each row that may need one and can give it eqy ``collect`` lines. By
-default eqy proves every bit of every matched net on its own, which splits ``atl_psum`` into
-about 16,600 partitions. Row 30 therefore joins the bits of each net (``join *``), so the
-same claim on the same full-size unit takes 281 partitions. Run alone with ``eqy -j 2`` on
-the row's configuration, the proof passed in 17 minutes of CPU time, where the per-bit proof
-took about 45 minutes on two cores. Merging the 64 read selects (``left``) into one
-partition as well ran out of memory. A proof runs only on a row that its test did not
-kill, and it needs ``FLOW_HOME`` for the macro views. ``dv/mutant_equivalent.tsv`` lists rows
-2, 21, 23 and 30.
+instance in the mutated copy, with the ``sat`` strategy at depth 5. It runs only on a row that
+its test did not kill and needs ``FLOW_HOME`` for the macro views.
+``dv/mutant_equivalent.tsv`` names the instance for rows 2, 21, 23 and 30 and can give eqy
+``collect`` lines. By default eqy proves every bit of every matched net on its own, which
+splits ``atl_psum`` into far too many partitions, so row 30 joins the bits of each net
+(``join *``).
 
 The runner finds a line that has moved by the row's old text, taking the copy nearest the
 table's line number. A row whose line has gone leaves the table, and
@@ -597,7 +511,28 @@ Formal
 SymbiYosys proves at small sizes that the scheduler gives exactly one record per entry and
 that no live path writes a path memory another live path owns. ``make formal`` runs every
 proof, ``FORMAL_JOBS`` at a time (2 by default), and fails if any proof fails. Only a PASS
-counts. A proof that is undecided at its 20-minute limit times out and fails.
+counts, and a proof that is undecided at its 20-minute limit times out and fails. All seven
+pass in CI (``make formal``).
+
+.. table:: Formal proofs, ``make formal``
+
+   ============================  =================  ================  =========  ======
+   Target                        Size               Engine            Depth      Result
+   ============================  =================  ================  =========  ======
+   ``formal-sched-safe``         4 entries          smtbmc bitwuzla   17         PASS
+   ``formal-sched-safe_two``     2 entries          smtbmc bitwuzla   19         PASS
+   ``formal-sched-live``         1 entry, prompt    smtbmc bitwuzla   21         PASS
+                                 responders
+   ``formal-sched-reach``        2 entries, prompt  smtbmc bitwuzla,  24         PASS
+                                 responders         cover
+   ``formal-core-prove_l4_n32``  L_MAX 4, N_MAX 32  abc pdr           unbounded  PASS
+   ``formal-core-prove_l2_n64``  L_MAX 2, N_MAX 64  abc pdr           unbounded  PASS
+   ``formal-core-reach``         L_MAX 4, N_MAX 32  smtbmc bitwuzla,  30         PASS
+                                                    cover
+   ============================  =================  ================  =========  ======
+
+``formal-sched-reach`` is the longest proof. It spends most of its time writing the
+testbench, constraints and witness of each cover, which SymbiYosys always writes.
 
 Scheduler
 ~~~~~~~~~
@@ -612,10 +547,10 @@ that keep the rules of the specification:
   one done pulse or drop it on a cancel. Results, escalation and list sizes are free.
 - The result writer keeps up to three records in flight until their write responses.
 
-The safety properties hold in every cycle: every record belongs to an entry of the head
-slot's table, no entry gets two records (``a_record_once``, ``a_record_in_table``), records
-are written only while the head slot is busy (``a_record_head_busy``), slots end in start
-order (``a_release_in_order``) and a slot ends only with one record for every entry
+The safety properties hold in every cycle. Every record belongs to an entry of the head
+slot's table and no entry gets two records (``a_record_once``, ``a_record_in_table``),
+records are written only while the head slot is busy (``a_record_head_busy``), slots end in
+start order (``a_release_in_order``) and a slot ends only with one record for every entry
 (``a_release_complete``). The head slot is kept from the slot ports alone.
 
 Progress is checked with every responder prompt (answering in every cycle in which it is
@@ -626,27 +561,18 @@ job escalates at most once and every entry gets one record, so this bounds the s
 
 The scheduler proofs are bounded, and each starts from reset, so depth D covers every trace
 of D cycles. The first slot can start at step 2 and its first descriptor arrives at step 5
-at the earliest. Both 64-entry candidate tables are unrolled in every step, and the time of
-a step grows quickly past step 15. Depth 18 at four entries did not finish in 17 minutes on
-the loaded machine, so the depths are the largest that finish well inside CI time:
+at the earliest. Both 64-entry candidate tables are unrolled in every step, so the depths
+are the largest that finish well inside the time-out. PDR did not converge on the
+four-entry model.
 
-- ``formal-sched-safe`` (four entries, depth 17) covers the fetch, validation and merging of
-  a four-entry table, empty slots and slots of invalid entries, and the overlap of both
-  contexts.
-- ``formal-sched-safe_two`` (two entries, depth 19) covers complete slots of two entries.
-  With prompt responders the cover ``c_full_slot`` ends a two-entry slot at step 18, and
-  ``c_two_slots`` ends two slots by step 16.
-- ``formal-sched-live`` (one entry, ``GapCyclesMax`` = 14, depth 21) covers every gap that
-  starts by step 6, the cycle after the first descriptor can arrive. With a bound of 13 the
-  proof fails at step 19, so a one-entry slot can go 13 cycles without a handshake on the
-  scheduler's ports, and 14 is the smallest bound that the proof confirms. The bound was 13
-  before the candidate entries moved into a macro, whose read adds a cycle to dispatch. The cover
-  ``c_gap_near`` of ``formal-sched-reach`` asks for a gap of 12 cycles, two below the bound, at
-  two entries.
-
-PDR did not converge on the four-entry model within 15 minutes, 6 of them spent converting
-it to an AIG. The same conversion alone took over 8 minutes for the progress model, so abc
-``bmc3`` was not pursued.
+- ``formal-sched-safe`` covers the fetch, validation and merging of a four-entry table,
+  empty slots, slots of invalid entries and the overlap of both contexts.
+- ``formal-sched-safe_two`` covers complete slots of two entries.
+- ``formal-sched-live`` (``GapCyclesMax`` = 14) covers every gap that starts by step 6, the
+  cycle after the first descriptor can arrive. The bound allows for the cycle that the read
+  of the candidate macro adds to dispatch.
+- ``formal-sched-reach`` reaches a full two-entry slot (``c_full_slot``), two ended slots
+  (``c_two_slots``) and a gap of 12 cycles, two below the bound (``c_gap_near``).
 
 Core
 ~~~~
@@ -666,32 +592,30 @@ gives each new path its parent's arrays. An LLR write makes the written stage th
 A node commit makes the commit stage of every live slot its own and reads the left sums of
 the stages from the node's size up to the commit stage.
 
-.. list-table::
-   :header-rows: 1
+.. table:: Core properties
 
-   * - Property
-     - Meaning
-   * - ``a_llr_write_exclusive``
-     - No path writes an LLR array that another live path still owns.
-   * - ``a_llr_read_owned``
-     - An f or g operation reads the LLRs that the path owns, intact.
-   * - ``a_node_owned``
-     - Every slot of an information node steps on its origin's input, which is the intact
-       array the slot owns at the node stage.
-   * - ``a_ps_write_exclusive``
-     - A commit writes the partial sums of exactly the live slots.
-   * - ``a_ps_commit_apart``
-     - A commit never comes in a map cycle.
-   * - ``a_ps_write_stage``
-     - A commit writes a stage below the size of the arrays.
-   * - ``a_ps_commit_owned``
-     - A commit reads intact owned left sums at every stage it combines.
-   * - ``a_ps_read_owned``
-     - A g operation reads the partial sums that the path owns, intact.
+   =========================  ===========================================================
+   Property                   Meaning
+   =========================  ===========================================================
+   ``a_llr_write_exclusive``  No path writes an LLR array that another live path
+                              still owns.
+   ``a_llr_read_owned``       An f or g operation reads the LLRs that the path owns,
+                              intact.
+   ``a_node_owned``           Every slot of an information node steps on its
+                              origin's input, which is the intact array the slot
+                              owns at the node stage.
+   ``a_ps_write_exclusive``   A commit writes the partial sums of exactly the live slots.
+   ``a_ps_commit_apart``      A commit never comes in a map cycle.
+   ``a_ps_write_stage``       A commit writes a stage below the size of the arrays.
+   ``a_ps_commit_owned``      A commit reads intact owned left sums at every stage it
+                              combines.
+   ``a_ps_read_owned``        A g operation reads the partial sums that the path owns,
+                              intact.
+   =========================  ===========================================================
 
-PDR proves all eight unbounded at L_MAX = 4, N_MAX = 32 and at L_MAX = 2, N_MAX = 64. It
-does not close the read, commit and range checks at the reads and commits alone, so each is
-proved together with a stronger form that holds in every cycle of a decode:
+PDR proves all eight unbounded at both sizes. It does not close the read, commit and range
+checks at the reads and commits alone, so each is proved together with a stronger form that
+holds in every cycle of a decode:
 
 - The pointer rows of the LLR arrays and of the partial sums equal the harness's owners.
 - Every LLR stage from the walk's operation stage to n - 1 is intact for every live path.
@@ -703,94 +627,10 @@ proved together with a stronger form that holds in every cycle of a decode:
 - ``a_node_owned`` holds from the node's capture to its last map, with no LLR write in that
   time.
 
-The covers reach a second fork, an LLR read through another slot's array, a commit that
-combines another slot's left sums, a fork after the first step of a node with a clone in the
-last slot, a node commit that combines left sums above the node's stage and the end of a
-decode.
-
-Results
-~~~~~~~
-
-We ran each proof with ``time make formal-<name>`` on the shared eight-core machine, two at
-a time, at a load average of 20 to 30. The CPU time is the user time of that command and is
-what the proof needs on one free core. The wall times are longer because of the load.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - Size
-     - Engine
-     - Depth
-     - Result
-     - CPU time
-     - Wall time
-   * - ``formal-sched-safe``
-     - 4 entries
-     - smtbmc bitwuzla
-     - 17
-     - PASS
-     - 89 s
-     - 318 s
-   * - ``formal-sched-safe_two``
-     - 2 entries
-     - smtbmc bitwuzla
-     - 19
-     - PASS
-     - 151 s
-     - 167 s
-   * - ``formal-sched-live``
-     - 1 entry, prompt responders
-     - smtbmc bitwuzla
-     - 21
-     - PASS
-     - 146 s
-     - 289 s
-   * - ``formal-sched-reach``
-     - 2 entries, prompt responders
-     - smtbmc bitwuzla, cover
-     - 24
-     - PASS, every cover by step 18
-     - 734 s
-     - 803 s
-   * - ``formal-core-prove_l4_n32``
-     - L_MAX = 4, N_MAX = 32
-     - abc pdr
-     - unbounded
-     - PASS
-     - 145 s
-     - 192 s
-   * - ``formal-core-prove_l2_n64``
-     - L_MAX = 2, N_MAX = 64
-     - abc pdr
-     - unbounded
-     - PASS
-     - 52 s
-     - 60 s
-   * - ``formal-core-reach``
-     - L_MAX = 4, N_MAX = 32
-     - smtbmc bitwuzla, cover
-     - 30
-     - PASS, every cover by step 17
-     - 108 s
-     - 135 s
-
-The ``formal-sched-live`` row was measured after the candidate entries moved into a macro,
-and the other rows and the full run below before that change. No row has been measured again
-since the scheduler gained the CORESET duration, bundle size, CCE count and shift rules and
-the SC controller began to take the CRC unit's settled state.
-
-The seven rows add up to 1,425 s (24 minutes) of CPU time. ``make formal
-FORMAL_JOBS=8`` runs them all at once, so on eight free cores it takes about as long as the
-longest proof, ``formal-sched-reach`` at about 12 minutes. With the default of two jobs on
-two cores it takes about 13 minutes, because ``formal-sched-reach`` fills one core while the
-other six proofs fill the other. Every proof has a 20-minute limit. A full ``time make
-formal`` with two jobs passed all seven proofs in 16 minutes of wall time and 24 minutes of
-CPU time, at a load average of about 10.
-
-``formal-sched-reach`` reaches its three covers in about a minute of solving and spends the
-rest writing the testbench, constraints and witness of each cover, which SymbiYosys always
-writes. This puts it above the ten minutes that the other proofs stay well under.
+The covers of ``formal-core-reach`` reach a second fork, an LLR read through another slot's
+array, a commit that combines another slot's left sums, a fork after the first step of a
+node with a clone in the last slot, a node commit that combines left sums above the node's
+stage and the end of a decode.
 
 Simulation twins
 ~~~~~~~~~~~~~~~~
@@ -799,151 +639,113 @@ Every proved property is also a concurrent assertion in a unit checker, in the p
 form, and runs in every unit and top-level test that binds the checker. The twins use
 neither ``or``, ``within`` nor ``[->N]``, which Verilator accepts without checking.
 
-.. list-table::
-   :header-rows: 1
+.. table:: Simulation twins of the proved properties
 
-   * - Proved property
-     - Twin
-   * - ``a_record_once``, ``a_record_in_table``, ``a_release_complete``
-     - Same names in ``atl_sched_chk``
-   * - ``a_record_head_busy``, ``a_release_in_order``
-     - Same names in ``atl_sched_chk``, with the slot order kept from the slot ports
-   * - ``a_head_progress``
-     - ``a_head_progress`` in ``atl_sched_chk``. The gap is 16,384 cycles, over ten times the
-       latency target of one N = 512 decode, because the testbenches' responders are slower
-       than the proof's, and it is cleared while the power unit holds the scheduler.
-   * - ``a_llr_write_exclusive``, ``a_llr_read_owned``, ``a_node_owned``, ``a_ps_write_stage``
-     - Same names in ``atl_sc_chk``
-   * - ``a_ps_write_exclusive``, ``a_ps_commit_owned``, ``a_ps_read_owned``
-     - Same names in ``atl_psum_chk``
-   * - ``a_ps_commit_apart``
-     - ``a_commit_not_in_map`` in ``atl_psum_chk``
+   =========================  ====================================================
+   Proved property            Twin
+   =========================  ====================================================
+   ``a_record_once``          Same name in ``atl_sched_chk``
+   ``a_record_in_table``      Same name in ``atl_sched_chk``
+   ``a_release_complete``     Same name in ``atl_sched_chk``
+   ``a_record_head_busy``     Same name in ``atl_sched_chk``, with the slot order
+                              kept from the slot ports
+   ``a_release_in_order``     Same name in ``atl_sched_chk``, with the slot order
+                              kept from the slot ports
+   ``a_head_progress``        Same name in ``atl_sched_chk``, with a gap of 16,384
+                              cycles, cleared while the power unit holds the
+                              scheduler
+   ``a_llr_write_exclusive``  Same name in ``atl_sc_chk``
+   ``a_llr_read_owned``       Same name in ``atl_sc_chk``
+   ``a_node_owned``           Same name in ``atl_sc_chk``
+   ``a_ps_write_stage``       Same name in ``atl_sc_chk``
+   ``a_ps_write_exclusive``   Same name in ``atl_psum_chk``
+   ``a_ps_commit_owned``      Same name in ``atl_psum_chk``
+   ``a_ps_read_owned``        Same name in ``atl_psum_chk``
+   ``a_ps_commit_apart``      ``a_commit_not_in_map`` in ``atl_psum_chk``
+   =========================  ====================================================
+
+The progress twin's gap is over ten times the latency target of one N = 512 decode, because
+the testbenches' responders are slower than the proof's.
 
 The core harness assumes the survivor-map rules of the path manager. ``atl_path_chk``
 asserts them: the map kinds, live parents and list sizes above, and ``a_map_gap`` and
 ``a_idle_slots`` for the map spacing and the slots that are not live.
 
 ``dv/planted.tsv`` holds one deliberate fault for each of ``a_idle_slots``, ``a_map_gap`` and
-``a_record_head_busy`` with the test that must stop on it, and ``make planted`` (not in CI)
+``a_record_head_busy`` with the test that must stop on it. ``make planted`` (not in CI)
 applies each row to a copy of the tree and passes only when that test fails first on the
 named assertion. A fault in the path manager that breaks the map spacing stops on
 ``a_map_latency`` or ``a_surv_after_step`` first, so the ``a_map_gap`` row starts a decode in
-the SC controller on a map cycle (``test-core``). The ``a_record_head_busy`` row stops
-``test-sched`` on ``a_release_in_order``, because that testbench starts its next slot before
-the stray record arrives, so the row runs ``test-top-mergerate``.
+the SC controller on a map cycle (``test-core``). ``test-sched`` starts its next slot before
+a stray record arrives and so stops on ``a_release_in_order``, which is why the
+``a_record_head_busy`` row runs ``test-top-mergerate``.
 
 Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of the design RTL with Verilator
-(``--coverage-line``) and the cover points below as covergroups (``--coverage-user``), over
-the whole CI test set. With ``COVERAGE=1`` every test builds its testbench with both options
-into ``build/cov``, and each simulation writes its own data file into ``build/cov/data``.
-Assertions stay on. An instrumented simulation takes about 1.3 times the CPU time of a
-plain one (``test-top-multi`` 59 s against 43 s). CI runs its tests that way, so every testbench is built once and every
-test runs once, and then calls ``make coverage-report``. ``make coverage`` runs the same
-tests under ``COVERAGE=1`` itself (``COV_JOBS`` at a time) before the report.
+(``--coverage-line``) and the covergroups (``--coverage-user``) over every simulating test of
+``make test``, on the vectors and seeds of CI. ``test-model`` and ``tables-check`` do not simulate and
+``test-latency-target`` only reads the figure of ``test-top-latency``, so these are left out.
+With ``COVERAGE=1`` every test builds its testbench with both options into ``build/cov`` and
+each simulation writes its own data file, with assertions on. CI runs its tests that way and
+then calls ``make coverage-report``, and ``make coverage`` runs the same tests itself
+(``COV_JOBS`` at a time) before the report.
 
 A test that fails leaves no data file, and the report fails when any test of the set has
 none, so coverage never counts a failing run. ``verilator_coverage`` merges the data files
-and writes annotated sources to ``build/cov/annotated``, and
-``scripts/coverage_report.py`` reads the merged file. It prints one row per folder of ``rtl``
-and every covergroup bin as hit or missed, the top-level testbench's covergroups included,
-and lists every missed line, branch and bin in ``build/cov/report.txt``. It fails on a missing
-or unreadable data file, and when a unit is below 90% of its lines or 90% of its branches.
+and writes annotated sources to ``build/cov/annotated``. ``scripts/coverage_report.py``
+prints one row per folder of ``rtl`` and every covergroup bin as hit or missed, and lists
+every missed line, branch and bin in ``build/cov/report.txt``. It fails on a missing or
+unreadable data file and when a unit is below 90% of its lines or 90% of its branches.
 
 The checkers, the bind files and the generated table package are not measured. Verilator
 counts statement blocks in procedural code, so continuous assignments, instances and package
 functions have no points. A line is hit when a block over it ran in any instance, and a
-branch is an ``if``, ``else`` or ``?:`` arm. Case items count as lines.
+branch is an ``if``, ``else`` or ``?:`` arm. Case items count as lines, and the ``default``
+arms of full state cases stay counted as missed.
 
 Every exclusion is a row of ``dv/coverage/exclusions.tsv`` (file, line or range, reason), and
 a row that matches no point fails the report. Only code that cannot run is excluded. The one
 row holds the sub-block permutation functions of ``atl_rrec_fill``, which are called only in
-``localparam`` declarations and so run at elaboration. The ``default`` arms of full state
-cases stay counted as missed.
+``localparam`` declarations and so run at elaboration.
 
 Verilator 5.052 never counts a block whose only statement is ``return``, although the block
 runs. We keep such blocks as missed rather than exclude them, and write functions with one
-exit where that matters. ``ns_mask`` and ``decode`` of ``atl_regs`` are written so, and the
-same effect remains in the ``times_small`` and ``divide_by_r`` arms of ``atl_rrec``,
-``node_class`` in ``atl_sc``, ``atl_cons_node``, the saturation of ``atl_llrbuf`` and the
-pointer wrap of ``atl_fifo``.
+exit where that matters, as in ``ns_mask`` and ``decode`` of ``atl_regs``. The effect remains
+in the ``times_small`` and ``divide_by_r`` arms of ``atl_rrec``, ``node_class`` in
+``atl_sc``, ``atl_cons_node``, the saturation of ``atl_llrbuf`` and the pointer wrap of
+``atl_fifo``.
 
-Coverage counts every test of the CI set, ``test-top-bitexact``, ``test-top-slot64``,
-``test-energy`` and ``test-top-etinv`` included, on the vectors and seeds of CI.
-``test-model`` and ``tables-check`` do not simulate, and ``test-latency-target`` only repeats
-``test-top-latency``. The build of the top-level testbench with coverage takes most of the
-time of a coverage run.
+The figures below come from ``make coverage-report`` over the CI set without
+``test-core-small``, and the rrec row has not been measured with the present ``test-rrec``.
 
-.. list-table:: Line and branch coverage, ``make coverage-report`` after the CI tests
-   :header-rows: 1
+.. table:: Line and branch coverage, ``make coverage-report`` after the CI tests
 
-   * - Unit
-     - Lines
-     - Branches
-     - Excluded points
-   * - cons
-     - 205/206 (99.5%)
-     - 130/136 (95.6%)
-     - 0
-   * - crc
-     - 118/118 (100%)
-     - 77/78 (98.7%)
-     - 0
-   * - lib
-     - 15/15 (100%)
-     - 35/36 (97.2%)
-     - 0
-   * - llrbuf
-     - 36/36 (100%)
-     - 54/56 (96.4%)
-     - 0
-   * - out
-     - 12/12 (100%)
-     - 10/10 (100%)
-     - 0
-   * - path
-     - 182/182 (100%)
-     - 48/48 (100%)
-     - 0
-   * - psum
-     - 25/25 (100%)
-     - 20/20 (100%)
-     - 0
-   * - pwr
-     - 34/35 (97.1%)
-     - 22/22 (100%)
-     - 0
-   * - regs
-     - 125/126 (99.2%)
-     - 48/48 (100%)
-     - 0
-   * - rrec
-     - 134/142 (94.4%)
-     - 100/100 (100%)
-     - 11
-   * - sc
-     - 261/268 (97.4%)
-     - 177/178 (99.4%)
-     - 0
-   * - sched
-     - 219/219 (100%)
-     - 178/182 (97.8%)
-     - 0
-   * - core, if, pkg, top
-     - no points
-     - no points
-     - 
+   ==================  =================  =================  ===============
+   Unit                Lines              Branches           Excluded points
+   ==================  =================  =================  ===============
+   cons                205/206 (99.5%)    130/136 (95.6%)    0
+   crc                 118/118 (100%)     77/78 (98.7%)      0
+   lib                 15/15 (100%)       35/36 (97.2%)      0
+   llrbuf              36/36 (100%)       54/56 (96.4%)      0
+   out                 12/12 (100%)       10/10 (100%)       0
+   path                182/182 (100%)     48/48 (100%)       0
+   psum                25/25 (100%)       20/20 (100%)       0
+   pwr                 34/35 (97.1%)      22/22 (100%)       0
+   regs                125/126 (99.2%)    48/48 (100%)       0
+   rrec                not yet measured   not yet measured   11
+   sc                  261/268 (97.4%)    177/178 (99.4%)    0
+   sched               219/219 (100%)     178/182 (97.8%)    0
+   core, if, pkg, top  no points          no points
+   ==================  =================  =================  ===============
 
-In the CI run of this tree every simulating test ran with ``COVERAGE=1`` and
-``make coverage-report`` merged the 32 data files of the 26 tests and passed. 163 of the 164
-bins were hit, counting the top-level covergroups. The top-level bin ``not_taken_failed`` of
-``cg_escalation`` is reached by ``test-top-etinv`` and by the threshold slot of
-``test-top-mergerate``, and the scheduler's descriptor rules by the directed CORESET cases of
-``test-sched``.
+Of the 164 bins, 163 are hit, counting the 77 of the top-level covergroups
+(``make coverage-report``). The top-level bin ``not_taken_failed`` of ``cg_escalation`` is
+reached by ``test-top-etinv`` and by the threshold slot of ``test-top-mergerate``, and the
+scheduler's descriptor rules by the directed CORESET cases of ``test-sched``.
 
-.. list-table:: Cover points, ``make coverage-report`` after the CI tests
+.. list-table:: Cover points of the unit testbenches, ``make coverage-report`` after the CI tests
    :header-rows: 1
 
    * - Covergroup
@@ -987,88 +789,27 @@ bins were hit, counting the top-level covergroups. The top-level bin ``not_taken
      - 5
      - all hit
 
-The missed bin and its reason:
+The missed bin ``cg_node.cp_node.spc_2`` cannot be reached. The interface specification
+(Fast nodes) gives single-parity-check nodes four to sixteen leaves, and a node of two
+leaves with only its first leaf frozen is a repetition node.
 
-.. list-table::
-   :header-rows: 1
+Continuous integration
+----------------------
 
-   * - Bin
-     - Reason
-   * - ``cg_node.cp_node.spc_2``
-     - The interface specification (Fast nodes) gives single-parity-check nodes four to
-       sixteen leaves. A node of two leaves with only its first leaf frozen is a repetition
-       node.
+``.ci/run`` installs the pinned Python packages and checks that Verilator,
+``verilator_coverage``, slang, Yosys, eqy, SymbiYosys and ccache are present. It then runs
+every check as a job with its own time-out: the top-level testbench build, each test,
+``lint``, ``elab``, each formal proof, each mutant row, the coverage report and
+``test-latency-target``. Jobs start one per core, longest first. The top-level tests wait for
+the testbench build and the coverage report for every test. A mutant row starts only once
+its own test has passed, because a kill by a failing test means nothing, and its compile
+reuses the test's objects through ccache.
 
-CI run time
------------
-
-``.ci/run`` runs every check as a job: each test, ``lint``, ``elab``, each formal proof,
-each mutant row and the coverage report. Jobs start one per core, longest first: the build
-of the top-level testbench, ``formal-sched-reach``, the mutant rows, the unit tests,
-``lint`` and ``elab``, the other proofs, the top-level tests, and last the coverage report
-and ``test-latency-target``. A mutant row starts once its own test has passed. It builds
-that test with the same flags, and every compile goes through ccache, so a row reuses the
-objects that the mutation leaves unchanged.
-
-The time-outs allow for two cores. ``formal-sched-reach`` runs at a higher priority because
-``dv/formal/sched.sby`` gives it a wall-clock time-out of 1,200 s, which it reached on our
-shared machine when it kept less than half a core. At the higher priority it passed in 597 s
-in a run of ``.ci/run`` pinned to two cores.
-
-We measured the CPU time of each step with ``/usr/bin/time`` on a shared, loaded machine,
-and estimated what we could not measure. The table below comes from an earlier tree, which
-had no ``test-top-meet`` and whose ``test-regs`` did not yet reach the registers through the
-software header, and it has not been measured again. Its ``test-regs`` time and the estimate
-for the mutant rows, which rests on that test, belong to the old register test, and
-``test-top-meet`` is in no row. On that tree the total was about 150 minutes of CPU time, so
-two idle cores should take about 80 minutes and eight about 25. The old flow built and ran
-every testbench twice and proved row 30 bit by bit, which we estimate at roughly twice the
-CPU time.
-
-A whole run of ``.ci/run`` on a fresh clone of an earlier tree took 1,870 s on eight cores
-shared with a layout run, and used 135 minutes of CPU time (user and system, from ``time``),
-so two idle cores should take about 70 minutes. On this tree it took 1,701 s on eight cores
-shared with one layout run (``formal-sched-reach`` 627 s), and its CPU time was not
-measured. It has not been timed on two cores. A run pinned to two cores of the shared
-machine got 0.8 of a core on average, built the top-level testbench in 47 minutes and hit the
-time-out of ``formal-sched-reach`` before that proof had its higher priority, so it says
-nothing about an idle machine.
-
-.. list-table:: CPU time per step of ``.ci/run``
-   :header-rows: 1
-
-   * - Step
-     - CPU time
-     - Measured with
-   * - ``lint``, ``elab``, ``test-model``, ``tables-check``
-     - 153 s
-     - the make targets
-   * - Eleven unit test targets with coverage, ``test-core`` (321 s) and ``test-rrec``
-       (310 s) the longest
-     - 1,547 s
-     - ``make COVERAGE=1`` and the target
-   * - Top-level testbench with coverage, and its case files
-     - 1,025 s
-     - ``make COVERAGE=1 build-top``
-   * - The fourteen top-level test targets of that tree with coverage, ``test-top-multi``
-       (59 s) and ``test-top-etinv`` (53 s) the longest
-     - 224 s
-     - ``make COVERAGE=1`` and the target
-   * - Coverage report
-     - about 8 s
-     - ``make coverage-report``
-   * - Seven formal proofs
-     - about 1,200 s: ``formal-sched-reach`` 596 s, the other six estimated from the wall
-       times of the last run on eight cores
-     - ``.ci/run`` pinned to two cores, ``make formal``
-   * - Proofs of rows 30, 21 and 2
-     - 1,018 s, about 280 s and about 60 s
-     - eqy on row 30 alone, ``scripts/mutants.py run --ids 21`` and ``--ids 2``
-   * - 30 mutant rows without their proofs, 17 s each for the elaboration check
-     - about 3,400 s, an estimate and not a measurement of the whole set, scaled from the
-       rows of ``atl_regs`` on the old register test (31 s each with the cache against 103 s
-       for ``test-regs``) and from the rows of ``test-core``, where the cache saves little
-     - ``scripts/mutants.py run --coverage``
+The time-outs allow for two cores. ``formal-sched-reach`` runs at a higher priority, because
+the time-out in its SymbiYosys file counts wall-clock time. The proofs and the mutant rows
+are reported as one ``formal`` and one ``mutants`` check, each of which fails when any of its
+jobs failed or printed no status. A failed check counts unless it is listed in
+``dv/known_failures.txt``, which is empty.
 
 Gate-level checks
 -----------------
@@ -1077,9 +818,9 @@ We simulate the synthesized netlist of ``atl_top`` in Icarus with the ASAP7 cell
 the flow (the RVT files and ``empty.v`` under ``$FLOW_HOME/platforms/asap7/verilog/stdcell``)
 and with every SRAM macro model in ``rtl/lib`` (``atl_fake*.sv``). The top-level testbench
 needs Verilator classes and does not take the UDP cell models, so a plain testbench in
-``dv/gate`` drives APB, the LLR stream and an AXI memory. It reads the case files of the
-top-level testbench, written by ``atl_model.vectors top``. The targets are run by hand and
-are not part of ``make test`` or CI:
+``dv/gate`` drives APB, the LLR stream and an AXI memory from case files of
+``atl_model.vectors top``. The targets are run by hand and are not part of ``make test`` or
+CI.
 
 .. list-table::
    :header-rows: 1
@@ -1088,11 +829,13 @@ are not part of ``make test`` or CI:
      - What it does
    * - ``gate-synth``
      - ``make synth`` of ``atl_top`` at ``GATE_PARAMS`` (default ``L_MAX=8 N_MAX=512``) on
-       ``GATE_SYN_CORES`` cores (default 2), then counts the cells and macros of the netlist
+       ``GATE_SYN_CORES`` cores (default 2). It fails when synthesis fails or leaves no
+       netlist with a standard cell, and counts the cells and macros of the netlist.
    * - ``gate-build``
      - Compiles the testbench, the netlist and the models with ``iverilog -g2012``. It fails
-       when the netlist, a cell model or a macro model is missing, or when the netlist or a
-       macro model contains an ``initial`` statement.
+       when the netlist, a cell model or a macro model is missing, when the netlist or a
+       macro model holds an initial value, or when a port width of the testbench and the
+       netlist differs.
    * - ``gate-reset``
      - Starts from X and checks the control outputs after reset
    * - ``gate-test``
@@ -1100,83 +843,34 @@ are not part of ``make test`` or CI:
 
 Nothing in the simulation has an initial value. Every flop, clock-gate latch and macro word
 starts at X, and only the testbench drives the ports. ``gate-reset`` holds ``rst_n`` low for
-eight cycles, releases it and then samples ``pready``, ``pslverr``, ``s_axis_tready``,
-``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid``, ``m_axi_rready``,
-``irq``, ``qaccept_n``, ``qdeny`` and ``qactive`` a quarter period after every clock edge for
-264 cycles (529 samples). One X or Z fails the test. In that time it also reads ``ID`` and
-writes and reads back ``IRQ_ENABLE``. The same sampling runs through ``gate-test``. We checked that
-``gate-reset`` fails on a copy of the netlist in which ``atl_regs`` never sees the reset
-(``irq``, ``m_axi_arvalid`` and ``qactive`` go to X).
+eight cycles and releases it, reads ``ID``, writes and reads back ``IRQ_ENABLE`` and waits
+256 more cycles. It samples ``pready``, ``pslverr``, ``s_axis_tready``, ``m_axi_awvalid``,
+``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid``, ``m_axi_rready``, ``irq``,
+``qaccept_n``, ``qdeny`` and ``qactive`` a quarter period after every clock edge, and one X or
+Z fails the test. The same sampling runs through ``gate-test``.
 
 ``gate-test`` generates 12 single-candidate slots (seed 1, list size ``GATE_LSIZE``, early
 termination and escalation off) and takes the first one at AL code ``GATE_AL`` whose record
 the model expects as found. It streams the slot's LLR packets, writes its registers with
 ``SLOT_START`` last, serves the descriptor read and takes the record write. The record must
 be one two-beat burst to the slot's result address and equal the model's record under the
-mask of the top-level testbench, with sequence number 1. ``CNT_SLOTS_DONE`` must then read 1.
-Every run ends with an ``N passed, N failed`` line, stops on a cycle watchdog, and the make
-target adds a wall-clock limit (``GATE_TIMEOUT``, one hour).
+mask of the top-level testbench, with sequence number 1, and ``CNT_SLOTS_DONE`` must then
+read 1. Every run ends with an ``N passed, N failed`` line and stops on a cycle watchdog, and
+the make target adds a wall-clock limit (``GATE_TIMEOUT``, one hour).
 
-We ran the checks on two netlists. The full-size one, the default, is ``atl_top`` at
-L_MAX = 8 and N_MAX = 512 with an AL 4 candidate (A = 140, N = 512, L = 8). Its figures below
-come from the tree just before the decode error of ``atl_regs`` got a flop of its own, on a
-machine shared with layout runs. The reduced one is ``atl_top`` at L_MAX = 2 and N_MAX = 256
-(``GATE_PARAMS="L_MAX=2 N_MAX=256" GATE_AL=1 GATE_LSIZE=2``) with an AL 2 candidate (A = 70,
-N = 256, L = 2), run on an earlier tree with a load of about 28, and its ranges are over two
-runs:
+The default netlist is the full-size one with an AL 4 candidate (``GATE_AL=2``, N = 512,
+L = 8). The reduced netlist at L_MAX = 2 and N_MAX = 256 takes
+``GATE_PARAMS="L_MAX=2 N_MAX=256" GATE_AL=1 GATE_LSIZE=2``, an AL 2 candidate at N = 256 and
+L = 2. No gate-level result of the present RTL is recorded here.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - Netlist
-     - Result
-     - Time
-   * - ``gate-synth``
-     - reduced
-     - 372,409 cells and 6 ``fakeram_256x128`` macros, 57,208 um2 (flow synthesis report)
-     - 29 min on 2 cores, timed on the ``make synth`` run that ``gate-synth`` wraps
-   * - ``gate-synth``
-     - full size
-     - PASS, 663,455 standard cells and 10 macros (663,465 cells, 95,123.7 um2 in
-       ``make synth-report``)
-     - 119 min on 2 cores
-   * - ``gate-build``
-     - reduced
-     - compiled with no error
-     - 106 to 183 s
-   * - ``gate-build``
-     - full size
-     - compiled with no error
-     - 228 s
-   * - ``gate-reset``
-     - reduced
-     - PASS, 3 passed, 0 failed, no X or Z in 529 samples
-     - 99 to 155 s
-   * - ``gate-reset``
-     - full size
-     - PASS, 3 passed, 0 failed, no X or Z in 529 samples
-     - 166 s
-   * - ``gate-test``
-     - reduced
-     - PASS, 8 passed, 0 failed, record equal to the model's, 613 cycles
-     - 191 to 238 s
-   * - ``gate-test``
-     - full size
-     - PASS, 8 passed, 0 failed, record equal to the model's, 1,483 cycles
-     - 799 s
-
-The full-size netlist simulates well within an hour, so it is the reference run. The reset
-and record tests found no design problem at either size. Each run decodes one candidate,
-and no multi-candidate slot, error case or Q-channel handshake has been run on a netlist.
-
-Not yet covered
----------------
+Limits
+------
 
 - The scheduler proofs are bounded at depths 17 to 21. At four entries they do not reach the
   end of a slot whose entries are decoded, and progress is proved at one entry only. Those
   slots are checked in simulation only, by the checker's assertions and their twins.
-- ``formal-sched-reach`` takes about 12 minutes of CPU time, most of it writing cover traces.
 - With one threshold per AL, escalation fires on none of the 19 AL 1 failures that L = 8
   decodes at the BLER 1e-3 point, on 5 of 33 at AL 4 and on 34 of 49 at AL 8 (model figures of
   ``make energy``). No measure we compared reaches most AL 4 failures.
+- Each gate-level run decodes one candidate, so no multi-candidate slot, error case or
+  Q-channel handshake is run on a netlist, and the gate-level checks are not part of CI.
