@@ -1,8 +1,10 @@
 # Let timing repair insert as many buffers as the unit has instances, where the flow stops at
-# 20%. The slow-corner hold check of a flop fed from a port starts from the port clock's early
-# latency, the smallest insertion delay of any unit at the fast corner, while the unit's own
-# tree at the slow corner arrives up to 170 ps later. Every such flop then needs a chain of
-# hold buffers, and with 128-bit input buses the count passes 40% of the instances.
+# 20%. Every flop fed from a port needs hold delay of about the clock uncertainty plus the
+# skew allowance at the fast corner, and the units with the widest input buses needed more
+# than 40% of their instances as hold buffers under the earlier port clocks. The limit only
+# stops a run, so a run whose hold buffers stay under 20% comes out the same without it. It
+# stays until every run of the layout plan has been made under the reference-pin ports, and
+# the design notes give the hold buffers of each run.
 rename repair_timing_helper repair_timing_helper_flow
 proc repair_timing_helper {args} {
   repair_timing_helper_flow -max_buffer_percent 100 {*}$args
