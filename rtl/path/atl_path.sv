@@ -137,9 +137,14 @@ module atl_path
 
   // CHILD KEYS
   logic fork_load;
+  logic sort_load;
   key_t [KeyNum-1:0] child_key;
 
+  // The keys load in every idle cycle ahead of an information leaf, not only on the step valid,
+  // so the late valid does not reach the enable of every key register. Only the sort phases
+  // after a fork read the keys.
   assign fork_load = leaf.valid && phase == PH_IDLE && !leaf.frozen;
+  assign sort_load = phase == PH_IDLE && !leaf.frozen;
 
   always_comb begin
     for (int unsigned p = 0; p < L_MAX; p++) begin
@@ -167,7 +172,7 @@ module atl_path
       .KEY_WIDTH(KeyWidth)
   ) u_sort (
       .clk(clk),
-      .load(fork_load),
+      .load(sort_load),
       .step_one(phase == PH_SORT_ONE),
       .step_two(phase == PH_SORT_TWO),
       .step_three(phase == PH_SORT_THREE),
