@@ -15,6 +15,14 @@ clock gates run on the free clock. Every other unit runs on a clock gated by
 synchronous reset needs the clock. The only asynchronous input is ``qreq_n``, which passes
 ``atl_sync2`` before use.
 
+Every output of the block comes from a flop with a synchronous reset and has no path from
+``rst_n`` or any other input, because such a path cannot meet both its setup and its hold at
+the block boundary once each port delay carries a 60 ps skew allowance. ``pready``, ``irq``,
+``s_axis_tready`` and the AXI valid and ready outputs of ``atl_out`` are not gated with
+``rst_n``. ``pslverr`` comes from an error flop that ``atl_regs`` sets in the setup phase of an
+access that names no register, and it is high in the access phase that follows. The value of
+each output in reset is given in the Reset section of the interface specification.
+
 Job pipeline
 ------------
 
@@ -109,47 +117,19 @@ beats would read the same word before the previous merge has written it back, an
 RNTI. In flops, the link stage reads and writes the summary in one cycle, and the compare
 stage forwards the entry in the link stage, so any run of copies merges into one job.
 
-Dispatch reads the macro one cycle ahead of the candidate register. With the table in
-flops, the path from ``head_q`` through the 64-way table read and the CORESET base add to
-the candidate CCE register missed 575 MHz by 13.8 ps. It now starts at the macro output.
-The extra cycle is
-hidden behind the decode, except once per slot. ``make test-top-slot64`` gives 77,059
-cycles (77,056 before) and ``make test-latency-target`` 1,337 cycles (1,336 before).
+Dispatch reads the macro one cycle ahead of the candidate register. The entries are kept in
+the macro and not in flops, because the path from ``head_q`` through a 64-way read of a table
+in flops and the CORESET base add to the candidate CCE register does not fit the cycle at
+575 MHz. That path starts at the macro output instead. The macro read adds a cycle to each
+dispatch, which is hidden behind the decode, except once per slot. ``make test-top-slot64``
+gives 77,059 cycles and ``make test-latency-target`` 1,337 cycles.
 
 ``CAND_MAX`` sets the table depth per context, so that the unit fits one layout run. The
 block uses 64. A reduced build is for layout only and must not be given a table longer than
-``CAND_MAX``. We ran ``make synth synth-report SYN_TOP=atl_sched_syn`` (with
-``SYN_PARAMS="CAND_MAX=16"`` for the reduced size). Slacks are at the slow corner before
-placement, and the ``head_q`` path was read from the same netlist with ``report_checks``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - CAND_MAX = 64
-     - CAND_MAX = 16
-   * - Cells
-     - 72,589
-     - 27,081
-   * - Flops
-     - 12,535
-     - 4,421
-   * - Macros
-     - 1
-     - 1
-   * - Worst slack, register to register
-     - +628.5 ps
-     - +661.9 ps
-   * - Worst slack, with inputs and outputs at 40% of the period
-     - +106.4 ps
-     - +114.4 ps
-   * - ``head_q`` to the candidate CCE register
-     - +786.6 ps
-     - +792.8 ps
-
-With the table in flops the unit mapped to 91,442 cells. Most of the remaining flops are the
-per-entry arrays above, which scale with ``CAND_MAX``. At ``CAND_MAX`` = 32 the unit maps to
-43,433 cells, still over the 40,000 of one layout run, so the layout size is 16.
+``CAND_MAX``. Most of the unit's flops are the per-entry arrays above, which scale with
+``CAND_MAX``. At ``CAND_MAX`` = 32 the unit is still over the 40,000 cells of one layout run,
+so the layout size is 16. At that size ``make synth synth-report SYN_TOP=atl_sched_syn
+SYN_PARAMS="CAND_MAX=16"`` maps the unit to 27,570 cells and the macro.
 
 Units
 -----
@@ -241,29 +221,9 @@ holds 48 positions and indices (720 bits) and needs every entry at once.
 
 A build with N_MAX below 512 takes only jobs with N up to N_MAX. It exists so that the unit
 can be laid out alone (``atl_rrec_syn``), and ``make test-rrec`` runs it at N_MAX = 256 and
-128 on the cases it can take. Synthesized alone at the slow corner before placement
-(``make synth synth-report SYN_TOP=atl_rrec_syn SYN_PARAMS="N_MAX=..."``), the unit fits one
-layout run of 40,000 cells only at N_MAX = 128:
-
-.. list-table::
-   :header-rows: 1
-
-   * - N_MAX
-     - Cells
-     - Flops
-     - Worst slack, register to register
-   * - 512
-     - 85,884
-     - 10,033
-     - 317.9 ps
-   * - 256
-     - 50,962
-     - 5,918
-     - 365.6 ps
-   * - 128
-     - 33,834
-     - 3,859
-     - 478.9 ps
+128 on the cases it can take. The unit fits one layout run of 40,000 cells only at
+N_MAX = 128, where ``make synth synth-report SYN_TOP=atl_rrec_syn SYN_PARAMS="N_MAX=128"``
+maps it to 33,554 cells.
 
 Code construction
 ~~~~~~~~~~~~~~~~~
@@ -277,20 +237,20 @@ beside them.
 The fast-node classes of both sixteen-leaf groups of a map write are derived from the written
 bits in the same cycle and stored beside them, one 45-bit word per group. Every node of 2 to 16
 leaves is marked with its class, so a node and its children can all be marked, and the walk
-takes the largest. A frozen map read returns the class word of its group in the same cycle, so
-the build time is unchanged.
+takes the largest. A frozen map read returns the class word of its group in the same cycle,
+and the classes add no cycle to the build.
 
 The entries sit in three register-file macros with one read and one write port, so a build
 writes one entry while the decoder reads another:
 
 - Each of the two groups of a map chunk has its own ``fakeregfile_64x64``. A word holds the
   group's sixteen map bits and its class word (61 bits), and a row holds one chunk of one
-  entry. A build still writes one chunk per cycle.
+  entry. A build writes one chunk per cycle.
 - The interleaver sequence is in one ``fakeregfile_128x64``, eight values per word and 32
   rows per entry, of which 21 are used.
 
-A macro answers one cycle after the address, like the flops did, but its data arrives late in
-the cycle. The frozen read data drives the walk control of ``atl_sc`` directly, so the store
+A macro answers one cycle after the address, as a flop array would, but its data arrives late
+in the cycle. The frozen read data drives the walk control of ``atl_sc`` directly, so the store
 answers every read from flops instead. The decoder reads the frozen map from group 0 upwards
 and the interleaver sequence from value 0 upwards, one step at a time, and the store relies
 on that order. The first chunk and the first interleaver word of every entry are copied into
@@ -300,9 +260,8 @@ the time the decoder can reach it. A chunk holds two groups, so reads in consecu
 are covered. A read that breaks this order would return wrong data, and the checker flags it,
 as well as a macro read of the row being written.
 
-Synthesized alone at the slow corner before placement (``make synth synth-report
-SYN_TOP=atl_cons_syn``), the unit maps to 19,081 cells, 2,530 of them flops, and the three
-macros, with 970.2 ps of register-to-register slack.
+Synthesized alone (``make synth synth-report SYN_TOP=atl_cons_syn``), the unit maps to 19,081
+cells and the three macros.
 
 Decoder core
 ~~~~~~~~~~~~
@@ -324,76 +283,23 @@ outputs have a read and a crossbar of their own, which feed the processing eleme
 and the pipeline registers of a g operation. The read of the wider stages, with its chunk
 select, has a second crossbar that feeds only the pipeline registers. The f loop is then
 select flop, stage multiplexer, crossbar, processing element and write. The registered selects
-cost no cycle, and the core test and the latency figures are unchanged.
+cost no cycle.
 
-Setup slack before placement at the slow corner, 575 MHz:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Loop
-     - Before
-     - Now
-   * - ``make synth synth-report SYN_TOP=atl_sc_syn SYN_PARAMS="L_MAX=2 N_MAX=256"``
-     - worst register to register
-     - +392.5 ps
-     - +607.3 ps
-   * - ``make synth synth-report`` (full size)
-     - worst ``atl_sc`` path
-     - -28.4 ps (f loop)
-     - +408.7 ps (node datapath)
-
-In the same full-size netlist the f loop itself has +435.8 ps, from ``pipe_valid`` through the
-element input multiplexer to the write. The worst path of that netlist was -44.5 ps in
-``atl_path``. It started at the survivor-map flop of the path manager, passed the CRC commit
-and the CRC unit's idle to the step issue of ``atl_sc`` and ended in the path manager's
-sorter. The step issue now reads the CRC unit's ``check_idle``, which comes from flops. A
+The step issue of ``atl_sc`` reads the CRC unit's ``check_idle``, which comes from flops. A
 step issues only with no step in flight and no commit pending, so no map or commit reaches
-the CRC unit in its cycle. The full-size figures above were taken on the netlist before this
-change.
+the CRC unit in its cycle. An idle that also followed the map and the commit would form a path
+from the survivor-map flop of ``atl_path`` through the CRC commit and the CRC unit's idle to
+the step issue of ``atl_sc`` and on to the path manager's sorter, which does not fit one cycle
+at full size.
 
 The end of the decode reads the same flag. The CRC unit has no other idle output, because one
-that followed the commit strobe took it from ``atl_sc`` through the CRC unit and back, port to
-port in both unit netlists. ``atl_sc`` takes the CRC unit as settled when ``check_idle`` is
+that followed the commit strobe would run from ``atl_sc`` through the CRC unit and back, port
+to port in both unit netlists. ``atl_sc`` takes the CRC unit as settled when ``check_idle`` is
 high, no map arrives and no commit is pending. The commit strobe is raised only while a commit
 is pending, so the CRC unit's own busy term for it adds nothing here. The final state waits for
 it and the final request carries it. The SC checker asserts that no map or commit reaches the
 CRC unit in the cycle of an early-termination step (``a_step_crc_idle``) or of the final
 request (``a_final_crc_idle``).
-
-The unit runs below were made before and after this change, at the slow corner.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Figure
-     - Before
-     - Now
-   * - ``make synth synth-report SYN_TOP=atl_crc_syn SYN_PARAMS="L_MAX=2"``
-     - worst path
-     - -79.9 ps (``ctl_commit`` to ``ctl_idle``)
-     - +115.7 ps (``ctl_a`` to the interleaver window)
-   * -
-     - cells
-     - 25,584
-     - 24,983
-   * - ``make synth synth-report SYN_TOP=atl_sc_syn SYN_PARAMS="L_MAX=2 N_MAX=128"``
-     - worst path
-     - +221.0 ps (``crc_check_idle`` to ``leaf_valid``)
-     - +196.7 ps (the same ports)
-   * -
-     - worst register to register
-     - +580.4 ps
-     - +473.1 ps (node datapath)
-   * -
-     - cells
-     - 39,293
-     - 38,190
-
-The step issue and the node datapath of ``atl_sc`` are not changed, so their differences
-between the two runs come from the mapping.
 
 Before it computes a child of at most sixteen leaves, the walk looks up the child's class in
 the node word of the current group. A leaf or a classified node stops the descent. The
@@ -431,9 +337,9 @@ and 8. Both take the per-slot costs and hard bits of the step, so the controller
 penalty. The smallest live cost of a metric step comes from a min tree, two levels in the step
 cycle and one in the next, ahead of the subtraction. The bitonic network needs no comparator
 in its first stage, because child 0 never loses to child 1 of the same parent. The following
-stages are evaluated two at a time on groups of four keys from their six pairwise compares. Normalization takes the smallest live
-parent metric, which equals the smallest survivor metric because that survivor is some
-parent's child 0.
+stages are evaluated two at a time on groups of four keys from their six pairwise compares.
+Normalization takes the smallest live parent metric, which equals the smallest survivor metric
+because that survivor is some parent's child 0.
 
 ``atl_psum`` copies a slot's pointer row from its parent on every information map, so a clone
 shares every stored left sum of its parent. A node commit arrives after the node's last map.
@@ -460,16 +366,13 @@ refusal, so no stage chains two adders. A passing check writes the best metric i
 metric. The first failing check writes the escalation metric, 65535 when the best path's flag
 is still set or its metric is saturated. Such a commit keeps the unit busy for four more
 cycles. A checker asserts that two commits are at least two cycles apart, which the check
-metric relies on. ``make synth synth-report SYN_TOP=atl_crc_syn SYN_PARAMS="L_MAX=8"`` gives
-70,435 cells and +545.3 ps register to register at the slow corner, on the commit path and not
-through the check stages.
+metric relies on.
 
-With fast nodes the N = 512, K = 164, L = 8 decode of the core test (``make test-core``)
-takes 1,189 cycles, down from about 2,560 with leaves only. Its 119 forks take six cycles each
-from step to step, about 710 in all. An information node adds six cycles from its last map to
-its first step: the commit, the two cycles of the g operation that computes the next node
-input, the two pipeline stages of the node datapath and the step. Rate-0 nodes mostly overlap
-the walk.
+The N = 512, K = 164, L = 8 decode of the core test (``make test-core``) takes 1,189 cycles.
+Its 119 forks take six cycles each from step to step, about 710 in all. An information node
+adds six cycles from its last map to its first step: the commit, the two cycles of the g
+operation that computes the next node input, the two pipeline stages of the node datapath and
+the step. Rate-0 nodes mostly overlap the walk.
 
 Power
 ~~~~~
@@ -508,16 +411,16 @@ from registers, so the select adds a multiplexer of 16 bits in front of the comp
 pipeline stage.
 
 Each threshold is the 40th percentile of the model's L = 2 escalation metrics of that AL's
-noise-only candidates (``make energy-threshold``). A single threshold let AL 1 noise escalate
-in 82.5% of cases, because short codes fail with small growth, while AL 16 noise escalated far
-less often. The derivation gives 0, 6, 14, 25 and 47 for AL 1 to 16. More than 40% of the
-AL 1 noise metrics are 0, so the AL 1 threshold is 0 and AL 1 jobs never escalate.
+noise-only candidates (``make energy-threshold``). A single threshold for every AL would let
+most AL 1 noise escalate, because short codes fail with small growth, while AL 16 noise would
+escalate far less often. The derivation gives 0, 6, 14, 25 and 47 for AL 1 to 16. More than
+40% of the AL 1 noise metrics are 0, so the AL 1 threshold is 0 and AL 1 jobs never escalate.
 
 A job that starts at L = 4 escalates only for a merged entry whose search space starts at
 L = 2. Its failing L = 4 decode keeps more paths, so on the same noise its growth is smaller
-than at L = 2, and an L = 2 threshold let such jobs escalate far more often. These jobs have
-their own threshold per AL in the upper half of the same register, derived in the same way
-from the L = 4 decodes of the same noise-only candidates (0, 3, 6, 10 and 25 for AL 1 to
+than at L = 2, and an L = 2 threshold would let such jobs escalate far more often. These jobs
+have their own threshold per AL in the upper half of the same register, derived in the same
+way from the L = 4 decodes of the same noise-only candidates (0, 3, 6, 10 and 25 for AL 1 to
 16). The power unit selects it when the decode that has just ended ran at L = 4.
 
 The scheduler takes the decision whether or not the budget has run out. An escalating job
@@ -613,134 +516,23 @@ They also give the BLER at the Es/N0 where the model's floating-point CA-SCL pee
      - 0.0352
      - 0.0830
 
-We chose the measure from the model's distributions (``make energy-distributions``). The
-best metric at the first failing check, used before, is lower on noise than on failed
-codewords of the same size, and lowest on the small codes, so no threshold on it escalates
-the failed codewords of N = 512 without escalating most noise. At N = 512 the failing L = 2
-decodes are captured between about leaf 415 and 511, within the first eight CRC checks, so a
+We chose the measure from the model's distributions of failed L = 2 decodes (``make
+energy-distributions``). The best metric at the first failing check is lower on noise than on
+failed codewords of the same size, and lowest on the small codes, so no threshold on it
+escalates the failed codewords of N = 512 without escalating most noise. At N = 512 the
+failing L = 2 decodes are captured late in the tree, within the first few CRC checks, so a
 bound per leaf, information bit or CRC check moves too little to separate them.
 
-The distributions below come from a run of ``make energy-distributions`` at the single
-threshold 7 used before the thresholds were split by AL, at the BLER 1e-3 points of that rule,
-with 2,000 noise-only candidates, 200 all-saturated AL 16 candidates and 20,000 codewords per
-point. Ranges are the 10th, 50th and 90th percentiles over the failed L = 2 decodes. The
-escalated shares of that run no longer apply and are left out.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Population
-     - Failed at L = 2
-     - Capture leaf
-     - Information bit
-     - CRC check
-     - Best metric
-     - Escalation metric
-     - Refused
-   * - Noise, every AL
-     - 2,000
-     - 79/439/495
-     - 20/55/104
-     - 1/2/9
-     - 6/326/1,648
-     - 0/12/490
-     - 0.003
-   * - All-saturated noise, AL 16
-     - 200
-     - 415/479/495
-     - 20/57/106
-     - 1/2/8
-     - 3,571/4,762/6,123
-     - 0/234/5,354
-     - 0
-   * - A = 40, AL 1, 4.16 dB
-     - 119 (L = 8 decodes 114)
-     - 76/95/95
-     - 36/53/53
-     - 2/13/13
-     - 8/13/20
-     - 0/2/8
-     - 0
-   * - A = 40, AL 4, -2.70 dB
-     - 38 (38)
-     - 447/495/495
-     - 23/48/48
-     - 1/8/8
-     - 401/495/559
-     - 5/29/369
-     - 0
-   * - A = 100, AL 8, -3.08 dB
-     - 34 (34)
-     - 445/495/495
-     - 65/108/108
-     - 1/8/8
-     - 441/504/601
-     - 0/15/385
-     - 0
-   * - Other-RNTI DCI, A = 40, AL 1
-     - 20,000
-     - 95/95/95
-     - 53/53/53
-     - 13/13/13
-     - 2/5/10
-     - 0/0/5
-     - 0.988
-   * - Other-RNTI DCI, A = 40, AL 4
-     - 19,999
-     - 511/511/511
-     - 64/64/64
-     - 24/24/24
-     - 269/316/367
-     - 0/26/295
-     - 0.998
-   * - Other-RNTI DCI, A = 100, AL 8
-     - 20,000
-     - 511/511/511
-     - 124/124/124
-     - 24/24/24
-     - 310/368/431
-     - 0/4/52
-     - 0.998
-
-The same run compares the measures at a bound that 40% of the noise-only candidates fall
-under. The figures are the share of the L = 2 failures that L = 8 decodes which fall under it.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Measure
-     - A = 40, AL 1
-     - A = 40, AL 4
-     - A = 100, AL 8
-   * - Best metric
-     - 1.00
-     - 0.00
-     - 0.00
-   * - Best metric per information bit
-     - 1.00
-     - 0.00
-     - 0.00
-   * - Best metric per CRC check
-     - 1.00
-     - 0.11
-     - 0.06
-   * - Best metric relative to the channel LLR magnitude sum
-     - 1.00
-     - 0.00
-     - 0.82
-   * - Growth since the last passing check
-     - 0.82
-     - 0.13
-     - 0.35
-
-No measure reaches most AL 4 failures. At that Es/N0 the correct path of an AL 4 codeword
-fits its LLRs barely better than the best path through noise does, and the paths left after
-losing it fit worse. The measure relative to the channel LLR magnitude sum does better at
-AL 1 and AL 8, but it needs a sum from rate recovery carried through the job pipeline to the
-compare. The growth is formed inside the CRC unit from the metrics it already takes, so we
-use it. The refusal of RNTI-only failures removes almost every other-RNTI DCI. No
-all-saturated candidate reaches a saturated metric, because at N = 512 a decode adds at most
-127 per leaf.
+We also compared the best metric relative to the channel LLR magnitude sum and the growth
+since the last passing check, each at a bound that 40% of the noise-only candidates fall
+under. No measure reaches most AL 4 failures. At that Es/N0 the correct path of an AL 4
+codeword fits its LLRs barely better than the best path through noise does, and the paths
+left after losing it fit worse. The measure relative to the channel LLR magnitude sum does
+better than the growth at AL 1 and AL 8, but it needs a sum from rate recovery carried through
+the job pipeline to the compare. The growth is formed inside the CRC unit from the metrics it
+already takes, so we use it. The refusal of RNTI-only failures removes almost every other-RNTI
+DCI. No all-saturated candidate reaches a saturated metric, because at N = 512 a decode adds
+at most 127 per leaf.
 
 On the derived thresholds and BLER 1e-3 points, ``make energy-distributions`` gives the
 following shares of the failed L = 2 decodes that escalate. Its failure counts differ from
@@ -780,3 +572,235 @@ those of ``make energy`` because it draws its own codewords.
 
 All-saturated candidates escalate less often than AL 16 noise, and almost no other-RNTI DCI
 escalates.
+
+Implementation notes
+--------------------
+
+Synthesis
+~~~~~~~~~
+
+``make synth`` runs the synthesis step of the OpenROAD flow on ``SYN_TOP`` at the size that
+``SYN_PARAMS`` gives. A unit is synthesized through its wrapper (``atl_regs_syn`` and so on)
+and mapped flat. ``atl_top`` is mapped module by module, because the final ABC pass does not
+get through the flat netlist of the whole block within an hour. ``make synth-report`` times
+the netlist with OpenSTA at the slow corner under the same SDC and prints the cells, flops,
+macros, area and worst path of every unit.
+
+The report times data pins only, so the paths from ``rst_n`` into the units are not in it.
+They are timed in the layouts, once the reset is buffered.
+
+The full-size synthesis (``make gate-synth``), its timing report (``make synth-report
+SYN_PARAMS="L_MAX=8 N_MAX=512"``) and both gate-level checks (``make gate-reset`` and ``make
+gate-test``) have not been run on this tree. The last full-size run, on an earlier tree under
+an earlier SDC, met every path at the slow corner before placement.
+
+Port budgets
+~~~~~~~~~~~~
+
+Each unit is laid out alone, so ``syn/constraint.sdc`` gives every port of the block and of
+each unit wrapper a minimum and a maximum delay. A maximum delay is the share of the 1,739 ps
+period spent outside the unit, and the shares compose across units:
+
+- A port that meets a flop in the unit on the other side, with no gate between, takes 10%. A
+  hold mux or reset gate in front of a single flop counts as part of the flop, because ASAP7
+  has neither enable nor synchronous-reset flops. An enable that fans out to a register bank
+  does not.
+- A net between two units with logic at both ends takes 50% at each end.
+- Twenty-two nets are split unevenly, each listed in the SDC with its reason. The sender's
+  output takes its share and every receiver's input the rest of the period, so the two ends
+  of a net add up to the period. The end that gives up time has a few gates or a wire behind
+  its port.
+- A port of the block (APB, stream, AXI, interrupt, Q-channel and reset) takes 40%, because
+  it faces the SoC interconnect. The Q-channel request is asynchronous and is a false path.
+
+Every minimum input delay is 2% of the period, the fast-corner clock to output of the driving
+flop, less the skew allowance below.
+
+No output of the block has a path from an input of the block. Such a path takes 40% of the
+period and the allowance at each end, which leaves 178 ps inside the unit for setup, while
+its hold at the block boundary needs about 135 ps of delay at the fast corner. The first
+``atl_regs`` and ``atl_out`` runs under this SDC showed it (``psel`` and ``penable`` to
+``pslverr`` and ``rst_n`` to ``pready``, ``irq``, ``m_axi_awvalid``, ``m_axi_wvalid`` and
+``m_axi_bready`` at -73 to -86 ps of hold after clock tree synthesis). So ``pready``, ``irq``,
+``s_axis_tready`` and the AXI valid and ready outputs come straight from flops, and
+``pslverr`` comes from an error flop that is set in the APB setup phase. The Reset section of
+the interface specification gives the resulting value of every output in reset.
+
+Clock model
+~~~~~~~~~~~
+
+Every port delay is referred to the clock arrival at one register clock pin of the unit's own
+tree, the reference register (``set_input_delay`` and ``set_output_delay`` with
+``-reference_pin``). OpenSTA evaluates that arrival at each corner. The pin stands for a flop
+of the neighbouring unit on the assembled block's one balanced clock tree. This is a change
+in the model of the launching and capturing clock and not an easing, because every share
+still counts from the clock edge at that pin.
+
+The reference register is the first flop by instance name of those that capture a data input
+other than ``rst_n`` and ``qreq_n`` with no register between. Synthesis gives these names and
+resizing keeps them, and ``write_sdc`` carries the chosen pin into every later stage. The SRAM
+and register-file macros are skipped, because their clock pins do not stand for a flop. The
+constraint file prints the chosen pin when it is read.
+
+Every port delay carries a skew allowance of 60 ps in the direction that makes its check
+harder. Maximum input and output delays are 60 ps later, and minimum input delays 60 ps
+earlier. The allowance is a requirement on integration. The assembled block's clock tree must
+hold the skew to 60 ps, at both corners, between every register of a unit and the reference
+register of each unit it exchanges data with.
+
+Hold of a net between two laid-out units is checked once, at the receiving unit's input,
+which launches 60 ps early with only the 2% clock to output. An output to another laid-out
+unit therefore gets a minimum output delay of the clock uncertainty less 2% of the period,
+which asks only for the clock to output that the receiver assumes. Outputs of the block and
+outputs to the power unit keep the allowance. A path from an input straight to an output
+toward another laid-out unit is not hold checked in the unit run, because both ends refer to
+one pin and the receiver's check covers the whole net.
+
+The core clock has no latency. Before clock tree synthesis OpenSTA gives a port referred to a
+pin its source latency and the capturing flop the ideal network latency, so a latency set on
+the clock would reach only the ports and make the early stages optimistic. For an output delay
+OpenSTA reads the reference arrival in the data path's own early or late analysis, which is a
+few picoseconds optimistic against a strict early-late split. No timing derate is set in the
+unit runs.
+
+The clock uncertainty stays at 50 ps and the hold repair margin (``HOLD_SLACK_MARGIN``) at
+20 ps. Timing repair in clock tree synthesis and before global routing may still insert as
+many buffers as the unit has instances (``syn/hold_repair.tcl``), where the flow stops at 20%.
+This override is in place for the runs in progress, and the table of layout runs will give
+the hold buffers it inserted in each.
+
+Layout plan
+~~~~~~~~~~~
+
+Every unit over 40,000 cells has elaboration parameters for a reduced size. ``make pnr`` lays
+out each run of the layout plan (``syn/pnr_plan.txt``) one after the other from one
+``syn/config.mk`` and one ``syn/constraint.sdc``, and ``make pnr-unit`` runs one of them.
+``scripts/pnr_report.py`` prints the cells, macros, area, routed nets, router DRC violations,
+the worst setup and hold slack and the clock insertion delay at WC and BC, the run time and
+the peak memory, and fails the run on any miss. Every reduced size of the plan is under 40,000
+cells, ``atl_sc`` only just.
+
+The reduced runs leave out what only the full size has:
+
+- the L = 8 crossbar and six of the eight datapaths of ``atl_sc`` (the run has two, at
+  N = 128),
+- six of the eight path states of ``atl_crc``,
+- half the paths and half the partial-sum store of ``atl_psum``,
+- the N = 512 channel memory of ``atl_rrec`` (N = 128 in the run),
+- 48 of the 64 candidate entries of ``atl_sched``.
+
+These parts, the power unit and the wiring of ``atl_top`` are timed only in the full-size run,
+before placement.
+
+Layout runs
+~~~~~~~~~~~
+
+The table gives the figures that ``make pnr-unit SYN_TOP=... SYN_PARAMS=...`` printed for each
+run of the layout plan under this SDC. A run stays valid while the RTL it elaborates,
+``syn/config.mk`` and the SDC that the flow wrote for it after synthesis are unchanged, so
+the commit and the SDC hash of each run are given. Slacks are in picoseconds with extracted
+parasitics, and the cell counts of ``make synth synth-report`` before layout are in the
+sections above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Reference register
+     - Cells, nets, DRC
+     - WC setup, hold
+     - BC setup, hold
+     - Hold buffers
+     - Time, memory
+     - Commit, SDC
+     - Result
+   * - ``atl_path_syn`` ``L_MAX=8``
+     - ``u_path.child_pm_q[0]$_DFFE_PP_/CLK``
+     - 14,587, 14,648, 0
+     - -14.9, 83.7
+     - 400.6, 18.4
+     - 545
+     - 1.17 h, 5.2 GB
+     - ``8a9a097``, ``8480256f77cf``
+     - fail: negative setup slack at WC. ``leaf_valid`` into the sort keys, whose enable it reached through the hold buffers on its input. The RTL has since taken the step valid off that enable, so this run no longer stands for the tree
+   * - ``atl_regs_syn``
+     - ``u_regs.apb.prdata[0]$_SDFFE_PN0P_/CLK``
+     - 14,147, 14,149, 0
+     - 4.3, 82.7
+     - 120.6, 15.6
+     - 2,669
+     - 0.71 h, 4.5 GB
+     - ``3ce0cec``, ``2f0da30c6244``
+     - pass. The first run under this SDC stopped after clock tree synthesis at -86.1 ps hold from ``penable`` to ``pslverr`` (review row T9). Hold buffers above 20% of the instances, so the run needs the buffer limit of ``syn/hold_repair.tcl``
+   * - ``atl_out_syn``
+     - ``_16940_/CLK``
+     - 16,821, 16,987, 0
+     - 15.0, 93.5
+     - 183.7, 13.9
+     - 22
+     - 0.92 h, 4.6 GB
+     - ``c484752``, ``270e53ce74bb``
+     - pass. The first run under this SDC stopped after clock tree synthesis at -79.0 ps hold from ``rst_n`` to ``m_axi_bready`` (review row T9)
+   * - ``atl_llrbuf_syn``
+     - ``u_llrbuf.assembly[0]$_DFFE_PP_/CLK``
+     - 11,258, 12,014, 0
+     - 129.2, 79.5
+     - 418.1, 13.0
+     - 3,802
+     - 1.10 h, 6.8 GB
+     - ``c484752``, ``2d417e07b451``
+     - pass. Hold buffers above 20% of the instances, so the run needs the buffer limit of ``syn/hold_repair.tcl``
+   * - ``atl_cons_syn``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run under this SDC, see the release status
+   * - ``atl_rrec_syn`` ``N_MAX=128``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run under this SDC
+   * - ``atl_sched_syn`` ``CAND_MAX=16``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run under this SDC
+   * - ``atl_crc_syn`` ``L_MAX=2``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run under this SDC
+   * - ``atl_psum_syn`` ``L_MAX=4 N_MAX=256``
+     - ``u_psum.g_path[0].store_q[0]$_DFFE_PP_/CLK``
+     - 11,881, 11,913, 0
+     - 10.5, 91.4
+     - 182.9, 14.3
+     - 1,630
+     - 0.77 h, 4.4 GB
+     - ``8a9a097``, ``17b8bb913262``
+     - pass
+   * - ``atl_sc_syn`` ``L_MAX=2 N_MAX=128``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run under this SDC

@@ -367,7 +367,8 @@ of the SDC. The rows below are the faults they showed in the constraints.
        largest clock insertion delays measured in the unit layouts. The hold of a net is
        checked at its receiver. The early latency is a fast-corner figure that OpenSTA also
        applies at the slow corner, where every unit's own tree is at least 52.5 ps later, so
-       timing repair may insert as many buffers as the unit has instances.
+       timing repair may insert as many buffers as the unit has instances. Superseded by row
+       T4.
      - ``make pnr-unit SYN_TOP=atl_out_syn`` and ``SYN_TOP=atl_llrbuf_syn`` get through clock
        tree synthesis with hold repaired (5,200 and 4,801 hold buffers). Neither has been
        routed under this SDC yet.
@@ -382,3 +383,81 @@ of the SDC. The rows below are the faults they showed in the constraints.
      - Full-size ``make synth-report``, where the whole net meets at the slow corner before
        placement. ``make pnr-unit SYN_TOP=atl_rrec_syn SYN_PARAMS=N_MAX=128`` with the split
        has not been routed yet.
+   * - T4
+     - Port delays referred to virtual clocks with measured insertion delays took one source
+       latency for both corners, so the slow-corner hold check of every flop fed from a port
+       started from the fast corner's figure, and every new measured tree moved the figures
+       of every earlier run.
+     - high
+     - Every port delay is referred to the clock arrival at a reference register clock pin
+       of the unit's own tree (``-reference_pin``), which OpenSTA evaluates at each corner,
+       with a 60 ps skew allowance that the assembled block's clock tree must hold. The
+       reference is the first flop by instance name that captures a data input other than
+       ``rst_n`` and ``qreq_n``. The SRAM and register-file macros are registers to OpenSTA
+       and are skipped by their ``is_memory`` property, and the SDC stops when it finds no
+       flop. ``scripts/pnr_report.py`` prints the pin with its arrival beside the earliest and
+       latest flop clock arrival at both corners.
+     - ``make pnr-unit`` of every run in the table of layout runs in the design notes. Each
+       report gives the reference pin and its arrival at both corners inside the range of the
+       unit's flop clock arrivals. The first ``atl_regs`` run showed the pin's propagated
+       arrival (113.1 ps at BC, 199.6 ps at WC) in its worst hold and setup paths after clock
+       tree synthesis.
+   * - T5
+     - With the allowance also in the minimum output delay of an output toward another
+       laid-out unit, both ends of one net would carry it, and the sending run would pad
+       every output bit by about 80 ps at the fast corner.
+     - medium
+     - Hold of a net between two laid-out units is checked once, at the receiving input. An
+       output toward another laid-out unit asks only for the clock to output that the
+       receiver assumes (the clock uncertainty less 2% of the period, 15.2 ps). Outputs of
+       the block and outputs to the power unit keep the allowance.
+     - The layout runs in the table of the design notes, which meet hold at both corners
+       with these minimum output delays.
+   * - T6
+     - A path from an input straight to an output toward another laid-out unit, such as
+       ``dec_rnti`` to ``crc_rnti`` in ``atl_sc``, refers both ends to one pin. Its hold needs
+       135 ps of delay where setup allows 143 ps, and ``slot_start``, ``stat_pop``,
+       ``res_ready`` and ``crc_a`` are in the same position.
+     - high
+     - Those paths are not hold checked in the unit run (``set_false_path -hold`` from the
+       data inputs to the outputs toward other laid-out units), because the receiver's input
+       check covers the whole net. Their setup is checked as before.
+     - The ``atl_regs`` run, where ``stat_pop`` and ``slot_start`` are such paths and setup
+       is met. ``atl_sc``, with ``dec_rnti`` to ``crc_rnti``, has not been laid out under this
+       SDC.
+   * - T7
+     - A latency left on the core clock would be added to every reference-pin input before
+       clock tree synthesis, where the capturing flop gets the ideal network latency, so
+       floorplan repair and placement would see every input 129.5 ps too early.
+     - medium
+     - The SDC sets no latency on ``clk``.
+     - The SDC. The reference pin's arrival before clock tree synthesis is the ideal
+       clock edge, as the ``atl_regs`` floorplan and placement reports show.
+   * - T8
+     - For an output delay OpenSTA reads the reference arrival in the data path's own early
+       or late analysis, so the output checks are a few picoseconds optimistic against a
+       strict early-late split.
+     - low
+     - Accepted and stated in the SDC and the design notes. No timing derate is set in the
+       unit runs.
+     - Not covered by a check.
+   * - T9
+     - A path from an input of the block to an output of the block takes 40% of the period
+       and the allowance at both ends, which leaves 177.8 ps inside the unit for setup, while
+       its hold at the block boundary needs about 135 ps at the fast corner. The first
+       ``atl_regs`` and ``atl_out`` runs under the reference-pin SDC left ``psel`` and
+       ``penable`` to ``pslverr`` and ``rst_n`` to ``pready``, ``irq``, ``m_axi_awvalid``,
+       ``m_axi_wvalid`` and ``m_axi_bready`` at -73.2 to -86.1 ps of hold after clock tree
+       synthesis.
+     - high
+     - No output of the block has a path from an input of the block. ``pready``, ``irq``,
+       ``s_axis_tready`` and the AXI valid and ready outputs lost their ``rst_n`` gate, and
+       ``pslverr`` comes from an error flop loaded in the setup phase and in an access phase
+       that waits for the end of reset. A handshake at the edge that starts reset is lost,
+       which the Reset section of the interface specification now states.
+     - ``make test-regs``, ``make test-llrbuf``, ``make test-out``,
+       ``make test-top-reset``, ``make test-top-midreset`` and the top-level port checker,
+       against the Reset section. The second ``atl_out`` run and the later ``atl_regs`` and
+       ``atl_llrbuf`` runs pass. A Yosys search of ``atl_top`` at L_MAX = 2, N_MAX = 128 found
+       no path from an input to an output, and found the nine paths on the tree before the
+       change. That search was run once and is not a make target.
