@@ -810,6 +810,7 @@ module atl_regs_syn
 
     input  logic core_busy,
     output logic policy_deny,
+    output logic start_waiting,
     output logic irq
 );
 
@@ -863,6 +864,7 @@ module atl_regs_syn
       .stat       (stat),
       .core_busy  (core_busy),
       .policy_deny(policy_deny),
+      .start_waiting(start_waiting),
       .irq        (irq)
   );
 endmodule

@@ -64,7 +64,7 @@ foreach unit {atl_path_syn atl_sc_syn atl_crc_syn atl_psum_syn atl_cons_syn atl_
 # Outputs of each unit wrapper that reach the power unit, which is never laid out alone. They
 # keep the skew allowance in their minimum delay, like the outputs of the block.
 set pwr_outputs [dict create]
-dict set pwr_outputs atl_regs_syn {policy_deny}
+dict set pwr_outputs atl_regs_syn {policy_deny start_waiting}
 dict set pwr_outputs atl_llrbuf_syn {llrbuf_busy}
 dict set pwr_outputs atl_out_syn {out_busy}
 dict set pwr_outputs atl_sched_syn {slot_ctx_busy esc_* pwr_sched_busy drained}

@@ -24,6 +24,7 @@ interface atl_pwr_if;
   logic stream_valid;  // s_axis_tvalid
   logic apb_sel;  // psel
   logic slot_pending;  // a slot context is busy
+  logic start_waiting;  // a slot start waits in the registers
   logic drained;  // no job in flight, no AXI transaction outstanding
   logic policy_deny;  // CTRL[0]
 
@@ -33,7 +34,7 @@ interface atl_pwr_if;
 
   modport pwr(
       input llrbuf_busy, sched_busy, rrec_busy, cons_busy, core_busy, out_busy, core_live,
-      input stream_valid, apb_sel, slot_pending, drained, policy_deny,
+      input stream_valid, apb_sel, slot_pending, start_waiting, drained, policy_deny,
       output llrbuf_en, sched_en, rrec_en, cons_en, core_en, out_en, path_en, hold, cache_invalidate
   );
 
@@ -43,6 +44,7 @@ interface atl_pwr_if;
   modport out(output out_busy);
   modport top(
       input llrbuf_en, sched_en, rrec_en, cons_en, core_en, out_en, cache_invalidate,
-      output rrec_busy, cons_busy, stream_valid, apb_sel, slot_pending, drained, policy_deny
+      output rrec_busy, cons_busy, stream_valid, apb_sel, slot_pending, start_waiting, drained,
+      output policy_deny
   );
 endinterface

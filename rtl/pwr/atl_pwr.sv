@@ -57,6 +57,12 @@ module atl_pwr
 
   assign apb_wake = pwr.apb_sel || apb_sel_q;
 
+  // A start that waits in the registers counts as scheduler work, so the scheduler and the
+  // LLR store get the edge that takes it.
+  logic sched_wake;
+
+  assign sched_wake = pwr.sched_busy || pwr.start_waiting;
+
   typedef enum int unsigned {
     UNIT_LLRBUF,
     UNIT_SCHED,
@@ -72,12 +78,12 @@ module atl_pwr
   logic [UNIT_COUNT-1:0] wake;
 
   assign wake_now[UNIT_LLRBUF] = !rst_n || pwr.llrbuf_busy || pwr.stream_valid || apb_wake
-      || pwr.sched_busy || pwr.rrec_busy;
-  assign wake_now[UNIT_SCHED] = !rst_n || pwr.sched_busy || pwr.slot_pending || apb_wake;
-  assign wake_now[UNIT_RREC] = !rst_n || pwr.rrec_busy || pwr.sched_busy || pwr.core_busy;
-  assign wake_now[UNIT_CONS] = !rst_n || pwr.cons_busy || pwr.sched_busy || pwr.core_busy
+      || sched_wake || pwr.rrec_busy;
+  assign wake_now[UNIT_SCHED] = !rst_n || sched_wake || pwr.slot_pending || apb_wake;
+  assign wake_now[UNIT_RREC] = !rst_n || pwr.rrec_busy || sched_wake || pwr.core_busy;
+  assign wake_now[UNIT_CONS] = !rst_n || pwr.cons_busy || sched_wake || pwr.core_busy
       || pwr.cache_invalidate;
-  assign wake_now[UNIT_CORE] = !rst_n || pwr.core_busy || pwr.sched_busy;
+  assign wake_now[UNIT_CORE] = !rst_n || pwr.core_busy || sched_wake;
   assign wake_now[UNIT_OUT] = !rst_n || pwr.out_busy || apb_wake;
 
   // A unit keeps its clock for one cycle after its work ends. Its last event pulse is then

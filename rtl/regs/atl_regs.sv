@@ -12,6 +12,7 @@ module atl_regs
 
     input  logic core_busy,
     output logic policy_deny,
+    output logic start_waiting,  // a slot start waits for the scheduler
     output logic irq
 );
 
@@ -433,6 +434,7 @@ module atl_regs
   end
 
   assign policy_deny = ctrl_q;
+  assign start_waiting = start_pending_q != '0;
   assign irq = irq_q;
 
   // COUNTERS

@@ -18,7 +18,7 @@ module atl_sched
     atl_pwr_if.sched      pwr,
     atl_llr_rd_if.sched   llr,
 
-    output logic drained  // nothing in flight, for the Q-channel drain
+    output logic drained  // no fetch, job or record in flight here, for the Q-channel drain
 );
 
   // SLOT CONTEXTS
@@ -589,10 +589,11 @@ module atl_sched
     end
   end
 
-  // A start waiting in the registers keeps the clock on until it is taken.
-  assign pwr.sched_busy = |busy_q || slot.start || !fetch_idle || read_valid_q || cand_valid_q ||
+  // A start waiting in the registers wakes the scheduler through the power unit, not through
+  // this flag, so no input of the unit reaches it.
+  assign pwr.sched_busy = |busy_q || !fetch_idle || read_valid_q || cand_valid_q ||
       prep_valid_q || dec_valid || !report_idle;
-  assign drained = fetch_idle && !prep_valid_q && !dec_valid && report_idle && res.idle &&
-      !job.rrec_busy && !job.cons_busy;
+  // The idle flags of the result writer and the preparing units join at the power unit.
+  assign drained = fetch_idle && !prep_valid_q && !dec_valid && report_idle;
 
 endmodule

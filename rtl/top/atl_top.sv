@@ -163,8 +163,10 @@ module atl_top
   assign pwr_bus.stream_valid = s_axis_tvalid;
   assign pwr_bus.apb_sel = psel;
   assign pwr_bus.slot_pending = |slot_bus.ctx_busy;
-  // The scheduler alone sees a prepared job, a pending record and an outstanding fetch.
-  assign pwr_bus.drained = sched_drained;
+  // The scheduler alone sees a prepared job, a pending record and an outstanding fetch. The
+  // other idle flags are joined here, so no input of the scheduler reaches its drained output.
+  assign pwr_bus.drained = sched_drained && res_bus.idle && !job_bus.rrec_busy &&
+      !job_bus.cons_busy;
   assign pwr_bus.policy_deny = policy_deny;
 
   // UNIT CLOCKS
@@ -227,6 +229,7 @@ module atl_top
       .stat(stat_bus),
       .core_busy(pwr_bus.core_busy),
       .policy_deny(policy_deny),
+      .start_waiting(pwr_bus.start_waiting),
       .irq(irq)
   );
 
