@@ -42,9 +42,12 @@ registers, so a prepared job's entry is never replaced. A slot is released only 
 entry has its record, every write response is back and no preparation for the slot is
 running.
 
-Slot starts wait in ``atl_regs`` until the scheduler shows the context busy. A waiting start
-also counts as scheduler activity, so the scheduler clock comes on for it whatever the power
-unit does after the APB access.
+Slot starts wait in ``atl_regs`` until the scheduler shows the context busy. The register
+file tells the power unit that a start waits (``start_waiting``, from its pending flags), and
+the power unit counts that as scheduler activity, so the scheduler clock comes on for it
+whatever happens after the APB access. The flag goes to the power unit directly and not
+through the scheduler's busy flag, so no input of the scheduler reaches an output toward the
+power unit.
 
 Scheduling
 ~~~~~~~~~~
@@ -393,8 +396,10 @@ access. The stream ready comes from flops. A head register and a skid register t
 beats, and a beat keeps the filling state of its half from the cycle it was taken, so the
 sealing rules are those of a sink that checks the half at the port.
 
-The Q-channel drain holds new fetches, preparations and stream beats, waits for the
-scheduler's drained signal for two cycles, accepts and invalidates the construction cache.
+The Q-channel drain holds new fetches, preparations and stream beats, waits two cycles for
+the drained signal, accepts and invalidates the construction cache. The drained signal is the
+scheduler's own flag (no fetch, job or record in flight) joined at the power unit's input
+with the result writer's idle flag and the busy flags of rate recovery and construction.
 The deny policy refuses a request while a slot is pending.
 
 Escalation

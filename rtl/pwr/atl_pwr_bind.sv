@@ -20,6 +20,7 @@ bind atl_pwr atl_pwr_chk u_atl_pwr_chk (
     .drained(pwr.drained),
     .policy_deny(pwr.policy_deny),
     .slot_pending(pwr.slot_pending),
+    .start_waiting(pwr.start_waiting),
     .hold(pwr.hold),
     .cache_invalidate(pwr.cache_invalidate),
     .qaccept_n(qaccept_n),

@@ -24,6 +24,7 @@ module atl_pwr_chk
     input logic drained,
     input logic policy_deny,
     input logic slot_pending,
+    input logic start_waiting,
     input logic hold,
     input logic cache_invalidate,
     input logic qaccept_n,
@@ -50,6 +51,10 @@ module atl_pwr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (!llrbuf_busy || llrbuf_en) && (!sched_busy || sched_en) && (!rrec_busy || rrec_en)
           && (!cons_busy || cons_en) && (!core_busy || core_en) && (!out_busy || out_en));
+
+  a_waiting_start_clocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_waiting |-> sched_en && llrbuf_en && rrec_en && cons_en && core_en);
 
   a_paths_need_core :
   assert property (@(posedge clk) disable iff (!rst_n) path_en != '0 |-> core_busy && core_en);

@@ -226,6 +226,7 @@ module tb_atl_pwr;
     if (rand_activity) begin
       pwr.llrbuf_busy = $urandom_range(99) < 20;
       pwr.sched_busy = $urandom_range(99) < 20;
+      pwr.start_waiting = $urandom_range(99) < 15;
       pwr.rrec_busy = $urandom_range(99) < 20;
       pwr.cons_busy = $urandom_range(99) < 20;
       pwr.core_busy = $urandom_range(99) < 30;
@@ -240,6 +241,7 @@ module tb_atl_pwr;
   task automatic clear_activity();
     pwr.llrbuf_busy = 1'b0;
     pwr.sched_busy = 1'b0;
+    pwr.start_waiting = 1'b0;
     pwr.rrec_busy = 1'b0;
     pwr.cons_busy = 1'b0;
     pwr.core_busy = 1'b0;
@@ -251,6 +253,7 @@ module tb_atl_pwr;
 
   // ENABLE CHECKS
   logic apb_sel_before;
+  logic start_waiting_before;
   logic core_busy_before;
   logic qactive_expected;
   logic reset_before;
@@ -273,14 +276,20 @@ module tb_atl_pwr;
   logic idle_now;
   logic idle_before;
 
-  assign idle_now = !pwr.llrbuf_busy && !pwr.sched_busy && !pwr.rrec_busy && !pwr.cons_busy &&
-      !pwr.core_busy && !pwr.out_busy && !pwr.stream_valid && !pwr.apb_sel &&
-      !apb_sel_before && !pwr.slot_pending && !pwr.cache_invalidate;
+  assign idle_now = !pwr.llrbuf_busy && !pwr.sched_busy && !pwr.start_waiting &&
+      !pwr.rrec_busy && !pwr.cons_busy && !pwr.core_busy && !pwr.out_busy &&
+      !pwr.stream_valid && !pwr.apb_sel && !apb_sel_before && !pwr.slot_pending &&
+      !pwr.cache_invalidate;
 
   always @(posedge clk) begin
     if (!rst_n) idle_before <= 1'b0;
     else idle_before <= idle_now;
   end
+
+  // A slot start waiting in the registers is scheduler work
+  function automatic logic scheduler_work_clocked();
+    return pwr.sched_en && pwr.llrbuf_en && pwr.rrec_en && pwr.cons_en && pwr.core_en;
+  endfunction
 
   always @(negedge clk) begin
     #2;
@@ -307,6 +316,10 @@ module tb_atl_pwr;
       check(!pwr.slot_pending || pwr.sched_en, "pending slot keeps the scheduler clocked");
       check(!pwr.sched_busy || (pwr.rrec_en && pwr.cons_en && pwr.core_en && pwr.llrbuf_en),
             "busy scheduler keeps its consumers clocked");
+      check(!pwr.start_waiting || scheduler_work_clocked(),
+            "waiting start clocks the scheduler and its consumers");
+      check(!start_waiting_before || scheduler_work_clocked(),
+            "cycle after a waiting start clocks the scheduler and its consumers");
       check(!pwr.rrec_busy || pwr.llrbuf_en, "store clocked while rate recovery reads it");
       check(!pwr.core_busy || (pwr.rrec_en && pwr.cons_en),
             "channel memory and cache clocked while the core reads them");
@@ -325,6 +338,7 @@ module tb_atl_pwr;
       check(qactive == qactive_expected, "qactive follows pending work, stream and APB");
     end
     apb_sel_before <= rst_n && pwr.apb_sel;
+    start_waiting_before <= rst_n && pwr.start_waiting;
     core_busy_before <= rst_n && pwr.core_busy;
     qactive_expected <= pwr.slot_pending || pwr.stream_valid || pwr.apb_sel;
     reset_before <= rst_n;
@@ -441,6 +455,26 @@ module tb_atl_pwr;
     handshake(1'b0, 1'b0, 3);
   endtask
 
+  // Waiting start as the only activity
+  task automatic waiting_start(int cycles);
+    @(negedge clk);
+    clear_activity();
+    repeat (3) @(negedge clk);
+    pwr.start_waiting = 1'b1;
+    repeat (cycles) begin
+      #2 check(scheduler_work_clocked(), "lone waiting start clocks the scheduler and consumers");
+      @(negedge clk);
+    end
+    pwr.start_waiting = 1'b0;
+    #2 check(scheduler_work_clocked(), "cycle after a lone waiting start keeps its enables");
+    @(negedge clk);
+    #2
+    check(
+        !pwr.llrbuf_en && !pwr.sched_en && !pwr.rrec_en && !pwr.cons_en && !pwr.core_en &&
+          !pwr.out_en,
+        "enables fall after the waiting start is taken");
+  endtask
+
   task automatic do_reset(int cycles);
     @(negedge clk);
     rst_n = 1'b0;
@@ -478,6 +512,7 @@ module tb_atl_pwr;
     @(negedge clk);
     pwr.llrbuf_busy = 1'b0;
     pwr.sched_busy = 1'b0;
+    pwr.start_waiting = 1'b0;
     pwr.rrec_busy = 1'b0;
     pwr.cons_busy = 1'b0;
     pwr.core_busy = 1'b0;
@@ -489,6 +524,9 @@ module tb_atl_pwr;
         !pwr.llrbuf_en && !pwr.sched_en && !pwr.rrec_en && !pwr.cons_en && !pwr.core_en &&
           !pwr.out_en,
         "enables fall when the block is idle");
+
+    waiting_start(1);
+    waiting_start(5);
 
     // Handshakes over both policies, with and without a slot pending
     add_percent = 30;

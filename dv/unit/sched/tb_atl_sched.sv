@@ -26,7 +26,8 @@ module tb_atl_sched;
 
   // CLOCK ENABLE MODEL
   // Like the power unit, but without the cycle after an APB access, and a stopped clock
-  // restarts up to four cycles late. A slot start must wait in the registers until taken.
+  // restarts up to four cycles late. A slot start must wait in the registers until taken, and
+  // the waiting start wakes the scheduler because its own busy no longer includes the start.
   logic sched_clk;
   logic wake_now;
   logic wake_q;
@@ -34,7 +35,7 @@ module tb_atl_sched;
   int wake_delay;
   int starts_held;
 
-  assign wake_now = !rst_n || pwr.sched_busy || slot.ctx_busy != '0;
+  assign wake_now = !rst_n || pwr.sched_busy || pwr.start_waiting || slot.ctx_busy != '0;
 
   always @(posedge clk) begin
     wake_q <= wake_now;
@@ -56,6 +57,7 @@ module tb_atl_sched;
   logic [1:0][StoreCces-1:0] written_map;
 
   assign slot.start = start_pending && !slot.ctx_busy[start_ctx];
+  assign pwr.start_waiting = start_pending;
   assign slot.start_ctx = start_ctx;
   assign slot.start_half = slot.ctx[start_ctx].half;
   assign llr.written = written_map;
@@ -1356,6 +1358,24 @@ module tb_atl_sched;
     finish_case("cycle budget abort");
   endtask
 
+  // DRAIN MONITOR
+  // The result writer and the preparation busy flags are joined with drained at the power unit,
+  // so drained itself covers only the fetches, jobs and records of the scheduler.
+  logic drain_watch = 1'b0;
+
+  function automatic bit units_idle();
+    return !rrec_active && !cons_active && !job.rrec_busy && !job.cons_busy && inflight == 0 &&
+        res.idle;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && drain_watch && drained &&
+        (outstanding != 0 || dec_active || dec.done || prepared_entry >= 0 || res.valid))
+      fail($sformatf(
+           "drained with %0d bursts, decode %0b, done %0b, prepared entry %0d, record %0b",
+           outstanding, dec_active, dec.done, prepared_entry, res.valid));
+  end
+
   task automatic case_hold();
     slot_ctx_t cfg;
     plan_t plan[CandMax];
@@ -1370,12 +1390,15 @@ module tb_atl_sched;
     if (!(dec_active && prepared_entry >= 0)) fail("no prepared job behind a decoding one");
     waiting = prepared_entry;
     hold <= 1'b1;
+    drain_watch <= 1'b1;
     limit = cycle + 5000;
-    while (!drained && cycle < limit) @(posedge clk);
+    while (!(drained && units_idle()) && cycle < limit) @(posedge clk);
     if (!drained) fail("never drained under hold");
+    if (!units_idle()) fail("preparation or result writer still busy under hold");
     repeat (3) @(posedge clk);
-    if (!drained || rrec_active || cons_active || dec_active || inflight != 0 || outstanding != 0)
-      fail("drained while work is in flight");
+    if (!drained || !units_idle() || dec_active || outstanding != 0)
+      fail("drain complete while work is in flight");
+    drain_watch <= 1'b0;
     if (waiting >= 0 && !slots[head_slot].recorded[waiting])
       fail("the prepared job was not decoded during the drain");
     repeat (200) @(posedge clk);
