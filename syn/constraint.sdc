@@ -125,8 +125,9 @@ split_net atl_rrec_syn rrec_ready 0.30 {atl_sched_syn job_rrec_ready}
 # Enable of the rate recovery output registers, a compare of the SC read pipeline that fans
 # out to the hold muxes of every channel register
 split_net atl_sc_syn chan_en 0.40 {atl_rrec_syn chan_en}
-# Result writer ready, gated by the reset, into the scheduler's record queue
-split_net atl_out_syn res_ready 0.33 {atl_sched_syn res_ready}
+# Result writer ready, a compare of the queue flags, into the enables of the scheduler's record
+# registers, which also takes the hold buffers of its input
+split_net atl_out_syn res_ready 0.45 {atl_sched_syn res_ready}
 # Busy flags of the units, compares of their state flops, into the scheduler's drain flag and
 # the power unit
 split_net atl_out_syn res_idle 0.75 {atl_sched_syn res_idle}
