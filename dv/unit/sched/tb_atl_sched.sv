@@ -1362,18 +1362,22 @@ module tb_atl_sched;
   // The result writer and the preparation busy flags are joined with drained at the power unit,
   // so drained itself covers only the fetches, jobs and records of the scheduler.
   logic drain_watch = 1'b0;
+  int drain_waiting = -1;  // the job prepared when hold rose
 
   function automatic bit units_idle();
     return !rrec_active && !cons_active && !job.rrec_busy && !job.cons_busy && inflight == 0 &&
         res.idle;
   endfunction
 
+  // The prepared job is followed by its record, not by the done-pulse model, whose blocking
+  // updates race the other models at the clock edge.
   always @(negedge clk) begin
     if (rst_n && drain_watch && drained &&
-        (outstanding != 0 || dec_active || dec.done || prepared_entry >= 0 || res.valid))
+        (outstanding != 0 || dec_active || dec.done || res.valid ||
+         drain_waiting >= 0 && !slots[head_slot].recorded[drain_waiting]))
       fail($sformatf(
-           "drained with %0d bursts, decode %0b, done %0b, prepared entry %0d, record %0b",
-           outstanding, dec_active, dec.done, prepared_entry, res.valid));
+           "drained with %0d bursts, decode %0b, done %0b, record %0b, prepared entry %0d unrecorded",
+           outstanding, dec_active, dec.done, res.valid, drain_waiting));
   end
 
   task automatic case_hold();
@@ -1389,6 +1393,7 @@ module tb_atl_sched;
     while (!(dec_active && prepared_entry >= 0) && cycle < limit) @(posedge clk);
     if (!(dec_active && prepared_entry >= 0)) fail("no prepared job behind a decoding one");
     waiting = prepared_entry;
+    drain_waiting = waiting;
     hold <= 1'b1;
     drain_watch <= 1'b1;
     limit = cycle + 5000;
@@ -1399,6 +1404,7 @@ module tb_atl_sched;
     if (!drained || !units_idle() || dec_active || outstanding != 0)
       fail("drain complete while work is in flight");
     drain_watch <= 1'b0;
+    drain_waiting = -1;
     if (waiting >= 0 && !slots[head_slot].recorded[waiting])
       fail("the prepared job was not decoded during the drain");
     repeat (200) @(posedge clk);
