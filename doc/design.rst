@@ -669,10 +669,11 @@ few picoseconds optimistic against a strict early-late split. No timing derate i
 unit runs.
 
 The clock uncertainty stays at 50 ps and the hold repair margin (``HOLD_SLACK_MARGIN``) at
-20 ps. Timing repair in clock tree synthesis and before global routing may still insert as
-many buffers as the unit has instances (``syn/hold_repair.tcl``), where the flow stops at 20%.
-This override is in place for the runs in progress, and the table of layout runs will give
-the hold buffers it inserted in each.
+20 ps. Timing repair in clock tree synthesis and before global routing may insert as many
+buffers as the unit has instances (``syn/hold_repair.tcl``), where the flow stops at 20%. The
+limit only stops a run, so a run whose hold buffers stay under 20% comes out the same either
+way. Of the runs in the table below, ``atl_llrbuf`` needs it (3,802 hold buffers on about
+7,500 instances), and an earlier ``atl_regs`` run did.
 
 Layout plan
 ~~~~~~~~~~~
@@ -721,31 +722,31 @@ sections above.
      - Result
    * - ``atl_path_syn`` ``L_MAX=8``
      - ``u_path.child_pm_q[0]$_DFFE_PP_/CLK``
-     - 14,587, 14,648, 0
-     - -14.9, 83.7
-     - 400.6, 18.4
-     - 545
-     - 1.17 h, 5.2 GB
-     - ``8a9a097``, ``8480256f77cf``
-     - fail: negative setup slack at WC. ``leaf_valid`` into the sort keys, whose enable it reached through the hold buffers on its input. The RTL has since taken the step valid off that enable, so this run no longer stands for the tree
+     - 14,942, 15,002, 0
+     - 140.9, 90.1
+     - 487.1, 18.4
+     - 1,010
+     - 1.16 h, 5.3 GB
+     - ``2f922ec``, ``8480256f77cf``
+     - pass. The run before the sort keys stopped loading on the step valid failed at -14.9 ps WC setup, from ``leaf_valid`` through the hold buffers on its input into the sort keys (review row T11)
    * - ``atl_regs_syn``
      - ``u_regs.apb.prdata[0]$_SDFFE_PN0P_/CLK``
-     - 14,147, 14,149, 0
-     - 4.3, 82.7
-     - 120.6, 15.6
-     - 2,669
-     - 0.71 h, 4.5 GB
-     - ``3ce0cec``, ``2f0da30c6244``
-     - pass. The first run under this SDC stopped after clock tree synthesis at -86.1 ps hold from ``penable`` to ``pslverr`` (review row T9). Hold buffers above 20% of the instances, so the run needs the buffer limit of ``syn/hold_repair.tcl``
+     - 13,665, 13,664, 0
+     - 13.1, 82.5
+     - 128.5, 15.6
+     - 94
+     - 0.82 h, 4.5 GB
+     - ``f1b7584``, ``8e855cdcb432``
+     - pass. The first run under this SDC stopped after clock tree synthesis at -86.1 ps hold from ``penable`` to ``pslverr`` (review row T9). Two later runs, before the error flop reload and before ``start_waiting``, also passed (WC setup +4.3 ps in the last of them, with 2,669 hold buffers)
    * - ``atl_out_syn``
      - ``_16940_/CLK``
      - 16,821, 16,987, 0
      - 15.0, 93.5
      - 183.7, 13.9
      - 22
-     - 0.92 h, 4.6 GB
-     - ``c484752``, ``270e53ce74bb``
-     - pass. The first run under this SDC stopped after clock tree synthesis at -79.0 ps hold from ``rst_n`` to ``m_axi_bready`` (review row T9)
+     - 0.61 h, 4.5 GB
+     - ``de5e33e``, ``c4ec3da2d5d9``
+     - pass. The first run under this SDC stopped after clock tree synthesis at -79.0 ps hold from ``rst_n`` to ``m_axi_bready`` (review row T9). The run before the split of ``res_ready`` moved gave the same figures
    * - ``atl_llrbuf_syn``
      - ``u_llrbuf.assembly[0]$_DFFE_PP_/CLK``
      - 11,258, 12,014, 0
@@ -763,7 +764,7 @@ sections above.
      -
      -
      -
-     - not run under this SDC, see the release status
+     - not run under this SDC: the machine could not hold it beside the runs that had to be made again
    * - ``atl_rrec_syn`` ``N_MAX=128``
      -
      -
@@ -772,7 +773,7 @@ sections above.
      -
      -
      -
-     - not run under this SDC
+     - stopped in detailed routing to free memory for the runs that had to be made again. After global routing: WC setup +2.4 ps, hold +19.8 ps with global-route parasitics, 417 hold buffers
    * - ``atl_sched_syn`` ``CAND_MAX=16``
      -
      -
@@ -781,7 +782,7 @@ sections above.
      -
      -
      -
-     - not run under this SDC
+     - fail. The third run under this SDC ended global routing at -13.8 ps WC setup from ``head_q`` to ``esc_esc_threshold_l4``, through the hold buffers of those outputs (review row T13), with hold met (+20.0 ps) and 996 hold buffers. The first ended global routing at -82.2 ps hold on ``pwr_sched_busy`` (review row T10), and the second at -10.4 ps WC setup from ``res_ready`` into the record registers, after which the split of ``res_ready`` moved from 33% to 45% outside the result writer (review row T12)
    * - ``atl_crc_syn`` ``L_MAX=2``
      -
      -
@@ -790,7 +791,7 @@ sections above.
      -
      -
      -
-     - not run under this SDC
+     - stopped in the first detailed routing pass (9,986 violations at 80%) to free memory for the runs that had to be made again. After global routing: WC setup +2.1 ps, hold +20.0 ps with global-route parasitics, 2,636 hold buffers
    * - ``atl_psum_syn`` ``L_MAX=4 N_MAX=256``
      - ``u_psum.g_path[0].store_q[0]$_DFFE_PP_/CLK``
      - 11,881, 11,913, 0
@@ -808,4 +809,4 @@ sections above.
      -
      -
      -
-     - not run under this SDC
+     - not run under this SDC: the largest run, which could not finish in the time left

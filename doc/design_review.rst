@@ -380,9 +380,9 @@ of the SDC. The rows below are the faults they showed in the constraints.
      - ``chan_en`` is split, 40% outside the SC controller and 60% outside rate recovery.
        The SDC now says that a hold mux or reset gate in front of a single flop counts as
        part of the flop, and that an enable of a register bank does not.
-     - Full-size ``make synth-report``, where the whole net meets at the slow corner before
-       placement. ``make pnr-unit SYN_TOP=atl_rrec_syn SYN_PARAMS=N_MAX=128`` with the split
-       has not been routed yet.
+     - ``make pnr-unit SYN_TOP=atl_rrec_syn SYN_PARAMS=N_MAX=128`` under the reference-pin
+       SDC got through global routing at +2.4 ps WC setup and was stopped in detailed routing
+       to free memory, so the split has not been routed to the end.
    * - T4
      - Port delays referred to virtual clocks with measured insertion delays took one source
        latency for both corners, so the slow-corner hold check of every flop fed from a port
@@ -461,3 +461,49 @@ of the SDC. The rows below are the faults they showed in the constraints.
        ``atl_llrbuf`` runs pass. A Yosys search of ``atl_top`` at L_MAX = 2, N_MAX = 128 found
        no path from an input to an output, and found the nine paths on the tree before the
        change. That search was run once and is not a make target.
+   * - T10
+     - An output toward the power unit keeps the allowance, because that unit is never laid
+       out alone, so a path from a unit input to such an output has the same conflict as row
+       T9. The first ``atl_sched`` run under the reference-pin SDC ended global routing at
+       -82.2 ps of hold on ``pwr_sched_busy`` (from ``slot_start``) and about -55 ps on
+       ``drained`` (from ``res_idle`` and the busy flags of rate recovery and construction).
+     - high
+     - The register file sends ``start_waiting`` from its pending flags to the power unit,
+       which counts it as scheduler activity, and the scheduler's busy flag no longer
+       includes the start. The scheduler's ``drained`` covers its own fetch, jobs and records,
+       and the other idle flags are joined at the power unit's input.
+     - ``make test-pwr`` (a waiting start keeps five enables on, ``a_waiting_start_clocked``),
+       ``make test-sched`` (the drain case with the new ``drained``), ``make test-top-qchannel``.
+       The later ``atl_sched`` runs no longer fail hold on these outputs (row T13).
+   * - T11
+     - A late input that also feeds a flop directly gets its hold buffers on the shared input
+       net, ahead of every other load. ``leaf_valid`` (53% of the period outside the path
+       manager) passed three hold buffers and then the enable of all 272 sort key registers,
+       and the ``atl_path`` run failed WC setup by 14.9 ps.
+     - medium
+     - The sort keys load in every idle cycle ahead of an information leaf, whatever the step
+       valid, because only the sort phases after a fork read them. The step valid still
+       starts the fork and loads the child metrics.
+     - ``make test-path``, ``make test-core``, and the ``atl_path`` run at L_MAX = 8, which
+       passes at +140.9 ps WC setup.
+   * - T12
+     - The same happens to ``res_ready`` in the scheduler, whose record registers all load on
+       it. The second ``atl_sched`` run ended global routing at -10.4 ps WC setup on that path,
+       while the result writer's run had 797 ps of slack on the output.
+     - medium
+     - The split of ``res_ready`` moved from 33% to 45% outside the result writer, toward the
+       end with the fan-out. ``res_ready`` now comes from the result writer's queue flags
+       alone, since the reset gate left it.
+     - The ``atl_out`` run at the new split passes at +15.0 ps WC setup. The
+       ``atl_sched`` run at the new split fails on another path (row T13).
+   * - T13
+     - The escalation thresholds go to the power unit as a select of the head context's slot
+       registers (``slot_ctx``, a unit input) by ``head_q``. Those outputs keep the allowance,
+       so hold repair puts about 200 ps of buffers after the select, on the path from
+       ``head_q`` as well. The third ``atl_sched`` run ended global routing at -13.8 ps WC
+       setup from ``head_q`` to ``esc_esc_threshold_l4``.
+     - medium
+     - None yet. Registering the selected thresholds in the scheduler's decode stage is the
+       proposed fix. They change only when the head slot is released, and no escalation
+       decision is pending then.
+     - Not covered. Listed in the known issues.

@@ -124,7 +124,7 @@ metrics).
 | Line and branch coverage per unit | 90% each | at least 94.4% of lines and 95.6% of branches in every unit, 163 of 164 cover-point bins hit | `make coverage` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | not run on this tree (see the implementation notes of the design notes) | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
-| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | not run under this SDC (see the implementation notes of the design notes) | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
+| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 5 of 10 pass (`atl_path`, `atl_regs`, `atl_out`, `atl_llrbuf`, `atl_psum`), `atl_sched` fails WC setup by 13.8 ps after global routing, `atl_rrec` and `atl_crc` were stopped in detailed routing, `atl_cons` and `atl_sc` not run (see the implementation notes of the design notes) | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
 | Gate level, full-size netlist | one slot equal to the model, control outputs known after reset from X | not run on this tree (see the implementation notes of the design notes) | `make gate-synth gate-reset gate-test` |
 | CI | about 30 minutes on eight cores | 24 minutes (1,427 s) on eight cores, 43 checks passed, 0 failed | `.ci/run` |
 
@@ -135,7 +135,9 @@ run does not simulate the RTL, which matches the model on every vector tested.
 
 Main is feature complete but is not release 1.0. The release needs:
 
-- every run of the layout plan passing under the current SDC (`make pnr`),
+- every run of the layout plan passing under the current SDC (`make pnr`). Five pass. The
+  scheduler needs the fix of review row T13 and a new run, and the `atl_cons`, `atl_rrec`,
+  `atl_crc` and `atl_sc` runs must be made,
 - the full-size synthesis, its timing report and both gate-level checks on the release tree
   (`make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"`, `make gate-reset`,
   `make gate-test`),
@@ -146,6 +148,22 @@ not block the release.
 
 ## Known issues
 
+- The layout plan is not complete under the reference-pin SDC (see the table of layout runs
+  in the implementation notes of the design notes). `atl_sched` fails WC setup by 13.8 ps
+  after global routing on the escalation thresholds toward the power unit (review row T13),
+  after three runs. `atl_rrec` and `atl_crc` were stopped in detailed routing to free memory
+  for the runs that had to be made again, and `atl_cons` and `atl_sc` have not been run.
+- `atl_llrbuf` needs the hold-repair buffer limit of `syn/hold_repair.tcl`, because its
+  3,802 hold buffers pass the flow's 20% of the instances. An earlier `atl_regs` run needed it
+  too (2,669), and the one in the table inserted 94.
+- The 60 ps skew allowance of the port delays is a requirement on the assembled block's clock
+  tree, which no run checks, because the block is laid out unit by unit.
+- The flow finds no clock period for ABC in the SDC, which gives its period through a Tcl
+  variable, so ABC maps without a delay target. A fix changes every netlist and layout run.
+- `scripts/pnr_report.py` times each corner in its own OpenSTA session. On a small test
+  design its BC hold slack was 1.1 ps above the flow's own two-corner report.
+- That no output of the block has a path from an input was shown once with a Yosys search of
+  `atl_top` at L_MAX = 2, N_MAX = 128, which is not a make target.
 - A first CRC check that fails at once gives the whole metric, so 19% of the AL 4 and 10% of
   the AL 8 failures that L = 8 decodes cannot escalate under the derived thresholds (review row E6).
 - The noise-only figure meets its target over all ALs but is 53.0% for AL 4 alone at the top
