@@ -51,6 +51,8 @@ result record per table entry over AXI. It targets ASAP7 at 575 MHz on one clock
   size.
 - Clock enables per unit and per SC path, following the list members the decode holds and
   dropped when the tree walk ends, and the Q-channel with drain before acceptance.
+- Every output of the block is a flop or a function of flops, with no path from an input,
+  so the block boundary is timed from registers at both ends.
 
 The interface specification, the design notes, the verification notes and the design
 review are in `doc/`.
@@ -126,7 +128,7 @@ metrics).
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | not run on this tree (see the implementation notes of the design notes) | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
 | Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 5 of 10 pass (`atl_path`, `atl_regs`, `atl_out`, `atl_llrbuf`, `atl_psum`), `atl_sched` fails WC setup by 13.8 ps after global routing, `atl_rrec` and `atl_crc` were stopped in detailed routing, `atl_cons` and `atl_sc` not run (see the implementation notes of the design notes) | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
 | Gate level, full-size netlist | one slot equal to the model, control outputs known after reset from X | not run on this tree (see the implementation notes of the design notes) | `make gate-synth gate-reset gate-test` |
-| CI | about 30 minutes on eight cores | 24 minutes (1,427 s) on eight cores, 43 checks passed, 0 failed | `.ci/run` |
+| CI | about 30 minutes on eight cores | 30 minutes (1,819 s) on eight cores shared with one layout run, 43 checks passed, 0 failed | `.ci/run` |
 
 The accuracy figures come from the bit-exact model on 4,000 codewords per point. The accuracy
 run does not simulate the RTL, which matches the model on every vector tested.
@@ -160,7 +162,7 @@ not block the release.
   tree, which no run checks, because the block is laid out unit by unit.
 - The flow finds no clock period for ABC in the SDC, which gives its period through a Tcl
   variable, so ABC maps without a delay target. A fix changes every netlist and layout run.
-- `scripts/pnr_report.py` times each corner in its own OpenSTA session. On a small test
+- `scripts/pnr_report.py` times each corner in its own OpenSTA run. On a small test
   design its BC hold slack was 1.1 ps above the flow's own two-corner report.
 - That no output of the block has a path from an input was shown once with a Yosys search of
   `atl_top` at L_MAX = 2, N_MAX = 128, which is not a make target.
