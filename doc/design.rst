@@ -782,7 +782,7 @@ sections above.
      -
      -
      -
-     - fail. The third run under this SDC ended global routing at -13.8 ps WC setup from ``head_q`` to ``esc_esc_threshold_l4``, through the hold buffers of those outputs (review row T13), with hold met (+20.0 ps) and 996 hold buffers. The first ended global routing at -82.2 ps hold on ``pwr_sched_busy`` (review row T10), and the second at -10.4 ps WC setup from ``res_ready`` into the record registers, after which the split of ``res_ready`` moved from 33% to 45% outside the result writer (review row T12)
+     - fail. The third run under this SDC ended global routing at -13.8 ps WC setup from ``head_q`` to ``esc_esc_threshold_l4``, through the hold buffers of those outputs (review row T13), with hold met (+20.0 ps) and 996 hold buffers, and was stopped in the first optimization pass of detailed routing (8,739 violations) for lack of time. The first ended global routing at -82.2 ps hold on ``pwr_sched_busy`` (review row T10), and the second at -10.4 ps WC setup from ``res_ready`` into the record registers, after which the split of ``res_ready`` moved from 33% to 45% outside the result writer (review row T12)
    * - ``atl_crc_syn`` ``L_MAX=2``
      -
      -
