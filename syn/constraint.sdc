@@ -338,21 +338,25 @@ if {[dict exists $split_outputs $design]} {
 # assumes. A path from an input straight to such an output is not hold checked here, because
 # both ends refer to one pin and the receiver's check covers the whole net. Outputs of the
 # block and outputs to the power unit keep the allowance.
-set kept_patterns {}
-if {$design ne "atl_top"} {
-  foreach table [list $top_ports $pwr_outputs] {
-    if {[dict exists $table $design]} { lappend kept_patterns {*}[dict get $table $design] }
+set kept_names {}
+if {[dict exists $top_ports $design]} {
+  foreach port [get_ports [dict get $top_ports $design]] {
+    if {[get_property $port direction] eq "output"} { lappend kept_names [get_full_name $port] }
+  }
+}
+if {[dict exists $pwr_outputs $design]} {
+  foreach port [ports_of [dict get $pwr_outputs $design] output] {
+    lappend kept_names [get_full_name $port]
   }
 }
 set kept_outputs {}
 set unit_outputs {}
 foreach port [all_outputs] {
-  set kept [expr {$design eq "atl_top"}]
-  set name [regsub {\[.*$} [get_full_name $port] {}]
-  foreach pattern $kept_patterns {
-    if {[string match $pattern $name]} { set kept 1 }
+  if {$design eq "atl_top" || [get_full_name $port] in $kept_names} {
+    lappend kept_outputs $port
+  } else {
+    lappend unit_outputs $port
   }
-  if {$kept} { lappend kept_outputs $port } else { lappend unit_outputs $port }
 }
 if {[llength $kept_outputs] > 0} {
   set_output_delay -min [expr {$clock_period * $output_min_share - $skew_allowance}] \
