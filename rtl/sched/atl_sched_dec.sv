@@ -225,11 +225,26 @@ module atl_sched_dec
   assign esc.starts_at_2 = dec_starts_2_q;
   assign esc.dec_lsize = dec_job_q.lsize;
   assign esc.dec_al = dec_job_q.al;
-  assign esc.esc_enable = esc_enable;
   assign esc.esc_valid = res_esc_valid_q;
   assign esc.esc_metric = res_esc_metric_q;
-  assign esc.esc_threshold = esc_threshold;
-  assign esc.esc_threshold_l4 = esc_threshold_l4;
+
+  // The head slot's escalation settings reach the power unit from flops, so the slot select
+  // and its hold buffers stay inside this unit. They are static while the head slot is busy,
+  // and a decode's metric follows its load by many cycles, so the one cycle of lag after a
+  // change of head is never seen by a decision.
+  logic esc_enable_q;
+  metric_t [AlNum-1:0] esc_threshold_q;
+  metric_t [AlNum-1:0] esc_threshold_l4_q;
+
+  always_ff @(posedge clk) begin
+    esc_enable_q <= esc_enable;
+    esc_threshold_q <= esc_threshold;
+    esc_threshold_l4_q <= esc_threshold_l4;
+  end
+
+  assign esc.esc_enable = esc_enable_q;
+  assign esc.esc_threshold = esc_threshold_q;
+  assign esc.esc_threshold_l4 = esc_threshold_l4_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) escalated <= 1'b0;
