@@ -64,6 +64,16 @@ module atl_sched_chk
     input logic                 found_mark,
     input logic [StoreCces-1:0] mark_cces,
 
+    // Escalation settings at the power unit and in the head slot
+    input logic                dec_valid,  // the decode stage holds a job
+    input logic                esc_valid,
+    input logic                esc_enable,
+    input metric_t [AlNum-1:0] esc_threshold,
+    input metric_t [AlNum-1:0] esc_threshold_l4,
+    input logic                head_esc_enable,
+    input metric_t [AlNum-1:0] head_esc_threshold,
+    input metric_t [AlNum-1:0] head_esc_threshold_l4,
+
     // Formal twins
     input logic hold,
     input logic rrec_done,
@@ -236,6 +246,15 @@ module atl_sched_chk
 
   a_release_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |=> !release_valid);
+
+  // ESCALATION SETTINGS
+  // The power unit sees the head slot's settings one scheduler edge late. esc_valid keeps the
+  // last decode's flag through a release, a new start and a stopped clock, so the check applies
+  // only while a job is in the decode stage, where every decision is taken.
+  a_esc_settings_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_valid && esc_valid |-> esc_enable == head_esc_enable &&
+      esc_threshold == head_esc_threshold && esc_threshold_l4 == head_esc_threshold_l4);
 
   // FORMAL TWINS
   // The scheduler proofs' properties that the assertions above do not already state, with the

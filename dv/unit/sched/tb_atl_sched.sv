@@ -2059,6 +2059,74 @@ module tb_atl_sched;
     finish_case("escalation thresholds by starting list size");
   endtask
 
+  // Three slots in a row, each queued while the one before runs, so the head moves straight
+  // to the next slot. Every job fails at L = 2 with metric 500, which escalates only under the
+  // thresholds of the middle slot. The last slot has the same thresholds with escalation off.
+  task automatic case_slot_thresholds();
+    localparam int Slots = 3;
+    localparam int Jobs = 3;
+    int threshold[Slots] = '{100, 1000, 1000};
+    bit enable[Slots] = '{1, 1, 0};
+    bit escalates[Slots] = '{0, 1, 0};
+    int first;
+    int decisions_before[2][2];
+    int refused;
+    int escalated;
+
+    decisions_before = esc_decisions;
+    first = slots.size();
+    for (int n = 0; n < Slots; n++) begin
+      slot_ctx_t cfg;
+      plan_t plan[CandMax];
+      cfg = make_cfg(Jobs, next_table(40), 40'h80_00f0_0000 + 40'(n) * 40'h1000, n % 2,
+                     seq_next++);
+      cfg.ss_lsize[0] = LSIZE_2;
+      cfg.esc_threshold = {AlNum{16'(threshold[n])}};
+      cfg.esc_threshold_l4 = {AlNum{16'(threshold[n])}};
+      cfg.esc_enable = enable[n];
+      cfg.expected = '0;
+
+      // AL 4 jobs in table order, the last one slow so the next slot is queued behind it
+      for (int j = 0; j < Jobs; j++) begin
+        desc_t d;
+        d = make_good_desc(cfg, 0);
+        d.al = 3'd2;
+        d.first_cce = 7'(4 * j);
+        d.a = 8'(rnd_range(12, 80));
+        d.ss = 4'd0;
+        plan[j] = make_plan(d);
+        plan[j].found_from = 4;
+        plan[j].esc_metric = 500;
+        plan[j].rrec_delay = 3;
+        plan[j].cons_delay = 3;
+        plan[j].dec_delay = j == Jobs - 1 ? 300 : 5;
+      end
+      add_slot(cfg, plan, 0);
+    end
+    wait_slots_done("thresholds per slot");
+
+    // Reference decisions against the table
+    for (int n = 0; n < Slots; n++) begin
+      slot_t s;
+      s = slots[first+n];
+      for (int e = 0; e < Jobs; e++) begin
+        if (s.x_tail[e].escalated != escalates[n] ||
+            lsize_code(s.x_tail[e].lsize) != (escalates[n] ? 3 : 1))
+          fail($sformatf("slot %0d entry %0d: reference list size %0d, escalated %0d, expected %0d",
+                         n, e, lsize_code(s.x_tail[e].lsize), s.x_tail[e].escalated,
+                         escalates[n]));
+      end
+    end
+
+    // Compared decisions, none from the slot with escalation off
+    refused = esc_decisions[0][0] - decisions_before[0][0];
+    escalated = esc_decisions[0][1] - decisions_before[0][1];
+    if (refused != Jobs || escalated != Jobs || esc_decisions[1] != decisions_before[1])
+      fail($sformatf("%0d refused and %0d escalated decisions, expected %0d of each", refused,
+                     escalated, Jobs));
+    finish_case("escalation settings of consecutive slots");
+  endtask
+
   // The budget runs out while the next job is still being prepared, so the stop cancels that
   // preparation just before the slot ends. The decoder either waits for the job or is aborted
   // in a long decode of its own. In rounds 1 and 3 the cancelled units stay busy for 60 cycles
@@ -2139,6 +2207,7 @@ module tb_atl_sched;
     case_interleaver();
     case_geometry();
     case_threshold_by_lsize();
+    case_slot_thresholds();
     case_cancel_release();
     if (starts_held == 0) begin
       fail("no slot start had to wait for the scheduler clock");
