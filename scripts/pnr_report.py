@@ -7,17 +7,20 @@ import re
 import subprocess
 import sys
 
-# Filler, tap and end cells are physical only and are not counted as cells. A register clock
-# pin that no clock reaches reads an arrival of zero, so it is counted and left out.
-OPENROAD_SCRIPT = r"""
+# Filler, tap and end cells are not counted. A register clock pin that no clock reaches reads
+# an arrival of zero, so it is counted apart. Slack is passed on unrounded, because one that
+# prints as -0.0 is still a miss.
+TCL = r"""
 foreach lib $::env(REPORT_LIBS) { read_liberty $lib }
 read_db $::env(REPORT_ODB)
 read_sdc $::env(REPORT_SDC)
 read_spef $::env(REPORT_SPEF)
 
+# CELLS AND NETS
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
-array set n {cells 0 macros 0 area 0.0 nets 0 routed 0 ideal_clocks 0 flops 0 unclocked_pins 0}
+array set n {cells 0 macros 0 area 0.0 nets 0 routed 0 ideal_clocks 0 flops 0 unclocked_pins 0
+  flop_early 1e9 flop_late -1e9}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set kind [expr {[$master isBlock] ? "macros" : "cells"}]
@@ -37,7 +40,6 @@ set n(clocks) [llength [all_clocks]]
 foreach clock [all_clocks] {
   if {![get_property $clock is_virtual] && ![get_property $clock is_propagated]} { incr n(ideal_clocks) }
 }
-array set n {flop_early 1e9 flop_late -1e9}
 foreach pin [all_registers -clock_pins] {
   if {[llength [get_property $pin clocks]] == 0} { incr n(unclocked_pins); continue }
   if {[get_property [get_cells -of_objects $pin] is_memory]} { continue }
@@ -49,19 +51,15 @@ set reference [get_pins $::env(REPORT_REFERENCE)]
 set n(reference_clocks) [llength [get_property $reference clocks]]
 set n(reference_early) [get_property $reference arrival_min_rise]
 set n(reference_late) [get_property $reference arrival_max_rise]
-
-# Full precision, because a slack that rounds to -0.0 is still negative
 set n(setup) [worst_slack -max]
 set n(hold) [worst_slack -min]
 foreach key [lsort [array names n]] { puts "RESULT $key $n($key)" }
 """
-FIGURES = {"cells", "macros", "area", "nets", "routed", "clocks", "ideal_clocks", "flops",
-           "unclocked_pins", "flop_early", "flop_late", "reference_clocks", "reference_early",
-           "reference_late", "setup", "hold"}
+FIGURES = set("cells macros area nets routed clocks ideal_clocks flops unclocked_pins flop_early flop_late "
+              "reference_clocks reference_early reference_late setup hold".split())
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\. "
                      r"CPU time: .* Peak memory: (\d+)KB\.")
-# OpenSTA returns about 1e42 for the worst slack of a check with no constrained path
-UNCONSTRAINED = 1e30
+UNCONSTRAINED = 1e30  # OpenSTA gives about 1e42 without a constrained path
 
 
 def fail(message):
@@ -69,9 +67,13 @@ def fail(message):
     sys.exit(1)
 
 
+def need(condition, message):
+    if not condition:
+        fail(message)
+
+
 def read(path):
-    if not os.path.isfile(path):
-        fail(f"no {path}")
+    need(os.path.isfile(path), f"no {path}")
     with open(path, errors="replace") as handle:
         return handle.read()
 
@@ -85,37 +87,36 @@ def run(command, timeout, **options):
         fail(f"{command[0]} did not finish within {timeout} s")
 
 
-def run_corner(work, corner, env, timeout):
-    script = os.path.join(work, "pnr_report.tcl")
+def time_corner(args, corner, libs, env):
+    need(libs.split() and all(os.path.isfile(lib) for lib in libs.split()),
+         f"missing Liberty file of the {corner} corner")
+    script, log = (os.path.join(args.work, name) for name in ("pnr_report.tcl", f"pnr_report_{corner}.log"))
     with open(script, "w") as handle:
-        handle.write(OPENROAD_SCRIPT)
-    done = run(["openroad", "-no_init", "-no_splash", "-exit", script], timeout, env=env)
-    log = os.path.join(work, f"pnr_report_{corner}.log")
+        handle.write(TCL)
+    done = run(["openroad", "-no_init", "-no_splash", "-exit", script], args.timeout,
+               env=dict(env, REPORT_LIBS=libs))
     with open(log, "w") as handle:
         handle.write(done.stdout + done.stderr)
-    if done.returncode != 0 or re.search(r"^(\[ERROR|Error)", done.stdout + done.stderr, re.M):
-        fail(f"openroad failed at {corner}, see {log}")
+    need(done.returncode == 0 and not re.search(r"^(\[ERROR|Error)", done.stdout + done.stderr, re.M),
+         f"openroad failed at {corner}, see {log}")
 
     figures = {}
     for line in (line for line in done.stdout.splitlines() if line.startswith("RESULT")):
         match = re.fullmatch(r"RESULT (\w+) (-?[0-9.]+(?:e[+-]?\d+)?)", line)
-        if not match or match.group(1) in figures:
-            fail(f"unparsed or repeated line at {corner}: {line}")
-        figures[match.group(1)] = float(match.group(2))
-    if FIGURES - set(figures):
-        fail(f"no figure for {', '.join(sorted(FIGURES - set(figures)))} at {corner}, see {log}")
-
-    checks = {"no cells or nets in the final design": figures["cells"] < 1 or figures["nets"] < 1,
-              "no clock defined": figures["clocks"] < 1,
-              "an ideal clock, the final SDC does not propagate every clock": figures["ideal_clocks"] > 0,
-              "no flop clock pin": figures["flops"] < 1,
-              f"{figures['unclocked_pins']:.0f} register clock pins without a clock":
-                  figures["unclocked_pins"] > 0,
-              "no clock at the reference pin": figures["reference_clocks"] < 1,
-              "no constrained setup path": abs(figures["setup"]) >= UNCONSTRAINED,
-              "no constrained hold path": abs(figures["hold"]) >= UNCONSTRAINED}
-    for message in (message for message, failed in checks.items() if failed):
-        fail(f"{message} at {corner}")
+        need(match and match[1] not in figures, f"unparsed or repeated line at {corner}: {line}")
+        figures[match[1]] = float(match[2])
+    missing = ", ".join(sorted(FIGURES - set(figures)))
+    need(not missing, f"no figure for {missing} at {corner}, see {log}")
+    need(figures["cells"] >= 1 and figures["nets"] >= 1, f"no cells or nets in the final design at {corner}")
+    need(figures["clocks"] >= 1, f"no clock defined at {corner}")
+    need(figures["ideal_clocks"] == 0,
+         f"an ideal clock, the final SDC does not propagate every clock at {corner}")
+    need(figures["flops"] >= 1, f"no flop clock pin at {corner}")
+    need(figures["unclocked_pins"] == 0,
+         f"{figures['unclocked_pins']:.0f} register clock pins without a clock at {corner}")
+    need(figures["reference_clocks"] >= 1, f"no clock at the reference pin at {corner}")
+    for check in ("setup", "hold"):
+        need(abs(figures[check]) < UNCONSTRAINED, f"no constrained {check} path at {corner}")
     return figures
 
 
@@ -132,36 +133,30 @@ def main():
                               for kind in ("results", "logs", "reports"))
 
     # STEP LOGS
-    if glob.glob(os.path.join(logs, "*.tmp.log")):
-        fail(f"unfinished steps: {', '.join(sorted(glob.glob(os.path.join(logs, '*.tmp.log'))))}")
+    unfinished = sorted(glob.glob(os.path.join(logs, "*.tmp.log")))
+    need(not unfinished, f"unfinished steps: {', '.join(unfinished)}")
     read(os.path.join(logs, "6_report.log"))
     seconds, peak, steps = 0.0, 0, 0
     for path in sorted(glob.glob(os.path.join(logs, "*.log"))):
         text = read(path)
         step = re.fullmatch(r"\d_(\d+_\w+|report)\.log", os.path.basename(path))
         failed = re.search(r"^Command (exited with non-zero status|terminated by signal) .*$", text, re.M)
-        if step and failed:
-            fail(f"{path}: {failed.group(0)}")
+        need(not (step and failed), f"{path}: {failed and failed[0]}")
         timed = [line for line in text.splitlines() if line.startswith("Elapsed time:")]
-        if step and not timed:
-            fail(f"{path}: the step reports no run time")
+        need(timed or not step, f"{path}: the step reports no run time")
         for line in timed:
             match = ELAPSED.fullmatch(line)
-            if not match:
-                fail(f"{path}: unparsed line: {line}")
+            need(match, f"{path}: unparsed line: {line}")
             seconds += int(match[1] or 0) * 3600 + int(match[2]) * 60 + float(match[3])
             peak = max(peak, int(match[4]))
         steps += len(timed)
 
     # ROUTING
     counts = re.findall(r"Number of violations = (\d+)\.", read(os.path.join(logs, "5_2_route.log")))
-    if not counts:
-        fail("5_2_route.log: no violation count from the detailed router")
-    drc_report = read(os.path.join(reports, "5_route_drc.rpt"))
-    drc_lines = [line for line in drc_report.splitlines() if line.strip()]
+    need(counts, "5_2_route.log: no violation count from the detailed router")
+    drc_lines = [line for line in read(os.path.join(reports, "5_route_drc.rpt")).splitlines() if line.strip()]
     markers = sum(1 for line in drc_lines if re.match(r"\s*violation type: ", line))
-    if drc_lines and not markers:
-        fail("5_route_drc.rpt: no violation entry in a report that is not empty")
+    need(markers or not drc_lines, "5_route_drc.rpt: no violation entry in a report that is not empty")
     drc = max(int(counts[-1]), markers)
 
     # HOLD BUFFERS
@@ -170,50 +165,37 @@ def main():
         text = read(os.path.join(logs, name))
         inserted = [re.fullmatch(r"\[INFO RSZ-0032\] Inserted (\d+) hold buffers\.", line)
                     for line in re.findall(r"^\[INFO RSZ-0032\].*$", text, re.M)]
-        if not all(inserted):
-            fail(f"{name}: unparsed hold buffer count")
-        if not inserted and "[INFO RSZ-0033] No hold violations found." not in text:
-            fail(f"{name}: no result of the hold repair")
+        need(all(inserted), f"{name}: unparsed hold buffer count")
+        need(inserted or "[INFO RSZ-0033] No hold violations found." in text,
+             f"{name}: no result of the hold repair")
         buffers.append(sum(int(match[1]) for match in inserted))
 
     # FINAL RESULTS
-    # They must come from the routing whose log is read.
+    # Results older than the routing log are refused, because its figures are printed with them.
     final = {kind: os.path.join(results, f"6_final.{kind}") for kind in ("odb", "sdc", "spef")}
     for path in final.values():
-        if not os.path.isfile(path):
-            fail(f"no {path}")
-        if os.path.getmtime(path) < os.path.getmtime(os.path.join(logs, "5_2_route.log")):
-            fail(f"{path} is older than 5_2_route.log")
+        need(os.path.isfile(path), f"no {path}")
+        need(os.path.getmtime(path) >= os.path.getmtime(os.path.join(logs, "5_2_route.log")),
+             f"{path} is older than 5_2_route.log")
     final_sdc = read(final["sdc"])
     options = final_sdc.count("-reference_pin")
     references = set(re.findall(r"-reference_pin \[get_pins \{([^{}]+)\}\]", final_sdc))
-    if options == 0:
-        fail(f"{final['sdc']}: no reference pin")
-    if len(references) != 1 or options != final_sdc.count("-reference_pin [get_pins {"):
-        fail(f"{final['sdc']}: {options} reference pin options name {len(references)} pins "
-             "as get_pins, not one")
+    need(options, f"{final['sdc']}: no reference pin")
+    need(len(references) == 1 and options == final_sdc.count("-reference_pin [get_pins {"),
+         f"{final['sdc']}: {options} reference pin options name {len(references)} pins as get_pins, not one")
     reference = references.pop()
     read(os.path.join(results, "1_synth.sdc"))
     with open(os.path.join(results, "1_synth.sdc"), "rb") as handle:
         synth_sdc = hashlib.sha256(handle.read()).hexdigest()[:12]
     commit = run(["git", "rev-parse", "--verify", "HEAD"], 60, cwd=args.tree)
-    if commit.returncode != 0:
-        fail(f"no commit of the tree {args.tree}: {commit.stderr.strip()}")
+    need(commit.returncode == 0, f"no commit of the tree {args.tree}: {commit.stderr.strip()}")
 
-    corners = {}
-    for corner, libs in (("WC", args.wc_libs), ("BC", args.bc_libs)):
-        if not libs.split() or not all(os.path.isfile(lib) for lib in libs.split()):
-            fail(f"missing Liberty file of the {corner} corner")
-        env = dict(os.environ, REPORT_LIBS=libs, REPORT_ODB=final["odb"], REPORT_SDC=final["sdc"],
-                   REPORT_SPEF=final["spef"], REPORT_REFERENCE=reference)
-        corners[corner] = run_corner(args.work, corner, env, args.timeout)
-
-    # VERDICT
+    # CORNERS
+    env = dict(os.environ, REPORT_ODB=final["odb"], REPORT_SDC=final["sdc"], REPORT_SPEF=final["spef"],
+               REPORT_REFERENCE=reference)
+    corners = {corner: time_corner(args, corner, libs, env)
+               for corner, libs in (("WC", args.wc_libs), ("BC", args.bc_libs))}
     wc = corners["WC"]
-    problems = [f"{wc['nets'] - wc['routed']:.0f} nets unrouted"] if wc["routed"] != wc["nets"] else []
-    problems += [f"{drc} router DRC violations"] if drc else []
-    problems += [f"negative {check} slack at {corner}" for corner in corners for check in ("setup", "hold")
-                 if corners[corner][check] < 0]
     print(f"layout {args.name}")
     print(f"  commit {commit.stdout.strip()}, SDC after synthesis {synth_sdc}")
     print(f"  cells {wc['cells']:.0f}, macros {wc['macros']:.0f}, area {wc['area']:.1f} um2")
@@ -227,6 +209,12 @@ def main():
         print(f"  {corner}: flop clock arrival {figures['flop_early']:.1f} to {figures['flop_late']:.1f} ps, "
               f"reference pin {figures['reference_early']:.1f} to {figures['reference_late']:.1f} ps")
     print(f"  run time {seconds / 3600:.2f} h over {steps} steps, peak memory {peak / 1048576:.1f} GB")
+
+    # VERDICT
+    problems = [f"{wc['nets'] - wc['routed']:.0f} nets unrouted"] if wc["routed"] != wc["nets"] else []
+    problems += [f"{drc} router DRC violations"] if drc else []
+    problems += [f"negative {check} slack at {corner}" for corner in corners for check in ("setup", "hold")
+                 if corners[corner][check] < 0]
     if problems:
         print(f"FAIL {args.name}: {'; '.join(problems)}")
         sys.exit(1)
