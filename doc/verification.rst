@@ -14,19 +14,24 @@ Reference model
 
 The ``atl_model`` package (``dv/model``) encodes DCIs, maps them onto CORESET REGs and
 decodes them with the exact arithmetic of the specification, batched across codewords with
-NumPy. py3gpp 0.6.0 supplies the reliability sequence, the CRC and sub-block interleaver
-patterns, CRC24C and the Gold sequence. Its encoder and rate matcher are correct only for
-N = 512 with repetition, so they produce the AL 8 and 16 stimulus and check the model's own
-3GPP TS 38.212 encoder, which produces the AL 1, 2 and 4 stimulus. py3gpp's decoder is plain
-SC, so the floating-point CA-SCL peer for the accuracy figures is the model's own (exact f
-and log-likelihood metrics) and decodes leaf by leaf without fast nodes. A slow
-path-by-path decoder checks the batched one step by step, fast nodes included.
+NumPy. A slow path-by-path decoder checks the batched one step by step, fast nodes included.
+
+py3gpp 0.6.0, the newest release on PyPI, supplies the reliability sequence, the CRC and
+sub-block interleaver patterns, CRC24C with the RNTI mask and the Gold sequence, from which
+``scripts/gen_tables.py`` writes the table package of the RTL. Its encoder and rate matcher
+are correct only for N = 512 with repetition, so they produce the AL 8 and 16 stimulus and
+check the model's own 3GPP TS 38.212 encoder, which produces the AL 1, 2 and 4 stimulus.
+py3gpp has no DCI function and its decoder is plain SC, so the floating-point CA-SCL peer is
+the model's own at L = 8 (exact f and log-likelihood metrics), decoding leaf by leaf without
+fast nodes.
 
 Tests
 -----
 
-``make test`` runs every target below, and CI runs the same set. ``make test-model-slow``
-runs the model tests marked slow, which ``test-model`` leaves out.
+``make test`` runs every target below and the targets with sections of their own under Top
+level and Energy (``test-top-etinv``, ``test-top-midreset``, ``test-top-mergerate``,
+``test-top-meet`` and ``test-energy``). CI runs the same set. ``make test-model-slow`` runs
+the model tests marked slow, which ``test-model`` leaves out.
 
 .. list-table::
    :header-rows: 1
@@ -73,8 +78,7 @@ runs the model tests marked slow, which ``test-model`` leaves out.
        and 2
      - Per-path copies of every stage array in the testbench
    * - ``test-core``, ``test-core-small``
-     - Every step's survivor map, live metrics and the final result of whole decodes (see
-       Decoder core)
+     - Survivor maps, live metrics and results of whole decodes (see Decoder core)
      - Model core vectors
    * - ``test-regs``
      - Every register of the software header at the header's offset, each from reset: reset
@@ -104,18 +108,6 @@ runs the model tests marked slow, which ``test-model`` leaves out.
        from the record cycles and write responses), budget before any decode, in the middle
        of an L = 8 decode and in an escalated second decode, and multi-candidate slots
      - Model case files
-   * - ``test-top-etinv``
-     - Early termination off and on give the same FOUND records and escalation decisions
-     - Model case files
-   * - ``test-top-midreset``
-     - Reset in the tree walk, in an escalated second decode and in a Q-channel drain
-     - Model case files, the Reset and Q-channel sections of the specification
-   * - ``test-top-mergerate``
-     - Merged jobs of three to twelve entries at full descriptor rate
-     - Model case files
-   * - ``test-top-meet``
-     - Requests that meet on one address or resource
-     - Model case files, the Requests that meet section of the specification
    * - ``test-top-slot64``
      - A table of 64 AL 8 candidates at N = 512 and L = 8 without early termination, which
        fails above 95,000 cycles from the first descriptor read to the last write response
@@ -123,21 +115,16 @@ runs the model tests marked slow, which ``test-model`` leaves out.
    * - ``test-latency-target``
      - The single-candidate latency of ``test-top-latency``, which fails above 1,400 cycles
      - The latency target
-   * - ``test-energy``
-     - Enabled path cycles of noise-only candidates against full decodes, escalation share at
-       the BLER 1e-3 operating points, other-RNTI DCIs and all-saturated AL 16 noise with
-       escalation on, every escalation against the model
-     - Model case files and threshold
 
 Unit tests
 ~~~~~~~~~~
 
 The random cases of ``make test-rrec`` use only CORESET geometries that the scheduler
-accepts. The CCE count is a multiple of the duration, the interleaver shift index is at most
-274 and every other validation rule of the Descriptors section of the interface
-specification holds. Geometries that the scheduler rejects are kept as named directed cases,
-each of which states that it lies outside the specification. The builds at N_MAX = 256 and
-128 take only the cases whose code fits, and N_MAX = 128 is the size that is laid out.
+accepts (the CCE count a multiple of the duration, the interleaver shift index at most 274,
+and every other rule of the Descriptors section of the interface specification). Rejected
+geometries are kept as named directed cases, each stating that it lies outside the
+specification. The builds at N_MAX = 256 and 128 take only the cases whose code fits, and
+N_MAX = 128 is the size that is laid out.
 
 ``make test-regs``, ``make test-llrbuf`` and ``make test-out`` check the reset rule of the
 interface specification at the units' own ports. Every ready, valid, ``pslverr`` and ``irq``
@@ -149,16 +136,17 @@ phase to an unmapped address.
 
 Of the 400 decodes of ``make test-crc`` at L_MAX = 8, the escalation metric is a growth from
 a passed check in 143, from zero in 29, a refusal of an RNTI-only failure in 46 and of a
-saturated metric in 3 (``make test-crc``). The test fails when no compared decode refuses an
-escalation on RNTI bits or on saturation. In every cycle with ``check_idle`` high and no map
-or commit, the fail flag is checked against the first failing commit and the escalation flag
-against the fail flag.
+saturated metric in 3. The test fails when no compared decode refuses an escalation on RNTI
+bits or on saturation. In every cycle with ``check_idle`` high and no map or commit, the fail
+flag is checked against the first failing commit and the escalation flag against the fail
+flag.
 
 Decoder core
 ~~~~~~~~~~~~
 
 ``make test-core`` builds the core at L_MAX = 8 and N_MAX = 512 with the checkers of the SC
-controller, the partial sums, the path manager and the CRC unit bound. Its vectors are:
+controller, the partial sums, the path manager and the CRC unit bound. It compares every
+step's survivor map and live metrics and the final result with the model. Its vectors are:
 
 - ``CORE_COUNT`` random codewords (8 by default) for every N from 32 to 512 at L = 2, 4 and 8.
 - ``CORE_COUNT`` codes with a planted node structure.
@@ -169,12 +157,10 @@ controller, the partial sums, the path manager and the CRC unit bound. Its vecto
 - Four decodes of the metric-ceiling channels with early termination on and off.
 
 Across the sets the decodes cover nodes of every class and size, early termination on and
-off, and aborts. CI runs 213 decodes (``make test-core``), and
-``make test-core CORE_COUNT=56`` runs the full set of 1,545.
-
-``make test-core-small`` builds the same testbench and checkers at L_MAX = 4 and
-N_MAX = 256, the reduced size that the flow lays out. It decodes ``CORE_COUNT`` random
-codewords for every N from 32 to 256 at L = 2 and 4, and checks them as ``test-core`` does.
+off, and aborts. CI runs 213 decodes, and ``make test-core CORE_COUNT=56`` runs the full set
+of 1,545. ``make test-core-small`` builds the same testbench and checkers at L_MAX = 4 and
+N_MAX = 256, the reduced size that the flow lays out, and decodes ``CORE_COUNT`` random
+codewords for every N from 32 to 256 at L = 2 and 4.
 
 Top level
 ---------
@@ -187,17 +173,17 @@ the edge that starts reset until the edge that ends it, every output must hold t
 the Reset section of the interface specification gives (control outputs low, ``qaccept_n``
 high, ``prdata``, ``araddr`` and ``arlen`` zero).
 
+CI runs 200 bit-exact slots, and ``make test-top-bitexact TB_COUNT=2000`` runs 2,000. Each
+slot draws the list size (2, 4 or 8 in every search space, or a random mix), early
+termination and escalation, with a threshold of 0 (never met), 65535 (met by every failed
+decode whose metric is not refused) or a random value.
+
 The multi-candidate test covers a job dispatched before a later descriptor merges into it,
 one DCI counted twice toward the early stop, a merged job whose L = 2 entry must escalate,
 an AL 8 DCI that also decodes at AL 16, random slots, slots on both contexts and a budget
 stop in mid-slot checked against the decode order. It reads every event counter after
 reset, after each slot and pair, after a clearing write and after the budget stop, against
 the model's counts.
-
-CI runs 200 bit-exact slots, and ``make test-top-bitexact TB_COUNT=2000`` runs 2,000. Each
-slot draws the list size (2, 4 or 8 in every search space, or a random mix), early
-termination and escalation, with a threshold of 0 (never met), 65535 (met by every failed
-decode whose metric is not refused) or a random value.
 
 Early-termination invariant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -214,38 +200,38 @@ differ only in ``SLOT_CFG[1]``. The candidates take turns in three kinds:
 
 The codewords use the three accuracy codes (A = 40 at AL 1 and 4, A = 100 at AL 8). The list
 size cycles through 2, 4, 8 and 2, and escalation is on with the derived threshold, 65535 or
-a random value. For each pair the test compares the status, escalated flag and list size of
-every record, and every field but the cycles of a FOUND record, between the two modes. Both
-slots are also checked against the model. The escalation rule is read from the model's
-records only, so the test follows whatever rule the model implements, and the generator
-fails when the model's own records break the invariant. CI runs 36 pairs, and
+a random value. Each pair must agree in the status, escalated flag and list size of every
+record, and in every field but the cycles of a FOUND record, and both slots are checked
+against the model. The test reads the escalation rule only from the model's records, and the
+generator fails when those records break the invariant. CI runs 36 pairs, and
 ``make test-top-etinv TB_ETINV_COUNT=1000`` runs 1,000.
 
 Resets in mid-decode
 ~~~~~~~~~~~~~~~~~~~~
 
 Forks cannot be seen at the ports, so ``make test-top-midreset`` places each reset by its
-cycle offset from the start of a decode. The memory answers without wait states and the
-stream and APB models leave no gaps, so a slot repeats with the same timing. A measuring run
-gives the decode start as the first record address minus that record's cycles field, counted
-from the last descriptor beat, and the decode length as the cycles field. Each slot is
-measured twice and the second run counts, because every reset run finds its code in the
-construction cache. A reset run then resets at the decode start plus the offset:
+cycle offset from the start of a decode. The memory, stream and APB models add no wait
+states or gaps, so a slot repeats with the same timing. A measuring run gives the decode
+start (the first record address minus that record's cycles field, counted from the last
+descriptor beat) and the decode length (the cycles field). Each slot is measured twice and
+the second run counts, because every reset run finds its code in the construction cache.
+The resets fall at these offsets from the decode start:
 
-- Tree walk: 30, 45, 60, 75 and 90% of an L = 8 decode at N = 512 (A = 140, AL 8, early
+- Tree walk at 30, 45, 60, 75 and 90% of an L = 8 decode at N = 512 (A = 140, AL 8, early
   termination off). Most forks of an N = 512 code lie in the second half of the walk.
-- Escalated decode: the same L = 2 candidate is measured with escalation off and on, and the
-  resets fall at 15, 40, 65 and 90% of the second decode.
-- Q-channel drain: in a slot of four AL 8 jobs at L = 8, the request comes a third into the
+- Escalated decode at 15, 40, 65 and 90% of the second decode, with the same L = 2 candidate
+  measured with escalation off and on.
+- Q-channel drain in a slot of four AL 8 jobs at L = 8. The request comes a third into the
   first job and the reset 2, 25 and 50% of that job later, while ``qaccept_n`` must still be
   high.
 
 Every offset gets 0 to 4 more cycles from the seed, so the resets meet different cycles of a
-fork, and the test fails when no path enable is on at a reset inside a decode. After each
-reset an APB read of ``ID`` and a stream beat come in the first cycle, the Q-channel outputs,
-registers and counters must be at their reset values, and the interrupted slot runs again in
-full against the model. The test also checks a deny with ``CTRL[0] = 1`` and a drain with
-``CTRL[0] = 0`` in mid-decode of the same slot.
+fork, and the test fails when no path enable is on at a reset inside a decode. After each reset
+an APB read of ``ID`` and a stream beat come in the first cycle, the Q-channel outputs,
+registers and counters must be at their reset values (the Reset and Q-channel sections of the
+interface specification), and the interrupted slot runs again in full against the model. The
+test also checks a deny with ``CTRL[0] = 1`` and a drain with ``CTRL[0] = 0`` in mid-decode of
+the same slot.
 
 Merges at full descriptor rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -275,22 +261,22 @@ end half way through it. The record must report ``BUDGET`` with the list size of
 decode and fewer cycles than the whole decode, ``CNT_BUDGET`` must count the slot and the
 ``BUDGET`` cause must be raised.
 
-The same target then stops an escalated job, an AL 2, A = 40 candidate that escalates from
-L = 2 and is found at L = 8. Budgets that end 2%, 50% and 95% of the way through the second
-decode must give the model's record (``BUDGET``, list size 8, escalated flag set, metric
-zero), two decoder starts and cycles between those of the first decode and the whole job. A
-sweep of 33 budgets, one cycle apart around the end of the first decode, must stop at least
-one job in its first decode (list size 2, no flag) and at least one between its decodes,
-where the decoder started once and the record still shows the escalation. ``CNT_BUDGET``
-must count every slot and ``CNT_ESCALATED`` every job whose record shows the flag.
+It then stops an escalated job, an AL 2, A = 40 candidate that escalates from L = 2 and is
+found at L = 8. Budgets that end 2%, 50% and 95% of the way through the second decode must
+give the model's record (``BUDGET``, list size 8, escalated flag set, metric zero), two
+decoder starts and cycles between those of the first decode and the whole job. A sweep of 33
+budgets, one cycle apart around the end of the first decode, must stop at least one job in
+its first decode (list size 2, no flag) and at least one between its decodes, where the
+decoder started once and the record still shows the escalation. ``CNT_BUDGET`` must count
+every slot and ``CNT_ESCALATED`` every job whose record shows the flag.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
-``make test-top-meet`` drives two requests onto one address or resource and checks the
-outcome that the specification gives for it. The decoded slots come from
-``atl_model.topcases meet``, and the other expectations from the register map and the
-descriptor rules. Every run repeats with the same timing. The directed cases are:
+``make test-top-meet`` drives two requests onto one address or resource and checks the outcome
+that the Requests that meet section of the interface specification gives for it. The decoded
+slots come from ``atl_model.topcases meet``, and the other expectations from the register map
+and the descriptor rules. Every run repeats with the same timing. The directed cases are:
 
 - Two ``SLOT_START`` writes back to back, a start without ``pstrb[0]``, and a change of half
   with a start followed by a start on each half while both contexts are busy.
@@ -312,8 +298,7 @@ Where the meeting cycle cannot be placed from the ports, one request moves a cyc
 across the other. Each run is checked against the rule for the order that the ports show,
 nothing may be lost or counted twice, and the outcome must change once. The sweeps cannot
 tell on which side of the crossing the meeting cycle itself falls, because the latency from a
-port event to a cause, a counter or the FIFO is not specified. At seed 1
-(``make test-top-meet``):
+port event to a cause, a counter or the FIFO is not specified. At seed 1 the sweeps give:
 
 - A packet racing the start that seals its half, with the start moved over ten cycles,
   belongs to the slot when its last beat is taken up to one cycle after the start's edge,
@@ -331,49 +316,33 @@ port event to a cause, a counter or the FIFO is not specified. At seed 1
 - A second start on the half of an empty slot, moved over 24 cycles, is accepted from two
   cycles after the first.
 
-The run takes 253,082 cycles and passes 12,025 checks (``make test-top-meet``).
+The run takes 253,082 cycles and passes 12,025 checks.
 
-Cover points
-~~~~~~~~~~~~
+Accuracy
+--------
 
-The top-level covergroups are sampled from the records that the scoreboard matched, the
-case data of the slot, ``IRQ_STATUS`` reads, the path enables and the Q-channel ports. The CI
-set hits all 77 of their bins (``make coverage-report``).
+``make accuracy`` runs the model alone, without the RTL, on three codes at L = 8. For each it
+finds the Es/N0 where the floating-point peer has BLER 1e-2, in steps of 0.25 dB with
+log-linear interpolation, and the bit-exact BLER there must be at most 1.5e-2. Both decoders
+take the same 4,000 codewords per step.
 
-.. table:: Top-level covergroups
+.. table:: Accuracy, ``make accuracy``
 
-   =================  ===========================================  ============================
-   Covergroup         Bins                                         Sampled
-   =================  ===========================================  ============================
-   ``cg_outcome``     Every record status of the specification     Every checked record
-   ``cg_decode``      AL, list size and their cross, early         Every decoded entry
-                      termination on or off crossed with found or
-                      not
-   ``cg_escalation``  Taken, not taken and found, not taken and    Entries of jobs starting at
-                      failed                                       L = 2 with escalation on
-   ``cg_job``         One, two, three to eight and more entries    Every decoded job
-                      per job, one outcome or found and not found
-                      in one job
-   ``cg_skip``        Found map, early stop                        Every ``SKIPPED`` record
-   ``cg_slot_stop``   Expected counts met or open, budget abort    Slots with expected counts
-                      in a decode or before any decode             or ``BUDGET`` records
-   ``cg_irq_cause``   Every interrupt cause                        ``IRQ_STATUS`` reads
-   ``cg_qchannel``    Accepted or denied, crossed with idle or     Every ``qaccept_n`` fall and
-                      mid-decode at the request                    ``qdeny`` rise
-   ``cg_reset``       Stream packet, descriptor burst, record      Each reset of
-                      write, tree walk, escalated decode, drain    ``test-top-reset`` and
-                                                                   ``test-top-midreset`` whose
-                                                                   phase the ports and enables
-                                                                   confirm
-   =================  ===========================================  ============================
+   =============  =================  ==============
+   Code           Peer at BLER 1e-2  Bit-exact BLER
+   =============  =================  ==============
+   A = 40, AL 1   3.06 dB            0.0126
+   A = 40, AL 4   -4.30 dB           0.0117
+   A = 100, AL 8  -4.35 dB           0.0099
+   =============  =================  ==============
 
 Energy
 ------
 
 The top-level testbench counts SC-datapath enabled cycles as the sum of the power unit's
 path enables over a slot, and a decode on every rise of the slot 0 enable. Each energy slot
-holds one candidate, so a slot with two decodes escalated. The model predicts every
-escalation, and the testbench fails on any slot whose decode count differs.
+holds one candidate, so a slot with two decodes escalated, and the testbench fails on any
+slot whose decode count differs from the model's.
 
 We measure two figures with one threshold per AL:
 
@@ -400,23 +369,23 @@ on 5,000 noise-only candidates and 20,000 codewords per point, counting live pat
 the decoded leaves because it has no cycle timing. The target passes or fails on the four
 checks at the top level and in the model and on the decode count of every top-level slot.
 The top level must see at least 1,000 noise-only pairs and 1,000 codewords per point, and a
-figure without candidates fails. The figure of each AL alone, and in the
-model the figure of jobs that start at L = 4, are printed as information. The top-level
-energy slots never start at L = 4 with an L = 2 entry, so the L = 4 thresholds reach the top
-level only in ``make test-top-multi``, at random values.
+figure without candidates fails. The figure of each AL alone, and in the model the figure of
+jobs that start at L = 4, are printed as information. The top-level energy slots never start
+at L = 4 with an L = 2 entry, so the L = 4 thresholds reach the top level only in
+``make test-top-multi``, at random values.
 
 ``make test-energy`` in CI derives its own thresholds from smaller sets and runs 20
 noise-only candidates, 12 codewords per point, 6 other-RNTI DCIs per point and 12
 all-saturated candidates, with the same top-level checks and at least one candidate per set.
-It passes 1,599 checks with a noise-only figure of 0.306 (``make test-energy``).
+It passes 1,599 checks with a noise-only figure of 0.306.
 
 Results
 ~~~~~~~
 
 ``make energy`` derived thresholds of 0, 6, 14, 25 and 47 for AL 1, 2, 4, 8 and 16, and 0, 3,
 6, 10 and 25 for jobs that start at L = 4. The BLER 1e-3 points of list size 2 with
-escalation are 4.614, -2.707 and -3.294 dB. The AL 1 threshold is 0 because more than 40% of
-the AL 1 noise metrics are 0, so AL 1 never escalates. Both sides passed their four checks.
+escalation are 4.614, -2.707 and -3.294 dB. More than 40% of the AL 1 noise metrics are 0, so
+the AL 1 threshold is 0 and AL 1 never escalates. Both sides passed their four checks.
 
 .. table:: Energy figures, ``make energy``
 
@@ -441,28 +410,28 @@ escalated ones in parentheses, and the model's are in path-leaves.
 Every decode count of the 5,800 top-level slots matched the model, and 87,009 checks passed
 with none failed. The noise-only slots took 2,489 path cycles on average, against 5,289 for
 the full decodes. One of the 600 other-RNTI DCIs escalated (at AL 8) and 52 of the 200
-all-saturated AL 16 candidates did, as the model predicts (``make energy``). In the model,
-jobs that start at L = 4 on noise spend 0.246, 0.644, 0.718, 0.734 and 0.747 of a full decode
-for AL 1 to 16, with 0%, 40.1%, 39.4%, 40.8% and 42.0% escalated.
+all-saturated AL 16 candidates did, as the model predicts. In the model, jobs that start at
+L = 4 on noise spend 0.246, 0.644, 0.718, 0.734 and 0.747 of a full decode for AL 1 to 16,
+with 0%, 40.1%, 39.4%, 40.8% and 42.0% escalated.
+
+The model also counts, at each BLER 1e-3 point, the L = 2 failures, those of them that L = 8
+decodes and, of these, those that escalate. The last two columns give the BLER at the Es/N0
+where the floating-point peer has BLER 1e-2 (see Accuracy).
 
 .. table:: Failures and BLER at the operating points, model, ``make energy``
 
-   =============  ==============  =======  =========  ==================  ==========  ======
-   Point          L = 2 failures  L = 8    Escalated  BLER at float 1e-2  L = 2 with  L = 2
-                  at BLER 1e-3    decodes             Es/N0, L = 8        escalation  alone
-   =============  ==============  =======  =========  ==================  ==========  ======
-   A = 40, AL 1   20              19       0          0.0126 (3.06 dB)    0.0595      0.0595
-   A = 40, AL 4   33              33       5          0.0117 (-4.30 dB)   0.0750      0.0875
-   A = 100, AL 8  49              49       34         0.0099 (-4.35 dB)   0.0352      0.0830
-   =============  ==============  =======  =========  ==================  ==========  ======
-
-Of the L = 2 failures at the BLER 1e-3 point, the table gives those that L = 8 decodes and,
-of these, those that escalate. The last three columns give the BLER at the float peer's 1e-2
-Es/N0 of ``make accuracy``.
+   =============  ==============  =======  =========  ==========  ======
+   Point          L = 2 failures  L = 8    Escalated  L = 2 with  L = 2
+                  at BLER 1e-3    decodes             escalation  alone
+   =============  ==============  =======  =========  ==========  ======
+   A = 40, AL 1   20              19       0          0.0595      0.0595
+   A = 40, AL 4   33              33       5          0.0750      0.0875
+   A = 100, AL 8  49              49       34         0.0352      0.0830
+   =============  ==============  =======  =========  ==========  ======
 
 ``make energy-distributions`` runs on the same thresholds and operating points with 2,000
 noise-only candidates, 200 all-saturated AL 16 candidates and 20,000 codewords per point, and
-gives the share of failed L = 2 decodes that escalate.
+gives the share of failed L = 2 decodes that escalate. It has no target.
 
 .. table:: Escalation of failed L = 2 decodes, ``make energy-distributions``
 
@@ -480,31 +449,6 @@ gives the share of failed L = 2 decodes that escalate.
    A = 100 AL 8                                   20,000
    =============================================  ==================  ==========================
 
-Mutants
--------
-
-``dv/mutants.tsv`` holds 30 one-line faults drawn with ``shuf`` over every unit, half on
-control lines, each with the test that must catch it. ``make mutants`` applies each row of
-the units listed in ``dv/mutant_units.txt`` (all eleven) to a copy of the tree and runs that
-test, ``JOBS`` rows at a time. A row fails when it no longer elaborates, when its line is
-gone or when its test times out, because none of these is a kill. A survivor needs a new test
-or an equivalence proof. Up to two rows may be waived with a reason in
-``dv/mutant_waivers.tsv``, which holds one (row 12), and ``make mutants`` fails at once when
-that table holds more.
-
-An equivalence proof runs eqy on the unit's instance in the original tree against the same
-instance in the mutated copy, with the ``sat`` strategy at depth 5. It runs only on a row that
-its test did not kill and needs ``FLOW_HOME`` for the macro views.
-``dv/mutant_equivalent.tsv`` names the instance for rows 2, 21, 23 and 30 and can give eqy
-``collect`` lines. By default eqy proves every bit of every matched net on its own, which
-splits ``atl_psum`` into far too many partitions, so row 30 joins the bits of each net
-(``join *``).
-
-The runner finds a line that has moved by the row's old text, taking the copy nearest the
-table's line number. A row whose line has gone leaves the table, and
-``scripts/mutants.py draw`` adds a replacement row for the same unit. A row whose line was
-edited is moved to the new text or replaced by hand.
-
 Formal
 ------
 
@@ -512,27 +456,26 @@ SymbiYosys proves at small sizes that the scheduler gives exactly one record per
 that no live path writes a path memory another live path owns. ``make formal`` runs every
 proof, ``FORMAL_JOBS`` at a time (2 by default), and fails if any proof fails. Only a PASS
 counts, and a proof that is undecided at its 20-minute limit times out and fails. All seven
-pass in CI (``make formal``).
+pass in CI.
 
 .. table:: Formal proofs, ``make formal``
 
-   ============================  =================  ================  =========  ======
-   Target                        Size               Engine            Depth      Result
-   ============================  =================  ================  =========  ======
-   ``formal-sched-safe``         4 entries          smtbmc bitwuzla   17         PASS
-   ``formal-sched-safe_two``     2 entries          smtbmc bitwuzla   19         PASS
-   ``formal-sched-live``         1 entry, prompt    smtbmc bitwuzla   21         PASS
+   ============================  =================  ======================  =========  ======
+   Target                        Size               Engine                  Depth      Result
+   ============================  =================  ======================  =========  ======
+   ``formal-sched-safe``         4 entries          smtbmc bitwuzla         17         PASS
+   ``formal-sched-safe_two``     2 entries          smtbmc bitwuzla         19         PASS
+   ``formal-sched-live``         1 entry, prompt    smtbmc bitwuzla         21         PASS
                                  responders
-   ``formal-sched-reach``        2 entries, prompt  smtbmc bitwuzla,  24         PASS
-                                 responders         cover
-   ``formal-core-prove_l4_n32``  L_MAX 4, N_MAX 32  abc pdr           unbounded  PASS
-   ``formal-core-prove_l2_n64``  L_MAX 2, N_MAX 64  abc pdr           unbounded  PASS
-   ``formal-core-reach``         L_MAX 4, N_MAX 32  smtbmc bitwuzla,  30         PASS
-                                                    cover
-   ============================  =================  ================  =========  ======
+   ``formal-sched-reach``        2 entries, prompt  smtbmc bitwuzla, cover  24         PASS
+                                 responders
+   ``formal-core-prove_l4_n32``  L_MAX 4, N_MAX 32  abc pdr                 unbounded  PASS
+   ``formal-core-prove_l2_n64``  L_MAX 2, N_MAX 64  abc pdr                 unbounded  PASS
+   ``formal-core-reach``         L_MAX 4, N_MAX 32  smtbmc bitwuzla, cover  30         PASS
+   ============================  =================  ======================  =========  ======
 
-``formal-sched-reach`` is the longest proof. It spends most of its time writing the
-testbench, constraints and witness of each cover, which SymbiYosys always writes.
+``formal-sched-reach`` is the longest proof. Most of its time goes into the testbench,
+constraints and witness that SymbiYosys always writes for each cover.
 
 Scheduler
 ~~~~~~~~~
@@ -559,11 +502,10 @@ scheduler's ports (a descriptor, a preparation request or done pulse, a decode s
 a record or its release) at least every ``GapCyclesMax`` cycles (``a_head_progress``). A
 job escalates at most once and every entry gets one record, so this bounds the slot.
 
-The scheduler proofs are bounded, and each starts from reset, so depth D covers every trace
-of D cycles. The first slot can start at step 2 and its first descriptor arrives at step 5
-at the earliest. Both 64-entry candidate tables are unrolled in every step, so the depths
-are the largest that finish well inside the time-out. PDR did not converge on the
-four-entry model.
+Each scheduler proof starts from reset, so depth D covers every trace of D cycles. The first
+slot can start at step 2 and its first descriptor arrives at step 5 at the earliest. Both
+64-entry candidate tables are unrolled in every step, so the depths are the largest that
+finish well inside the time-out. PDR did not converge on the four-entry model.
 
 - ``formal-sched-safe`` covers the fetch, validation and merging of a four-entry table,
   empty slots, slots of invalid entries and the overlap of both contexts.
@@ -594,24 +536,19 @@ the stages from the node's size up to the commit stage.
 
 .. table:: Core properties
 
-   =========================  ===========================================================
+   =========================  ======================================================================
    Property                   Meaning
-   =========================  ===========================================================
-   ``a_llr_write_exclusive``  No path writes an LLR array that another live path
-                              still owns.
-   ``a_llr_read_owned``       An f or g operation reads the LLRs that the path owns,
-                              intact.
-   ``a_node_owned``           Every slot of an information node steps on its
-                              origin's input, which is the intact array the slot
-                              owns at the node stage.
+   =========================  ======================================================================
+   ``a_llr_write_exclusive``  No path writes an LLR array that another live path still owns.
+   ``a_llr_read_owned``       An f or g operation reads the LLRs that the path owns, intact.
+   ``a_node_owned``           Every slot of an information node steps on its origin's input, which
+                              is the intact array the slot owns at the node stage.
    ``a_ps_write_exclusive``   A commit writes the partial sums of exactly the live slots.
    ``a_ps_commit_apart``      A commit never comes in a map cycle.
    ``a_ps_write_stage``       A commit writes a stage below the size of the arrays.
-   ``a_ps_commit_owned``      A commit reads intact owned left sums at every stage it
-                              combines.
-   ``a_ps_read_owned``        A g operation reads the partial sums that the path owns,
-                              intact.
-   =========================  ===========================================================
+   ``a_ps_commit_owned``      A commit reads intact owned left sums at every stage it combines.
+   ``a_ps_read_owned``        A g operation reads the partial sums that the path owns, intact.
+   =========================  ======================================================================
 
 PDR proves all eight unbounded at both sizes. It does not close the read, commit and range
 checks at the reads and commits alone, so each is proved together with a stronger form that
@@ -636,36 +573,17 @@ Simulation twins
 ~~~~~~~~~~~~~~~~
 
 Every proved property is also a concurrent assertion in a unit checker, in the proof's own
-form, and runs in every unit and top-level test that binds the checker. The twins use
-neither ``or``, ``within`` nor ``[->N]``, which Verilator accepts without checking.
+form and under its own name, and runs in every unit and top-level test that binds the
+checker. The scheduler's twins are in ``atl_sched_chk``. Those of the core are in
+``atl_sc_chk`` (``a_llr_write_exclusive``, ``a_llr_read_owned``, ``a_node_owned`` and
+``a_ps_write_stage``) and in ``atl_psum_chk`` (the other four, with ``a_ps_commit_apart``
+named ``a_commit_not_in_map``). The twins use neither ``or``, ``within`` nor ``[->N]``,
+which Verilator accepts without checking. They differ from the proofs in three places:
 
-.. table:: Simulation twins of the proved properties
-
-   =========================  ====================================================
-   Proved property            Twin
-   =========================  ====================================================
-   ``a_record_once``          Same name in ``atl_sched_chk``
-   ``a_record_in_table``      Same name in ``atl_sched_chk``
-   ``a_release_complete``     Same name in ``atl_sched_chk``
-   ``a_record_head_busy``     Same name in ``atl_sched_chk``, with the slot order
-                              kept from the slot ports
-   ``a_release_in_order``     Same name in ``atl_sched_chk``, with the slot order
-                              kept from the slot ports
-   ``a_head_progress``        Same name in ``atl_sched_chk``, with a gap of 16,384
-                              cycles, cleared while the power unit holds the
-                              scheduler
-   ``a_llr_write_exclusive``  Same name in ``atl_sc_chk``
-   ``a_llr_read_owned``       Same name in ``atl_sc_chk``
-   ``a_node_owned``           Same name in ``atl_sc_chk``
-   ``a_ps_write_stage``       Same name in ``atl_sc_chk``
-   ``a_ps_write_exclusive``   Same name in ``atl_psum_chk``
-   ``a_ps_commit_owned``      Same name in ``atl_psum_chk``
-   ``a_ps_read_owned``        Same name in ``atl_psum_chk``
-   ``a_ps_commit_apart``      ``a_commit_not_in_map`` in ``atl_psum_chk``
-   =========================  ====================================================
-
-The progress twin's gap is over ten times the latency target of one N = 512 decode, because
-the testbenches' responders are slower than the proof's.
+- ``a_record_head_busy`` and ``a_release_in_order`` keep the slot order from the slot ports.
+- ``a_head_progress`` allows a gap of 16,384 cycles, over ten times the latency target of one
+  N = 512 decode, because the testbenches' responders are slower than the proof's.
+- ``a_head_progress`` is cleared while the power unit holds the scheduler.
 
 The core harness assumes the survivor-map rules of the path manager. ``atl_path_chk``
 asserts them: the map kinds, live parents and list sizes above, and ``a_map_gap`` and
@@ -680,24 +598,49 @@ the SC controller on a map cycle (``test-core``). ``test-sched`` starts its next
 a stray record arrives and so stops on ``a_release_in_order``, which is why the
 ``a_record_head_busy`` row runs ``test-top-mergerate``.
 
+Mutants
+-------
+
+``dv/mutants.tsv`` holds 30 one-line faults drawn with ``shuf`` over every unit, half on
+control lines, each with the test that must catch it. ``make mutants`` applies each row of
+the units listed in ``dv/mutant_units.txt`` (all eleven) to a copy of the tree and runs that
+test, ``JOBS`` rows at a time. A row fails when it no longer elaborates, when its line is
+gone or when its test times out, because none of these is a kill. A survivor needs a new test
+or an equivalence proof. Up to two rows may be waived with a reason in
+``dv/mutant_waivers.tsv``, which holds one (row 12), and ``make mutants`` fails at once when
+that table holds more.
+
+An equivalence proof runs eqy on the unit's instance in the original tree against the same
+instance in the mutated copy, with the ``sat`` strategy at depth 5. It runs only on a row that
+its test did not kill and needs ``FLOW_HOME`` for the macro views.
+``dv/mutant_equivalent.tsv`` names the instance for rows 2, 21, 23 and 30 and can give eqy
+``collect`` lines. By default eqy proves every bit of every matched net on its own, which
+splits ``atl_psum`` into far too many partitions, so row 30 joins the bits of each net
+(``join *``).
+
+The runner finds a moved line by the row's old text, taking the copy nearest the table's
+line number. A row whose line has gone leaves the table and ``scripts/mutants.py draw`` adds
+a replacement for the same unit, and a row whose line was edited is moved to the new text
+or replaced by hand.
+
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the design RTL with Verilator
-(``--coverage-line``) and the covergroups (``--coverage-user``) over every simulating test of
-``make test``, on the vectors and seeds of CI. ``test-model`` and ``tables-check`` do not simulate and
-``test-latency-target`` only reads the figure of ``test-top-latency``, so these are left out.
-With ``COVERAGE=1`` every test builds its testbench with both options into ``build/cov`` and
-each simulation writes its own data file, with assertions on. CI runs its tests that way and
-then calls ``make coverage-report``, and ``make coverage`` runs the same tests itself
-(``COV_JOBS`` at a time) before the report.
+We measure line and branch coverage of the design RTL with Verilator (``--coverage-line``)
+and the covergroups (``--coverage-user``) over every test of ``make test`` that simulates, on
+the vectors and seeds of CI. ``test-model``, ``tables-check`` and ``test-latency-target``
+(which only reads the figure of ``test-top-latency``) are left out. With ``COVERAGE=1`` every
+test builds its testbench with both options into ``build/cov`` and each simulation writes
+its own data file, with assertions on. CI runs its tests that way and then calls
+``make coverage-report``, and ``make coverage`` runs the same tests itself (``COV_JOBS`` at a
+time) before the report.
 
 A test that fails leaves no data file, and the report fails when any test of the set has
-none, so coverage never counts a failing run. ``verilator_coverage`` merges the data files
-and writes annotated sources to ``build/cov/annotated``. ``scripts/coverage_report.py``
-prints one row per folder of ``rtl`` and every covergroup bin as hit or missed, and lists
-every missed line, branch and bin in ``build/cov/report.txt``. It fails on a missing or
-unreadable data file and when a unit is below 90% of its lines or 90% of its branches.
+none, so a failing run is never counted. ``verilator_coverage`` merges the data files and
+writes annotated sources to ``build/cov/annotated``. ``scripts/coverage_report.py`` prints
+one row per folder of ``rtl`` and every covergroup bin as hit or missed, and lists every
+missed line, branch and bin in ``build/cov/report.txt``. It fails on a missing or unreadable
+data file and when a unit is below 90% of its lines or 90% of its branches.
 
 The checkers, the bind files and the generated table package are not measured. Verilator
 counts statement blocks in procedural code, so continuous assignments, instances and package
@@ -740,54 +683,67 @@ The figures below come from ``make coverage-report`` over the CI set without
    core, if, pkg, top  no points          no points
    ==================  =================  =================  ===============
 
-Of the 164 bins, 163 are hit, counting the 77 of the top-level covergroups
-(``make coverage-report``). The top-level bin ``not_taken_failed`` of ``cg_escalation`` is
-reached by ``test-top-etinv`` and by the threshold slot of ``test-top-mergerate``, and the
-scheduler's descriptor rules by the directed CORESET cases of ``test-sched``.
+Of the 164 covergroup bins, 163 are hit. The CI set hits all 77 bins of the top-level
+covergroups, which are sampled from the records that the scoreboard matched, the case data
+of the slot, ``IRQ_STATUS`` reads, the path enables and the Q-channel ports. The bin
+``not_taken_failed`` of the top-level ``cg_escalation`` is reached by ``test-top-etinv`` and
+by the threshold slot of ``test-top-mergerate``, and the scheduler's descriptor rules by the
+directed CORESET cases of ``test-sched``.
 
-.. list-table:: Cover points of the unit testbenches, ``make coverage-report`` after the CI tests
-   :header-rows: 1
+.. table:: Top-level covergroups
 
-   * - Covergroup
-     - Testbench
-     - Bins
-     - Result
-   * - ``cg_node``: every node the walk stops on by class (rate-0, rate-1, repetition,
-       single parity check) and size (2 to 16), and frozen and information leaves
-     - core
-     - 18
-     - 17 hit, ``spc_2`` missed
-   * - ``cg_decode``: list size 2, 4 and 8, and found, not found at the end of a full
-       decode, early stop and abort
-     - core
-     - 19 (with the cross of list size and outcome)
-     - all hit
-   * - ``cg_escalation``: escalation taken (from L = 2 and from L = 4) and not taken, by the
-       first condition that blocks it (disabled, no entry at L = 2, at L = 8, no metric,
-       metric at or above the threshold)
-     - pwr
-     - 8
-     - all hit
-   * - ``cg_qchannel``: request accepted, denied at the request, denied in the drain
-     - pwr
-     - 3
-     - all hit
-   * - ``cg_record``: every record status, merged and single entries, skips by the found map
-       and by the early stop on the expected counts, escalated records, and the first
-       validation rule broken by each invalid descriptor
-     - sched
-     - 26
-     - all hit
-   * - ``cg_esc_decision``: the threshold field an escalation decision uses (jobs that start
-       at L = 2 or at L = 4) against its outcome, with their cross
-     - sched
-     - 8
-     - all hit
-   * - ``cg_packet``: good packets and every malformed kind (early ``tlast``, missing
-       ``tlast``, wrong ``tkeep``, ``tuser`` changed within the packet)
-     - llrbuf
-     - 5
-     - all hit
+   =================  ==========================================  ==================================
+   Covergroup         Bins                                        Sampled
+   =================  ==========================================  ==================================
+   ``cg_outcome``     Every record status of the specification    Every checked record
+   ``cg_decode``      AL, list size and their cross, early        Every decoded entry
+                      termination on or off crossed with found
+                      or not
+   ``cg_escalation``  Taken, not taken and found, not taken and   Entries of jobs starting at L = 2
+                      failed                                      with escalation on
+   ``cg_job``         One, two, three to eight and more entries   Every decoded job
+                      per job, one outcome or found and not
+                      found in one job
+   ``cg_skip``        Found map, early stop                       Every ``SKIPPED`` record
+   ``cg_slot_stop``   Expected counts met or open, budget abort   Slots with expected counts or
+                      in a decode or before any decode            ``BUDGET`` records
+   ``cg_irq_cause``   Every interrupt cause                       ``IRQ_STATUS`` reads
+   ``cg_qchannel``    Accepted or denied, crossed with idle or    Every ``qaccept_n`` fall and
+                      mid-decode at the request                   ``qdeny`` rise
+   ``cg_reset``       Stream packet, descriptor burst, record     Each reset of ``test-top-reset``
+                      write, tree walk, escalated decode, drain   and ``test-top-midreset`` whose
+                                                                  phase the ports and enables
+                                                                  confirm
+   =================  ==========================================  ==================================
+
+.. table:: Unit covergroups
+
+   ===================  =========  ====  =========================================================
+   Covergroup           Testbench  Bins  Result and bins
+   ===================  =========  ====  =========================================================
+   ``cg_node``          core       18    17 hit, ``spc_2`` missed. Every node the walk stops on by
+                                         class (rate-0, rate-1, repetition, single parity check)
+                                         and size (2 to 16), and frozen and information leaves
+   ``cg_decode``        core       19    All hit. List size 2, 4 and 8, and found, not found at
+                                         the end of a full decode, early stop and abort, with the
+                                         cross of list size and outcome
+   ``cg_escalation``    pwr        8     All hit. Escalation taken (from L = 2 and from L = 4) and
+                                         not taken, by the first condition that blocks it
+                                         (disabled, no entry at L = 2, at L = 8, no metric, metric
+                                         at or above the threshold)
+   ``cg_qchannel``      pwr        3     All hit. Request accepted, denied at the request, denied
+                                         in the drain
+   ``cg_record``        sched      26    All hit. Every record status, merged and single entries,
+                                         skips by the found map and by the early stop on the
+                                         expected counts, escalated records, and the first
+                                         validation rule broken by each invalid descriptor
+   ``cg_esc_decision``  sched      8     All hit. The threshold field an escalation decision uses
+                                         (jobs that start at L = 2 or at L = 4) against its
+                                         outcome, with their cross
+   ``cg_packet``        llrbuf     5     All hit. Good packets and every malformed kind (early
+                                         ``tlast``, missing ``tlast``, wrong ``tkeep``, ``tuser``
+                                         changed within the packet)
+   ===================  =========  ====  =========================================================
 
 The missed bin ``cg_node.cp_node.spc_2`` cannot be reached. The interface specification
 (Fast nodes) gives single-parity-check nodes four to sixteen leaves, and a node of two
@@ -796,20 +752,18 @@ leaves with only its first leaf frozen is a repetition node.
 Continuous integration
 ----------------------
 
-``.ci/run`` installs the pinned Python packages and checks that Verilator,
-``verilator_coverage``, slang, Yosys, eqy, SymbiYosys and ccache are present. It then runs
-every check as a job with its own time-out: the top-level testbench build, each test,
-``lint``, ``elab``, each formal proof, each mutant row, the coverage report and
-``test-latency-target``. Jobs start one per core, longest first. The top-level tests wait for
-the testbench build and the coverage report for every test. A mutant row starts only once
-its own test has passed, because a kill by a failing test means nothing, and its compile
-reuses the test's objects through ccache.
-
-The time-outs allow for two cores. ``formal-sched-reach`` runs at a higher priority, because
-the time-out in its SymbiYosys file counts wall-clock time. The proofs and the mutant rows
-are reported as one ``formal`` and one ``mutants`` check, each of which fails when any of its
-jobs failed or printed no status. A failed check counts unless it is listed in
-``dv/known_failures.txt``, which is empty.
+``.ci/run`` installs the pinned Python packages, checks that Verilator,
+``verilator_coverage``, slang, Yosys, eqy, SymbiYosys and ccache are present, and runs every
+check as a job with its own time-out: the top-level testbench build, each test, ``lint``,
+``elab``, each formal proof, each mutant row, the coverage report and
+``test-latency-target``. Jobs start one per core, longest first, and the time-outs allow for
+two cores. The top-level tests wait for the testbench build, and the coverage report for
+every test. A mutant row starts only once its own test has passed, because a kill by a
+failing test means nothing, and its compile reuses the test's objects through ccache.
+``formal-sched-reach`` runs at a higher priority, because the time-out in its SymbiYosys file
+counts wall-clock time. The proofs and the mutant rows are reported as one ``formal`` and one
+``mutants`` check, each of which fails when any of its jobs failed or printed no status. A
+failed check counts unless it is listed in ``dv/known_failures.txt``, which is empty.
 
 Gate-level checks
 -----------------
@@ -819,27 +773,16 @@ the flow (the RVT files and ``empty.v`` under ``$FLOW_HOME/platforms/asap7/veril
 and with every SRAM macro model in ``rtl/lib`` (``atl_fake*.sv``). The top-level testbench
 needs Verilator classes and does not take the UDP cell models, so a plain testbench in
 ``dv/gate`` drives APB, the LLR stream and an AXI memory from case files of
-``atl_model.vectors top``. The targets are run by hand and are not part of ``make test`` or
-CI.
+``atl_model.vectors top``. The targets are run by hand, outside ``make test``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - What it does
-   * - ``gate-synth``
-     - ``make synth`` of ``atl_top`` at ``GATE_PARAMS`` (default ``L_MAX=8 N_MAX=512``) on
-       ``GATE_SYN_CORES`` cores (default 2). It fails when synthesis fails or leaves no
-       netlist with a standard cell, and counts the cells and macros of the netlist.
-   * - ``gate-build``
-     - Compiles the testbench, the netlist and the models with ``iverilog -g2012``. It fails
-       when the netlist, a cell model or a macro model is missing, when the netlist or a
-       macro model holds an initial value, or when a port width of the testbench and the
-       netlist differs.
-   * - ``gate-reset``
-     - Starts from X and checks the control outputs after reset
-   * - ``gate-test``
-     - Decodes one single-candidate slot and compares its record with the model's
+``make gate-synth`` runs ``make synth`` of ``atl_top`` at ``GATE_PARAMS`` (default
+``L_MAX=8 N_MAX=512``) on ``GATE_SYN_CORES`` cores (default 2) and counts the cells and macros
+of the netlist. It fails when synthesis fails or leaves no netlist with a standard cell.
+``gate-build`` compiles the testbench, the netlist and the models with ``iverilog -g2012``. It
+fails when the netlist, a cell model or a macro model is missing, when the netlist or a macro
+model holds an initial value, or when a port width of the testbench and the netlist differs.
+``gate-reset`` starts from X and checks the control outputs after reset, and ``gate-test``
+decodes one single-candidate slot and compares its record with the model's.
 
 Nothing in the simulation has an initial value. Every flop, clock-gate latch and macro word
 starts at X, and only the testbench drives the ports. ``gate-reset`` holds ``rst_n`` low for
@@ -855,8 +798,7 @@ the model expects as found. It streams the slot's LLR packets, writes its regist
 ``SLOT_START`` last, serves the descriptor read and takes the record write. The record must
 be one two-beat burst to the slot's result address and equal the model's record under the
 mask of the top-level testbench, with sequence number 1, and ``CNT_SLOTS_DONE`` must then
-read 1. Every run ends with an ``N passed, N failed`` line and stops on a cycle watchdog, and
-the make target adds a wall-clock limit (``GATE_TIMEOUT``, one hour).
+read 1. The make target adds a wall-clock limit (``GATE_TIMEOUT``, one hour).
 
 The default netlist is the full-size one with an AL 4 candidate (``GATE_AL=2``, N = 512,
 L = 8). The reduced netlist at L_MAX = 2 and N_MAX = 256 takes
@@ -874,3 +816,8 @@ Limits
   ``make energy``). No measure we compared reaches most AL 4 failures.
 - Each gate-level run decodes one candidate, so no multi-candidate slot, error case or
   Q-channel handshake is run on a netlist, and the gate-level checks are not part of CI.
+- ``make test-regs`` reaches the header's macros through a C table written by hand, so a
+  register added to ``sw/atl_regs.h`` is not checked until it gets a row there.
+- The construction cache answers from flops only for reads in order from address 0. The core
+  testbench models the cache, so only ``make test-cons`` and the top-level tests check the
+  order.

@@ -27,32 +27,31 @@ result record per table entry over AXI. It targets ASAP7 at 575 MHz on one clock
 
 ## Features
 
-- APB4 registers with two shadowed slot contexts, so the next slot is programmed while the
-  current one decodes. Error counters, interrupt causes and a 64-entry status FIFO.
-- LLR store of 2 x 128 CCEs at 6 bits per LLR in ASAP7 SRAM macros, filled over
-  AXI4-Stream while the other half is decoded. The stream ready comes from flops.
+- APB4 registers with two shadowed slot contexts (the next slot is programmed while the current
+  one decodes), error counters, interrupt causes and a 64-entry status FIFO.
+- LLR store of 2 x 128 CCEs at 6 bits per LLR in ASAP7 SRAM macros, filled over AXI4-Stream
+  while the other half is decoded, with the stream ready from flops.
 - Descriptor fetch over AXI4 in bursts that never cross 4 KB, with validation of every
   descriptor and one 32-byte record per table entry. The validated entries of both slot
   contexts sit in one SRAM macro, and the fields that merging changes stay in flops.
-- Merging of identical candidates across search spaces in one CAM compare per descriptor,
-  so one decode serves all their RNTIs. Decoding starts once the table is merged and runs in
+- Merging of identical candidates across search spaces in one CAM compare per descriptor, so
+  one decode serves all their RNTIs. Decoding starts once the table is merged and runs in
   descending AL, with a found map (an AL 16 DCI marks its first eight CCEs), an early stop on
   the expected DCI counts, a cycle budget and a table overrun flag.
-- Rate recovery that rebuilds the 3GPP TS 38.211 REG order for interleaved and
-  multi-symbol CORESETs, Gold-sequence descrambling, repetition combining, puncturing and
-  shortening, and sub-block deinterleaving.
+- Rate recovery that rebuilds the 3GPP TS 38.211 REG order for interleaved and multi-symbol
+  CORESETs, Gold-sequence descrambling, repetition combining, puncturing and shortening, and
+  sub-block deinterleaving.
 - Code construction per (K, E) in 45 cycles into a four-entry cache held in register-file
   macros, with the fast-node classes of every tree node of up to 16 leaves.
-- SCL decoding with eight datapaths of sixteen processing elements, pointer-based lazy
-  copy of path memories, rate-0, rate-1, repetition and single-parity-check nodes of up to
-  16 leaves, a bitonic 2L-to-L selection, per-path distributed CRC checks taken a node at a
-  time with early termination, and escalation from L = 2 to L = 8 on the growth of the best
-  metric since the last passing CRC check, against a threshold per AL and starting list
-  size.
+- SCL decoding with eight datapaths of sixteen processing elements, pointer-based lazy copy of
+  path memories, rate-0, rate-1, repetition and single-parity-check nodes of up to 16 leaves, a
+  bitonic 2L-to-L selection, per-path distributed CRC checks taken a node at a time with early
+  termination, and escalation from L = 2 to L = 8 on the growth of the best metric since the
+  last passing CRC check, against a threshold per AL and starting list size.
 - Clock enables per unit and per SC path, following the list members the decode holds and
   dropped when the tree walk ends, and the Q-channel with drain before acceptance.
-- Every output of the block is a flop or a function of flops, with no path from an input,
-  so the block boundary is timed from registers at both ends.
+- Every output of the block is a flop or a function of flops, with no path from an input, so
+  the block boundary is timed from registers at both ends.
 
 The interface specification, the design notes, the verification notes and the design
 review are in `doc/`.
@@ -80,25 +79,17 @@ make planted       # deliberate test bugs that the checker twins must catch (dv/
 
 `JOBS` (every core by default) sets the parallel jobs of `make mutants` and of the top-level
 testbench build, so pass `JOBS=2` on a shared machine. `make print-tests` lists the targets of
-`make test`. Results are written under `build/`, for example `build/pnr/<run>.txt`.
+`make test`, and results are written under `build/` (for example `build/pnr/<run>.txt`).
+Software sees the block through `sw/atl_regs.h`.
 
-The tests need Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy and Python
-3.11 with numpy 2.4.6, scipy 1.17.1, py3gpp 0.6.0 and pytest 8.3.4, and
-`verilator_coverage` for coverage. `make elab`, `make mutants`, the synthesis and layout
-targets and the gate-level targets need `FLOW_HOME` to point at the OpenROAD flow, and the
-gate-level targets need Icarus Verilog. CI runs `.ci/run` in its container. It runs lint,
-elab, every test target, coverage, the formal proofs and the mutants, one job per core, and
-ends with an `N passed, N failed` line. Checks listed in `dv/known_failures.txt` are reported
-but do not fail the run. Software sees the block through `sw/atl_regs.h`.
+The tests need Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Python 3.11
+with numpy 2.4.6, scipy 1.17.1, py3gpp 0.6.0 and pytest 8.3.4, and `verilator_coverage` for
+coverage. `make elab`, `make mutants`, the synthesis, layout and gate-level targets need
+`FLOW_HOME` to point at the OpenROAD flow, and the gate-level targets need Icarus Verilog.
 
-py3gpp 0.6.0 is the newest release on PyPI. It supplies the reliability sequence, the CRC
-and sub-block interleaver patterns, CRC24C with the RNTI mask and the Gold sequence, which
-`scripts/gen_tables.py` turns into `rtl/pkg/atl_tables_pkg.sv`. Its polar encoder and rate
-matcher are correct only for N = 512 with repetition, so they produce the AL 8 and AL 16
-stimulus and the model's own 3GPP TS 38.212 encoder produces AL 1, 2 and 4, checked against
-py3gpp on every AL 8 and 16 case. py3gpp has no DCI function and its decoder is plain SC, so
-the floating-point peer is the model's own CA-SCL at L = 8 (exact f and log-likelihood
-metrics).
+CI runs `.ci/run` in its container. It runs lint, elab, every test target, coverage, the
+formal proofs and the mutants, one job per core, and ends with an `N passed, N failed` line.
+Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 
 ## Measured results
 
@@ -137,9 +128,9 @@ run does not simulate the RTL, which matches the model on every vector tested.
 
 Main is feature complete but is not release 1.0. The release needs:
 
-- every run of the layout plan passing under the current SDC (`make pnr`). Five pass. The
-  scheduler needs the fix of review row T13 and a new run, and the `atl_cons`, `atl_rrec`,
-  `atl_crc` and `atl_sc` runs must be made,
+- every run of the layout plan passing under the current SDC (`make pnr`). Five pass, the
+  scheduler needs the fix of review row T13 and a new run, and the `atl_cons`,
+  `atl_rrec`, `atl_crc` and `atl_sc` runs must be made,
 - the full-size synthesis, its timing report and both gate-level checks on the release tree
   (`make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"`, `make gate-reset`,
   `make gate-test`),
@@ -150,43 +141,22 @@ not block the release.
 
 ## Known issues
 
-- The layout plan is not complete under the reference-pin SDC (see the table of layout runs
-  in the implementation notes of the design notes). `atl_sched` fails WC setup by 13.8 ps
-  after global routing on the escalation thresholds toward the power unit (review row T13),
-  after three runs. `atl_rrec` and `atl_crc` were stopped in detailed routing to free memory
-  for the runs that had to be made again, and `atl_cons` and `atl_sc` have not been run.
-- `atl_llrbuf` needs the hold-repair buffer limit of `syn/hold_repair.tcl`, because its
-  3,802 hold buffers pass the flow's 20% of the instances. An earlier `atl_regs` run needed it
-  too (2,669), and the one in the table inserted 94.
-- The 60 ps skew allowance of the port delays is a requirement on the assembled block's clock
-  tree, which no run checks, because the block is laid out unit by unit.
-- The flow finds no clock period for ABC in the SDC, which gives its period through a Tcl
-  variable, so ABC maps without a delay target. A fix changes every netlist and layout run.
-- `scripts/pnr_report.py` times each corner in its own OpenSTA run. On a small test
-  design its BC hold slack was 1.1 ps above the flow's own two-corner report.
-- That no output of the block has a path from an input was shown once with a Yosys search of
-  `atl_top` at L_MAX = 2, N_MAX = 128, which is not a make target.
-- A first CRC check that fails at once gives the whole metric, so 19% of the AL 4 and 10% of
-  the AL 8 failures that L = 8 decodes cannot escalate under the derived thresholds (review row E6).
-- The noise-only figure meets its target over all ALs but is 53.0% for AL 4 alone at the top
-  level and 50.6% for AL 8 alone in the model, which no requirement checks (review row E7).
-- A candidate of another DCI size on the CCEs of a real DCI escalates in about half the cases
-  (48% at A = 44 over an A = 40 AL 4 DCI) and fails again at L = 8 (review row E8).
-- The power unit is never laid out alone, so its path-enable gates between the SC controller
-  and the partial sums get no unit budget and are timed only in the full-size run.
-- The scheduler dispatches at most one job every two cycles, because each dispatch reads the
-  candidate macro, and the progress bound of its proof grew from 13 to 14 cycles.
-- The construction cache answers from flops only for reads in order from address 0. The core
-  testbench models the cache, so only `make test-cons` and the top-level tests check the order.
-- The scheduler proofs are bounded (depth 17, 19 and 21), because PDR does not converge on the
-  scheduler, and do not reach the end of a four-entry slot.
-- Of the planted-fault twins, `a_map_gap` fires first only on a fault outside the path
-  manager and `a_record_head_busy` only at the top level.
+- The layout plan is not complete under the reference-pin SDC (layout runs in the implementation notes of the design notes). `atl_sched` fails WC setup by 13.8 ps after global routing on the escalation thresholds toward the power unit (review row T13), `atl_rrec` and `atl_crc` were stopped in detailed routing to free memory for the runs that had to be made again, and `atl_cons` and `atl_sc` have not been run.
+- `atl_llrbuf` needs the hold-repair buffer limit of `syn/hold_repair.tcl`, because its 3,802 hold buffers pass the flow's 20% of the instances.
+- The 60 ps skew allowance of the port delays is a requirement on the assembled block's clock tree, which no run checks, because the block is laid out unit by unit.
+- ABC maps without a delay target, because the SDC gives the clock period through a Tcl variable, where the flow does not find it. A fix changes every netlist and layout run.
+- `scripts/pnr_report.py` times each corner in its own OpenSTA run, and on a small test design its BC hold slack was 1.1 ps above the flow's own two-corner report.
+- That no output of the block has a path from an input was shown once, with a Yosys search of `atl_top` at L_MAX = 2, N_MAX = 128 that is not a make target.
+- A first CRC check that fails at once gives the whole metric, so 19% of the AL 4 and 10% of the AL 8 failures that L = 8 decodes cannot escalate under the derived thresholds (review row E6).
+- The noise-only figure meets its target over all ALs but is 53.0% for AL 4 alone at the top level and 50.6% for AL 8 alone in the model, which no requirement checks (review row E7).
+- A candidate of another DCI size on the CCEs of a real DCI escalates in about half the cases (48% at A = 44 over an A = 40 AL 4 DCI) and fails again at L = 8 (review row E8).
+- The power unit is never laid out alone, so its path-enable gates between the SC controller and the partial sums get no unit budget and are timed only in the full-size run.
+- The scheduler dispatches at most one job every two cycles, because each dispatch reads the candidate macro, and the progress bound of its proof is 14 cycles.
+- The construction cache answers from flops only for reads in order from address 0, and the core testbench models the cache, so only `make test-cons` and the top-level tests check the order.
+- The scheduler proofs are bounded (depth 17, 19 and 21), because PDR does not converge on the scheduler, and do not reach the end of a four-entry slot.
+- Of the planted-fault twins, `a_map_gap` fires first only on a fault outside the path manager and `a_record_head_busy` only at the top level.
 - The node cover bin `spc_2` is never hit, because single-parity-check nodes start at four leaves.
-- Each gate-level run decodes one candidate, so no multi-candidate slot, error, Q-channel
-  handshake or reset under traffic has run on a netlist.
-- `make test-regs` reaches the header's macros through a C table written by hand, so a
-  register added to `sw/atl_regs.h` is not checked until it gets a row there.
-- Mutant row 12 is waived as an unobservable reset value. Rows 2, 21 and 30 are proved equivalent.
-- `.ci/run` has not been timed on two cores. From its 135 minutes of CPU time on eight we
-  estimate about 70 minutes on two idle cores.
+- Each gate-level run decodes one candidate, so no multi-candidate slot, error, Q-channel handshake or reset under traffic has run on a netlist.
+- `make test-regs` reaches the header's macros through a C table written by hand, so a register added to `sw/atl_regs.h` is not checked until it gets a row there.
+- Mutant row 12 is waived as an unobservable reset value, and rows 2, 21 and 30 are proved equivalent.
+- `.ci/run` has not been timed on two cores. From its 135 minutes of CPU time on eight we estimate about 70 minutes on two idle cores.
