@@ -695,6 +695,7 @@ module atl_tb;
   `include "atl_tb_tests.svh"
   `include "atl_tb_tests_decode.svh"
   `include "atl_tb_tests_meet.svh"
+  `include "atl_tb_tests_escslots.svh"
 
   bit test_go = 1'b0;
   bit test_done = 1'b0;
@@ -725,7 +726,7 @@ module atl_tb;
     wait (test_go);
     if (!(test_name inside {"bitexact", "latency", "reset", "errors", "registers", "qchannel",
                             "merge", "budget", "multi", "slot64", "energy", "etinv", "midreset",
-                            "mergerate", "meet"})) begin
+                            "mergerate", "meet", "escslots"})) begin
       note(0, $sformatf("unknown test %s", test_name));
       test_done = 1'b1;
     end
@@ -847,6 +848,14 @@ module atl_tb;
     wait (test_go);
     if (test_name == "meet") begin
       test_meet();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "escslots") begin
+      test_escslots();
       test_done = 1'b1;
     end
   end

@@ -1,7 +1,8 @@
 # Top-level testbench
 TB_BUILD := $(BUILD)/tb
 TB_SOURCES := $(shell cat dv/tb/atl_tb.f) dv/tb/atl_tb_tests.svh dv/tb/atl_tb_energy.svh \
-  dv/tb/atl_tb_cover.svh dv/tb/atl_tb_tests_decode.svh dv/tb/atl_tb_tests_meet.svh
+  dv/tb/atl_tb_cover.svh dv/tb/atl_tb_tests_decode.svh dv/tb/atl_tb_tests_meet.svh \
+  dv/tb/atl_tb_tests_escslots.svh
 TB_SEED ?= 1
 # Single-candidate slots; CI runs 200 and the full bit-exact set is TB_COUNT=2000
 TB_COUNT ?= 200
@@ -79,7 +80,7 @@ test-top: $(TB_TARGETS)
 # Simulator and case files alone, so the tests can run one by one afterwards
 build-top: $(TB_SIM) $(TB_CASES) $(TB_BITEXACT_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_CASES) \
   $(TB_SLOT64_CASES) $(TB_MIDRESET_CASES) $(TB_MERGERATE_CASES) $(TB_MEET_CASES) \
-  $(TB_BUDGET_CASES)
+  $(TB_BUDGET_CASES) $(TB_ESCSLOTS_CASES)
 
 # DECODE TESTS
 # Early-termination pairs at the BLER 1e-2 and 1e-3 points and on noise. CI runs the default
@@ -92,7 +93,9 @@ TB_MIDRESET_CASES := $(TB_BUILD)/midreset_$(TB_SEED).txt
 TB_MERGERATE_CASES := $(TB_BUILD)/mergerate_$(TB_SEED).txt
 # Slots for requests that meet on one address or resource
 TB_MEET_CASES := $(TB_BUILD)/meet_$(TB_SEED).txt
-TB_DECODE_TESTS := etinv midreset mergerate meet
+# One table under high, low and disabled escalation settings, for slots that follow each other
+TB_ESCSLOTS_CASES := $(TB_BUILD)/escslots_$(TB_SEED).txt
+TB_DECODE_TESTS := etinv midreset mergerate meet escslots
 TB_DECODE_TARGETS := $(addprefix test-top-,$(TB_DECODE_TESTS))
 TB_TOPCASES := PYTHONPATH=dv/model $(PYTHON) -m atl_model.topcases
 
@@ -116,6 +119,10 @@ $(TB_BUILD)/meet_%.txt: $(wildcard dv/model/atl_model/*.py)
 	mkdir -p $(TB_BUILD)
 	$(TB_TOPCASES) meet --out $@ --seed $*
 
+$(TB_BUILD)/escslots_%.txt: dv/tb/atl_tb_escslots.py $(wildcard dv/model/atl_model/*.py)
+	mkdir -p $(TB_BUILD)
+	PYTHONPATH=dv/model $(PYTHON) dv/tb/atl_tb_escslots.py --out $@ --seed $*
+
 test-top-etinv: TB_DECODE_CASES = $(TB_ETINV_CASES)
 test-top-etinv: $(TB_ETINV_CASES)
 test-top-midreset: TB_DECODE_CASES = $(TB_MIDRESET_CASES)
@@ -124,6 +131,8 @@ test-top-mergerate: TB_DECODE_CASES = $(TB_MERGERATE_CASES)
 test-top-mergerate: $(TB_MERGERATE_CASES)
 test-top-meet: TB_DECODE_CASES = $(TB_MEET_CASES)
 test-top-meet: $(TB_MEET_CASES)
+test-top-escslots: TB_DECODE_CASES = $(TB_ESCSLOTS_CASES)
+test-top-escslots: $(TB_ESCSLOTS_CASES)
 
 $(TB_DECODE_TARGETS): test-top-%: $(TB_SIM)
 	@$(TB_SIM) +test=$* +cases=$(TB_DECODE_CASES) $(TB_RUN_ARGS) $(call cov_file,$@) \
