@@ -503,7 +503,10 @@ of the SDC. The rows below are the faults they showed in the constraints.
        ``head_q`` as well. The third ``atl_sched`` run ended global routing at -13.8 ps WC
        setup from ``head_q`` to ``esc_esc_threshold_l4``.
      - medium
-     - None yet. Registering the selected thresholds in the scheduler's decode stage is the
-       proposed fix. They change only when the head slot is released, and no escalation
-       decision is pending then.
-     - Not covered. Listed in the known issues.
+     - The decode stage drives the escalation enable and both threshold sets to the power unit
+       from flops loaded every cycle from the head context. The head context is static while
+       the decode stage holds a job, and a decision comes at least eight scheduler cycles
+       after a change of head, so the lag of one cycle never reaches a decision.
+     - ``a_esc_settings_live`` (the power unit's settings equal the head context's whenever
+       the decode stage holds a job with a decision flag), the three-slot threshold case of
+       ``make test-sched``, and the fourth ``atl_sched`` layout run.

@@ -98,8 +98,9 @@ the model tests marked slow, which ``test-model`` leaves out.
        Q-channel request withdrawn in the drain, an early stop after the first job and
        descriptors on an empty CORESET. Jobs that start at L = 2 and L = 4 against threshold
        fields that differ and reverse the outcome, with three escalations and three refusals
-       on each field, and budget stops that cancel a running preparation with the decoder
-       idle or aborted.
+       on each field, three queued slots whose thresholds differ so that the first decision
+       of each follows its own slot, and budget stops that cancel a running preparation with
+       the decoder idle or aborted.
      - Independent testbench code
    * - ``test-top-bitexact``, ``-latency``, ``-reset``, ``-errors``, ``-registers``,
        ``-qchannel``, ``-merge``, ``-budget``, ``-multi``
@@ -107,6 +108,14 @@ the model tests marked slow, which ``test-model`` leaves out.
        mid-traffic, error handling, registers, Q-channel, merge (one decode for four copies,
        from the record cycles and write responses), budget before any decode, in the middle
        of an L = 8 decode and in an escalated second decode, and multi-candidate slots
+     - Model case files
+   * - ``test-top-escslots``
+     - Escalation in slots queued behind one another with settings that differ (thresholds
+       above and below the first decode's metric, and escalation off), in four orders, on
+       jobs that start at L = 2 and L = 4, with the field a job must not use set to the
+       opposite outcome. Two sweeps move the second ``SLOT_START`` cycle by cycle across the
+       first slot's last record and its end. Records, status words and every counter are
+       compared after each slot.
      - Model case files
    * - ``test-top-slot64``
      - A table of 64 AL 8 candidates at N = 512 and L = 8 without early termination, which
