@@ -204,14 +204,22 @@ module atl_crc
   // Payload bits go first, then every CRC bit of the commit is compared with the updated
   // remainder. The interleaver places each CRC bit behind every payload bit it depends on,
   // so this equals the bit-serial update.
+  //
+  // The compared remainder takes every payload bit held in the window, not only those of the
+  // commit, because a payload bit placed behind a CRC bit never flips that CRC bit's remainder
+  // bit. This keeps the commit count, which arrives late from the SC controller, off the
+  // path through the remainder into the flag and RNTI mask. The stored remainder takes only
+  // the bits of the commit.
   logic [NodeMax-1:0] commit_valid;
   logic [NodeMax-1:0] commit_crc;
+  logic [NodeMax-1:0] held;  // window entries of this decode
   payload_t [NodeMax-1:0] place_bits;
 
   always_comb begin
     for (int unsigned w = 0; w < NodeMax; w++) begin
       commit_valid[w] = count_t'(w) < ctl.commit_count;
       commit_crc[w]   = commit_valid[w] && !window_q[w].payload;
+      held[w]         = count_t'(w) < window_count;
       place_bits[w]   = window_q[w].payload ? payload_t'(1) << window_q[w].place : '0;
     end
   end
@@ -220,25 +228,32 @@ module atl_crc
     for (int unsigned s = 0; s < L_MAX; s++) begin
       payload_t   set_bits;
       rem_t       flip;
+      rem_t       flip_held;
       rem_t       rem_after;
+      rem_t       rem_compared;
       logic       flag_clear;
       rnti_mask_t keep;
 
       set_bits = '0;
       flip = '0;
+      flip_held = '0;
       for (int unsigned w = 0; w < NodeMax; w++) begin
-        if (commit_valid[w] && window_q[w].payload && ctl.commit_bits[s][w]) begin
-          set_bits = set_bits | place_bits[w];
-          flip = flip ^ window_q[w].column;
+        if (window_q[w].payload && ctl.commit_bits[s][w]) begin
+          if (commit_valid[w]) begin
+            set_bits = set_bits | place_bits[w];
+            flip = flip ^ window_q[w].column;
+          end
+          if (held[w]) flip_held = flip_held ^ window_q[w].column;
         end
       end
       rem_after = rem_q[s] ^ flip;
+      rem_compared = rem_q[s] ^ flip_held;
 
       flag_clear = 1'b0;
       keep = '1;
       for (int unsigned w = 0; w < NodeMax; w++) begin
         logic mismatch;
-        mismatch = ctl.commit_bits[s][w] ^ rem_after[window_q[w].select];
+        mismatch = ctl.commit_bits[s][w] ^ rem_compared[window_q[w].select];
         if (commit_crc[w] && window_q[w].flag) flag_clear = flag_clear | mismatch;
         if (commit_crc[w] && !window_q[w].flag) begin
           keep = keep & (mismatch ? window_q[w].rnti : ~window_q[w].rnti);
