@@ -123,7 +123,7 @@ module atl_sc
 
   // RESULT
   logic done;
-  dec_result_t result;
+  dec_result_t result;  // read only with done, so a start leaves it as it is
 
   // NODE DATAPATH
   llr_t [L_MAX-1:0][PeNum-1:0] pe_out;
@@ -364,7 +364,6 @@ module atl_sc
             zero_pending <= 1'b0;
             in_flight <= 1'b0;
             crc_pending <= 1'b0;
-            result <= '0;
           end
         end
 
