@@ -510,3 +510,39 @@ of the SDC. The rows below are the faults they showed in the constraints.
      - ``a_esc_settings_live`` (the power unit's settings equal the head context's whenever
        the decode stage holds a job with a decision flag), the three-slot threshold case of
        ``make test-sched``, and the fourth ``atl_sched`` layout run.
+   * - T14
+     - The commit count comes from an SC controller flop at 10% of the period outside the CRC
+       unit, and the CRC unit built the commit's valid mask from it ahead of the remainder
+       update, the CRC bit compare and the RNTI mask. With the hold buffers on the input, the
+       first ``atl_crc`` run at L_MAX = 2 ended at -15.6 ps WC setup from
+       ``ctl_commit_count[1]`` to ``mask_q[11]``.
+     - medium
+     - The CRC bits are compared with a remainder that takes every payload bit held in the
+       window. A payload bit placed behind a CRC bit never flips that bit's remainder bit, so
+       the compare is unchanged, and the count only gates the stored remainder, the payload
+       and the final AND of the compare.
+     - ``make test-crc`` (bits past the count are random), ``make test-core``,
+       ``make test-top-bitexact``, and the second ``atl_crc`` run.
+   * - T15
+     - The decode start from the scheduler cleared the SC controller's whole result register,
+       so it reached about 200 flops through hold buffers and an enable tree. The first
+       ``atl_sc`` run at L_MAX = 2, N_MAX = 128 ended at -14.8 ps WC setup from ``dec_start``
+       to ``result[180]``.
+     - medium
+     - The result is read only with done, and every field but the unused cycle count is
+       written at the end of each decode, so a start no longer clears it.
+     - ``make test-core``, ``make test-core-small``, ``make test-top-bitexact``,
+       ``make test-top-budget``, ``make test-top-midreset``. The second ``atl_sc`` run no
+       longer has this path among its failing ones and fails on row T16.
+   * - T16
+     - The node class word from the construction read register (``cons_node_data``, 10% of
+       the period outside the SC controller) is used in the cycle it arrives, and reaches the
+       partial-sum commit (``ps_commit``, an output at 50%) through the node logic and the
+       hold buffers that its flop loads need. The second ``atl_sc`` run ended global routing
+       at -14.7 ps WC setup on that path.
+     - medium
+     - None yet. Taking the class word from the capture register adds a cycle at the first
+       node of every group of sixteen leaves, which changes the decode cycle counts that the
+       latency and budget tests measure. A register on ``ps_commit`` in the partial-sum unit
+       is the other way.
+     - Not covered. Listed in the known issues.
