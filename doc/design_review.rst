@@ -537,12 +537,13 @@ of the SDC. The rows below are the faults they showed in the constraints.
    * - T16
      - The node class word from the construction read register (``cons_node_data``, 10% of
        the period outside the SC controller) is used in the cycle it arrives, and reaches the
-       partial-sum commit (``ps_commit``, an output at 50%) through the node logic and the
-       hold buffers that its flop loads need. The second ``atl_sc`` run ended global routing
+       partial-sum commit (``ps_commit``, split with 45% of the period outside) through the
+       node logic and the hold buffers that its flop loads need. The second ``atl_sc`` run ended global routing
        at -14.7 ps WC setup on that path.
      - medium
      - None yet. Taking the class word from the capture register adds a cycle at the first
        node of every group of sixteen leaves, which changes the decode cycle counts that the
-       latency and budget tests measure. A register on ``ps_commit`` in the partial-sum unit
-       is the other way.
+       latency and budget tests measure. Moving the split of ``ps_commit`` toward the
+       partial-sum unit needs the slack of that input in the ``atl_psum`` run, which then has
+       to be made again.
      - Not covered. Listed in the known issues.
