@@ -684,7 +684,8 @@ out each run of the layout plan (``syn/pnr_plan.txt``) one after the other from 
 ``scripts/pnr_report.py`` prints the cells, macros, area, routed nets, router DRC violations,
 the worst setup and hold slack and the clock insertion delay at WC and BC, the run time and
 the peak memory, and fails the run on any miss. Every reduced size of the plan is under 40,000
-cells, ``atl_sc`` only just.
+cells, ``atl_sc`` only just. Detailed routing takes 8 to 12 GB for the runs over 25,000 cells,
+so a machine of 24 GB routes at most two of them at once.
 
 The reduced runs leave out what only the full size has:
 
@@ -766,14 +767,14 @@ sections above.
      -
      - not run under this SDC: the machine could not hold it beside the runs that had to be made again
    * - ``atl_rrec_syn`` ``N_MAX=128``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - stopped in detailed routing to free memory for the runs that had to be made again. After global routing: WC setup +2.4 ps, hold +19.8 ps with global-route parasitics, 417 hold buffers
+     - ``u_rrec.geometry[0]$_DFFE_PP_/CLK``
+     - 40,310, 40,810, 0
+     - 14.0, 81.6
+     - 175.2, 16.0
+     - 417
+     - 1.26 h, 10.6 GB
+     - ``3bc7e86``, ``58d029438a6a``
+     - pass. Detailed routing was started again from the global route after the first attempt was ended by the out-of-memory killer beside two other runs
    * - ``atl_sched_syn`` ``CAND_MAX=16``
      -
      -
@@ -782,16 +783,16 @@ sections above.
      -
      -
      -
-     - fail. The third run under this SDC ended global routing at -13.8 ps WC setup from ``head_q`` to ``esc_esc_threshold_l4``, through the hold buffers of those outputs (review row T13), with hold met (+20.0 ps) and 996 hold buffers, and was stopped in the first optimization pass of detailed routing (8,739 violations) for lack of time. The first ended global routing at -82.2 ps hold on ``pwr_sched_busy`` (review row T10), and the second at -10.4 ps WC setup from ``res_ready`` into the record registers, after which the split of ``res_ready`` moved from 33% to 45% outside the result writer (review row T12)
+     - fail. The fourth run, with the thresholds from flops (review row T13), met setup after clock tree synthesis (+12.5 ps WC, 620 hold buffers) and stopped in global routing with an overflow of 2 horizontal tracks at the pins of the lower edge (``slot_ctx``, ``res_payload``). The third run ended global routing at -13.8 ps WC setup from ``head_q`` to ``esc_esc_threshold_l4``, through the hold buffers of those outputs (review row T13), with hold met (+20.0 ps) and 996 hold buffers, and was stopped in the first optimization pass of detailed routing (8,739 violations) for lack of time. The first ended global routing at -82.2 ps hold on ``pwr_sched_busy`` (review row T10), and the second at -10.4 ps WC setup from ``res_ready`` into the record registers, after which the split of ``res_ready`` moved from 33% to 45% outside the result writer (review row T12)
    * - ``atl_crc_syn`` ``L_MAX=2``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - stopped in the first detailed routing pass (9,986 violations at 80%) to free memory for the runs that had to be made again. After global routing: WC setup +2.1 ps, hold +20.0 ps with global-route parasitics, 2,636 hold buffers
+     - ``u_crc.check_metric_q[0]$_SDFFE_PP0P_/CLK``
+     - 27,687, 27,912, 0
+     - 18.4, 77.4
+     - 205.6, 16.7
+     - 2,656
+     - 1.20 h, 8.8 GB
+     - ``032b85b``, ``a8c356288ffe``
+     - pass. The first run under this SDC, before the CRC compare took every held payload bit, failed at -15.6 ps WC setup from ``ctl_commit_count[1]`` to ``mask_q[11]`` (review row T14)
    * - ``atl_psum_syn`` ``L_MAX=4 N_MAX=256``
      - ``u_psum.g_path[0].store_q[0]$_DFFE_PP_/CLK``
      - 11,881, 11,913, 0
@@ -802,11 +803,11 @@ sections above.
      - ``8a9a097``, ``17b8bb913262``
      - pass
    * - ``atl_sc_syn`` ``L_MAX=2 N_MAX=128``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run under this SDC: the largest run, which could not finish in the time left
+     - ``u_sc.abort_q$_SDFF_PN0_/CLK``
+     - 43,733, 44,234, 0
+     - -14.8, 78.5
+     - 117.3, 17.8
+     - 6,718
+     - 1.83 h, 11.9 GB
+     - ``3bc7e86``, ``40082e620768``
+     - fail at -14.8 ps WC setup from ``dec_start`` to ``result[180]`` (review row T15). The second run, after the start stopped clearing the result, ended global routing at -14.7 ps WC setup from ``cons_node_data[29]`` to ``ps_commit`` (review row T16) and was stopped there, because the flow repairs no timing after global routing and the run needed 12 GB beside the others

@@ -522,7 +522,9 @@ of the SDC. The rows below are the faults they showed in the constraints.
        the compare is unchanged, and the count only gates the stored remainder, the payload
        and the final AND of the compare.
      - ``make test-crc`` (bits past the count are random), ``make test-core``,
-       ``make test-top-bitexact``, and the second ``atl_crc`` run.
+       ``make test-top-bitexact``, and the second ``atl_crc`` run, which passes at +18.4 ps
+       WC setup. The ordering was also checked for every A from 12 to 140 against the CRC24C
+       generator and the interleaver pattern of py3gpp, by hand and outside the make targets.
    * - T15
      - The decode start from the scheduler cleared the SC controller's whole result register,
        so it reached about 200 flops through hold buffers and an enable tree. The first
