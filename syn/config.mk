@@ -51,6 +51,11 @@ export HOLD_SLACK_MARGIN ?= 20
 export PRE_CTS_TCL = $(SYN_ROOT)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_ROOT)/syn/hold_repair.tcl
 
+# The scheduler wrapper has 2,649 port bits, and at 45% its global route overflowed by two
+# tracks at the pins of one edge, so its die is larger. The other runs keep 45%.
+ifeq ($(SYN_TOP),atl_sched_syn)
+  export CORE_UTILIZATION ?= 40
+endif
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
 export SKIP_LAST_GASP ?= 1
