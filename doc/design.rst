@@ -758,14 +758,14 @@ sections above.
      - ``c484752``, ``2d417e07b451``
      - pass. Hold buffers above 20% of the instances, so the run needs the buffer limit of ``syn/hold_repair.tcl``
    * - ``atl_cons_syn``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run under this SDC: the machine could not hold it beside the runs that had to be made again
+     - ``u_cons.age[0][0]$_SDFFCE_PN0P_/CLK``
+     - 22,143, 22,249, 0
+     - 16.8, 78.6
+     - 156.6, 15.8
+     - 3,422
+     - 0.57 h, 6.9 GB
+     - ``943ba32``, ``9d4e3339706b``
+     - pass
    * - ``atl_rrec_syn`` ``N_MAX=128``
      - ``u_rrec.geometry[0]$_DFFE_PP_/CLK``
      - 40,310, 40,810, 0
@@ -776,14 +776,14 @@ sections above.
      - ``3bc7e86``, ``58d029438a6a``
      - pass. Detailed routing was started again from the global route after the first attempt was ended by the out-of-memory killer beside two other runs
    * - ``atl_sched_syn`` ``CAND_MAX=16``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - fail. The fourth run, with the thresholds from flops (review row T13), met setup after clock tree synthesis (+12.5 ps WC, 620 hold buffers) and stopped in global routing with an overflow of 2 horizontal tracks at the pins of the lower edge (``slot_ctx``, ``res_payload``). The third run ended global routing at -13.8 ps WC setup from ``head_q`` to ``esc_esc_threshold_l4``, through the hold buffers of those outputs (review row T13), with hold met (+20.0 ps) and 996 hold buffers, and was stopped in the first optimization pass of detailed routing (8,739 violations) for lack of time. The first ended global routing at -82.2 ps hold on ``pwr_sched_busy`` (review row T10), and the second at -10.4 ps WC setup from ``res_ready`` into the record registers, after which the split of ``res_ready`` moved from 33% to 45% outside the result writer (review row T12)
+     - ``_45113_/CLK``
+     - 41,038, 42,573, 0
+     - 1.1, 87.3
+     - 149.1, 5.8
+     - 908
+     - 0.93 h, 10.8 GB
+     - ``eea10e9``, ``40e58b70572b``
+     - pass, at 40% core utilization. The fourth run, with the thresholds from flops (review row T13), met setup after clock tree synthesis (+12.5 ps WC, 620 hold buffers) and stopped in global routing with an overflow of 2 horizontal tracks at the pins of the lower edge (``slot_ctx``, ``res_payload``). The third run ended global routing at -13.8 ps WC setup from ``head_q`` to ``esc_esc_threshold_l4``, through the hold buffers of those outputs (review row T13), with hold met (+20.0 ps) and 996 hold buffers, and was stopped in the first optimization pass of detailed routing (8,739 violations) for lack of time. The first ended global routing at -82.2 ps hold on ``pwr_sched_busy`` (review row T10), and the second at -10.4 ps WC setup from ``res_ready`` into the record registers, after which the split of ``res_ready`` moved from 33% to 45% outside the result writer (review row T12)
    * - ``atl_crc_syn`` ``L_MAX=2``
      - ``u_crc.check_metric_q[0]$_SDFFE_PP0P_/CLK``
      - 27,687, 27,912, 0

@@ -509,7 +509,9 @@ of the SDC. The rows below are the faults they showed in the constraints.
        after a change of head, so the lag of one cycle never reaches a decision.
      - ``a_esc_settings_live`` (the power unit's settings equal the head context's whenever
        the decode stage holds a job with a decision flag), the three-slot threshold case of
-       ``make test-sched``, and the fourth ``atl_sched`` layout run.
+       ``make test-sched``, ``make test-top-escslots``, and the fifth ``atl_sched`` layout
+       run, which passes at +1.1 ps WC setup (the fourth stopped in global routing on pin
+       congestion, and the fifth runs at 40% core utilization).
    * - T14
      - The commit count comes from an SC controller flop at 10% of the period outside the CRC
        unit, and the CRC unit built the commit's valid mask from it ahead of the remainder
@@ -545,7 +547,8 @@ of the SDC. The rows below are the faults they showed in the constraints.
      - medium
      - None yet. Taking the class word from the capture register adds a cycle at the first
        node of every group of sixteen leaves, which changes the decode cycle counts that the
-       latency and budget tests measure. Moving the split of ``ps_commit`` toward the
-       partial-sum unit needs the slack of that input in the ``atl_psum`` run, which then has
+       latency and budget tests measure. The ``ps_commit`` input has +50.6 ps of WC setup
+       slack in the ``atl_psum`` run (OpenSTA on its final database, run by hand), so the
+       split can move from 45% to 43% outside the SC controller, after which both runs have
        to be made again.
      - Not covered. Listed in the known issues.

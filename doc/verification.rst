@@ -669,8 +669,8 @@ in the ``times_small`` and ``divide_by_r`` arms of ``atl_rrec``, ``node_class`` 
 ``atl_sc``, ``atl_cons_node``, the saturation of ``atl_llrbuf`` and the pointer wrap of
 ``atl_fifo``.
 
-The figures below come from ``make coverage-report`` over the CI set without
-``test-core-small``, and the rrec row has not been measured with the present ``test-rrec``.
+The figures below come from ``make coverage-report`` over the CI set, from the last
+``.ci/run`` of this tree.
 
 .. table:: Line and branch coverage, ``make coverage-report`` after the CI tests
 
@@ -678,7 +678,7 @@ The figures below come from ``make coverage-report`` over the CI set without
    Unit                Lines              Branches           Excluded points
    ==================  =================  =================  ===============
    cons                205/206 (99.5%)    130/136 (95.6%)    0
-   crc                 118/118 (100%)     77/78 (98.7%)      0
+   crc                 123/123 (100%)     81/82 (98.8%)      0
    lib                 15/15 (100%)       35/36 (97.2%)      0
    llrbuf              36/36 (100%)       54/56 (96.4%)      0
    out                 12/12 (100%)       10/10 (100%)       0
@@ -686,9 +686,9 @@ The figures below come from ``make coverage-report`` over the CI set without
    psum                25/25 (100%)       20/20 (100%)       0
    pwr                 34/35 (97.1%)      22/22 (100%)       0
    regs                125/126 (99.2%)    48/48 (100%)       0
-   rrec                not yet measured   not yet measured   11
-   sc                  261/268 (97.4%)    177/178 (99.4%)    0
-   sched               219/219 (100%)     178/182 (97.8%)    0
+   rrec                134/142 (94.4%)    100/100 (100%)     11
+   sc                  261/268 (97.4%)    178/178 (100%)     0
+   sched               223/223 (100%)     179/182 (98.4%)    0
    core, if, pkg, top  no points          no points
    ==================  =================  =================  ===============
 

@@ -117,9 +117,9 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Line and branch coverage per unit | 90% each | at least 94.4% of lines and 95.6% of branches in every unit, 163 of 164 cover-point bins hit | `make coverage` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | not run on this tree (see the implementation notes of the design notes) | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
-| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 5 of 10 pass (`atl_path`, `atl_regs`, `atl_out`, `atl_llrbuf`, `atl_psum`), `atl_sched` fails WC setup by 13.8 ps after global routing, `atl_rrec` and `atl_crc` were stopped in detailed routing, `atl_cons` and `atl_sc` not run (see the implementation notes of the design notes) | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
+| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 9 of 10 pass, every net routed with no DRC violation (`atl_path`, `atl_regs`, `atl_out`, `atl_llrbuf`, `atl_psum`, `atl_rrec`, `atl_crc`, `atl_cons`, `atl_sched`, worst WC setup +1.1 ps and BC hold +5.8 ps in `atl_sched`). `atl_sc` fails WC setup after two runs, -14.8 ps and -14.7 ps after global routing (see the implementation notes of the design notes) | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
 | Gate level, full-size netlist | one slot equal to the model, control outputs known after reset from X | not run on this tree (see the implementation notes of the design notes) | `make gate-synth gate-reset gate-test` |
-| CI | about 30 minutes on eight cores | 30 minutes (1,819 s) on eight cores shared with one layout run, 43 checks passed, 0 failed | `.ci/run` |
+| CI | about 30 minutes on eight cores | 22 minutes (1,342 s) on eight cores shared with two layout runs, 44 checks passed, 0 failed, 4,295 s of processor time | `.ci/run` |
 
 The accuracy figures come from the bit-exact model on 4,000 codewords per point. The accuracy
 run does not simulate the RTL, which matches the model on every vector tested.
@@ -128,9 +128,9 @@ run does not simulate the RTL, which matches the model on every vector tested.
 
 Main is feature complete but is not release 1.0. The release needs:
 
-- every run of the layout plan passing under the current SDC (`make pnr`). Five pass, the
-  scheduler needs the fix of review row T13 and a new run, and the `atl_cons`,
-  `atl_rrec`, `atl_crc` and `atl_sc` runs must be made,
+- every run of the layout plan passing under the current SDC (`make pnr`). `atl_sc` fails
+  WC setup on the node class word into the partial-sum commit (review row T16), and its fix
+  needs a new `atl_sc` run and a new `atl_psum` run,
 - the full-size synthesis, its timing report and both gate-level checks on the release tree
   (`make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"`, `make gate-reset`,
   `make gate-test`),
@@ -141,7 +141,8 @@ not block the release.
 
 ## Known issues
 
-- The layout plan is not complete under the reference-pin SDC (layout runs in the implementation notes of the design notes). `atl_sched` fails WC setup by 13.8 ps after global routing on the escalation thresholds toward the power unit (review row T13), `atl_rrec` and `atl_crc` were stopped in detailed routing to free memory for the runs that had to be made again, and `atl_cons` and `atl_sc` have not been run.
+- `atl_sc` fails its layout run at L_MAX = 2, N_MAX = 128 after two attempts: -14.8 ps WC setup from `dec_start` into the result (review row T15, fixed in the RTL since) and -14.7 ps after global routing from `cons_node_data` to `ps_commit` (review row T16, not fixed).
+- Detailed routing of the runs over 25,000 cells needs 8 to 12 GB, so a 24 GB machine routes at most two layout runs at once.
 - `atl_llrbuf` needs the hold-repair buffer limit of `syn/hold_repair.tcl`, because its 3,802 hold buffers pass the flow's 20% of the instances.
 - The 60 ps skew allowance of the port delays is a requirement on the assembled block's clock tree, which no run checks, because the block is laid out unit by unit.
 - ABC maps without a delay target, because the SDC gives the clock period through a Tcl variable, where the flow does not find it. A fix changes every netlist and layout run.
@@ -157,6 +158,8 @@ not block the release.
 - Of the planted-fault twins, `a_map_gap` fires first only on a fault outside the path manager and `a_record_head_busy` only at the top level.
 - The node cover bin `spc_2` is never hit, because single-parity-check nodes start at four leaves.
 - Each gate-level run decodes one candidate, so no multi-candidate slot, error, Q-channel handshake or reset under traffic has run on a netlist.
+- The CRC compare reads the information bits of the window past the commit, which are not reset, so a gate-level simulation with pessimistic X handling could see X there after reset, although the interleaver order keeps those bits from any compared remainder bit. No gate-level run has been made since.
+- `.ci/run` has not been timed on two cores. Its 4,295 s of processor time on eight cores give at least 36 minutes on two.
 - `make test-regs` reaches the header's macros through a C table written by hand, so a register added to `sw/atl_regs.h` is not checked until it gets a row there.
 - Mutant row 12 is waived as an unobservable reset value, and rows 2, 21 and 30 are proved equivalent.
 - `.ci/run` has not been timed on two cores. From its 135 minutes of CPU time on eight we estimate about 70 minutes on two idle cores.
