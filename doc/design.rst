@@ -707,8 +707,8 @@ run of the layout plan under this SDC. A run stays valid while the RTL it elabor
 ``syn/config.mk`` and the SDC that the flow wrote for it after synthesis are unchanged, so the
 commit and the SDC hash of each run are given. The scheduler's core utilization of 40% is set
 for that run alone, so the runs made before it keep the flow settings they were made with.
-Slacks are in picoseconds with extracted parasitics, and the cell counts of ``make synth synth-
-report`` before layout are in the sections above.
+Slacks are in picoseconds with extracted parasitics, and the cell counts of ``make synth
+synth-report`` before layout are in the sections above.
 
 .. list-table::
    :header-rows: 1
