@@ -5,6 +5,7 @@ import sys
 import numpy as np
 
 from atl_model import coreset, polar, slot, stimulus, vectors
+from atl_model.topcases import records_of
 
 GEOMETRY = coreset.Coreset(0, 16, 1, 6, False, 2, 0)
 SS_L2 = 0
@@ -52,16 +53,6 @@ def candidate(rng):
     case = vectors.finish_case(rng, config, descriptors, packets)
     case.sent = [(rnti, payload)]
     return case
-
-
-def records_of(cases):
-    slots = []
-    for case in cases:
-        store = slot.LlrStore()
-        for half, cce, llrs in case.packets:
-            store.write(half, cce, llrs)
-        slots.append((case.config, case.descriptors, store))
-    return slot.run_slots(slots)
 
 
 def with_thresholds(case, esc, low_field, high_field):

@@ -161,8 +161,7 @@ task automatic esc_timed_run(input string first_id, input string second_id,
   program_slot(first);
   first_seq = seq;
   first_start = esc_start_edge;
-  foreach (second.regs[i])
-    if (second.regs[i].offset != RegSlotStart) reg_write(second.regs[i].offset, second.regs[i].value);
+  program_registers(second);
   if (start_at >= 0) begin
     // The access phase edge comes two cycles after the transfer begins
     require(cycle + 2 < first_start + start_at, $sformatf(
