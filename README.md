@@ -119,7 +119,7 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | not run on this tree (see the implementation notes of the design notes) | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
 | Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 9 of 10 pass, every net routed with no DRC violation (`atl_path`, `atl_regs`, `atl_out`, `atl_llrbuf`, `atl_psum`, `atl_rrec`, `atl_crc`, `atl_cons`, `atl_sched`, worst WC setup +1.1 ps and BC hold +5.8 ps in `atl_sched`). `atl_sc` fails WC setup after two runs, -14.8 ps and -14.7 ps after global routing (see the implementation notes of the design notes) | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
 | Gate level, full-size netlist | one slot equal to the model, control outputs known after reset from X | not run on this tree (see the implementation notes of the design notes) | `make gate-synth gate-reset gate-test` |
-| CI | about 30 minutes on eight cores | 11 minutes (675 s) on eight cores, 44 checks passed, 0 failed, 3,748 s of processor time | `.ci/run` |
+| CI | about 30 minutes on eight cores | 12 minutes (746 s) on eight cores, 44 checks passed, 0 failed, 4,117 s of processor time | `.ci/run` |
 
 The accuracy figures come from the bit-exact model on 4,000 codewords per point. The accuracy
 run does not simulate the RTL, which matches the model on every vector tested.
@@ -159,7 +159,7 @@ not block the release.
 - The node cover bin `spc_2` is never hit, because single-parity-check nodes start at four leaves.
 - Each gate-level run decodes one candidate, so no multi-candidate slot, error, Q-channel handshake or reset under traffic has run on a netlist.
 - The CRC compare reads the information bits of the window past the commit, which are not reset, so a gate-level simulation with pessimistic X handling could see X there after reset, although the interleaver order keeps those bits from any compared remainder bit. No gate-level run has been made since.
-- `.ci/run` has not been timed on two cores. Its 3,748 s of processor time on eight cores give at least 31 minutes on two.
+- `.ci/run` has not been timed on two cores. Its 4,117 s of processor time on eight cores give at least 34 minutes on two.
 - `make test-regs` reaches the header's macros through a C table written by hand, so a register added to `sw/atl_regs.h` is not checked until it gets a row there.
 - Mutant row 12 is waived as an unobservable reset value, and rows 2, 21 and 30 are proved equivalent.
 - `.ci/run` has not been timed on two cores. From its 135 minutes of CPU time on eight we estimate about 70 minutes on two idle cores.
