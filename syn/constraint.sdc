@@ -106,7 +106,12 @@ split_net atl_sc_syn ps_path_en 0.25 {atl_psum_syn ps_path_en}
 # Partial-sum read and commit strobes and the construction read enable, from the SC read
 # pipeline and the construction data, into the partial-sum and construction read registers
 split_net atl_sc_syn ps_rd_en 0.40 {atl_psum_syn ps_rd_en}
-split_net atl_sc_syn ps_commit 0.45 {atl_psum_syn ps_commit}
+# The commit strobe decodes the node class word of the construction read register. At 45%
+# outside the SC controller its SC end missed WC setup by 14.7 ps after global routing, while
+# the partial-sum end had +50.6 ps at 55% in its layout, so the split moves 2% of the period
+# toward the SC end. This moves an even split toward the side with slack, and the two ends
+# still add up to the period.
+split_net atl_sc_syn ps_commit 0.43 {atl_psum_syn ps_commit}
 split_net atl_sc_syn cons_frozen_en 0.35 {atl_cons_syn rd_frozen_en}
 # Partial-sum read stage and chunk, a decrement and a select of SC flops
 split_net atl_sc_syn ps_rd_stage 0.65 {atl_psum_syn ps_rd_stage}
