@@ -672,8 +672,8 @@ The clock uncertainty stays at 50 ps and the hold repair margin (``HOLD_SLACK_MA
 20 ps. Timing repair in clock tree synthesis and before global routing may insert as many
 buffers as the unit has instances (``syn/hold_repair.tcl``), where the flow stops at 20%. The
 limit only stops a run, so a run whose hold buffers stay under 20% comes out the same either
-way. Of the runs in the table below, ``atl_llrbuf`` needs it (3,802 hold buffers on about
-7,500 instances), and an earlier ``atl_regs`` run did.
+way. Of the runs in the table below, only ``atl_llrbuf`` needs it (3,802 hold buffers on about
+7,500 instances), and every other run stays under 20%.
 
 Layout plan
 ~~~~~~~~~~~
