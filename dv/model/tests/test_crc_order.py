@@ -1,39 +1,19 @@
 import numpy as np
 import pytest
+from py3gpp.helper import polar_precode_interleave
 
 from atl_model import decoder, tables, vectors
+from test_crc_dependency import monomial_remainder
 
 
-def late_crc_bits(k):
-    """CRC bits placed before a payload bit whose remainder column has that CRC bit set."""
-    a = k - tables.CRC_WIDTH
-    pi = tables.crc_interleaver(k)
-    position = np.empty(k, dtype=np.int64)
-    position[pi] = np.arange(k)
+def test_model_crc_tables_equal_independent_reference():
+    # The ordering itself is checked in test_crc_dependency; this ties it to the model's tables
     remainders = tables.monomial_remainders()
-    late = []
-    for i in range(a):
-        column = int(remainders[a + 23 - i])
-        for r in range(tables.CRC_WIDTH):
-            if (column >> (23 - r)) & 1 and position[a + r] < position[i]:
-                late.append((r, i))
-    return late
-
-
-@pytest.mark.parametrize("k", range(36, 165))
-def test_interleaver_orders_crc_after_its_payload(k):
-    pi = tables.crc_interleaver(k)
-    assert sorted(pi.tolist()) == list(range(k))
-    assert late_crc_bits(k) == []
-
-
-def test_every_crc_bit_depends_on_payload():
-    # Guards the check above against a remainder table that has empty columns
-    remainders = tables.monomial_remainders()
-    for a in (12, 76, 140):
-        columns = [int(remainders[a + 23 - i]) for i in range(a)]
-        for r in range(tables.CRC_WIDTH):
-            assert any((column >> (23 - r)) & 1 for column in columns)
+    for e in range(len(remainders)):
+        bits = [(int(remainders[e]) >> (23 - r)) & 1 for r in range(tables.CRC_WIDTH)]
+        assert bits == monomial_remainder(e).tolist(), e
+    for k in range(36, 165):
+        assert np.array_equal(tables.crc_interleaver(k), polar_precode_interleave(k)), k
 
 
 def test_node_end_crc_equals_bit_serial():
