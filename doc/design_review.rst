@@ -525,8 +525,10 @@ of the SDC. The rows below are the faults they showed in the constraints.
        and the final AND of the compare.
      - ``make test-crc`` (bits past the count are random), ``make test-core``,
        ``make test-top-bitexact``, and the second ``atl_crc`` run, which passes at +18.4 ps
-       WC setup. The ordering was also checked for every A from 12 to 140 against the CRC24C
-       generator and the interleaver pattern of py3gpp, by hand and outside the make targets.
+       WC setup. ``make test-model`` checks the ordering for every A from 12 to 140
+       (``test_crc_dependency.py``), with py3gpp's interleaver pattern and CRC24C columns
+       found by polynomial division and checked against ``nrCRCEncode``, and a negative
+       control shows that the check reports a CRC bit moved ahead of its payload.
    * - T15
      - The decode start from the scheduler cleared the SC controller's whole result register,
        so it reached about 200 flops through hold buffers and an enable tree. The first

@@ -1,9 +1,3 @@
-"""The CRC interleaver places every CRC bit behind every payload bit it depends on.
-
-Built from py3gpp's interleaver and CRC24C columns computed here by polynomial division,
-with nothing taken from the model, so that the node-end CRC comparison of the model and the
-RTL rests on the standard and not on the model's own tables.
-"""
 import numpy as np
 import pytest
 from py3gpp.helper import polar_precode_interleave
