@@ -2,6 +2,7 @@
 import argparse
 import glob
 import hashlib
+import math
 import os
 import re
 import subprocess
@@ -62,14 +63,10 @@ ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\. "
 UNCONSTRAINED = 1e30  # OpenSTA gives about 1e42 without a constrained path
 
 
-def fail(message):
-    print(f"pnr-report: {message}")
-    sys.exit(1)
-
-
 def need(condition, message):
     if not condition:
-        fail(message)
+        print(f"pnr-report: {message}")
+        sys.exit(1)
 
 
 def read(path):
@@ -82,9 +79,9 @@ def run(command, timeout, **options):
     try:
         return subprocess.run(command, capture_output=True, text=True, timeout=timeout, **options)
     except OSError as error:
-        fail(f"cannot run {command[0]}: {error}")
+        need(False, f"cannot run {command[0]}: {error}")
     except subprocess.TimeoutExpired:
-        fail(f"{command[0]} did not finish within {timeout} s")
+        need(False, f"{command[0]} did not finish within {timeout} s")
 
 
 def time_corner(args, corner, libs, env):
@@ -173,7 +170,8 @@ def main():
     # FINAL RESULTS
     # Results older than the routing log are refused, because its figures are printed with them.
     final = {kind: os.path.join(results, f"6_final.{kind}") for kind in ("odb", "sdc", "spef")}
-    for path in final.values():
+    flow_report = os.path.join(reports, "6_finish.rpt")
+    for path in [*final.values(), flow_report]:
         need(os.path.isfile(path), f"no {path}")
         need(os.path.getmtime(path) >= os.path.getmtime(os.path.join(logs, "5_2_route.log")),
              f"{path} is older than 5_2_route.log")
@@ -195,6 +193,22 @@ def main():
                REPORT_REFERENCE=reference)
     corners = {corner: time_corner(args, corner, libs, env)
                for corner, libs in (("WC", args.wc_libs), ("BC", args.bc_libs))}
+
+    # FLOW SLACK
+    # A corner timed alone can come out a picosecond or two above the flow's two-corner session,
+    # so the flow's final report caps each check at the corner of its worst path.
+    flow_text = read(flow_report)
+    for check, delay in (("setup", "max"), ("hold", "min")):
+        section = re.search(rf"^finish report_checks -path_delay {delay}$(.*?)(?=^=+$|\Z)", flow_text,
+                            re.M | re.S)
+        paths = section[1].split("Startpoint: ")[1:] if section else []
+        need(paths, f"{flow_report}: no worst {check} path")
+        for lines in paths:
+            found = re.search(r"^Corner: (\w+)$.*?^ +(-?\d+\.\d+) +slack \((?:MET|VIOLATED)\)$", lines,
+                              re.M | re.S)
+            need(found and found[1] in corners, f"{flow_report}: unparsed worst {check} path")
+            corners[found[1]][check] = min(corners[found[1]][check], float(found[2]))
+
     wc = corners["WC"]
     print(f"layout {args.name}")
     print(f"  commit {commit.stdout.strip()}, SDC after synthesis {synth_sdc}")
@@ -214,7 +228,7 @@ def main():
     problems = [f"{wc['nets'] - wc['routed']:.0f} nets unrouted"] if wc["routed"] != wc["nets"] else []
     problems += [f"{drc} router DRC violations"] if drc else []
     problems += [f"negative {check} slack at {corner}" for corner in corners for check in ("setup", "hold")
-                 if corners[corner][check] < 0]
+                 if math.copysign(1, corners[corner][check]) < 0]
     if problems:
         print(f"FAIL {args.name}: {'; '.join(problems)}")
         sys.exit(1)
