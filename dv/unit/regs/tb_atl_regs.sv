@@ -8,7 +8,12 @@ module tb_atl_regs;
   import "DPI-C" function int atl_hdr_reg_num();
   import "DPI-C" function string atl_hdr_reg_name(int row);
   import "DPI-C" function int atl_hdr_reg_index(int row);
+  import "DPI-C" function string atl_hdr_reg_macro(int row);
   import "DPI-C" function longint atl_hdr_reg_offset(int row);
+  import "DPI-C" function longint atl_spec_reg_offset(int row);
+  import "DPI-C" function string atl_spec_reg_access(int row);
+  import "DPI-C" function longint atl_spec_reg_reset(int row);
+  import "DPI-C" function int atl_spec_reg_count(int row);
   import "DPI-C" function int atl_hdr_find_reg(
     string name,
     int index
@@ -20,11 +25,18 @@ module tb_atl_regs;
   import "DPI-C" function int atl_hdr_field_lsb(int row);
   import "DPI-C" function int atl_hdr_field_width(int row);
   import "DPI-C" function longint atl_hdr_field_mask(int row);
+  import "DPI-C" function string atl_hdr_field_macro(int row);
+  import "DPI-C" function int atl_spec_field_lsb(int row);
+  import "DPI-C" function int atl_spec_field_width(int row);
   import "DPI-C" function int atl_hdr_find_field(
     string reg_name,
     string name,
     int index
   );
+  import "DPI-C" function int atl_hdr_value_num();
+  import "DPI-C" function string atl_hdr_value_macro(int row);
+  import "DPI-C" function longint atl_hdr_value(int row);
+  import "DPI-C" function longint atl_spec_value(int row);
   import "DPI-C" function longint atl_hdr_const(string name);
 
   // The lookups are kept out of line, because inlined they tripled the generated C++ and its
@@ -108,39 +120,33 @@ module tb_atl_regs;
 
   access_e map_access[string];
   int map_count[string];  // instances of an indexed register
+  logic [31:0] map_reset_value[string];
   string map_order[$];
 
-  function automatic void map_entry(string name, access_e access, int count = 1);
-    map_access[name] = access;
-    map_count[name]  = count;
-    map_order.push_back(name);
-  endfunction
-
+  // Access, count and reset of every register as parsed from the specification's register map
   function automatic void load_map();
-    map_entry("ID", ACC_RO);
-    map_entry("CTRL", ACC_RW);
-    map_entry("STATUS", ACC_RO);
-    map_entry("SLOT_START", ACC_WO);
-    map_entry("IRQ_STATUS", ACC_W1C);
-    map_entry("IRQ_ENABLE", ACC_RW);
-    map_entry("STATUS_POP", ACC_RO);
-    map_entry("NS_TABLE_ADDR_LO", ACC_RW);
-    map_entry("NS_TABLE_ADDR_HI", ACC_RW);
-    map_entry("NS_TABLE_COUNT", ACC_RW);
-    map_entry("NS_RESULT_ADDR_LO", ACC_RW);
-    map_entry("NS_RESULT_ADDR_HI", ACC_RW);
-    map_entry("NS_SLOT_CFG", ACC_RW);
-    map_entry("NS_BUDGET", ACC_RW);
-    map_entry("NS_SS_LSIZE", ACC_RW);
-    map_entry("NS_ESC_THRESHOLD", ACC_RW, 5);
-    map_entry("NS_RNTI", ACC_RW, 8);
-    map_entry("NS_CORESET_GEOM", ACC_RW, 4);
-    map_entry("NS_CORESET_SHIFT", ACC_RW, 4);
-    foreach (counter_name[i]) map_entry(counter_name[i], ACC_COUNTER);
+    for (int row = 0; row < atl_hdr_reg_num(); row++) begin
+      string name;
+      string access;
+      name = atl_hdr_reg_name(row);
+      access = atl_spec_reg_access(row);
+      if (map_access.exists(name)) continue;
+      case (access)
+        "RO": map_access[name] = ACC_RO;
+        "RW": map_access[name] = ACC_RW;
+        "WO": map_access[name] = ACC_WO;
+        "W1C": map_access[name] = ACC_W1C;
+        "COUNTER": map_access[name] = ACC_COUNTER;
+        default: $fatal(1, "register %s has access %s", name, access);
+      endcase
+      map_count[name] = atl_spec_reg_count(row);
+      map_reset_value[name] = 32'(atl_spec_reg_reset(row));
+      map_order.push_back(name);
+    end
   endfunction
 
   function automatic logic [31:0] map_reset(string name);
-    return name == "ID" ? IdValue : 32'h0;
+    return map_reset_value[name];
   endfunction
 
   // Writable bits of every RW register from its header fields, the whole word when it has none
@@ -660,7 +666,7 @@ module tb_atl_regs;
 
     reg_num   = atl_hdr_reg_num();
     field_num = atl_hdr_field_num();
-    check(reg_num > 0 && field_num > 0, "header tables fit the lookup");
+    check(reg_num > 0 && field_num > 0 && atl_hdr_value_num() > 0, "header tables have rows");
 
     // Offsets
     for (int row = 0; row < reg_num; row++) begin
@@ -709,6 +715,38 @@ module tb_atl_regs;
           check((atl_hdr_field_mask(other) & mask) == 0, {
                 what, " does not overlap ", atl_hdr_field_name(other)});
         end
+      end
+    end
+
+    // Header against the specification
+    for (int row = 0; row < reg_num; row++) begin
+      check(atl_hdr_reg_offset(row) == atl_spec_reg_offset(row), $sformatf(
+            "%s is 0x%03h, the specification gives 0x%03h", atl_hdr_reg_macro(row),
+            atl_hdr_reg_offset(row), atl_spec_reg_offset(row)));
+    end
+    for (int row = 0; row < field_num; row++) begin
+      check(atl_hdr_field_lsb(row) == atl_spec_field_lsb(row) &&
+            atl_hdr_field_width(row) == atl_spec_field_width(row), $sformatf(
+            "%s puts %s %s[%0d] at [%0d+:%0d], the specification at [%0d+:%0d]",
+            atl_hdr_field_macro(row), atl_hdr_field_reg(row), atl_hdr_field_name(row),
+            atl_hdr_field_index(row), atl_hdr_field_lsb(row), atl_hdr_field_width(row),
+            atl_spec_field_lsb(row), atl_spec_field_width(row)));
+    end
+    for (int row = 0; row < atl_hdr_value_num(); row++) begin
+      check(atl_hdr_value(row) == atl_spec_value(row), $sformatf(
+            "%s is %0d (0x%0h), the specification gives %0d (0x%0h)", atl_hdr_value_macro(row),
+            atl_hdr_value(row), atl_hdr_value(row), atl_spec_value(row), atl_spec_value(row)));
+    end
+    check(map_reset("ID") == IdValue, "ID reset value of the specification");
+    begin
+      int counters;
+      counters = 0;
+      foreach (map_access[name]) counters += int'(map_access[name] == ACC_COUNTER);
+      check(counters == CounterNum, $sformatf("%0d counters in the specification, %0d expected",
+                                              counters, CounterNum));
+      foreach (counter_name[i]) begin
+        check(map_access.exists(counter_name[i]) && map_access[counter_name[i]] == ACC_COUNTER,
+              {counter_name[i], " is a counter of the specification"});
       end
     end
 
