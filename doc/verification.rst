@@ -1,329 +1,275 @@
 Antlia-SCL verification
 =======================
 
-We verify against one bit-exact, transaction-level reference model, written in Python from
-the interface specification by engineers who did not read the RTL. Unit testbenches cover
-the units that are hardest to reach from the ports, and a module-based SystemVerilog
-testbench drives the top level through bus-functional models. Expected values come from
-the model or from an independent implementation in the testbench, never from the design.
-Every run uses fixed seeds, has assertions on, ends with an ``N passed, N failed`` line and
-stops on a cycle watchdog.
+We verify the block against one bit-exact, transaction-level reference model, written in Python
+from the interface specification by engineers who did not read the RTL. Unit testbenches cover
+the units that are hardest to reach from the ports, and a module-based SystemVerilog testbench
+drives the top level through bus-functional models. Expected values come from the model or from
+an independent implementation in the testbench, never from the design. Every run uses fixed
+seeds, has assertions on, stops on a cycle watchdog and ends with an ``N passed, N failed``
+line.
 
 Reference model
 ---------------
 
-The ``atl_model`` package (``dv/model``) encodes DCIs, maps them onto CORESET REGs and
-decodes them with the exact arithmetic of the specification, batched across codewords with
-NumPy. A slow path-by-path decoder checks the batched one step by step, fast nodes included.
+The ``atl_model`` package (``dv/model``) encodes DCIs, maps them onto CORESET REGs and decodes
+them with the exact arithmetic of the specification, batched across codewords with NumPy. A slow
+path-by-path decoder checks the batched one step by step, fast nodes included.
 
-py3gpp 0.6.0, the newest release on PyPI, supplies the reliability sequence, the CRC and
-sub-block interleaver patterns, CRC24C with the RNTI mask and the Gold sequence, from which
-``scripts/gen_tables.py`` writes the table package of the RTL. Its encoder and rate matcher
-are correct only for N = 512 with repetition, so they produce the AL 8 and 16 stimulus and
-check the model's own 3GPP TS 38.212 encoder, which produces the AL 1, 2 and 4 stimulus.
-py3gpp has no DCI function and its decoder is plain SC, so the floating-point CA-SCL peer is
-the model's own at L = 8 (exact f and log-likelihood metrics), decoding leaf by leaf without
-fast nodes.
-
-Tests
------
-
-``make test`` runs every target below and the targets with sections of their own under Top
-level and Energy (``test-top-etinv``, ``test-top-midreset``, ``test-top-mergerate``,
-``test-top-meet`` and ``test-energy``). CI runs the same set. ``make test-model-slow`` runs
-the model tests marked slow, which ``test-model`` leaves out.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - What it checks
-     - Expected values from
-   * - ``test-model``
-     - Encoder against py3gpp at AL 8 and 16, CRC round trip, distributed-CRC order for
-       every K, REG mapping example, rate-matching boundaries, early termination on and
-       off, metric normalization at AL 16, record packing, merging and the found map,
-       fast-node classes, the CORESET geometry rules, the escalation rule with its per-AL
-       and L = 4 thresholds, and the records of a budget stop in an escalated job
-     - py3gpp, the scalar decoder, the specification's examples
-   * - ``tables-check``
-     - The committed table package equals a fresh generation from py3gpp
-     - py3gpp
-   * - ``test-cons``
-     - Frozen map, fast-node class words and interleaver sequence for all 589 valid (A, AL)
-       pairs, hits, misses, evictions under locks, invalidate and cancel, clock-gate and
-       synchronizer wrappers
-     - Model construction and node classes
-   * - ``test-rrec``
-     - Channel memory for every AL on CORESET geometries that the scheduler accepts,
-       saturated inputs, AL 16, the puncturing and shortening boundary, missing CCEs,
-       cancel and reset mid-job, at N_MAX = 512, 256 and 128
-     - Independent Python rate recovery, cross-checked with the model
-   * - ``test-llrbuf``
-     - Saturation, every malformed packet kind, sealing and release, gaps, back-pressure,
-       reset mid-packet and a beat in the first cycle after reset
-     - Behavioural store in the testbench
-   * - ``test-path``
-     - Every survivor map and metric over random metric and fork steps per list size, costs
-       up to 2,048 and 4,095, ties, metrics held at 4095 and offsets at 65535, step and fork
-       cycle counts
-     - A plain sort of the 2L keys in the testbench
-   * - ``test-crc``
-     - Found, RNTI index, payload, first failing commit and escalation metric for every A
-       from 12 to 140 at L_MAX = 8 and 2, with the information bits split into node commits
-       of 1 to 16 bits, clones, bit errors, several RNTIs, back-to-back commits and maps
-     - py3gpp CRC vectors and a bit-serial reference
-   * - ``test-psum``
-     - Partial sums read for g after random maps and node commits of every size, at L_MAX = 8
-       and 2
-     - Per-path copies of every stage array in the testbench
-   * - ``test-core``, ``test-core-small``
-     - Survivor maps, live metrics and results of whole decodes (see Decoder core)
-     - Model core vectors
-   * - ``test-regs``
-     - Every register of the software header at the header's offset, each from reset: reset
-       value, writable bits, read-only, W1C and counter behaviour, and an error response on
-       every other word address. Every header field lies inside 32 bits, agrees with its mask
-       and overlaps no other field of its register, and no two registers share an offset.
-       Start refusals, the copy into the slot context, counters and causes, the status FIFO
-       and reset in mid-access, all with the header's offsets and field positions.
-     - The register map of the specification, with ``sw/atl_regs.h`` compiled into the
-       testbench
-   * - ``test-out``, ``test-pwr``, ``test-sched``
-     - Record layout and write errors, the status FIFO, escalation table, path enables that
-       follow the core's live set and end with its walk, Q-channel at random phases, fetch
-       bursts, validation, merging, decode order, found map, early stop, escalation
-       re-decode and slot release. The scheduler runs on a gated clock that restarts up to
-       four cycles late, so slot starts must wait for it. Two slot starts waiting at once, a
-       Q-channel request withdrawn in the drain, an early stop after the first job and
-       descriptors on an empty CORESET. Jobs that start at L = 2 and L = 4 against threshold
-       fields that differ and reverse the outcome, with three escalations and three refusals
-       on each field, three queued slots whose thresholds differ so that the first decision
-       of each follows its own slot, and budget stops that cancel a running preparation with
-       the decoder idle or aborted.
-     - Independent testbench code
-   * - ``test-top-bitexact``, ``-latency``, ``-reset``, ``-errors``, ``-registers``,
-       ``-qchannel``, ``-merge``, ``-budget``, ``-multi``
-     - Top level through the ports: bit-exact single candidates, latency, reset in
-       mid-traffic, error handling, registers, Q-channel, merge (one decode for four copies,
-       from the record cycles and write responses), budget before any decode, in the middle
-       of an L = 8 decode and in an escalated second decode, and multi-candidate slots
-     - Model case files
-   * - ``test-top-escslots``
-     - Escalation in slots queued behind one another with settings that differ (thresholds
-       above and below the first decode's metric, and escalation off), in four orders, on
-       jobs that start at L = 2 and L = 4, with the field a job must not use set to the
-       opposite outcome. Two sweeps move the second ``SLOT_START`` cycle by cycle across the
-       first slot's last record and its end. Records, status words and every counter are
-       compared after each slot.
-     - Model case files
-   * - ``test-top-slot64``
-     - A table of 64 AL 8 candidates at N = 512 and L = 8 without early termination, which
-       fails above 95,000 cycles from the first descriptor read to the last write response
-     - Model case files
-   * - ``test-latency-target``
-     - The single-candidate latency of ``test-top-latency``, which fails above 1,400 cycles
-     - The latency target
+py3gpp 0.6.0 supplies the reliability sequence, the CRC and sub-block interleaver patterns,
+CRC24C with the RNTI mask and the Gold sequence, from which ``scripts/gen_tables.py`` writes the
+table package of the RTL. Its encoder and rate matcher, correct only for N = 512 with
+repetition, produce the AL 8 and 16 stimulus and check the model's own 3GPP TS 38.212 encoder,
+which produces the AL 1, 2 and 4 stimulus. py3gpp has no DCI function and its decoder is plain
+SC, so the floating-point CA-SCL peer is the model's own at L = 8 (exact f and log-likelihood
+metrics), decoding leaf by leaf without fast nodes.
 
 Unit tests
-~~~~~~~~~~
+----------
 
-The random cases of ``make test-rrec`` use only CORESET geometries that the scheduler
-accepts (the CCE count a multiple of the duration, the interleaver shift index at most 274,
-and every other rule of the Descriptors section of the interface specification). Rejected
-geometries are kept as named directed cases, each stating that it lies outside the
-specification. The builds at N_MAX = 256 and 128 take only the cases whose code fits, and
-N_MAX = 128 is the size that is laid out.
+``make test`` runs the targets that ``make print-tests`` lists, and CI runs the same set. The
+unit targets are described here and the top-level ones under Top level and Energy.
+``make test-model-slow`` runs the model tests marked slow, which ``test-model`` leaves out.
 
-``make test-regs``, ``make test-llrbuf`` and ``make test-out`` check the reset rule of the
-interface specification at the units' own ports. Every ready, valid, ``pslverr`` and ``irq``
-must be low from the edge that starts reset until the edge that ends it, ``pready`` and
-``s_axis_tready`` must be high in the cycle after, and a handshake at the edge that starts
-reset (an APB write, a stream beat that ends a packet, a record offered to the result writer)
-must leave no trace. ``pslverr`` may be high only in the access phase that follows a setup
-phase to an unmapped address.
+- ``test-model`` checks the encoder against py3gpp at AL 8 and 16, the CRC round trip, the
+  distributed-CRC order for every K, the REG mapping example, rate-matching boundaries, early
+  termination on and off, metric normalization at AL 16, record packing, merging and the found
+  map, fast-node classes, the CORESET geometry rules, the escalation rule with its per-AL and
+  L = 4 thresholds, and the records of a budget stop in an escalated job, against py3gpp, the
+  scalar decoder and the specification's examples.
+- ``tables-check`` requires the committed table package to equal a fresh generation from py3gpp.
+- ``test-cons`` checks the frozen map, fast-node class words and interleaver sequence of all 589
+  valid (A, AL) pairs against model construction, with hits, misses, evictions under locks,
+  invalidate and cancel, and the clock-gate and synchronizer wrappers.
+- ``test-rrec`` checks the channel memory against an independent Python rate recovery,
+  cross-checked with the model, for every AL, saturated inputs, AL 16, the puncturing and
+  shortening boundary, missing CCEs, and cancel and reset mid-job. The random cases use only
+  CORESET geometries that the scheduler accepts (the CCE count a multiple of the duration, the
+  interleaver shift index at most 274, and every other rule of the Descriptors section of the
+  interface specification). Rejected geometries are named directed cases, each stating that it
+  lies outside the specification. Builds at N_MAX = 256 and 128 take the cases whose code fits,
+  and N_MAX = 128 is the size at which rate recovery is laid out.
+- ``test-llrbuf`` checks saturation, every malformed packet kind, sealing and release, gaps,
+  back-pressure, reset mid-packet and a beat in the first cycle after reset against a
+  behavioural store.
+- ``test-path`` compares every survivor map and metric with a plain sort of the 2L keys, over
+  random metric and fork steps per list size, costs up to 2,048 and 4,095, ties, metrics held at
+  4095 and offsets at 65535, and checks the step and fork cycle counts.
+- ``test-crc`` checks found, RNTI index, payload, first failing commit and escalation metric
+  against py3gpp CRC vectors and a bit-serial reference, for every A from 12 to 140 at L_MAX = 8
+  and 2, with the information bits split into node commits of 1 to 16 bits, clones, bit errors,
+  several RNTIs, and back-to-back commits and maps. In every cycle with ``check_idle`` high and
+  no map or commit, the fail flag is checked against the first failing commit and the escalation
+  flag against the fail flag. Of the 400 decodes at L_MAX = 8, the escalation metric is a growth
+  from a passed check in 143 and from zero in 29, and it is refused for an RNTI-only failure in
+  46 and for a saturated metric in 3. The test fails when no compared decode refuses an
+  escalation on RNTI bits or on saturation.
+- ``test-psum`` checks the partial sums read for g after random maps and node commits of every
+  size, at L_MAX = 8 and 2, against per-path copies of every stage array.
+- ``test-regs`` compiles ``sw/atl_regs.h`` into the testbench and checks every register of that
+  header at its offset from reset against the register map of the specification (reset value,
+  writable bits, read-only, W1C and counter behaviour), with an error response on every other
+  word address. Every header field lies inside 32 bits, agrees with its mask and overlaps no
+  other field of its register, and no two registers share an offset. Start refusals, the copy
+  into the slot context, counters and causes, the status FIFO and reset in mid-access are
+  checked with the header's offsets and field positions.
+- ``test-out``, ``test-pwr`` and ``test-sched`` check record layout and write errors, the status
+  FIFO, the escalation table, path enables that follow the core's live set and end with its
+  walk, the Q-channel at random phases, fetch bursts, validation, merging, decode order, the
+  found map, early stop, escalation re-decode and slot release against independent testbench
+  code. The scheduler runs on a gated clock that restarts up to four cycles late, so slot starts
+  must wait for it. Directed cases cover two slot starts waiting at once, a Q-channel request
+  withdrawn in the drain, an early stop after the first job, descriptors on an empty CORESET,
+  and budget stops that cancel a running preparation with the decoder idle or aborted. Jobs that
+  start at L = 2 and L = 4 meet threshold fields that differ and reverse the outcome, with three
+  escalations and three refusals on each field, and the first decision of each of three queued
+  slots with different thresholds must follow its own slot.
 
-Of the 400 decodes of ``make test-crc`` at L_MAX = 8, the escalation metric is a growth from
-a passed check in 143, from zero in 29, a refusal of an RNTI-only failure in 46 and of a
-saturated metric in 3. The test fails when no compared decode refuses an escalation on RNTI
-bits or on saturation. In every cycle with ``check_idle`` high and no map or commit, the fail
-flag is checked against the first failing commit and the escalation flag against the fail
-flag.
+``test-regs``, ``test-llrbuf`` and ``test-out`` check the reset rule of the interface
+specification at the units' own ports. Every ready, valid, ``pslverr`` and ``irq`` must be low
+from the edge that starts reset until the edge that ends it, and ``pready`` and
+``s_axis_tready`` high in the cycle after. A handshake at the edge that starts reset (an APB
+write, a stream beat that ends a packet, a record offered to the result writer) must leave no
+trace, and ``pslverr`` may be high only in the access phase after a setup phase to an unmapped
+address.
 
 Decoder core
 ~~~~~~~~~~~~
 
-``make test-core`` builds the core at L_MAX = 8 and N_MAX = 512 with the checkers of the SC
-controller, the partial sums, the path manager and the CRC unit bound. It compares every
-step's survivor map and live metrics and the final result with the model. Its vectors are:
+``test-core`` builds the core at L_MAX = 8 and N_MAX = 512 with the checkers of the SC
+controller, the partial sums, the path manager and the CRC unit bound. It compares every step's
+survivor map and live metrics and the final result with the model's core vectors:
 
-- ``CORE_COUNT`` random codewords (8 by default) for every N from 32 to 512 at L = 2, 4 and 8.
-- ``CORE_COUNT`` codes with a planted node structure.
-- PDCCH (A, AL) pairs, a spread of them by default and every pair when ``CORE_COUNT`` is 24
-  or more.
+- ``CORE_COUNT`` random codewords (8 by default) for every N from 32 to 512 at L = 2, 4 and 8,
+  and ``CORE_COUNT`` codes with a planted node structure.
+- PDCCH (A, AL) pairs, a spread by default and every pair when ``CORE_COUNT`` is 24 or more.
 - Eight decodes each of saturated and all-zero stream LLRs, channel LLRs at full scale and at
   zero, metrics held at 4095, and the smallest and largest K.
 - Four decodes of the metric-ceiling channels with early termination on and off.
 
-Across the sets the decodes cover nodes of every class and size, early termination on and
-off, and aborts. CI runs 213 decodes, and ``make test-core CORE_COUNT=56`` runs the full set
-of 1,545. ``make test-core-small`` builds the same testbench and checkers at L_MAX = 4 and
-N_MAX = 256, the reduced size that the flow lays out, and decodes ``CORE_COUNT`` random
-codewords for every N from 32 to 256 at L = 2 and 4.
+The sets cover nodes of every class and size, early termination on and off, and aborts. CI runs
+213 decodes, and ``make test-core CORE_COUNT=56`` runs the full set of 1,545.
+``test-core-small`` builds the same testbench and checkers at L_MAX = 4 and N_MAX = 256, the
+size at which the partial sums are laid out, and decodes ``CORE_COUNT`` random codewords for
+every N from 32 to 256 at L = 2 and 4.
 
 Top level
 ---------
 
 The top-level testbench reads case files written by ``atl_model.vectors top`` and
-``atl_model.topcases``. A scoreboard compares every record with the model's, and checkers
-watch the AXI, Q-channel and other ports. The port checker requires APB accesses without wait
-states, known read data and ``pslverr``, and no unknown control output outside reset. From
-the edge that starts reset until the edge that ends it, every output must hold the value that
-the Reset section of the interface specification gives (control outputs low, ``qaccept_n``
-high, ``prdata``, ``araddr`` and ``arlen`` zero).
+``atl_model.topcases``. A scoreboard compares every record with the model's, and checkers watch
+the AXI, Q-channel and other ports. The port checker requires APB accesses without wait states,
+known read data and ``pslverr``, and no unknown control output outside reset. From the edge that
+starts reset until the edge that ends it, every output must hold the value that the Reset
+section of the interface specification gives (control outputs low, ``qaccept_n`` high,
+``prdata``, ``araddr`` and ``arlen`` zero).
 
-CI runs 200 bit-exact slots, and ``make test-top-bitexact TB_COUNT=2000`` runs 2,000. Each
-slot draws the list size (2, 4 or 8 in every search space, or a random mix), early
-termination and escalation, with a threshold of 0 (never met), 65535 (met by every failed
-decode whose metric is not refused) or a random value.
-
-The multi-candidate test covers a job dispatched before a later descriptor merges into it,
-one DCI counted twice toward the early stop, a merged job whose L = 2 entry must escalate,
-an AL 8 DCI that also decodes at AL 16, random slots, slots on both contexts and a budget
-stop in mid-slot checked against the decode order. It reads every event counter after
-reset, after each slot and pair, after a clearing write and after the budget stop, against
-the model's counts.
+- ``test-top-bitexact`` runs 200 single-candidate slots in CI and 2,000 with ``TB_COUNT=2000``.
+  Each slot draws the list size (2, 4 or 8 in every search space, or a random mix), early
+  termination and escalation, with a threshold of 0 (never met), 65535 (met by every failed
+  decode whose metric is not refused) or a random value.
+- ``test-top-latency``, ``-reset``, ``-errors``, ``-registers`` and ``-qchannel`` check the
+  single-candidate latency, reset in mid-traffic, error handling, the registers and the
+  Q-channel. ``test-latency-target`` fails when that latency is above 1,400 cycles.
+- ``test-top-merge`` requires one decode for four copies of a candidate, from the record cycles
+  and write responses.
+- ``test-top-slot64`` decodes a table of 64 AL 8 candidates at N = 512 and L = 8 without early
+  termination and fails above 95,000 cycles from the first descriptor read to the last write
+  response.
+- ``test-top-multi`` runs multi-candidate slots with a job dispatched before a later descriptor
+  merges into it, one DCI counted twice toward the early stop, a merged job whose L = 2 entry
+  must escalate, an AL 8 DCI that also decodes at AL 16, random slots, slots on both contexts
+  and a budget stop in mid-slot checked against the decode order. Every event counter is read
+  against the model's counts after reset, after each slot and pair, after a clearing write and
+  after the budget stop.
+- ``test-top-escslots`` queues slots with escalation settings that differ (thresholds above and
+  below the first decode's metric, and escalation off) in four orders, on jobs that start at
+  L = 2 and L = 4, with the field a job must not use set to the opposite outcome. Two sweeps
+  move the second ``SLOT_START`` cycle by cycle across the first slot's last record and its end.
+  Records, status words and every counter are compared after each slot.
+- ``test-top-budget`` stops a slot by its budget before any decode. It then times an AL 8 or 16
+  decode at L = 8 and sets the budget to end half way through it, where the record must report
+  ``BUDGET`` with the list size of the aborted decode and fewer cycles than the whole decode,
+  ``CNT_BUDGET`` must count the slot and the ``BUDGET`` cause must be raised. Last, it stops an
+  AL 2, A = 40 candidate that escalates from L = 2 and is found at L = 8. Budgets that end 2%,
+  50% and 95% of the way through the second decode must give the model's record (``BUDGET``,
+  list size 8, escalated flag set, metric zero), two decoder starts and cycles between those of
+  the first decode and the whole job. A sweep of 33 budgets, one cycle apart around the end of
+  the first decode, must stop at least one job in its first decode (list size 2, no flag) and at
+  least one between its decodes, where the decoder started once and the record still shows the
+  escalation. ``CNT_BUDGET`` must count every slot and ``CNT_ESCALATED`` every job whose record
+  shows the flag.
 
 Early-termination invariant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make test-top-etinv`` decodes every candidate twice, in two single-candidate slots that
-differ only in ``SLOT_CFG[1]``. The candidates take turns in three kinds:
+``make test-top-etinv`` decodes every candidate twice, in two single-candidate slots that differ
+only in ``SLOT_CFG[1]``. The candidates take turns in three kinds:
 
-- Noise-only candidates of every AL, with A drawn over its range, at the code's reference
-  Es/N0.
-- Codewords at the Es/N0 where the model gives BLER 1e-2, from the model's accuracy search
-  with 400 codewords per step.
+- Noise-only candidates of every AL, with A drawn over its range, at the code's reference Es/N0.
+- Codewords at the Es/N0 where the model gives BLER 1e-2, from the accuracy search with 400
+  codewords per step.
 - Codewords at the Es/N0 where the model, starting at L = 2 with escalation, gives BLER 1e-3,
   from the energy derivation at 500 noise-only candidates and 2,000 codewords per step.
 
 The codewords use the three accuracy codes (A = 40 at AL 1 and 4, A = 100 at AL 8). The list
-size cycles through 2, 4, 8 and 2, and escalation is on with the derived threshold, 65535 or
-a random value. Each pair must agree in the status, escalated flag and list size of every
-record, and in every field but the cycles of a FOUND record, and both slots are checked
-against the model. The test reads the escalation rule only from the model's records, and the
-generator fails when those records break the invariant. CI runs 36 pairs, and
+size cycles through 2, 4, 8 and 2, and escalation is on with the derived threshold, 65535 or a
+random value. Each pair must agree in the status, escalated flag and list size of every record
+and in every field but the cycles of a FOUND record, and both slots are checked against the
+model. The test takes the escalation rule only from the model's records, and the generator fails
+when those records break the invariant. CI runs 36 pairs, and
 ``make test-top-etinv TB_ETINV_COUNT=1000`` runs 1,000.
 
 Resets in mid-decode
 ~~~~~~~~~~~~~~~~~~~~
 
-Forks cannot be seen at the ports, so ``make test-top-midreset`` places each reset by its
-cycle offset from the start of a decode. The memory, stream and APB models add no wait
-states or gaps, so a slot repeats with the same timing. A measuring run gives the decode
-start (the first record address minus that record's cycles field, counted from the last
-descriptor beat) and the decode length (the cycles field). Each slot is measured twice and
-the second run counts, because every reset run finds its code in the construction cache.
-The resets fall at these offsets from the decode start:
+Forks cannot be seen at the ports, so ``make test-top-midreset`` places each reset by its cycle
+offset from the start of a decode. The memory, stream and APB models add no wait states or gaps,
+so a slot repeats with the same timing. A measuring run gives the decode start (the first record
+address minus that record's cycles field, counted from the last descriptor beat) and length.
+Each slot is measured twice and the second run counts, because every reset run finds its code in
+the construction cache. The resets fall at these offsets from the decode start, plus 0 to 4
+cycles from the seed so that they meet different cycles of a fork:
 
 - Tree walk at 30, 45, 60, 75 and 90% of an L = 8 decode at N = 512 (A = 140, AL 8, early
-  termination off). Most forks of an N = 512 code lie in the second half of the walk.
+  termination off), where most forks lie in the second half.
 - Escalated decode at 15, 40, 65 and 90% of the second decode, with the same L = 2 candidate
   measured with escalation off and on.
-- Q-channel drain in a slot of four AL 8 jobs at L = 8. The request comes a third into the
-  first job and the reset 2, 25 and 50% of that job later, while ``qaccept_n`` must still be
-  high.
+- Q-channel drain in a slot of four AL 8 jobs at L = 8. The request comes a third into the first
+  job and the reset 2, 25 and 50% of that job later, while ``qaccept_n`` must still be high.
 
-Every offset gets 0 to 4 more cycles from the seed, so the resets meet different cycles of a
-fork, and the test fails when no path enable is on at a reset inside a decode. After each reset
-an APB read of ``ID`` and a stream beat come in the first cycle, the Q-channel outputs,
-registers and counters must be at their reset values (the Reset and Q-channel sections of the
-interface specification), and the interrupted slot runs again in full against the model. The
-test also checks a deny with ``CTRL[0] = 1`` and a drain with ``CTRL[0] = 0`` in mid-decode of
-the same slot.
+The test fails when no path enable is on at a reset inside a decode. After each reset an APB
+read of ``ID`` and a stream beat come in the first cycle, the Q-channel outputs, registers and
+counters must be at their reset values (the Reset and Q-channel sections of the interface
+specification), and the interrupted slot runs again in full against the model. The test also
+checks a deny with ``CTRL[0] = 1`` and a drain with ``CTRL[0] = 0`` in mid-decode of the same
+slot.
 
 Merges at full descriptor rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make test-top-mergerate`` runs five slots from a memory without wait states:
 
-- Jobs of 3, 5, 4, 8 and 3 entries at the table start, across the first 16-entry burst and
-  at the end of a 64-entry table, with near misses in between (the AL 8 job's CCEs under
-  another ``c_init``, and invalid entries).
+- Jobs of 3, 5, 4, 8 and 3 entries at the table start, across the first 16-entry burst and at
+  the end of a 64-entry table, with near misses in between (the AL 8 job's CCEs under another
+  ``c_init``, and invalid entries).
 - 64 entries in eight jobs of eight.
 - Seven jobs of 3 to 7 entries, all back to back.
 - Jobs of 12 and 9 entries, in which the RNTIs repeat after eight entries.
-- A noise-only job of three entries at L = 2 whose escalation metric equals the threshold,
-  which must stay at L = 2, and a lone noise-only job of the same AL with a lower metric,
-  which must escalate.
+- A noise-only job of three entries at L = 2 whose escalation metric equals the threshold, which
+  must stay at L = 2, and a lone noise-only job of the same AL with a lower metric, which must
+  escalate.
 
-In the first four slots each entry of a job lists one RNTI and the DCI carries the RNTI of
-the middle entry, so that entry alone reports ``FOUND``. Every record is checked against the
-model, and the entries of a job must report the same cycles and have their write responses
-within one decode.
-
-Budget in mid-decode
-~~~~~~~~~~~~~~~~~~~~
-
-``make test-top-budget`` times an AL 8 or 16 decode at L = 8 as above and sets the budget to
-end half way through it. The record must report ``BUDGET`` with the list size of the aborted
-decode and fewer cycles than the whole decode, ``CNT_BUDGET`` must count the slot and the
-``BUDGET`` cause must be raised.
-
-It then stops an escalated job, an AL 2, A = 40 candidate that escalates from L = 2 and is
-found at L = 8. Budgets that end 2%, 50% and 95% of the way through the second decode must
-give the model's record (``BUDGET``, list size 8, escalated flag set, metric zero), two
-decoder starts and cycles between those of the first decode and the whole job. A sweep of 33
-budgets, one cycle apart around the end of the first decode, must stop at least one job in
-its first decode (list size 2, no flag) and at least one between its decodes, where the
-decoder started once and the record still shows the escalation. ``CNT_BUDGET`` must count
-every slot and ``CNT_ESCALATED`` every job whose record shows the flag.
+In the first four slots each entry of a job lists one RNTI and the DCI carries the RNTI of the
+middle entry, so that entry alone reports ``FOUND``. Every record is checked against the model,
+and the entries of a job must report the same cycles and have their write responses within one
+decode.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
 ``make test-top-meet`` drives two requests onto one address or resource and checks the outcome
-that the Requests that meet section of the interface specification gives for it. The decoded
-slots come from ``atl_model.topcases meet``, and the other expectations from the register map
-and the descriptor rules. Every run repeats with the same timing. The directed cases are:
+that the Requests that meet section of the interface specification gives. The decoded slots come
+from ``atl_model.topcases meet``, the other expectations from the register map and the
+descriptor rules, and every run repeats with the same timing. The directed cases are:
 
 - Two ``SLOT_START`` writes back to back, a start without ``pstrb[0]``, and a change of half
   with a start followed by a start on each half while both contexts are busy.
-- The next slot's registers written while a slot decodes, its RNTIs last, ``SLOT_START``
-  right behind them and junk in the next transfers. The second slot moves the AL 8 DCI to
-  another RNTI index, drops the AL 4 DCI's RNTI and changes list size and early termination.
-- A slot whose half is rewritten while it is sealed, with two beats taken, the stream held,
-  and the next slot seeing only the new packets.
-- Descriptor errors on the first entry of a job, on the only entry listing the DCI's RNTI and
-  on the first beat of the second burst, with every response turned to ``DECERR`` or
-  ``EXOKAY`` at the block's inputs and one record write failing.
+- The next slot's registers written while a slot decodes, its RNTIs last, ``SLOT_START`` right
+  behind them and junk in the next transfers. The second slot moves the AL 8 DCI to another RNTI
+  index, drops the AL 4 DCI's RNTI and changes list size and early termination.
+- A slot whose half is rewritten while it is sealed, with two beats taken, the stream held and
+  the next slot seeing only the new packets.
+- Descriptor errors on the first entry of a job, on the only entry listing the DCI's RNTI and on
+  the first beat of the second burst, with every response turned to ``DECERR`` or ``EXOKAY`` at
+  the block's inputs and one record write failing.
 - Q-channel requests with a start pending under both ``CTRL[0]`` settings, a start during a
-  drain and while stopped, a request withdrawn during a drain that a descriptor read holds
-  open, and a budget that runs out while stopped.
-- Reset with both contexts busy and two beats held, followed by the register reset values and
-  a start on each half.
+  drain and while stopped, a request withdrawn during a drain that a descriptor read holds open,
+  and a budget that runs out while stopped.
+- Reset with both contexts busy and two beats held, followed by the register reset values and a
+  start on each half.
 
 Where the meeting cycle cannot be placed from the ports, one request moves a cycle at a time
 across the other. Each run is checked against the rule for the order that the ports show,
-nothing may be lost or counted twice, and the outcome must change once. The sweeps cannot
-tell on which side of the crossing the meeting cycle itself falls, because the latency from a
-port event to a cause, a counter or the FIFO is not specified. At seed 1 the sweeps give:
+nothing may be lost or counted twice, and the outcome must change once. The sweeps cannot tell
+on which side of the crossing the meeting cycle itself falls, because the latency from a port
+event to a cause, a counter or the FIFO is not specified. At seed 1 they give:
 
-- A packet racing the start that seals its half, with the start moved over ten cycles,
-  belongs to the slot when its last beat is taken up to one cycle after the start's edge,
-  and to the next fill from two cycles on.
-- A W1C of ``STREAM_ERR`` and a clear of ``CNT_STREAM_ERR`` moved over 21 cycles across the
-  error of a packet without ``tlast``. The cause survives a W1C issued one cycle later than
-  the last clear that the count survives. That is the specified order if the error moves both
-  at one edge, because the cause wins its meeting and the clear wins the other.
-- A ``STATUS_POP`` of a full FIFO moved from 19 cycles before to 41 cycles after the write
-  response of one more record. Pops up to the response edge leave room for the word, and
-  later pops find it dropped and counted.
-- The budget moved by one cycle over the last 60 of a three-job slot of 2,105 cycles. The
-  last ``BUDGET`` record comes with a budget of 2,094 cycles and the slot is counted up to
-  2,102 cycles, so for eight budgets the slot is counted with no record changed.
-- A second start on the half of an empty slot, moved over 24 cycles, is accepted from two
-  cycles after the first.
+- A packet racing the start that seals its half (start moved over ten cycles) belongs to the
+  slot when its last beat is taken up to one cycle after the start's edge, and to the next fill
+  from two cycles on.
+- With a W1C of ``STREAM_ERR`` and a clear of ``CNT_STREAM_ERR`` moved over 21 cycles across the
+  error of a packet without ``tlast``, the cause survives a W1C issued one cycle later than the
+  last clear that the count survives. That is the specified order if the error moves both at one
+  edge, because the cause wins its meeting and the clear wins the other.
+- With a ``STATUS_POP`` of a full FIFO moved from 19 cycles before to 41 cycles after the write
+  response of one more record, pops up to the response edge leave room for the word, and later
+  pops find it dropped and counted.
+- With the budget moved by one cycle over the last 60 of a three-job slot of 2,105 cycles, the
+  last ``BUDGET`` record comes with a budget of 2,094 cycles and the slot is counted up to 2,102
+  cycles, so for eight budgets the slot is counted with no record changed.
+- A second start on the half of an empty slot, moved over 24 cycles, is accepted from two cycles
+  after the first.
 
 The run takes 253,082 cycles and passes 12,025 checks.
 
@@ -331,9 +277,9 @@ Accuracy
 --------
 
 ``make accuracy`` runs the model alone, without the RTL, on three codes at L = 8. For each it
-finds the Es/N0 where the floating-point peer has BLER 1e-2, in steps of 0.25 dB with
-log-linear interpolation, and the bit-exact BLER there must be at most 1.5e-2. Both decoders
-take the same 4,000 codewords per step.
+finds the Es/N0 where the floating-point peer has BLER 1e-2, in steps of 0.25 dB with log-linear
+interpolation, and the bit-exact BLER there must be at most 1.5e-2. Both decoders take the same
+4,000 codewords per step.
 
 .. table:: Accuracy, ``make accuracy``
 
@@ -348,12 +294,10 @@ take the same 4,000 codewords per step.
 Energy
 ------
 
-The top-level testbench counts SC-datapath enabled cycles as the sum of the power unit's
-path enables over a slot, and a decode on every rise of the slot 0 enable. Each energy slot
-holds one candidate, so a slot with two decodes escalated, and the testbench fails on any
-slot whose decode count differs from the model's.
-
-We measure two figures with one threshold per AL:
+The top-level testbench counts SC-datapath enabled cycles as the sum of the power unit's path
+enables over a slot, and a decode on every rise of the slot 0 enable. Each energy slot holds one
+candidate, so a slot with two decodes escalated, and every slot's decode count must equal the
+model's. We measure two figures with one threshold per AL:
 
 - Noise-only candidates of every AL, with A drawn over its range, carry Gaussian noise at the
   stream scaling of the code's reference Es/N0 (``stimulus.reference_snr``). Each is decoded
@@ -364,66 +308,58 @@ We measure two figures with one threshold per AL:
   for A = 40 at AL 1 and 4 and A = 100 at AL 8. The share of escalated candidates must be at
   most 0.10 at each of the three points.
 
-Each AL's threshold is the 40th percentile of the model's L = 2 escalation metrics of that
-AL's 1,000 noise-only candidates, so at most about 40% of them escalate. Jobs that start at
-L = 4 and escalate for a merged L = 2 entry have a second threshold per AL, the 40th
-percentile of the L = 4 metrics of the same candidates. ``make energy-threshold`` computes
-both sets and the three operating points (20,000 codewords per Es/N0 step of 0.25 dB,
-log-linear between steps).
+Each AL's threshold is the 40th percentile of the model's L = 2 escalation metrics of that AL's
+1,000 noise-only candidates, so at most about 40% of them escalate. Jobs that start at L = 4 and
+escalate for a merged L = 2 entry have a second threshold per AL, the 40th percentile of the
+L = 4 metrics of the same candidates. ``make energy-threshold`` computes both sets and the three
+operating points (20,000 codewords per Es/N0 step of 0.25 dB, log-linear between steps).
 
-``make energy`` then runs 1,000 noise-only candidates and 1,000 codewords per point through
-the top level, with 200 other-RNTI DCIs per point and 200 all-saturated AL 16 noise
-candidates that are checked against the model without a target. The model gives both figures
-on 5,000 noise-only candidates and 20,000 codewords per point, counting live paths summed over
-the decoded leaves because it has no cycle timing. The target passes or fails on the four
-checks at the top level and in the model and on the decode count of every top-level slot.
-The top level must see at least 1,000 noise-only pairs and 1,000 codewords per point, and a
-figure without candidates fails. The figure of each AL alone, and in the model the figure of
-jobs that start at L = 4, are printed as information. The top-level energy slots never start
-at L = 4 with an L = 2 entry, so the L = 4 thresholds reach the top level only in
-``make test-top-multi``, at random values.
+``make energy`` then runs 1,000 noise-only candidates and 1,000 codewords per point through the
+top level, and fails when it sees fewer noise-only pairs or codewords or when a figure has no
+candidates. 200 other-RNTI DCIs per point and 200 all-saturated AL 16 noise candidates are
+checked against the model without a target. The model gives both figures on 5,000 noise-only
+candidates and 20,000 codewords per point, counting live paths summed over the decoded leaves
+because it has no cycle timing. The target passes or fails on the four checks at the top level
+and in the model and on the decode counts. The figure of each AL alone, and in the model that of
+jobs that start at L = 4, are printed as information. The top-level energy slots never start at
+L = 4 with an L = 2 entry, so the L = 4 thresholds reach the top level only in
+``test-top-multi``, at random values.
 
-``make test-energy`` in CI derives its own thresholds from smaller sets and runs 20
-noise-only candidates, 12 codewords per point, 6 other-RNTI DCIs per point and 12
-all-saturated candidates, with the same top-level checks and at least one candidate per set.
-It passes 1,599 checks with a noise-only figure of 0.306.
+``make test-energy`` in CI derives its own thresholds from smaller sets and runs 20 noise-only
+candidates, 12 codewords per point, 6 other-RNTI DCIs per point and 12 all-saturated candidates,
+with the same top-level checks and at least one candidate per set. It passes 1,599 checks with a
+noise-only figure of 0.306.
 
-Results
-~~~~~~~
-
-``make energy`` derived thresholds of 0, 6, 14, 25 and 47 for AL 1, 2, 4, 8 and 16, and 0, 3,
-6, 10 and 25 for jobs that start at L = 4. The BLER 1e-3 points of list size 2 with
-escalation are 4.614, -2.707 and -3.294 dB. More than 40% of the AL 1 noise metrics are 0, so
-the AL 1 threshold is 0 and AL 1 never escalates. Both sides passed their four checks.
+``make energy`` derived thresholds of 0, 6, 14, 25 and 47 for AL 1, 2, 4, 8 and 16, and 0, 3, 6,
+10 and 25 for jobs that start at L = 4. The BLER 1e-3 points of list size 2 with escalation are
+4.614, -2.707 and -3.294 dB. More than 40% of the AL 1 noise metrics are 0, so the AL 1
+threshold is 0 and AL 1 never escalates. Both sides passed their four checks, every decode count
+of the 5,800 top-level slots matched the model, and 87,009 checks passed with none failed.
 
 .. table:: Energy figures, ``make energy``
 
-   ========================  ============  ====================  ==============================
-   Figure                    Target        Top level             Model
-   ========================  ============  ====================  ==============================
-   Noise-only, all ALs       at most 0.50  0.418 (1,000, 328     0.394 (5,000, 31.3% escalated)
-                                           escalated)
-   Noise-only, AL 1          information   0.083 (200, 0)        0.072 (1,000, 0%)
-   Noise-only, AL 2          information   0.480 (200, 86)       0.435 (1,000, 39.8%)
-   Noise-only, AL 4          information   0.530 (200, 85)       0.494 (1,000, 39.7%)
-   Noise-only, AL 8          information   0.498 (200, 79)       0.506 (1,000, 40.9%)
-   Noise-only, AL 16         information   0.497 (200, 78)       0.465 (1,000, 36.0%)
-   Escalated, A = 40, AL 1   at most 0.10  0 of 1,000            0 of 20,000
-   Escalated, A = 40, AL 4   at most 0.10  0 of 1,000            5 of 20,000
-   Escalated, A = 100, AL 8  at most 0.10  0 of 1,000            34 of 20,000
-   ========================  ============  ====================  ==============================
+   ========================  ============  ============================  ==============================
+   Figure                    Target        Top level                     Model
+   ========================  ============  ============================  ==============================
+   Noise-only, all ALs       at most 0.50  0.418 (1,000, 328 escalated)  0.394 (5,000, 31.3% escalated)
+   Noise-only, AL 1          information   0.083 (200, 0)                0.072 (1,000, 0%)
+   Noise-only, AL 2          information   0.480 (200, 86)               0.435 (1,000, 39.8%)
+   Noise-only, AL 4          information   0.530 (200, 85)               0.494 (1,000, 39.7%)
+   Noise-only, AL 8          information   0.498 (200, 79)               0.506 (1,000, 40.9%)
+   Noise-only, AL 16         information   0.497 (200, 78)               0.465 (1,000, 36.0%)
+   Escalated, A = 40, AL 1   at most 0.10  0 of 1,000                    0 of 20,000
+   Escalated, A = 40, AL 4   at most 0.10  0 of 1,000                    5 of 20,000
+   Escalated, A = 100, AL 8  at most 0.10  0 of 1,000                    34 of 20,000
+   ========================  ============  ============================  ==============================
 
-The noise-only figures are mean ratios to a full decode, with the candidates and the
-escalated ones in parentheses, and the model's are in path-leaves.
+The noise-only figures are mean ratios to a full decode, with the candidates and the escalated
+ones in parentheses, and the model's are in path-leaves. The noise-only slots took 2,489 path
+cycles on average, against 5,289 for the full decodes. One of the 600 other-RNTI DCIs escalated
+(at AL 8) and 52 of the 200 all-saturated AL 16 candidates did, as the model predicts. In the
+model, jobs that start at L = 4 on noise spend 0.246, 0.644, 0.718, 0.734 and 0.747 of a full
+decode for AL 1 to 16, with 0%, 40.1%, 39.4%, 40.8% and 42.0% escalated.
 
-Every decode count of the 5,800 top-level slots matched the model, and 87,009 checks passed
-with none failed. The noise-only slots took 2,489 path cycles on average, against 5,289 for
-the full decodes. One of the 600 other-RNTI DCIs escalated (at AL 8) and 52 of the 200
-all-saturated AL 16 candidates did, as the model predicts. In the model, jobs that start at
-L = 4 on noise spend 0.246, 0.644, 0.718, 0.734 and 0.747 of a full decode for AL 1 to 16,
-with 0%, 40.1%, 39.4%, 40.8% and 42.0% escalated.
-
-The model also counts, at each BLER 1e-3 point, the L = 2 failures, those of them that L = 8
+At each BLER 1e-3 point the model also counts the L = 2 failures, those of them that L = 8
 decodes and, of these, those that escalate. The last two columns give the BLER at the Es/N0
 where the floating-point peer has BLER 1e-2 (see Accuracy).
 
@@ -444,233 +380,220 @@ gives the share of failed L = 2 decodes that escalate. It has no target.
 
 .. table:: Escalation of failed L = 2 decodes, ``make energy-distributions``
 
-   =============================================  ==================  ==========================
-   Population                                     Failed at L = 2     Escalated
-   =============================================  ==================  ==========================
-   Noise-only, all ALs                            2,000               32.2%
-   Noise-only, AL 1, 2, 4, 8 and 16               400 each            0%, 41.2%, 43.8%, 38.3%
-                                                                      and 37.5%
-   All-saturated AL 16                            200                 26.0%
-   A = 40, AL 1, failures that L = 8 decodes      25                  0%
-   A = 40, AL 4, failures that L = 8 decodes      40                  22.5%
-   A = 100, AL 8, failures that L = 8 decodes     75                  64.0%
-   Other-RNTI DCIs, A = 40 AL 1, A = 40 AL 4 and  20,000, 19,999 and  0%, 0.1% and 0.4%
-   A = 100 AL 8                                   20,000
-   =============================================  ==================  ==========================
+   ==========================================================  ==========================  =================================
+   Population                                                  Failed at L = 2             Escalated
+   ==========================================================  ==========================  =================================
+   Noise-only, all ALs                                         2,000                       32.2%
+   Noise-only, AL 1, 2, 4, 8 and 16                            400 each                    0%, 41.2%, 43.8%, 38.3% and 37.5%
+   All-saturated AL 16                                         200                         26.0%
+   A = 40, AL 1, failures that L = 8 decodes                   25                          0%
+   A = 40, AL 4, failures that L = 8 decodes                   40                          22.5%
+   A = 100, AL 8, failures that L = 8 decodes                  75                          64.0%
+   Other-RNTI DCIs, A = 40 AL 1, A = 40 AL 4 and A = 100 AL 8  20,000, 19,999 and 20,000   0%, 0.1% and 0.4%
+   ==========================================================  ==========================  =================================
 
 Formal
 ------
 
-SymbiYosys proves at small sizes that the scheduler gives exactly one record per entry and
-that no live path writes a path memory another live path owns. ``make formal`` runs every
-proof, ``FORMAL_JOBS`` at a time (2 by default), and fails if any proof fails. Only a PASS
-counts, and a proof that is undecided at its 20-minute limit times out and fails. All seven
-pass in CI.
+SymbiYosys proves at small sizes that the scheduler gives exactly one record per entry and that
+no live path writes a path memory another live path owns. ``make formal`` runs every proof,
+``FORMAL_JOBS`` at a time (2 by default), and fails if any proof fails. Only a PASS counts, and
+a proof that is undecided at its 20-minute limit times out and fails. All seven pass in CI.
 
 .. table:: Formal proofs, ``make formal``
 
-   ============================  =================  ======================  =========  ======
-   Target                        Size               Engine                  Depth      Result
-   ============================  =================  ======================  =========  ======
-   ``formal-sched-safe``         4 entries          smtbmc bitwuzla         17         PASS
-   ``formal-sched-safe_two``     2 entries          smtbmc bitwuzla         19         PASS
-   ``formal-sched-live``         1 entry, prompt    smtbmc bitwuzla         21         PASS
-                                 responders
-   ``formal-sched-reach``        2 entries, prompt  smtbmc bitwuzla, cover  24         PASS
-                                 responders
-   ``formal-core-prove_l4_n32``  L_MAX 4, N_MAX 32  abc pdr                 unbounded  PASS
-   ``formal-core-prove_l2_n64``  L_MAX 2, N_MAX 64  abc pdr                 unbounded  PASS
-   ``formal-core-reach``         L_MAX 4, N_MAX 32  smtbmc bitwuzla, cover  30         PASS
-   ============================  =================  ======================  =========  ======
-
-``formal-sched-reach`` is the longest proof. Most of its time goes into the testbench,
-constraints and witness that SymbiYosys always writes for each cover.
+   ============================  ============================  ======================  =========  ======
+   Target                        Size                          Engine                  Depth      Result
+   ============================  ============================  ======================  =========  ======
+   ``formal-sched-safe``         4 entries                     smtbmc bitwuzla         17         PASS
+   ``formal-sched-safe_two``     2 entries                     smtbmc bitwuzla         19         PASS
+   ``formal-sched-live``         1 entry, prompt responders    smtbmc bitwuzla         21         PASS
+   ``formal-sched-reach``        2 entries, prompt responders  smtbmc bitwuzla, cover  24         PASS
+   ``formal-core-prove_l4_n32``  L_MAX 4, N_MAX 32             abc pdr                 unbounded  PASS
+   ``formal-core-prove_l2_n64``  L_MAX 2, N_MAX 64             abc pdr                 unbounded  PASS
+   ``formal-core-reach``         L_MAX 4, N_MAX 32             smtbmc bitwuzla, cover  30         PASS
+   ============================  ============================  ======================  =========  ======
 
 Scheduler
 ~~~~~~~~~
 
-The scheduler harness drives ``atl_sched`` through its ports only, with free responders
-that keep the rules of the specification:
+The scheduler harness drives ``atl_sched`` through its ports only, with free responders that
+keep the rules of the specification:
 
-- Slot starts follow the register rules. A start takes the lower free context and is shown
-  until its context is busy, with at most ``TableCountMax`` entries per table.
+- Slot starts follow the register rules. A start takes the lower free context and is shown until
+  its context is busy, with at most ``TableCountMax`` entries per table.
 - The AXI subordinate answers bursts in order, with any data and any response.
-- Rate recovery, construction and the decoder each take one job at a time and end it with
-  one done pulse or drop it on a cancel. Results, escalation and list sizes are free.
+- Rate recovery, construction and the decoder each take one job at a time and end it with one
+  done pulse or drop it on a cancel. Results, escalation and list sizes are free.
 - The result writer keeps up to three records in flight until their write responses.
 
-The safety properties hold in every cycle. Every record belongs to an entry of the head
-slot's table and no entry gets two records (``a_record_once``, ``a_record_in_table``),
-records are written only while the head slot is busy (``a_record_head_busy``), slots end in
-start order (``a_release_in_order``) and a slot ends only with one record for every entry
+The safety properties hold in every cycle. Every record belongs to an entry of the head slot's
+table and no entry gets two records (``a_record_once``, ``a_record_in_table``), records are
+written only while the head slot is busy (``a_record_head_busy``), slots end in start order
+(``a_release_in_order``) and a slot ends only with one record for every entry
 (``a_release_complete``). The head slot is kept from the slot ports alone.
 
-Progress is checked with every responder prompt (answering in every cycle in which it is
-waited on) and no power hold. A busy head slot must see a handshake on one of the
-scheduler's ports (a descriptor, a preparation request or done pulse, a decode start or end,
-a record or its release) at least every ``GapCyclesMax`` cycles (``a_head_progress``). A
-job escalates at most once and every entry gets one record, so this bounds the slot.
+Progress is checked with every responder prompt (answering in every cycle in which it is waited
+on) and no power hold. A busy head slot must see a handshake on one of the scheduler's ports (a
+descriptor, a preparation request or done pulse, a decode start or end, a record or its release)
+at least every ``GapCyclesMax`` cycles (``a_head_progress``). A job escalates at most once and
+every entry gets one record, so this bounds the slot.
 
 Each scheduler proof starts from reset, so depth D covers every trace of D cycles. The first
 slot can start at step 2 and its first descriptor arrives at step 5 at the earliest. Both
-64-entry candidate tables are unrolled in every step, so the depths are the largest that
-finish well inside the time-out. PDR did not converge on the four-entry model.
+64-entry candidate tables are unrolled in every step, so the depths are the largest that finish
+well inside the time-out.
 
-- ``formal-sched-safe`` covers the fetch, validation and merging of a four-entry table,
-  empty slots, slots of invalid entries and the overlap of both contexts.
+- ``formal-sched-safe`` covers the fetch, validation and merging of a four-entry table, empty
+  slots, slots of invalid entries and the overlap of both contexts.
 - ``formal-sched-safe_two`` covers complete slots of two entries.
 - ``formal-sched-live`` (``GapCyclesMax`` = 14) covers every gap that starts by step 6, the
-  cycle after the first descriptor can arrive. The bound allows for the cycle that the read
-  of the candidate macro adds to dispatch.
+  cycle after the first descriptor can arrive. The bound allows for the cycle that the read of
+  the candidate macro adds to dispatch.
 - ``formal-sched-reach`` reaches a full two-entry slot (``c_full_slot``), two ended slots
   (``c_two_slots``) and a gap of 12 cycles, two below the bound (``c_gap_near``).
 
 Core
 ~~~~
 
-The core harness holds the SC controller, its node datapath and the partial-sum unit. The
-path manager and the CRC unit are replaced by free inputs within their interfaces:
+The core harness holds the SC controller, its node datapath and the partial-sum unit. The path
+manager and the CRC unit are replaced by free inputs within their interfaces:
 
-- A metric step is answered by the identity map. A fork step is answered by any list of one
-  to L slots whose parents were live, at least three cycles after the previous map.
+- A metric step is answered by the identity map. A fork step is answered by any list of one to L
+  slots whose parents were live, at least three cycles after the previous map.
 - The CRC unit's ready, check_idle, fail and result inputs are free.
 - The frozen map is free, and the node classes read with it come from ``atl_cons_node``.
 - The decode parameters are held from the start to the result, with N from 32 to N_MAX.
 
-The harness tracks which array holds each path's data from the survivor maps and write
-strobes, not from the pointer rows. Every information map, including the forks inside a node,
-gives each new path its parent's arrays. An LLR write makes the written stage the path's own.
-A node commit makes the commit stage of every live slot its own and reads the left sums of
-the stages from the node's size up to the commit stage.
+The harness tracks which array holds each path's data from the survivor maps and write strobes,
+not from the pointer rows. Every information map, including the forks inside a node, gives each
+new path its parent's arrays, and an LLR write makes the written stage the path's own. A node
+commit makes the commit stage of every live slot its own and reads the left sums of the stages
+from the node's size up to the commit stage.
 
 .. table:: Core properties
 
-   =========================  ======================================================================
+   =========================  ====================================================================================
    Property                   Meaning
-   =========================  ======================================================================
+   =========================  ====================================================================================
    ``a_llr_write_exclusive``  No path writes an LLR array that another live path still owns.
    ``a_llr_read_owned``       An f or g operation reads the LLRs that the path owns, intact.
-   ``a_node_owned``           Every slot of an information node steps on its origin's input, which
-                              is the intact array the slot owns at the node stage.
+   ``a_node_owned``           Every slot of an information node steps on its origin's input, which is the intact
+                              array the slot owns at the node stage.
    ``a_ps_write_exclusive``   A commit writes the partial sums of exactly the live slots.
    ``a_ps_commit_apart``      A commit never comes in a map cycle.
    ``a_ps_write_stage``       A commit writes a stage below the size of the arrays.
    ``a_ps_commit_owned``      A commit reads intact owned left sums at every stage it combines.
    ``a_ps_read_owned``        A g operation reads the partial sums that the path owns, intact.
-   =========================  ======================================================================
+   =========================  ====================================================================================
 
 PDR proves all eight unbounded at both sizes. It does not close the read, commit and range
-checks at the reads and commits alone, so each is proved together with a stronger form that
-holds in every cycle of a decode:
+checks on their own, so each is proved together with a stronger form that holds in every cycle
+of a decode:
 
 - The pointer rows of the LLR arrays and of the partial sums equal the harness's owners.
 - Every LLR stage from the walk's operation stage to n - 1 is intact for every live path.
 - Every stage whose left sums a later commit combines is intact for every live path. These
-  stages follow from the commits alone, because a writing commit clears the stages it
-  combines and sets its own.
-- The walk stays inside the code (leaf index below N, operation stage from 1 to n, node
-  stage at most the operation stage), so a commit that writes completes a stage below n.
+  stages follow from the commits alone, because a writing commit clears the stages it combines
+  and sets its own.
+- The walk stays inside the code (leaf index below N, operation stage from 1 to n, node stage at
+  most the operation stage), so a commit that writes completes a stage below n.
 - ``a_node_owned`` holds from the node's capture to its last map, with no LLR write in that
   time.
 
 The covers of ``formal-core-reach`` reach a second fork, an LLR read through another slot's
-array, a commit that combines another slot's left sums, a fork after the first step of a
-node with a clone in the last slot, a node commit that combines left sums above the node's
-stage and the end of a decode.
+array, a commit that combines another slot's left sums, a fork after the first step of a node
+with a clone in the last slot, a node commit that combines left sums above the node's stage and
+the end of a decode.
 
 Simulation twins
 ~~~~~~~~~~~~~~~~
 
-Every proved property is also a concurrent assertion in a unit checker, in the proof's own
-form and under its own name, and runs in every unit and top-level test that binds the
-checker. The scheduler's twins are in ``atl_sched_chk``. Those of the core are in
-``atl_sc_chk`` (``a_llr_write_exclusive``, ``a_llr_read_owned``, ``a_node_owned`` and
-``a_ps_write_stage``) and in ``atl_psum_chk`` (the other four, with ``a_ps_commit_apart``
-named ``a_commit_not_in_map``). The twins use neither ``or``, ``within`` nor ``[->N]``,
-which Verilator accepts without checking. They differ from the proofs in three places:
+Every proved property is also a concurrent assertion in a unit checker, in the proof's own form
+and under its own name, and runs in every unit and top-level test that binds the checker. The
+scheduler's twins are in ``atl_sched_chk``. Those of the core are in ``atl_sc_chk``
+(``a_llr_write_exclusive``, ``a_llr_read_owned``, ``a_node_owned`` and ``a_ps_write_stage``) and
+in ``atl_psum_chk`` (the other four, with ``a_ps_commit_apart`` named ``a_commit_not_in_map``).
+The twins use neither ``or``, ``within`` nor ``[->N]``, which Verilator accepts without
+checking. They differ from the proofs in three places:
 
 - ``a_record_head_busy`` and ``a_release_in_order`` keep the slot order from the slot ports.
 - ``a_head_progress`` allows a gap of 16,384 cycles, over ten times the latency target of one
   N = 512 decode, because the testbenches' responders are slower than the proof's.
 - ``a_head_progress`` is cleared while the power unit holds the scheduler.
 
-The core harness assumes the survivor-map rules of the path manager. ``atl_path_chk``
+The core harness assumes the survivor-map rules of the path manager, and ``atl_path_chk``
 asserts them: the map kinds, live parents and list sizes above, and ``a_map_gap`` and
 ``a_idle_slots`` for the map spacing and the slots that are not live.
 
-``dv/planted.tsv`` holds one deliberate fault for each of ``a_idle_slots``, ``a_map_gap`` and
-``a_record_head_busy`` with the test that must stop on it. ``make planted`` (not in CI)
-applies each row to a copy of the tree and passes only when that test fails first on the
-named assertion. A fault in the path manager that breaks the map spacing stops on
-``a_map_latency`` or ``a_surv_after_step`` first, so the ``a_map_gap`` row starts a decode in
-the SC controller on a map cycle (``test-core``). ``test-sched`` starts its next slot before
-a stray record arrives and so stops on ``a_release_in_order``, which is why the
-``a_record_head_busy`` row runs ``test-top-mergerate``.
+``dv/planted.tsv`` holds one deliberate fault for each of ``a_idle_slots`` (``test-path``),
+``a_map_gap`` (``test-core``) and ``a_record_head_busy`` (``test-top-mergerate``).
+``make planted`` (not in CI) applies each row to a copy of the tree and passes only when that
+test fails first on the named assertion. A fault in the path manager that breaks the map spacing
+stops on ``a_map_latency`` or ``a_surv_after_step`` first, so the ``a_map_gap`` row starts a
+decode in the SC controller on a map cycle. ``test-sched`` starts its next slot before a stray
+record arrives and so stops on ``a_release_in_order``, which is why the ``a_record_head_busy``
+row runs at the top level.
 
 Mutants
 -------
 
-``dv/mutants.tsv`` holds 30 one-line faults drawn with ``shuf`` over every unit, half on
-control lines, each with the test that must catch it. ``make mutants`` applies each row of
-the units listed in ``dv/mutant_units.txt`` (all eleven) to a copy of the tree and runs that
-test, ``JOBS`` rows at a time. A row fails when it no longer elaborates, when its line is
-gone or when its test times out, because none of these is a kill. A survivor needs a new test
-or an equivalence proof. Up to two rows may be waived with a reason in
-``dv/mutant_waivers.tsv``, which holds one (row 12), and ``make mutants`` fails at once when
-that table holds more.
+``dv/mutants.tsv`` holds 30 one-line faults drawn with ``shuf`` over every unit, half on control
+lines, each with the test that must catch it. ``make mutants`` applies each row of the units
+listed in ``dv/mutant_units.txt`` (all eleven) to a copy of the tree and runs that test,
+``JOBS`` rows at a time. A row that no longer elaborates, whose line is gone or whose test times
+out fails, because none of these is a kill. A survivor needs a new test or an equivalence proof.
+Up to two rows may be waived with a reason in ``dv/mutant_waivers.tsv``, which holds one (row
+12), and ``make mutants`` fails at once when that table holds more.
 
-An equivalence proof runs eqy on the unit's instance in the original tree against the same
-instance in the mutated copy, with the ``sat`` strategy at depth 5. It runs only on a row that
-its test did not kill and needs ``FLOW_HOME`` for the macro views.
-``dv/mutant_equivalent.tsv`` names the instance for rows 2, 21, 23 and 30 and can give eqy
-``collect`` lines. By default eqy proves every bit of every matched net on its own, which
-splits ``atl_psum`` into far too many partitions, so row 30 joins the bits of each net
-(``join *``).
+An equivalence proof runs only on a row that its test did not kill. It runs eqy with the ``sat``
+strategy at depth 5 on the unit's instance in the original tree against the same instance in the
+mutated copy, and needs ``FLOW_HOME`` for the macro views. ``dv/mutant_equivalent.tsv`` names
+the instance for rows 2, 21, 23 and 30 and can give eqy ``collect`` lines. Row 30 joins the bits
+of each net (``join *``), because eqy by default proves every bit on its own and splits
+``atl_psum`` into far too many partitions.
 
-The runner finds a moved line by the row's old text, taking the copy nearest the table's
-line number. A row whose line has gone leaves the table and ``scripts/mutants.py draw`` adds
-a replacement for the same unit, and a row whose line was edited is moved to the new text
-or replaced by hand.
+The runner finds a moved line by the row's old text, taking the copy nearest the table's line
+number. A row whose line has gone is replaced by ``scripts/mutants.py draw`` with one for the
+same unit, and a row whose line was edited is moved to the new text or replaced by hand.
 
 Coverage
 --------
 
-We measure line and branch coverage of the design RTL with Verilator (``--coverage-line``)
-and the covergroups (``--coverage-user``) over every test of ``make test`` that simulates, on
-the vectors and seeds of CI. ``test-model``, ``tables-check`` and ``test-latency-target``
-(which only reads the figure of ``test-top-latency``) are left out. With ``COVERAGE=1`` every
-test builds its testbench with both options into ``build/cov`` and each simulation writes
-its own data file, with assertions on. CI runs its tests that way and then calls
-``make coverage-report``, and ``make coverage`` runs the same tests itself (``COV_JOBS`` at a
-time) before the report.
+We measure line and branch coverage of the design RTL with Verilator (``--coverage-line``) and
+the covergroups (``--coverage-user``) over every test of ``make test`` that simulates.
+``test-model``, ``tables-check`` and ``test-latency-target`` (which only reads the figure of
+``test-top-latency``) are left out. With ``COVERAGE=1`` every test builds its testbench with
+both options into ``build/cov`` and each simulation writes its own data file, with assertions
+on. ``make coverage`` runs those tests (``COV_JOBS`` at a time) and then
+``make coverage-report``, which CI calls after running its tests that way.
 
-A test that fails leaves no data file, and the report fails when any test of the set has
-none, so a failing run is never counted. ``verilator_coverage`` merges the data files and
-writes annotated sources to ``build/cov/annotated``. ``scripts/coverage_report.py`` prints
-one row per folder of ``rtl`` and every covergroup bin as hit or missed, and lists every
-missed line, branch and bin in ``build/cov/report.txt``. It fails on a missing or unreadable
-data file and when a unit is below 90% of its lines or 90% of its branches.
+A test that fails leaves no data file, and the report fails when any test of the set has none,
+so a failing run is never counted. ``verilator_coverage`` merges the data files and writes
+annotated sources to ``build/cov/annotated``. ``scripts/coverage_report.py`` prints one row per
+folder of ``rtl`` and every covergroup bin as hit or missed, lists every missed line, branch and
+bin in ``build/cov/report.txt``, and fails on a missing or unreadable data file and when a unit
+is below 90% of its lines or 90% of its branches.
 
-The checkers, the bind files and the generated table package are not measured. Verilator
-counts statement blocks in procedural code, so continuous assignments, instances and package
-functions have no points. A line is hit when a block over it ran in any instance, and a
-branch is an ``if``, ``else`` or ``?:`` arm. Case items count as lines, and the ``default``
-arms of full state cases stay counted as missed.
+The checkers, the bind files and the generated table package are not measured. Verilator counts
+statement blocks in procedural code, so continuous assignments, instances and package functions
+have no points. A line is hit when a block over it ran in any instance, and a branch is an
+``if``, ``else`` or ``?:`` arm. Case items count as lines, and the ``default`` arms of full
+state cases stay counted as missed.
 
-Every exclusion is a row of ``dv/coverage/exclusions.tsv`` (file, line or range, reason), and
-a row that matches no point fails the report. Only code that cannot run is excluded. The one
-row holds the sub-block permutation functions of ``atl_rrec_fill``, which are called only in
+Every exclusion is a row of ``dv/coverage/exclusions.tsv`` (file, line or range, reason), and a
+row that matches no point fails the report. Only code that cannot run is excluded. The one row
+holds the sub-block permutation functions of ``atl_rrec_fill``, which are called only in
 ``localparam`` declarations and so run at elaboration.
 
 Verilator 5.052 never counts a block whose only statement is ``return``, although the block
-runs. We keep such blocks as missed rather than exclude them, and write functions with one
-exit where that matters, as in ``ns_mask`` and ``decode`` of ``atl_regs``. The effect remains
-in the ``times_small`` and ``divide_by_r`` arms of ``atl_rrec``, ``node_class`` in
-``atl_sc``, ``atl_cons_node``, the saturation of ``atl_llrbuf`` and the pointer wrap of
-``atl_fifo``.
+runs. We keep such blocks as missed rather than exclude them, and write functions with one exit
+where that matters, as in ``ns_mask`` and ``decode`` of ``atl_regs``. The effect remains in the
+``times_small`` and ``divide_by_r`` arms of ``atl_rrec``, ``node_class`` in ``atl_sc``,
+``atl_cons_node``, the saturation of ``atl_llrbuf`` and the pointer wrap of ``atl_fifo``.
 
-The figures below come from ``make coverage-report`` over the CI set, from the last
-``.ci/run`` of this tree.
+The figures below come from ``make coverage-report`` in the last ``.ci/run`` of this tree, on
+the vectors and seeds of CI.
 
 .. table:: Line and branch coverage, ``make coverage-report`` after the CI tests
 
@@ -693,140 +616,129 @@ The figures below come from ``make coverage-report`` over the CI set, from the l
    ==================  =================  =================  ===============
 
 Of the 164 covergroup bins, 163 are hit. The CI set hits all 77 bins of the top-level
-covergroups, which are sampled from the records that the scoreboard matched, the case data
-of the slot, ``IRQ_STATUS`` reads, the path enables and the Q-channel ports. The bin
-``not_taken_failed`` of the top-level ``cg_escalation`` is reached by ``test-top-etinv`` and
-by the threshold slot of ``test-top-mergerate``, and the scheduler's descriptor rules by the
+covergroups, which are sampled from the records that the scoreboard matched, the case data of
+the slot, ``IRQ_STATUS`` reads, the path enables and the Q-channel ports. The bin
+``not_taken_failed`` of the top-level ``cg_escalation`` is reached by ``test-top-etinv`` and by
+the threshold slot of ``test-top-mergerate``, and the scheduler's descriptor rules by the
 directed CORESET cases of ``test-sched``.
 
 .. table:: Top-level covergroups
 
-   =================  ==========================================  ==================================
-   Covergroup         Bins                                        Sampled
-   =================  ==========================================  ==================================
-   ``cg_outcome``     Every record status of the specification    Every checked record
-   ``cg_decode``      AL, list size and their cross, early        Every decoded entry
-                      termination on or off crossed with found
-                      or not
-   ``cg_escalation``  Taken, not taken and found, not taken and   Entries of jobs starting at L = 2
-                      failed                                      with escalation on
-   ``cg_job``         One, two, three to eight and more entries   Every decoded job
-                      per job, one outcome or found and not
-                      found in one job
-   ``cg_skip``        Found map, early stop                       Every ``SKIPPED`` record
-   ``cg_slot_stop``   Expected counts met or open, budget abort   Slots with expected counts or
-                      in a decode or before any decode            ``BUDGET`` records
-   ``cg_irq_cause``   Every interrupt cause                       ``IRQ_STATUS`` reads
-   ``cg_qchannel``    Accepted or denied, crossed with idle or    Every ``qaccept_n`` fall and
-                      mid-decode at the request                   ``qdeny`` rise
-   ``cg_reset``       Stream packet, descriptor burst, record     Each reset of ``test-top-reset``
-                      write, tree walk, escalated decode, drain   and ``test-top-midreset`` whose
-                                                                  phase the ports and enables
-                                                                  confirm
-   =================  ==========================================  ==================================
+   =================  ==============================================================  ===================================================
+   Covergroup         Bins                                                            Sampled
+   =================  ==============================================================  ===================================================
+   ``cg_outcome``     Every record status of the specification                        Every checked record
+   ``cg_decode``      AL, list size and their cross, early termination on or off      Every decoded entry
+                      crossed with found or not
+   ``cg_escalation``  Taken, not taken and found, not taken and failed                Entries of jobs starting at L = 2 with escalation on
+   ``cg_job``         One, two, three to eight and more entries per job, one outcome  Every decoded job
+                      or found and not found in one job
+   ``cg_skip``        Found map, early stop                                           Every ``SKIPPED`` record
+   ``cg_slot_stop``   Expected counts met or open, budget abort in a decode or        Slots with expected counts or ``BUDGET`` records
+                      before any decode
+   ``cg_irq_cause``   Every interrupt cause                                           ``IRQ_STATUS`` reads
+   ``cg_qchannel``    Accepted or denied, crossed with idle or mid-decode at the      Every ``qaccept_n`` fall and ``qdeny`` rise
+                      request
+   ``cg_reset``       Stream packet, descriptor burst, record write, tree walk,       Each reset of ``test-top-reset`` and
+                      escalated decode, drain                                         ``test-top-midreset`` whose phase the ports and
+                                                                                      enables confirm
+   =================  ==============================================================  ===================================================
 
 .. table:: Unit covergroups
 
-   ===================  =========  ====  =========================================================
+   ===================  =========  ====  ==========================================================================================
    Covergroup           Testbench  Bins  Result and bins
-   ===================  =========  ====  =========================================================
-   ``cg_node``          core       18    17 hit, ``spc_2`` missed. Every node the walk stops on by
-                                         class (rate-0, rate-1, repetition, single parity check)
-                                         and size (2 to 16), and frozen and information leaves
-   ``cg_decode``        core       19    All hit. List size 2, 4 and 8, and found, not found at
-                                         the end of a full decode, early stop and abort, with the
-                                         cross of list size and outcome
-   ``cg_escalation``    pwr        8     All hit. Escalation taken (from L = 2 and from L = 4) and
-                                         not taken, by the first condition that blocks it
-                                         (disabled, no entry at L = 2, at L = 8, no metric, metric
-                                         at or above the threshold)
-   ``cg_qchannel``      pwr        3     All hit. Request accepted, denied at the request, denied
-                                         in the drain
-   ``cg_record``        sched      26    All hit. Every record status, merged and single entries,
-                                         skips by the found map and by the early stop on the
-                                         expected counts, escalated records, and the first
-                                         validation rule broken by each invalid descriptor
-   ``cg_esc_decision``  sched      8     All hit. The threshold field an escalation decision uses
-                                         (jobs that start at L = 2 or at L = 4) against its
-                                         outcome, with their cross
-   ``cg_packet``        llrbuf     5     All hit. Good packets and every malformed kind (early
-                                         ``tlast``, missing ``tlast``, wrong ``tkeep``, ``tuser``
-                                         changed within the packet)
-   ===================  =========  ====  =========================================================
+   ===================  =========  ====  ==========================================================================================
+   ``cg_node``          core       18    17 hit, ``spc_2`` missed. Every node the walk stops on by class (rate-0, rate-1,
+                                         repetition, single parity check) and size (2 to 16), and frozen and information leaves
+   ``cg_decode``        core       19    All hit. List size 2, 4 and 8, and found, not found at the end of a full decode, early
+                                         stop and abort, with the cross of list size and outcome
+   ``cg_escalation``    pwr        8     All hit. Escalation taken (from L = 2 and from L = 4) and not taken, by the first
+                                         condition that blocks it (disabled, no entry at L = 2, at L = 8, no metric, metric at or
+                                         above the threshold)
+   ``cg_qchannel``      pwr        3     All hit. Request accepted, denied at the request, denied in the drain
+   ``cg_record``        sched      26    All hit. Every record status, merged and single entries, skips by the found map and by
+                                         the early stop on the expected counts, escalated records, and the first validation rule
+                                         broken by each invalid descriptor
+   ``cg_esc_decision``  sched      8     All hit. The threshold field an escalation decision uses (jobs that start at L = 2 or at
+                                         L = 4) against its outcome, with their cross
+   ``cg_packet``        llrbuf     5     All hit. Good packets and every malformed kind (early ``tlast``, missing ``tlast``, wrong
+                                         ``tkeep``, ``tuser`` changed within the packet)
+   ===================  =========  ====  ==========================================================================================
 
-The missed bin ``cg_node.cp_node.spc_2`` cannot be reached. The interface specification
-(Fast nodes) gives single-parity-check nodes four to sixteen leaves, and a node of two
-leaves with only its first leaf frozen is a repetition node.
+The missed bin ``cg_node.cp_node.spc_2`` cannot be reached. The interface specification (Fast
+nodes) gives single-parity-check nodes four to sixteen leaves, and a node of two leaves with
+only its first leaf frozen is a repetition node.
 
 Continuous integration
 ----------------------
 
-``.ci/run`` installs the pinned Python packages, checks that Verilator,
-``verilator_coverage``, slang, Yosys, eqy, SymbiYosys and ccache are present, and runs every
-check as a job with its own time-out: the top-level testbench build, each test, ``lint``,
-``elab``, each formal proof, each mutant row, the coverage report and
-``test-latency-target``. Jobs start one per core, longest first, and the time-outs allow for
-two cores. The top-level tests wait for the testbench build, and the coverage report for
-every test. A mutant row starts only once its own test has passed, because a kill by a
-failing test means nothing, and its compile reuses the test's objects through ccache.
-``formal-sched-reach`` runs at a higher priority, because the time-out in its SymbiYosys file
-counts wall-clock time. The proofs and the mutant rows are reported as one ``formal`` and one
-``mutants`` check, each of which fails when any of its jobs failed or printed no status. A
-failed check counts unless it is listed in ``dv/known_failures.txt``, which is empty.
+``.ci/run`` installs the pinned Python packages, checks that Verilator, ``verilator_coverage``,
+slang, Yosys, eqy, SymbiYosys and ccache are present, and runs every check as a job with its own
+time-out: the top-level testbench build, each test, ``lint``, ``elab``, each formal proof, each
+mutant row, the coverage report and ``test-latency-target``. Jobs start one per core, longest
+first, and the time-outs allow for two cores. The top-level tests wait for the testbench build,
+and the coverage report for every test. A mutant row starts only once its own test has passed,
+because a kill by a failing test means nothing, and its compile reuses the test's objects
+through ccache. ``formal-sched-reach`` runs at a higher priority, because the time-out in its
+SymbiYosys file counts wall-clock time.
+
+The proofs and the mutant rows are reported as one ``formal`` and one ``mutants`` check, each of
+which fails when any of its jobs failed or printed no status. A failed check counts unless it is
+listed in ``dv/known_failures.txt``, which is empty.
 
 Gate-level checks
 -----------------
 
-We simulate the synthesized netlist of ``atl_top`` in Icarus with the ASAP7 cell models of
-the flow (the RVT files and ``empty.v`` under ``$FLOW_HOME/platforms/asap7/verilog/stdcell``)
-and with every SRAM macro model in ``rtl/lib`` (``atl_fake*.sv``). The top-level testbench
-needs Verilator classes and does not take the UDP cell models, so a plain testbench in
-``dv/gate`` drives APB, the LLR stream and an AXI memory from case files of
-``atl_model.vectors top``. The targets are run by hand, outside ``make test``.
+We simulate the synthesized netlist of ``atl_top`` in Icarus with the ASAP7 cell models of the
+flow (the RVT files and ``empty.v`` under ``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and
+every SRAM macro model in ``rtl/lib`` (``atl_fake*.sv``). The top-level testbench needs
+Verilator classes and does not take the UDP cell models, so a plain testbench in ``dv/gate``
+drives APB, the LLR stream and an AXI memory from case files of ``atl_model.vectors top``. The
+targets are run by hand, outside ``make test`` and CI.
 
-``make gate-synth`` runs ``make synth`` of ``atl_top`` at ``GATE_PARAMS`` (default
-``L_MAX=8 N_MAX=512``) on ``GATE_SYN_CORES`` cores (default 2) and counts the cells and macros
-of the netlist. It fails when synthesis fails or leaves no netlist with a standard cell.
-``gate-build`` compiles the testbench, the netlist and the models with ``iverilog -g2012``. It
-fails when the netlist, a cell model or a macro model is missing, when the netlist or a macro
-model holds an initial value, or when a port width of the testbench and the netlist differs.
-``gate-reset`` starts from X and checks the control outputs after reset, and ``gate-test``
-decodes one single-candidate slot and compares its record with the model's.
+- ``make gate-synth`` runs ``make synth`` of ``atl_top`` at ``GATE_PARAMS`` (default
+  ``L_MAX=8 N_MAX=512``) on ``GATE_SYN_CORES`` cores (default 2) and counts the cells and macros
+  of the netlist. It fails when synthesis fails or leaves no netlist with a standard cell.
+- ``gate-build`` compiles the testbench, the netlist and the models with ``iverilog -g2012``. It
+  fails when the netlist, a cell model or a macro model is missing, when the netlist or a macro
+  model holds an initial value, or when a port width of the testbench and the netlist differs.
+- ``gate-reset`` starts from X, holds ``rst_n`` low for eight cycles and releases it, reads
+  ``ID``, writes and reads back ``IRQ_ENABLE`` and waits 256 more cycles.
+- ``gate-test`` decodes one single-candidate slot and compares its record with the model's.
 
 Nothing in the simulation has an initial value. Every flop, clock-gate latch and macro word
-starts at X, and only the testbench drives the ports. ``gate-reset`` holds ``rst_n`` low for
-eight cycles and releases it, reads ``ID``, writes and reads back ``IRQ_ENABLE`` and waits
-256 more cycles. It samples ``pready``, ``pslverr``, ``s_axis_tready``, ``m_axi_awvalid``,
-``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid``, ``m_axi_rready``, ``irq``,
-``qaccept_n``, ``qdeny`` and ``qactive`` a quarter period after every clock edge, and one X or
-Z fails the test. The same sampling runs through ``gate-test``.
+starts at X, and only the testbench drives the ports. Both tests sample ``pready``, ``pslverr``,
+``s_axis_tready``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid``,
+``m_axi_rready``, ``irq``, ``qaccept_n``, ``qdeny`` and ``qactive`` a quarter period after every
+clock edge from the release of reset, and one X or Z fails the test.
 
 ``gate-test`` generates 12 single-candidate slots (seed 1, list size ``GATE_LSIZE``, early
-termination and escalation off) and takes the first one at AL code ``GATE_AL`` whose record
-the model expects as found. It streams the slot's LLR packets, writes its registers with
-``SLOT_START`` last, serves the descriptor read and takes the record write. The record must
-be one two-beat burst to the slot's result address and equal the model's record under the
-mask of the top-level testbench, with sequence number 1, and ``CNT_SLOTS_DONE`` must then
-read 1. The make target adds a wall-clock limit (``GATE_TIMEOUT``, one hour).
+termination and escalation off) and takes the first one at AL code ``GATE_AL`` whose record the
+model expects as found. It streams the slot's LLR packets, writes its registers with
+``SLOT_START`` last, serves the descriptor read and takes the record write. The record must be
+one two-beat burst to the slot's result address and equal the model's record under the mask of
+the top-level testbench, with sequence number 1, and ``CNT_SLOTS_DONE`` must then read 1. The
+make target adds a wall-clock limit (``GATE_TIMEOUT``, one hour).
 
-The default netlist is the full-size one with an AL 4 candidate (``GATE_AL=2``, N = 512,
-L = 8). The reduced netlist at L_MAX = 2 and N_MAX = 256 takes
+The default netlist is the full-size one with an AL 4 candidate (``GATE_AL=2``, N = 512, L = 8).
+The reduced netlist at L_MAX = 2 and N_MAX = 256 takes
 ``GATE_PARAMS="L_MAX=2 N_MAX=256" GATE_AL=1 GATE_LSIZE=2``, an AL 2 candidate at N = 256 and
 L = 2. No gate-level result of the present RTL is recorded here.
 
 Limits
 ------
 
-- The scheduler proofs are bounded at depths 17 to 21. At four entries they do not reach the
-  end of a slot whose entries are decoded, and progress is proved at one entry only. Those
-  slots are checked in simulation only, by the checker's assertions and their twins.
-- With one threshold per AL, escalation fires on none of the 19 AL 1 failures that L = 8
-  decodes at the BLER 1e-3 point, on 5 of 33 at AL 4 and on 34 of 49 at AL 8 (model figures of
-  ``make energy``). No measure we compared reaches most AL 4 failures.
-- Each gate-level run decodes one candidate, so no multi-candidate slot, error case or
-  Q-channel handshake is run on a netlist, and the gate-level checks are not part of CI.
-- ``make test-regs`` reaches the header's macros through a C table written by hand, so a
-  register added to ``sw/atl_regs.h`` is not checked until it gets a row there.
+- The scheduler proofs are bounded at depths 17 to 21, because PDR did not converge on the
+  four-entry model. At four entries they do not reach the end of a slot whose entries are
+  decoded, and progress is proved at one entry only. Those slots are checked in simulation only,
+  by the checker's assertions and their twins.
+- With one threshold per AL, most of the failures at the BLER 1e-3 points that L = 8 decodes do
+  not escalate at AL 1 and AL 4 (see the failures table under Energy). No measure we compared
+  reaches most AL 4 failures.
+- Each gate-level run decodes one candidate, so no multi-candidate slot, error case or Q-channel
+  handshake is run on a netlist.
+- ``test-regs`` reaches the header's macros through a C table written by hand, so a register
+  added to ``sw/atl_regs.h`` is not checked until it gets a row there.
 - The construction cache answers from flops only for reads in order from address 0. The core
-  testbench models the cache, so only ``make test-cons`` and the top-level tests check the
-  order.
+  testbench models the cache, so only ``test-cons`` and the top-level tests check the order.
