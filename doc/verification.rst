@@ -32,7 +32,9 @@ unit targets are described here and the top-level ones under Top level and Energ
 ``make test-model-slow`` runs the model tests marked slow, which ``test-model`` leaves out.
 
 - ``test-model`` checks the encoder against py3gpp at AL 8 and 16, the CRC round trip, the
-  distributed-CRC order for every K, the REG mapping example, rate-matching boundaries, early
+  distributed-CRC order for every A from 12 to 140 (py3gpp's interleaver pattern against
+  CRC24C columns found by polynomial division and checked against ``nrCRCEncode``, with a
+  negative control that moves one CRC bit ahead of its payload), the REG mapping example, rate-matching boundaries, early
   termination on and off, metric normalization at AL 16, record packing, merging and the found
   map, fast-node classes, the CORESET geometry rules, the escalation rule with its per-AL and
   L = 4 thresholds, and the records of a budget stop in an escalated job, against py3gpp, the
@@ -66,10 +68,13 @@ unit targets are described here and the top-level ones under Top level and Energ
   escalation on RNTI bits or on saturation.
 - ``test-psum`` checks the partial sums read for g after random maps and node commits of every
   size, at L_MAX = 8 and 2, against per-path copies of every stage array.
-- ``test-regs`` compiles ``sw/atl_regs.h`` into the testbench and checks every register of that
-  header at its offset from reset against the register map of the specification (reset value,
-  writable bits, read-only, W1C and counter behaviour), with an error response on every other
-  word address. Every header field lies inside 32 bits, agrees with its mask and overlaps no
+- ``test-regs`` writes its header table at build time from every macro of ``sw/atl_regs.h``.
+  Each register offset, field position and width and each value must equal the one parsed
+  from the specification's register map, descriptor, record, status code and interrupt
+  tables, and no macro or specification entry may be left unmatched. The testbench then
+  checks every register at its offset from reset against that register map (reset value,
+  writable bits, read-only, W1C and counter behaviour), with an error response on every
+  other word address. Every header field lies inside 32 bits, agrees with its mask and overlaps no
   other field of its register, and no two registers share an offset. Start refusals, the copy
   into the slot context, counters and causes, the status FIFO and reset in mid-access are
   checked with the header's offsets and field positions.
@@ -738,7 +743,8 @@ Limits
   reaches most AL 4 failures.
 - Each gate-level run decodes one candidate, so no multi-candidate slot, error case or Q-channel
   handshake is run on a netlist.
-- ``test-regs`` reaches the header's macros through a C table written by hand, so a register
-  added to ``sw/atl_regs.h`` is not checked until it gets a row there.
+- The register test ties the header's field names to the register map's words for them
+  through a list in its table script, so a field added to the specification fails the test
+  until it gets a name there.
 - The construction cache answers from flops only for reads in order from address 0. The core
   testbench models the cache, so only ``test-cons`` and the top-level tests check the order.
