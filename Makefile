@@ -63,7 +63,8 @@ lint:
 	done
 
 # ELABORATION CHECKS
-# The SRAM macro is a black box from its Liberty view.
+# The SRAM macros are black boxes from their Liberty views. Their read data is registered, so
+# the search for input to output paths in scripts/elab.ys stops at them.
 MACRO_LIBS := $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram_256x128.lib \
   $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_128x64.lib \
   $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_64x64.lib \

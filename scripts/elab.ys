@@ -8,3 +8,7 @@ select -list t:$dlatch t:$adlatch %u t:$dlatchsr %u
 select -assert-none t:$dlatch t:$adlatch %u t:$dlatchsr %u a:src=rtl/lib/atl_clkgate.sv* %d
 
 check -assert -noinit
+
+# No output may have a path from an input port that passes no register or macro. The input
+# cone of each output is searched back to its registers, and each input port found is listed.
+tcl scripts/elab_paths.tcl
