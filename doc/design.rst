@@ -621,15 +621,15 @@ period spent outside the unit, and the shares compose across units:
 Every minimum input delay is 2% of the period, the fast-corner clock to output of the driving
 flop, less the skew allowance below.
 
-No output of the block has a path from an input of the block. Such a path takes 40% of the
-period and the allowance at each end, which leaves 178 ps inside the unit for setup, while
-its hold at the block boundary needs about 135 ps of delay at the fast corner. The first
-``atl_regs`` and ``atl_out`` runs under this SDC showed it (``psel`` and ``penable`` to
-``pslverr`` and ``rst_n`` to ``pready``, ``irq``, ``m_axi_awvalid``, ``m_axi_wvalid`` and
-``m_axi_bready`` at -73 to -86 ps of hold after clock tree synthesis). So ``pready``, ``irq``,
-``s_axis_tready`` and the AXI valid and ready outputs come straight from flops, and
-``pslverr`` comes from an error flop that is set in the APB setup phase. The Reset section of
-the interface specification gives the resulting value of every output in reset.
+No output of the block has a path from an input of the block, and ``make elab`` fails on one.
+Such a path takes 40% of the period and the allowance at each end, which leaves 178 ps inside
+the unit for setup, while its hold at the block boundary needs about 135 ps of delay at the
+fast corner. The first ``atl_regs`` and ``atl_out`` runs under this SDC showed it (``psel``
+and ``penable`` to ``pslverr`` and ``rst_n`` to ``pready``, ``irq``, ``m_axi_awvalid``,
+``m_axi_wvalid`` and ``m_axi_bready`` at -73 to -86 ps of hold after clock tree synthesis). So
+``pready``, ``irq``, ``s_axis_tready`` and the AXI valid and ready outputs come straight from
+flops, and ``pslverr`` comes from an error flop that is set in the APB setup phase. The Reset
+section of the interface specification gives the resulting value of every output in reset.
 
 Clock model
 ~~~~~~~~~~~

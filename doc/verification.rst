@@ -688,6 +688,12 @@ because a kill by a failing test means nothing, and its compile reuses the test'
 through ccache. ``formal-sched-reach`` runs at a higher priority, because the time-out in its
 SymbiYosys file counts wall-clock time.
 
+``make elab`` also searches the input cone of every output of ``atl_top`` back to its flops and
+SRAM macros at the default size, and fails when an input port (``clk`` and ``rst_n`` included)
+lies in one, because the port delays of the layout runs assume that no output has a path from
+an input. The clock-gate latches are transparent in this search. It checks the port counts and
+the number of outputs with a register in front, so an empty cone cannot pass.
+
 The proofs and the mutant rows are reported as one ``formal`` and one ``mutants`` check, each of
 which fails when any of its jobs failed or printed no status. A failed check counts unless it is
 listed in ``dv/known_failures.txt``, which is empty.

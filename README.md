@@ -60,7 +60,7 @@ review are in `doc/`.
 
 ```
 make lint          # Verilator -Wall and slang on the full build and the reduced L_MAX = 2 build
-make elab          # Yosys reads the whole design: no unintended latch, loop, undriven or multiply driven net
+make elab          # Yosys reads the whole design: no unintended latch, loop, undriven or multiply driven net, no input-to-output path
 make test          # model, unit and top-level tests, with the core also at L_MAX = 4, N_MAX = 256
 make coverage      # the CI test set built and run with COVERAGE=1, then make coverage-report
 make coverage-report  # line, branch and cover-point coverage per unit from the tests' data
@@ -142,12 +142,10 @@ not block the release.
 ## Known issues
 
 - `atl_sc` fails its layout run at L_MAX = 2, N_MAX = 128 after two attempts: -14.8 ps WC setup from `dec_start` into the result (review row T15, fixed in the RTL since) and -14.7 ps after global routing from `cons_node_data` to `ps_commit` (review row T16, not fixed).
-- Detailed routing of the runs over 25,000 cells needs 8 to 12 GB, so a 24 GB machine routes at most two layout runs at once.
 - `atl_llrbuf` needs the hold-repair buffer limit of `syn/hold_repair.tcl`, because its 3,802 hold buffers pass the flow's 20% of the instances.
 - The 60 ps skew allowance of the port delays is a requirement on the assembled block's clock tree, which no run checks, because the block is laid out unit by unit.
 - ABC maps without a delay target, because the SDC gives the clock period through a Tcl variable, where the flow does not find it. A fix changes every netlist and layout run.
 - `scripts/pnr_report.py` times each corner in its own OpenSTA run, and on a small test design its BC hold slack was 1.1 ps above the flow's own two-corner report.
-- That no output of the block has a path from an input was shown once, with a Yosys search of `atl_top` at L_MAX = 2, N_MAX = 128 that is not a make target.
 - A first CRC check that fails at once gives the whole metric, so 19% of the AL 4 and 10% of the AL 8 failures that L = 8 decodes cannot escalate under the derived thresholds (review row E6).
 - The noise-only figure meets its target over all ALs but is 53.0% for AL 4 alone at the top level and 50.6% for AL 8 alone in the model, which no requirement checks (review row E7).
 - A candidate of another DCI size on the CCEs of a real DCI escalates in about half the cases (48% at A = 44 over an A = 40 AL 4 DCI) and fails again at L = 8 (review row E8).
@@ -160,6 +158,5 @@ not block the release.
 - Each gate-level run decodes one candidate, so no multi-candidate slot, error, Q-channel handshake or reset under traffic has run on a netlist.
 - The CRC compare reads the information bits of the window past the commit, which are not reset, so a gate-level simulation with pessimistic X handling could see X there after reset, although the interleaver order keeps those bits from any compared remainder bit. No gate-level run has been made since.
 - `.ci/run` has not been timed on two cores. Its 4,117 s of processor time on eight cores give at least 34 minutes on two.
-- `make test-regs` reaches the header's macros through a C table written by hand, so a register added to `sw/atl_regs.h` is not checked until it gets a row there.
+- The register test links the header's field names to the register map's words for them through a list in its table script, so a field added to the specification fails the test until it gets a name there.
 - Mutant row 12 is waived as an unobservable reset value, and rows 2, 21 and 30 are proved equivalent.
-- `.ci/run` has not been timed on two cores. From its 135 minutes of CPU time on eight we estimate about 70 minutes on two idle cores.
