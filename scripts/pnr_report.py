@@ -11,11 +11,14 @@ import sys
 # Filler, tap and end cells are not counted. A register clock pin that no clock reaches reads
 # an arrival of zero, so it is counted apart. Slack is passed on unrounded, because one that
 # prints as -0.0 is still a miss.
-TCL = r"""
-foreach lib $::env(REPORT_LIBS) { read_liberty $lib }
+LOAD = r"""
 read_db $::env(REPORT_ODB)
 read_sdc $::env(REPORT_SDC)
 read_spef $::env(REPORT_SPEF)
+"""
+TCL = r"""
+foreach lib $::env(REPORT_LIBS) { read_liberty $lib }
+""" + LOAD + r"""
 
 # CELLS AND NETS
 set block [ord::get_db_block]
@@ -56,6 +59,20 @@ set n(setup) [worst_slack -max]
 set n(hold) [worst_slack -min]
 foreach key [lsort [array names n]] { puts "RESULT $key $n($key)" }
 """
+# The flow times both corners in one session, where the nets of every corner carry the pin
+# capacitances of the first library read, so each slack is also taken from such a session and
+# the smaller figure is kept.
+TWO_CORNER_TCL = r"""
+define_corners WC BC
+foreach corner {WC BC} {
+  foreach lib $::env(REPORT_LIBS_$corner) { read_liberty -corner $corner $lib }
+}
+""" + LOAD + r"""
+foreach corner {WC BC} {
+  puts "RESULT ${corner}_setup [worst_slack -corner $corner -max]"
+  puts "RESULT ${corner}_hold [worst_slack -corner $corner -min]"
+}
+"""
 FIGURES = set("cells macros area nets routed clocks ideal_clocks flops unclocked_pins flop_early flop_late "
               "reference_clocks reference_early reference_late setup hold".split())
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\. "
@@ -84,26 +101,33 @@ def run(command, timeout, **options):
         need(False, f"{command[0]} did not finish within {timeout} s")
 
 
-def time_corner(args, corner, libs, env):
-    need(libs.split() and all(os.path.isfile(lib) for lib in libs.split()),
-         f"missing Liberty file of the {corner} corner")
-    script, log = (os.path.join(args.work, name) for name in ("pnr_report.tcl", f"pnr_report_{corner}.log"))
+def openroad(args, name, tcl, env, expected):
+    script, log = (os.path.join(args.work, f"{name}.{kind}") for kind in ("tcl", "log"))
     with open(script, "w") as handle:
-        handle.write(TCL)
-    done = run(["openroad", "-no_init", "-no_splash", "-exit", script], args.timeout,
-               env=dict(env, REPORT_LIBS=libs))
+        handle.write(tcl)
+    done = run(["openroad", "-no_init", "-no_splash", "-exit", script], args.timeout, env=env)
     with open(log, "w") as handle:
         handle.write(done.stdout + done.stderr)
     need(done.returncode == 0 and not re.search(r"^(\[ERROR|Error)", done.stdout + done.stderr, re.M),
-         f"openroad failed at {corner}, see {log}")
-
+         f"openroad failed, see {log}")
     figures = {}
     for line in (line for line in done.stdout.splitlines() if line.startswith("RESULT")):
         match = re.fullmatch(r"RESULT (\w+) (-?[0-9.]+(?:e[+-]?\d+)?)", line)
-        need(match and match[1] not in figures, f"unparsed or repeated line at {corner}: {line}")
+        need(match and match[1] not in figures, f"unparsed or repeated line in {log}: {line}")
         figures[match[1]] = float(match[2])
-    missing = ", ".join(sorted(FIGURES - set(figures)))
-    need(not missing, f"no figure for {missing} at {corner}, see {log}")
+    missing = ", ".join(sorted(expected - set(figures)))
+    need(not missing, f"no figure for {missing}, see {log}")
+    return figures
+
+
+def check_libs(corner, libs):
+    need(libs.split() and all(os.path.isfile(lib) for lib in libs.split()),
+         f"missing Liberty file of the {corner} corner")
+
+
+def time_corner(args, corner, libs, env):
+    check_libs(corner, libs)
+    figures = openroad(args, f"pnr_report_{corner}", TCL, dict(env, REPORT_LIBS=libs), FIGURES)
     need(figures["cells"] >= 1 and figures["nets"] >= 1, f"no cells or nets in the final design at {corner}")
     need(figures["clocks"] >= 1, f"no clock defined at {corner}")
     need(figures["ideal_clocks"] == 0,
@@ -193,10 +217,16 @@ def main():
                REPORT_REFERENCE=reference)
     corners = {corner: time_corner(args, corner, libs, env)
                for corner, libs in (("WC", args.wc_libs), ("BC", args.bc_libs))}
+    both = openroad(args, "pnr_report_both", TWO_CORNER_TCL,
+                    dict(env, REPORT_LIBS_WC=args.wc_libs, REPORT_LIBS_BC=args.bc_libs),
+                    {f"{corner}_{check}" for corner in corners for check in ("setup", "hold")})
+    for name, slack in both.items():
+        corner, check = name.split("_")
+        need(abs(slack) < UNCONSTRAINED, f"no constrained {check} path at {corner} in the two-corner session")
+        corners[corner][check] = min(corners[corner][check], slack)
 
     # FLOW SLACK
-    # A corner timed alone can come out a picosecond or two above the flow's two-corner session,
-    # so the flow's final report caps each check at the corner of its worst path.
+    # The worst paths of the flow's final report cap each check at their corner
     flow_text = read(flow_report)
     for check, delay in (("setup", "max"), ("hold", "min")):
         section = re.search(rf"^finish report_checks -path_delay {delay}$(.*?)(?=^=+$|\Z)", flow_text,
