@@ -683,7 +683,10 @@ out each run of the layout plan (``syn/pnr_plan.txt``) one after the other from 
 ``syn/config.mk`` and one ``syn/constraint.sdc``, and ``make pnr-unit`` runs one of them.
 ``scripts/pnr_report.py`` prints the cells, macros, area, routed nets, router DRC violations,
 the worst setup and hold slack and the clock insertion delay at WC and BC, the run time and
-the peak memory, and fails the run on any miss. Every reduced size of the plan is under 40,000
+the peak memory, and fails the run on any miss. Each slack is the smallest of three figures:
+the corner timed alone, both corners timed in one session as the flow does, and the worst
+path that the flow's final report gives for that corner, if any. A corner timed alone came
+out 1.7 ps above the flow on BC hold of a small test design. Every reduced size of the plan is under 40,000
 cells, ``atl_sc`` only just. Detailed routing takes 8 to 12 GB for the runs over 25,000 cells,
 so a machine of 24 GB routes at most two of them at once.
 

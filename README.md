@@ -145,7 +145,6 @@ not block the release.
 - `atl_llrbuf` needs the hold-repair buffer limit of `syn/hold_repair.tcl`, because its 3,802 hold buffers pass the flow's 20% of the instances.
 - The 60 ps skew allowance of the port delays is a requirement on the assembled block's clock tree, which no run checks, because the block is laid out unit by unit.
 - ABC maps without a delay target, because the SDC gives the clock period through a Tcl variable, where the flow does not find it. A fix changes every netlist and layout run.
-- `scripts/pnr_report.py` times each corner in its own OpenSTA run, and on a small test design its BC hold slack was 1.1 ps above the flow's own two-corner report.
 - A first CRC check that fails at once gives the whole metric, so 19% of the AL 4 and 10% of the AL 8 failures that L = 8 decodes cannot escalate under the derived thresholds (review row E6).
 - The noise-only figure meets its target over all ALs but is 53.0% for AL 4 alone at the top level and 50.6% for AL 8 alone in the model, which no requirement checks (review row E7).
 - A candidate of another DCI size on the CCEs of a real DCI escalates in about half the cases (48% at A = 44 over an A = 40 AL 4 DCI) and fails again at L = 8 (review row E8).
