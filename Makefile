@@ -32,7 +32,7 @@ RTL_F := rtl/atl.f
 EMPTY :=
 SPACE := $(EMPTY) $(EMPTY)
 
-.PHONY: all lint test elab mutants model synth synth-report pnr pnr-unit pnr-report clean
+.PHONY: all lint test elab mutants synth synth-report pnr pnr-unit pnr-report clean
 
 all: lint test elab
 
@@ -49,7 +49,7 @@ print-formal:
 	@echo $(FORMAL_RUNS)
 
 # LINT
-# Each shipped build: the full size and the reduced size laid out by make pnr.
+# The full size and the smallest list size of atl_top
 LINT_BUILDS := L_MAX=8,N_MAX=512 L_MAX=2,N_MAX=512
 VERILATOR_LINT_FLAGS := --lint-only -Wall --top-module atl_top rtl/lint_waivers.vlt
 
@@ -124,6 +124,7 @@ pnr-report:
 	test $${PIPESTATUS[0]} -eq 0
 
 pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@failed=0; \
 	while read -r top params; do \
 	  $(MAKE) --no-print-directory pnr-unit SYN_TOP=$$top SYN_PARAMS="$$params" < /dev/null \
@@ -134,6 +135,7 @@ pnr:
 # MUTANTS
 # Rows of dv/mutants.tsv for the units listed in dv/mutant_units.txt, each run on a copy
 mutants:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
 
 clean:

@@ -554,7 +554,8 @@ Up to two rows may be waived with a reason in ``dv/mutant_waivers.tsv``, which h
 An equivalence proof runs only on a row that its test did not kill. It runs eqy with the ``sat``
 strategy at depth 5 on the unit's instance in the original tree against the same instance in the
 mutated copy, and needs ``FLOW_HOME`` for the macro views. ``dv/mutant_equivalent.tsv`` names
-the instance for rows 2, 21, 23 and 30 and can give eqy ``collect`` lines. Row 30 joins the bits
+the instance for rows 2, 21, 23 and 30 and can give eqy ``collect`` lines. Row 23 is killed by
+its test on this tree, so its proof does not run. Row 30 joins the bits
 of each net (``join *``), because eqy by default proves every bit on its own and splits
 ``atl_psum`` into far too many partitions.
 

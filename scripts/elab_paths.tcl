@@ -59,3 +59,4 @@ if {[llength $paths]} {
 if {$registered != $registered_count} {
     error "$registered outputs come from registers, $registered_count expected"
 }
+puts "elab: $output_count outputs, $registered from registers, no input to output path"

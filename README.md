@@ -46,7 +46,7 @@ result record per table entry over AXI. It targets ASAP7 at 575 MHz on one clock
 - SCL decoding with eight datapaths of sixteen processing elements, pointer-based lazy copy of
   path memories, rate-0, rate-1, repetition and single-parity-check nodes of up to 16 leaves, a
   bitonic 2L-to-L selection, per-path distributed CRC checks taken a node at a time with early
-  termination, and escalation from L = 2 to L = 8 on the growth of the best metric since the
+  termination, and escalation from L = 2 or 4 to L = 8 on the growth of the best metric since the
   last passing CRC check, against a threshold per AL and starting list size.
 - Clock enables per unit and per SC path, following the list members the decode holds and
   dropped when the tree walk ends, and the Q-channel with drain before acceptance.
@@ -68,9 +68,9 @@ make formal        # SymbiYosys proofs of the scheduler and the decoder core (FO
 make mutants       # the mutant table, each row on a copy of the tree
 make accuracy      # bit-exact model against the floating-point CA-SCL peer (about five minutes)
 make energy        # both energy figures at the top level and in the model, per AL for information
-make energy-distributions  # capture point and metric distributions of failed L = 2 decodes
+make energy-distributions  # the share of failed L = 2 decodes that escalate, per population
 make test-top-etinv TB_ETINV_COUNT=1000  # the early-termination invariant on 1,000 pairs
-make synth         # OpenROAD flow synthesis, SYN_TOP and SYN_PARAMS select a unit and its size
+make synth         # OpenROAD flow synthesis of SYN_TOP (atl_top or a wrapper such as atl_sc_syn) at SYN_PARAMS
 make synth-report  # cells, flops, macros, area and slow-corner slack per unit of that netlist
 make pnr           # layout of every run in syn/pnr_plan.txt (make pnr-unit runs one)
 make gate-synth gate-reset gate-test  # the synthesized netlist in Icarus with the cell models
