@@ -799,19 +799,19 @@ synth-report`` before layout are in the sections above.
      - pass. The first run under this SDC, before the CRC compare took every held payload bit, failed at -15.6 ps WC setup from ``ctl_commit_count[1]`` to ``mask_q[11]`` (review row T14)
    * - ``atl_psum_syn`` ``L_MAX=4 N_MAX=256``
      - ``u_psum.g_path[0].store_q[0]$_DFFE_PP_/CLK``
-     - 11,881, 11,913, 0
-     - 10.5, 91.4
-     - 182.9, 14.3
-     - 1,630
-     - 0.77 h, 4.4 GB
-     - ``8a9a097``, ``17b8bb913262``
-     - pass
+     - 11,893, 11,923, 0
+     - 7.9, 90.7
+     - 176.3, 7.9
+     - 1,236
+     - 0.29 h, 4.6 GB
+     - ``117f1c6``, ``203707a57015``
+     - pass, with the split of ``ps_commit`` at 57% outside the partial sums (review row T16). The run before the split moved passed at +10.5 ps WC setup
    * - ``atl_sc_syn`` ``L_MAX=2 N_MAX=128``
      - ``u_sc.abort_q$_SDFF_PN0_/CLK``
-     - 43,733, 44,234, 0
-     - -14.8, 78.5
-     - 117.3, 17.8
-     - 6,718
-     - 1.83 h, 11.9 GB
-     - ``3bc7e86``, ``40082e620768``
-     - fail at -14.8 ps WC setup from ``dec_start`` to ``result[180]`` (review row T15). The second run, after the start stopped clearing the result, ended global routing at -14.7 ps WC setup from ``cons_node_data[29]`` to ``ps_commit`` (review row T16) and was stopped there, because the flow repairs no timing after global routing and the run needed 12 GB beside the others
+     - 43,962, 44,473, 0
+     - 14.8, 83.6
+     - 115.5, 10.1
+     - 6,575
+     - 0.85 h, 12.3 GB
+     - ``2e675a4``, ``a0bce20bd89a``
+     - pass, with the split of ``ps_commit`` at 43% outside the SC controller (review row T16). The first run failed at -14.8 ps WC setup from ``dec_start`` to ``result[180]`` (review row T15). The second, after the start stopped clearing the result, ended global routing at -14.7 ps WC setup from ``cons_node_data[29]`` to ``ps_commit`` (review row T16) and was stopped there

@@ -544,13 +544,12 @@ of the SDC. The rows below are the faults they showed in the constraints.
      - The node class word from the construction read register (``cons_node_data``, 10% of
        the period outside the SC controller) is used in the cycle it arrives, and reaches the
        partial-sum commit (``ps_commit``, split with 45% of the period outside) through the
-       node logic and the hold buffers that its flop loads need. The second ``atl_sc`` run ended global routing
-       at -14.7 ps WC setup on that path.
+       node logic and the hold buffers that its flop loads need. The second ``atl_sc`` run
+       ended global routing at -14.7 ps WC setup on that path.
      - medium
-     - None yet. Taking the class word from the capture register adds a cycle at the first
-       node of every group of sixteen leaves, which changes the decode cycle counts that the
-       latency and budget tests measure. The ``ps_commit`` input has +50.6 ps of WC setup
-       slack in the ``atl_psum`` run (OpenSTA on its final database, run by hand), so the
-       split can move from 45% to 43% outside the SC controller, after which both runs have
-       to be made again.
-     - Not covered. Listed in the known issues.
+     - The split of ``ps_commit`` moves from 45% to 43% of the period outside the SC
+       controller, toward the partial-sum end, which had +50.6 ps of WC setup slack on that
+       input in its layout run. The two ends still add up to the period, and the RTL is
+       unchanged.
+     - The third ``atl_sc`` run, which passes at +14.8 ps WC setup, and the ``atl_psum`` run
+       made again under the moved split.
