@@ -206,10 +206,10 @@ module atl_crc
   // so this equals the bit-serial update.
   //
   // The compared remainder takes every payload bit held in the window, not only those of the
-  // commit, to keep the commit count, which arrives late from the SC controller, off the path
-  // through the remainder into the flag and RNTI mask. The SC controller clears the bits past
-  // the count, so both remainders are equal. The stored remainder takes only the bits of the
-  // commit.
+  // commit, because a payload bit placed behind a CRC bit never flips that CRC bit's remainder
+  // bit. This keeps the commit count, which arrives late from the SC controller, off the
+  // path through the remainder into the flag and RNTI mask. The stored remainder takes only
+  // the bits of the commit.
   logic [NodeMax-1:0] commit_valid;
   logic [NodeMax-1:0] commit_crc;
   logic [NodeMax-1:0] held;  // window entries of this decode

@@ -22,7 +22,6 @@ bind atl_sc atl_sc_chk #(
     .crc_ready(crc.ready),
     .crc_commit(crc.commit),
     .crc_commit_count(crc.commit_count),
-    .crc_commit_bits(crc.commit_bits),
     .crc_fail_all(crc.fail_all),
     .crc_check_idle(crc.check_idle),
     .crc_final_req(crc.final_req),

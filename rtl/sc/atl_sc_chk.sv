@@ -28,7 +28,6 @@ module atl_sc_chk
     input logic crc_ready,
     input logic crc_commit,
     input logic [NodeCountWidth-1:0] crc_commit_count,
-    input logic [L_MAX-1:0][NodeMax-1:0] crc_commit_bits,
     input logic crc_fail_all,
     input logic crc_check_idle,
     input logic crc_final_req,
@@ -253,12 +252,6 @@ module atl_sc_chk
   a_crc_commit_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       crc_commit |-> crc_commit_count != '0 && crc_commit_count <= NodeCountWidth'(NodeMax));
-  // The CRC unit's compared remainder takes every held entry
-  for (genvar p = 0; p < L_MAX; p++) begin : g_commit_bits
-    a_crc_commit_bits_cleared :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        crc_commit |-> (crc_commit_bits[p] >> crc_commit_count) == '0);
-  end
   a_crc_before_next_map :
   assert property (@(posedge clk) disable iff (!rst_n) surv_valid |-> !crc_owed);
 

@@ -450,23 +450,12 @@ module atl_sc_node
 
   // INFORMATION BITS
   // Compacted to the information leaves: all of rate-1, all but the first of SPC and the last
-  // of a repetition node. The positions past the count are cleared, because the CRC unit folds
-  // every held window entry into its compared remainder, and beta holds stale or never written
-  // bits there.
+  // of a repetition node.
   logic [NodeCountWidth-1:0] info_count_q;
   word_t [L_MAX-1:0] info_bits_q;
   logic [NodeCountWidth-1:0] active_size;
-  word_t info_keep;
 
   assign active_size = NodeCountWidth'(1) << active_stage;
-
-  always_comb begin
-    unique case (active_class)
-      NODE_SPC: info_keep = size_mask(active_stage) >> 1;
-      NODE_REP: info_keep = word_t'(1);
-      default:  info_keep = size_mask(active_stage);
-    endcase
-  end
 
   always_ff @(posedge clk) begin
     if (done_q) begin
@@ -474,9 +463,9 @@ module atl_sc_node
         word_t u;
         u = node_transform(beta_q[s], active_stage);
         unique case (active_class)
-          NODE_SPC: info_bits_q[s] <= (u >> 1) & info_keep;
-          NODE_REP: info_bits_q[s] <= (u >> (active_size - NodeCountWidth'(1))) & info_keep;
-          default:  info_bits_q[s] <= u & info_keep;
+          NODE_SPC: info_bits_q[s] <= u >> 1;
+          NODE_REP: info_bits_q[s] <= u >> (active_size - NodeCountWidth'(1));
+          default:  info_bits_q[s] <= u;
         endcase
       end
       unique case (active_class)
