@@ -594,10 +594,44 @@ macros, area and worst path of every unit.
 The report times data pins only, so the paths from ``rst_n`` into the units are not in it.
 They are timed in the layouts, once the reset is buffered.
 
-The full-size synthesis (``make gate-synth``), its timing report (``make synth-report
-SYN_PARAMS="L_MAX=8 N_MAX=512"``) and both gate-level checks (``make gate-reset`` and ``make
-gate-test``) have not been run on this tree. The last full-size run, on an earlier tree under
-an earlier SDC, met every path at the slow corner before placement.
+At full size (``make gate-synth``, then ``make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"``
+on commit ``2e675a4``, whose RTL and SDC are those of this tree) the block maps to 667,649
+cells with 78,445 flops, 22 clock gates and 10 macros in 95,775 um2, in 26 minutes on two
+cores. Every path meets 575 MHz at the slow corner before placement. The worst slack is
++159.5 ps, from the scheduler's head register into the candidate macro, and the worst per unit
+are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Endpoints in
+     - Worst slack (ps)
+   * - scheduler
+     - 159.5
+   * - rate recovery
+     - 330.8
+   * - registers
+     - 333.6
+   * - SC controller
+     - 380.6
+   * - result writer
+     - 405.9
+   * - partial sums
+     - 432.5
+   * - CRC unit
+     - 508.6
+   * - construction
+     - 570.7
+   * - block outputs
+     - 574.1
+   * - path manager
+     - 658.2
+   * - LLR store
+     - 693.7
+   * - power unit
+     - 794.3
+   * - clock-gate enables
+     - 715.1 or more
 
 Port budgets
 ~~~~~~~~~~~~
@@ -738,19 +772,19 @@ synth-report`` before layout are in the sections above.
      - ``u_regs.apb.prdata[0]$_SDFFE_PN0P_/CLK``
      - 13,665, 13,664, 0
      - 13.1, 82.5
-     - 128.5, 15.6
+     - 128.5, 13.5
      - 94
-     - 0.82 h, 4.5 GB
-     - ``f1b7584``, ``8e855cdcb432``
+     - 0.37 h, 4.6 GB
+     - ``c6851f8``, ``8e855cdcb432``
      - pass. The first run under this SDC stopped after clock tree synthesis at -86.1 ps hold from ``penable`` to ``pslverr`` (review row T9). Two later runs, before the error flop reload and before ``start_waiting``, also passed (WC setup +4.3 ps in the last of them, with 2,669 hold buffers)
    * - ``atl_out_syn``
      - ``_16940_/CLK``
      - 16,821, 16,987, 0
      - 15.0, 93.5
-     - 183.7, 13.9
+     - 183.7, 12.8
      - 22
-     - 0.61 h, 4.5 GB
-     - ``de5e33e``, ``c4ec3da2d5d9``
+     - 0.37 h, 4.7 GB
+     - ``117f1c6``, ``c4ec3da2d5d9``
      - pass. The first run under this SDC stopped after clock tree synthesis at -79.0 ps hold from ``rst_n`` to ``m_axi_bready`` (review row T9). The run before the split of ``res_ready`` moved gave the same figures
    * - ``atl_llrbuf_syn``
      - ``u_llrbuf.assembly[0]$_DFFE_PP_/CLK``
@@ -783,10 +817,10 @@ synth-report`` before layout are in the sections above.
      - ``_45113_/CLK``
      - 41,038, 42,573, 0
      - 1.1, 87.3
-     - 149.1, 5.8
+     - 149.1, 0.4
      - 908
-     - 0.93 h, 10.8 GB
-     - ``eea10e9``, ``40e58b70572b``
+     - 0.97 h, 11.0 GB
+     - ``117f1c6``, ``40e58b70572b``
      - pass, at 40% core utilization. The fourth run, with the thresholds from flops (review row T13), met setup after clock tree synthesis (+12.5 ps WC, 620 hold buffers) and stopped in global routing with an overflow of 2 horizontal tracks at the pins of the lower edge (``slot_ctx``, ``res_payload``). The third run ended global routing at -13.8 ps WC setup from ``head_q`` to ``esc_esc_threshold_l4``, through the hold buffers of those outputs (review row T13), with hold met (+20.0 ps) and 996 hold buffers, and was stopped in the first optimization pass of detailed routing (8,739 violations) for lack of time. The first ended global routing at -82.2 ps hold on ``pwr_sched_busy`` (review row T10), and the second at -10.4 ps WC setup from ``res_ready`` into the record registers, after which the split of ``res_ready`` moved from 33% to 45% outside the result writer (review row T12)
    * - ``atl_crc_syn`` ``L_MAX=2``
      - ``u_crc.check_metric_q[0]$_SDFFE_PP0P_/CLK``
