@@ -744,8 +744,14 @@ run of the layout plan under this SDC. A run stays valid while the RTL it elabor
 ``syn/config.mk`` and the SDC that the flow wrote for it after synthesis are unchanged, so the
 commit and the SDC hash of each run are given. The scheduler's core utilization of 40% is set
 for that run alone, so the runs made before it keep the flow settings they were made with.
-Slacks are in picoseconds with extracted parasitics, and the cell counts of ``make synth
-synth-report`` before layout are in the sections above.
+Slacks are in picoseconds with extracted parasitics.
+
+The ``atl_sc``, ``atl_psum``, ``atl_sched``, ``atl_out``, ``atl_regs`` and ``atl_path`` rows
+come from the present report script, which keeps the smallest of the three slack figures. The
+``atl_llrbuf``, ``atl_cons``, ``atl_rrec`` and ``atl_crc`` rows come from the earlier script,
+which timed each corner alone. Its BC figures can be above the flow's. The scheduler run made
+again with the same SDC hash gave the same layout, and its BC hold slack reads +0.4 ps where
+the earlier script gave +5.8 ps. The result writer and register runs read 1.1 and 2.1 ps lower.
 
 .. list-table::
    :header-rows: 1
@@ -767,7 +773,7 @@ synth-report`` before layout are in the sections above.
      - 1,010
      - 1.16 h, 5.3 GB
      - ``2f922ec``, ``8480256f77cf``
-     - pass. The run before the sort keys stopped loading on the step valid failed at -14.9 ps WC setup, from ``leaf_valid`` through the hold buffers on its input into the sort keys (review row T11)
+     - pass (review row T11 gives the earlier miss)
    * - ``atl_regs_syn``
      - ``u_regs.apb.prdata[0]$_SDFFE_PN0P_/CLK``
      - 13,665, 13,664, 0
@@ -776,7 +782,7 @@ synth-report`` before layout are in the sections above.
      - 94
      - 0.37 h, 4.6 GB
      - ``c6851f8``, ``8e855cdcb432``
-     - pass. The first run under this SDC stopped after clock tree synthesis at -86.1 ps hold from ``penable`` to ``pslverr`` (review row T9). Two later runs, before the error flop reload and before ``start_waiting``, also passed (WC setup +4.3 ps in the last of them, with 2,669 hold buffers)
+     - pass (review row T9 gives the earlier miss)
    * - ``atl_out_syn``
      - ``_16940_/CLK``
      - 16,821, 16,987, 0
@@ -785,7 +791,7 @@ synth-report`` before layout are in the sections above.
      - 22
      - 0.37 h, 4.7 GB
      - ``117f1c6``, ``c4ec3da2d5d9``
-     - pass. The first run under this SDC stopped after clock tree synthesis at -79.0 ps hold from ``rst_n`` to ``m_axi_bready`` (review row T9). The run before the split of ``res_ready`` moved gave the same figures
+     - pass (review row T9 gives the earlier miss)
    * - ``atl_llrbuf_syn``
      - ``u_llrbuf.assembly[0]$_DFFE_PP_/CLK``
      - 11,258, 12,014, 0
@@ -794,7 +800,7 @@ synth-report`` before layout are in the sections above.
      - 3,802
      - 1.10 h, 6.8 GB
      - ``c484752``, ``2d417e07b451``
-     - pass. Hold buffers above 20% of the instances, so the run needs the buffer limit of ``syn/hold_repair.tcl``
+     - pass, with the hold buffer limit of ``syn/hold_repair.tcl``
    * - ``atl_cons_syn``
      - ``u_cons.age[0][0]$_SDFFCE_PN0P_/CLK``
      - 22,143, 22,249, 0
@@ -812,7 +818,7 @@ synth-report`` before layout are in the sections above.
      - 417
      - 1.26 h, 10.6 GB
      - ``3bc7e86``, ``58d029438a6a``
-     - pass. Detailed routing was started again from the global route after the first attempt was ended by the out-of-memory killer beside two other runs
+     - pass. Detailed routing was resumed from the global route after the out-of-memory killer ended the first attempt beside two other runs
    * - ``atl_sched_syn`` ``CAND_MAX=16``
      - ``_45113_/CLK``
      - 41,038, 42,573, 0
@@ -821,7 +827,7 @@ synth-report`` before layout are in the sections above.
      - 908
      - 0.97 h, 11.0 GB
      - ``117f1c6``, ``40e58b70572b``
-     - pass, at 40% core utilization. The fourth run, with the thresholds from flops (review row T13), met setup after clock tree synthesis (+12.5 ps WC, 620 hold buffers) and stopped in global routing with an overflow of 2 horizontal tracks at the pins of the lower edge (``slot_ctx``, ``res_payload``). The third run ended global routing at -13.8 ps WC setup from ``head_q`` to ``esc_esc_threshold_l4``, through the hold buffers of those outputs (review row T13), with hold met (+20.0 ps) and 996 hold buffers, and was stopped in the first optimization pass of detailed routing (8,739 violations) for lack of time. The first ended global routing at -82.2 ps hold on ``pwr_sched_busy`` (review row T10), and the second at -10.4 ps WC setup from ``res_ready`` into the record registers, after which the split of ``res_ready`` moved from 33% to 45% outside the result writer (review row T12)
+     - pass, at 40% core utilization (review rows T10, T12 and T13 give the earlier misses)
    * - ``atl_crc_syn`` ``L_MAX=2``
      - ``u_crc.check_metric_q[0]$_SDFFE_PP0P_/CLK``
      - 27,687, 27,912, 0
@@ -830,7 +836,7 @@ synth-report`` before layout are in the sections above.
      - 2,656
      - 1.20 h, 8.8 GB
      - ``032b85b``, ``a8c356288ffe``
-     - pass. The first run under this SDC, before the CRC compare took every held payload bit, failed at -15.6 ps WC setup from ``ctl_commit_count[1]`` to ``mask_q[11]`` (review row T14)
+     - pass (review row T14 gives the earlier miss)
    * - ``atl_psum_syn`` ``L_MAX=4 N_MAX=256``
      - ``u_psum.g_path[0].store_q[0]$_DFFE_PP_/CLK``
      - 11,893, 11,923, 0
@@ -839,7 +845,7 @@ synth-report`` before layout are in the sections above.
      - 1,236
      - 0.29 h, 4.6 GB
      - ``117f1c6``, ``203707a57015``
-     - pass, with the split of ``ps_commit`` at 57% outside the partial sums (review row T16). The run before the split moved passed at +10.5 ps WC setup
+     - pass, with ``ps_commit`` at 57% of the period outside the partial sums (review row T16)
    * - ``atl_sc_syn`` ``L_MAX=2 N_MAX=128``
      - ``u_sc.abort_q$_SDFF_PN0_/CLK``
      - 43,962, 44,473, 0
@@ -848,4 +854,4 @@ synth-report`` before layout are in the sections above.
      - 6,575
      - 0.85 h, 12.3 GB
      - ``2e675a4``, ``a0bce20bd89a``
-     - pass, with the split of ``ps_commit`` at 43% outside the SC controller (review row T16). The first run failed at -14.8 ps WC setup from ``dec_start`` to ``result[180]`` (review row T15). The second, after the start stopped clearing the result, ended global routing at -14.7 ps WC setup from ``cons_node_data[29]`` to ``ps_commit`` (review row T16) and was stopped there
+     - pass, with ``ps_commit`` at 43% of the period outside the SC controller (review rows T15 and T16 give the earlier misses)
