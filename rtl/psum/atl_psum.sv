@@ -14,6 +14,7 @@ module atl_psum
   localparam int unsigned Stages = $clog2(N_MAX);  // arrays 0 to n_max - 1
   localparam int unsigned StoreBits = (1 << Stages) - 1;  // stage k at bit 2^k - 1
   localparam int unsigned SlotWidth = $clog2(L_MAX);  // slot index within the build
+  localparam int unsigned NodeBits = (1 << NodeMaxLog2) - 1;  // stages below a fast node
 
   typedef logic [SlotWidth-1:0] slot_t;
   typedef slot_t [Stages-1:0] row_t;
@@ -24,7 +25,7 @@ module atl_psum
 
   // STATE
   row_t ptr_row[L_MAX];
-  logic [StoreBits-1:0] store[L_MAX];  // data only, never reset
+  logic [StoreBits-1:0] store[L_MAX];  // data only, reset below a fast node
   logic [L_MAX-1:0] gclk;
 
   // MAP AND COMMIT SOURCES
@@ -67,6 +68,9 @@ module atl_psum
   for (genvar q = 0; q < L_MAX; q++) begin : g_path
     logic [StoreBits-1:0] chain;  // partial sums of the node completed at each stage
     logic [StoreBits-1:0] write_mask;
+    logic [StoreBits-1:0] store_next;
+    logic [NodeBits-1:0] store_low_q;
+    logic [StoreBits-1:NodeBits] store_high_q;
     logic [StoreBits-1:0] store_q;
     logic write;
 
@@ -106,10 +110,22 @@ module atl_psum
 
     assign write = write_take && commit_live[q];
 
+    assign store_next = (store_q & ~write_mask) | (chain & write_mask);
+
+    // Every commit reads the stored left sums of the stages below a fast node, and the node
+    // select drops them. Synthesis can fold that select into a term that keeps an unwritten X
+    // in a gate-level simulation, so these stages are cleared in reset. Every path clock runs
+    // during reset.
     always_ff @(posedge gclk[q]) begin
-      if (write) store_q <= (store_q & ~write_mask) | (chain & write_mask);
+      if (!rst_n) store_low_q <= '0;
+      else if (write) store_low_q <= store_next[NodeBits-1:0];
     end
 
+    always_ff @(posedge gclk[q]) begin
+      if (write) store_high_q <= store_next[StoreBits-1:NodeBits];
+    end
+
+    assign store_q  = {store_high_q, store_low_q};
     assign store[q] = store_q;
   end
 
