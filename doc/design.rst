@@ -751,7 +751,8 @@ come from the present report script, which keeps the smallest of the three slack
 ``atl_llrbuf``, ``atl_cons``, ``atl_rrec`` and ``atl_crc`` rows come from the earlier script,
 which timed each corner alone. Its BC figures can be above the flow's. The scheduler run made
 again with the same SDC hash gave the same layout, and its BC hold slack reads +0.4 ps where
-the earlier script gave +5.8 ps. The result writer and register runs read 1.1 and 2.1 ps lower.
+the earlier script gave +5.8 ps. The result writer, register and path manager runs read 1.1,
+2.1 and 0.9 ps lower.
 
 .. list-table::
    :header-rows: 1
@@ -769,10 +770,10 @@ the earlier script gave +5.8 ps. The result writer and register runs read 1.1 an
      - ``u_path.child_pm_q[0]$_DFFE_PP_/CLK``
      - 14,942, 15,002, 0
      - 140.9, 90.1
-     - 487.1, 18.4
+     - 487.1, 17.5
      - 1,010
-     - 1.16 h, 5.3 GB
-     - ``2f922ec``, ``8480256f77cf``
+     - 0.79 h, 5.4 GB
+     - ``c6851f8``, ``8480256f77cf``
      - pass (review row T11 gives the earlier miss)
    * - ``atl_regs_syn``
      - ``u_regs.apb.prdata[0]$_SDFFE_PN0P_/CLK``
