@@ -555,17 +555,17 @@ of the SDC. The rows below are the faults they showed in the constraints.
        made again under the moved split.
    * - T17
      - The gate-level simulation of the full-size netlist from X (``make gate-test``, one AL 4
-       candidate at N = 512 and L = 8, A = 140) holds X at two alpha positions of a live
-       path's node input (slot 4, cycle 334, 190 cycles after the slot start) once the list
-       has grown to eight paths. The X reaches that path's step cost, the path manager's
-       metrics and survivor map (cycles 339 to 349), the CRC unit and the decoder result, and
-       ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready`` are X from cycle 1,397, so the
-       record is never written. The reduced netlist at L_MAX = 2, N_MAX = 256 (AL 2, A = 70)
-       decodes its candidate with no X.
+       candidate at N = 512 and L = 8, A = 140) writes no record. Each commit of the partial
+       sums reads the stored left sums of the stages below a fast node, which the node select
+       then drops. In the netlist that select became a term of the form ``s & ~s``, so the
+       never-written stage 0 and 1 sums of slot 0, read for its clone in slot 4 after the list
+       grew to eight paths (cycle 326), went into slot 4's stage 6 sums as X. They reached the
+       path's node input (cycle 335), the path manager, the CRC unit and the decoder result,
+       and ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready`` were X from cycle 1,397.
+       Every RTL decode is bit-exact with the model, because the dropped value never matters.
      - high
-     - None yet. Every RTL decode is bit-exact with the model, so the X is either a value that
-       is read but does not matter, or X pessimism of the cell models. Clearing the
-       information bits past the commit count was tried and left the X unchanged, and was
-       taken out again.
-     - ``make gate-test`` fails (time-out after 3,600 s, X on the control outputs). Listed in
-       the known issues.
+     - The partial sums of the stages below a fast node (15 bits per path) are cleared in
+       reset, when every path clock runs. Clearing the information bits past the commit count
+       in the SC node was tried first, left the X unchanged and was taken out again.
+     - ``make gate-test`` on the full-size netlist with the fix, ``make test-psum``,
+       ``make test-core``, ``make test-top-bitexact``
