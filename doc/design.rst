@@ -839,14 +839,14 @@ the earlier script gave +5.8 ps. The result writer, register and path manager ru
      - ``032b85b``, ``a8c356288ffe``
      - pass (review row T14 gives the earlier miss)
    * - ``atl_psum_syn`` ``L_MAX=4 N_MAX=256``
-     - ``u_psum.g_path[0].store_q[0]$_DFFE_PP_/CLK``
-     - 11,893, 11,923, 0
-     - 7.9, 90.7
-     - 176.3, 7.9
-     - 1,236
-     - 0.29 h, 4.6 GB
-     - ``117f1c6``, ``203707a57015``
-     - pass, with ``ps_commit`` at 57% of the period outside the partial sums (review row T16)
+     - ``u_psum.g_path[0].store_high_q[100]$_DFFE_PP_/CLK``
+     - 12,085, 12,117, 0
+     - 7.9, 90.3
+     - 184.9, 11.3
+     - 776
+     - 0.78 h, 3.9 GB
+     - ``5003826``, ``55c9f16673fc``
+     - pass, with ``ps_commit`` at 57% of the period outside the partial sums (review row T16) and the stages below a fast node cleared in reset (review row T17)
    * - ``atl_sc_syn`` ``L_MAX=2 N_MAX=128``
      - ``u_sc.abort_q$_SDFF_PN0_/CLK``
      - 43,962, 44,473, 0

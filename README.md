@@ -117,9 +117,9 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Line and branch coverage per unit | 90% each | at least 94.4% of lines and 95.6% of branches in every unit, 163 of 164 cover-point bins hit | `make coverage` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met, worst slack +159.5 ps (667,649 cells, 10 macros) on `2e675a4`, whose RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
-| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 10 of 10 pass with every net routed and no DRC violation. Worst WC setup +1.1 ps and BC hold +0.4 ps (`atl_sched`), `atl_sc` +14.8 and +10.1 ps | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
+| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 10 of 10 pass with every net routed and no DRC violation. Worst WC setup +1.1 ps and BC hold +0.4 ps (`atl_sched`), `atl_sc` +14.8 and +10.1 ps, `atl_psum` with the reset below a fast node +7.9 and +11.3 ps | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
 | Gate level, full-size netlist | one slot equal to the model, control outputs known after reset from X | reset from X passes (529 samples), the slot fails: AXI write controls X from cycle 1,397, no record (review row T17) | `make gate-synth gate-reset gate-test` |
-| CI | about 30 minutes on eight cores | 12 minutes (746 s) on eight cores, 44 checks passed, 0 failed, 4,117 s of processor time | `.ci/run` |
+| CI | about 30 minutes on eight cores | 18 minutes (1,074 s) on eight cores beside a full-size synthesis and a layout run, 45 checks passed, 0 failed | `.ci/run` |
 
 The accuracy figures come from the bit-exact model on 4,000 codewords per point. The accuracy
 run does not simulate the RTL, which matches the model on every vector tested.
@@ -150,6 +150,6 @@ the escalation rule and do not block the release.
 - The node cover bin `spc_2` is never hit, because single-parity-check nodes start at four leaves.
 - Each gate-level run decodes one candidate, so no multi-candidate slot, error, Q-channel handshake or reset under traffic has run on a netlist.
 - The CRC compare reads the information bits of the window past the commit, which are not reset. The interleaver order keeps them from every compared remainder bit (`make test-model`), but X pessimism could still carry X there at the gate level.
-- `.ci/run` has not been timed on two cores. Its 4,117 s of processor time on eight cores give at least 34 minutes on two.
+- `.ci/run` has not been timed on two cores. The 4,117 s of processor time of an earlier run on eight cores give at least 34 minutes on two.
 - The register test links the header's field names to the register map's words for them through a list in its table script, so a field added to the specification fails the test until it gets a name there.
 - Mutant row 12 is waived as an unobservable reset value, and rows 2, 21 and 30 are proved equivalent.
