@@ -595,11 +595,11 @@ The report times data pins only, so the paths from ``rst_n`` into the units are 
 They are timed in the layouts, once the reset is buffered.
 
 At full size (``make gate-synth``, then ``make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"``
-on commit ``2e675a4``, whose RTL and SDC are those of this tree) the block maps to 667,649
-cells with 78,445 flops, 22 clock gates and 10 macros in 95,775 um2, in 26 minutes on two
-cores. Every path meets 575 MHz at the slow corner before placement. The worst slack is
-+159.5 ps, from the scheduler's head register into the candidate macro, and the worst per unit
-are:
+on commit ``5003826``, whose RTL and SDC are those of this tree) the block maps to 666,042
+cells with 78,445 flops, 22 clock gates and 10 macros in 95,645 um2, in 46 minutes on two
+cores beside other runs. Every path meets 575 MHz at the slow corner before placement. The
+worst slack is +202.2 ps, from the scheduler's head register into the candidate macro, and
+the worst per unit are:
 
 .. list-table::
    :header-rows: 1
@@ -607,7 +607,7 @@ are:
    * - Endpoints in
      - Worst slack (ps)
    * - scheduler
-     - 159.5
+     - 202.2
    * - rate recovery
      - 330.8
    * - registers
@@ -617,11 +617,11 @@ are:
    * - result writer
      - 405.9
    * - partial sums
-     - 432.5
+     - 424.4
    * - CRC unit
      - 508.6
    * - construction
-     - 570.7
+     - 569.6
    * - block outputs
      - 574.1
    * - path manager

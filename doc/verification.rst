@@ -738,12 +738,10 @@ The reduced netlist at L_MAX = 2 and N_MAX = 256 takes
 ``GATE_PARAMS="L_MAX=2 N_MAX=256" GATE_AL=1 GATE_LSIZE=2``, an AL 2 candidate at N = 256 and
 L = 2.
 
-On the full-size netlist of this tree's RTL (commit ``2e675a4``), ``gate-reset`` passes (529
-samples over 272 cycles with no X or Z) and ``gate-test`` fails. From cycle 1,397 of the
-one-hour run, ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready`` are X and the record is
-never written. The X enters a live path's node input at cycle 334, once the list holds eight
-paths (design review row T17). The gate testbench on the reduced netlist at L_MAX = 2,
-N_MAX = 256 of the same RTL, built by hand with an added X monitor, passes in 666 cycles.
+On the full-size netlist of this tree's RTL (commit ``5003826``), ``gate-reset`` passes (529
+samples over 272 cycles with no X or Z) and ``gate-test`` passes in 256 s with the model's
+record. Before the partial sums below a fast node were cleared in reset, ``gate-test`` failed
+on X from a never-written partial sum (design review row T17).
 
 Limits
 ------
@@ -756,7 +754,7 @@ Limits
   not escalate at AL 1 and AL 4 (see the failures table under Energy). No measure we compared
   reaches most AL 4 failures.
 - Each gate-level run decodes one candidate, so no multi-candidate slot, error case or Q-channel
-  handshake is run on a netlist, and the full-size run fails on X (design review row T17).
+  handshake is run on a netlist.
 - The register test ties the header's field names to the register map's words for them
   through a list in its table script, so a field added to the specification fails the test
   until it gets a name there.

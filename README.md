@@ -116,9 +116,9 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Scheduler records and path-memory ownership | proved | 7 of 7 proofs pass, core ownership unbounded, scheduler safety to depth 17 and 19, progress to depth 21 | `make formal` |
 | Line and branch coverage per unit | 90% each | at least 94.4% of lines and 95.6% of branches in every unit, 163 of 164 cover-point bins hit | `make coverage` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met, worst slack +159.5 ps (667,649 cells, 10 macros) on `2e675a4`, whose RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
+| Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met, worst slack +202.2 ps (666,042 cells, 10 macros) on `5003826`, whose RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
 | Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 10 of 10 pass with every net routed and no DRC violation. Worst WC setup +1.1 ps and BC hold +0.4 ps (`atl_sched`), `atl_sc` +14.8 and +10.1 ps, `atl_psum` with the reset below a fast node +7.9 and +11.3 ps | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
-| Gate level, full-size netlist | one slot equal to the model, control outputs known after reset from X | reset from X passes (529 samples), the slot fails: AXI write controls X from cycle 1,397, no record (review row T17) | `make gate-synth gate-reset gate-test` |
+| Gate level, full-size netlist | one slot equal to the model, control outputs known after reset from X | both pass on `5003826`: no X or Z in 529 samples after reset, and the AL 4 slot at N = 512, L = 8 gives the model's record (review row T17 gives the earlier X) | `make gate-synth gate-reset gate-test` |
 | CI | about 30 minutes on eight cores | 18 minutes (1,074 s) on eight cores beside a full-size synthesis and a layout run, 45 checks passed, 0 failed | `.ci/run` |
 
 The accuracy figures come from the bit-exact model on 4,000 codewords per point. The accuracy
@@ -126,15 +126,13 @@ run does not simulate the RTL, which matches the model on every vector tested.
 
 ## Release status
 
-Main is feature complete but is not release 1.0. Every layout run passes, the full-size
-synthesis meets 575 MHz and the gate-level reset check passes on this tree's RTL. The release
-needs the full-size gate-level slot to decode without X (review row T17) and `make gate-test`
-to pass on the release tree. The open escalation review rows E6, E7 and E8 are weaknesses of
-the escalation rule and do not block the release.
+This tree is release 1.0. Every run of the layout plan passes, the full-size synthesis meets
+575 MHz at the slow corner, both gate-level checks pass on the full-size netlist of this RTL,
+and `.ci/run` passes. The open escalation review rows E6, E7 and E8 are weaknesses of the
+escalation rule, listed below with their figures.
 
 ## Known issues
 
-- The full-size gate-level slot holds X on a live path's node input once the list holds eight paths, so the record is never written (review row T17). The reduced netlist at L = 2 decodes with no X.
 - The `atl_llrbuf`, `atl_cons`, `atl_rrec` and `atl_crc` layout figures come from the earlier report script, which timed each corner alone, and their BC slacks can be up to a few picoseconds above the flow's (5.4 ps on the scheduler run).
 - `atl_llrbuf` needs the hold-repair buffer limit of `syn/hold_repair.tcl`, because its 3,802 hold buffers pass the flow's 20% of the instances.
 - The 60 ps skew allowance of the port delays is a requirement on the assembled block's clock tree, which no run checks, because the block is laid out unit by unit.
@@ -149,7 +147,7 @@ the escalation rule and do not block the release.
 - Of the planted-fault twins, `a_map_gap` fires first only on a fault outside the path manager and `a_record_head_busy` only at the top level.
 - The node cover bin `spc_2` is never hit, because single-parity-check nodes start at four leaves.
 - Each gate-level run decodes one candidate, so no multi-candidate slot, error, Q-channel handshake or reset under traffic has run on a netlist.
-- The CRC compare reads the information bits of the window past the commit, which are not reset. The interleaver order keeps them from every compared remainder bit (`make test-model`), but X pessimism could still carry X there at the gate level.
+- The CRC compare reads the information bits of the window past the commit, which are not reset, and relies on the interleaver order to keep them from every compared remainder bit (`make test-model` checks that order).
 - `.ci/run` has not been timed on two cores. The 4,117 s of processor time of an earlier run on eight cores give at least 34 minutes on two.
 - The register test links the header's field names to the register map's words for them through a list in its table script, so a field added to the specification fails the test until it gets a name there.
 - Mutant row 12 is waived as an unobservable reset value, and rows 2, 21 and 30 are proved equivalent.
