@@ -120,13 +120,9 @@ def openroad(args, name, tcl, env, expected):
     return figures
 
 
-def check_libs(corner, libs):
+def time_corner(args, corner, libs, env):
     need(libs.split() and all(os.path.isfile(lib) for lib in libs.split()),
          f"missing Liberty file of the {corner} corner")
-
-
-def time_corner(args, corner, libs, env):
-    check_libs(corner, libs)
     figures = openroad(args, f"pnr_report_{corner}", TCL, dict(env, REPORT_LIBS=libs), FIGURES)
     need(figures["cells"] >= 1 and figures["nets"] >= 1, f"no cells or nets in the final design at {corner}")
     need(figures["clocks"] >= 1, f"no clock defined at {corner}")
