@@ -5,7 +5,9 @@ Antlia-SCL decodes the PDCCH candidates of a slot with CRC-aided successive-canc
 list decoding and writes one result record per candidate. Software loads the LLRs of the
 slot's CCEs over an AXI4-Stream port, programs the slot through APB registers, places a
 table of candidate descriptors in memory and writes ``SLOT_START``. The block fetches the
-descriptors, decodes every candidate and writes the records back over AXI.
+descriptors, decodes every candidate and writes the records back over AXI. A slot can also
+carry up to two PBCH jobs, programmed in registers, which decode the PBCH of an SS/PBCH block
+from the same LLR store (see PBCH jobs).
 
 This document gives everything that is seen at the ports. A testbench and a reference
 model can be written from it alone.
@@ -197,6 +199,12 @@ The store CCE of CORESET CCE ``j`` is the CORESET's store base plus ``j``.
 For example, a one-symbol CORESET of 48 REGs with ``B = 2``, ``R = 2`` and shift 0 has
 ``f(0) = 0``, ``f(1) = 12`` and ``f(2) = 1``. CCE 0 is sent as REGs 0, 1, 24, 25, 2 and 3.
 
+A PBCH uses eight consecutive store CCEs of a half. Its 864 LLRs are in the bit order of
+3GPP TS 38.211 section 7.4.3.1.3 (the 432 QPSK symbols on the data resource elements of the
+SS/PBCH block's symbols 1 to 3, subcarrier first, two LLRs per symbol). LLR ``108m + t`` is
+sent at position ``t`` of packet ``m``, to store CCE ``first + m``, where position ``t`` is LLR
+``t mod 18`` of word ``floor(t / 18)``. The packets are ordinary packets in every other respect.
+
 Each LLR is saturated to 6 bits (symmetric, -31 to +31) and stored. ``s_axis_tready`` comes
 from flops and never depends on the beat presented. A steady stream to a filling half is
 taken at one beat per cycle. The block holds up to two beats that it cannot store yet, so a
@@ -241,10 +249,11 @@ registers. A table count over 64 is accepted as 64,
 The block fetches the slot's descriptors from the table address, 16 bytes each, in ``INCR``
 bursts of at most 16 beats that never cross a 4 KB boundary, with at most two bursts
 outstanding. Slots are processed in the order they were started. The slot ends when every
-entry has its record written and its write response received, and no preparation for the
+entry and every enabled PBCH job has its record written and its write response received, and no preparation for the
 slot is still reading its LLR half. Then the context and the half are released, the half's
-written map is cleared and ``SLOT_DONE`` is raised. A slot with a table count of 0 ends
-without any AXI traffic.
+written map is cleared and ``SLOT_DONE`` is raised. A slot with a table count of 0 fetches no descriptor. With
+no PBCH job enabled it ends without any AXI traffic, and with PBCH jobs it writes their
+records alone.
 
 Descriptors
 -----------
@@ -301,6 +310,58 @@ names that CORESET ``INVALID`` and leaves the entries on the other CORESETs as t
 An entry whose store CCEs are not all written in the slot's half is ``LLR_MISSING`` and is
 not decoded. A descriptor beat returned with an error response makes its entry
 ``DESC_ERROR``.
+
+PBCH jobs
+---------
+
+The two registers ``NS_PBCH_JOB[p]`` (p = 0 and 1) are next-slot registers. ``SLOT_START``
+copies them, and ``NS_PBCH_FLOOR``, into the slot context with the others. An enabled PBCH job
+decodes the PBCH code of 3GPP TS 38.212 section 7.1 from eight store CCEs of the slot's half,
+starting at its first store CCE. Its record is written at result address ``+ 32 x (64 + p)``.
+A disabled PBCH job has no record. PBCH jobs use no table entry, so the table keeps its 64
+entries for PDCCH candidates, and the descriptor format is unchanged.
+
+The code has ``A = 32``, ``K = 56``, ``E = 864`` and ``N = 512`` with repetition, which is the
+code of a DCI with ``A = 32`` at AL 8 apart from the CRC (see CRC checks).
+
+An enabled PBCH job is ``INVALID`` and is not decoded when its first store CCE is above 120,
+so that its eight CCEs would run past CCE 127. It is ``LLR_MISSING`` and is not decoded when
+any of its eight store CCEs is not written in the slot's half. N_ID^cell is used as written,
+also above 1007, and ``v`` takes every value from 0 to 7 whatever the ``L_max`` class.
+
+The LLRs of a PBCH job go through the steps of the next section with these changes:
+
+- Gather. ``r(i)`` for ``i = 108m + t`` is LLR ``t`` of store CCE ``first + m``, so the eight
+  CCEs are read in store order, word by word.
+- Descrambling. ``r(i)`` is negated wherever ``c(i + 864v) = 1``, where ``c`` is the Gold
+  sequence of 3GPP TS 38.211 section 5.2.1 with ``c_init`` = N_ID^cell (section 7.3.3.1).
+- Magnitude sum. The job's LLR magnitude sum is the sum of ``|r(i)|`` over the 864 stored
+  LLRs, from 0 to 26,784. When it is below the slot's ``NS_PBCH_FLOOR``, the job is not
+  decoded and reports ``NOT_FOUND``. All-zero LLRs would otherwise decode to the all-zero
+  word, whose PBCH CRC is zero. The floor resets to 864, so all-zero input is never decoded.
+- Rate recovery, code construction and decoding as for any job with ``K = 56`` and
+  ``E = 864``.
+- CRC checks by the PBCH rule, escalation as for a job at AL 8 (see the sections below).
+
+A found PBCH job reports the payload before interleaving (see Results). The decoded bits
+``d(0)`` to ``d(31)`` are the scrambled, interleaved payload ``a'`` of 3GPP TS 38.212 sections
+7.1.1 and 7.1.2, and the block undoes both steps. With ``G`` the pattern of Table 7.1.1-1:
+
+1. ``v' = 2 d(G(7)) + d(G(8))``, from the third and second LSBs of the SFN, which are not
+   scrambled.
+2. ``M = 29`` for the ``L_max`` class 4 or 8 and ``M = 26`` for class 64. The excluded
+   positions are ``G(7)``, ``G(8)`` and ``G(10)``, and also ``G(11)``, ``G(12)`` and ``G(13)``
+   for class 64. For ``i`` from 0 to 31, ``a(i) = d(i)`` at an excluded position, and
+   otherwise ``a(i) = d(i) XOR c(j + v'M)``, where ``j`` counts the positions below ``i`` that
+   are not excluded and ``c`` is the Gold sequence with ``c_init`` = N_ID^cell. At most
+   ``c(0)`` to ``c(115)`` are used.
+3. Payload bit ``i`` is ``a(G(J(i)))``. ``J`` numbers the SFN bits ``i`` = 1 to 6 and 24 to 27
+   from 0 to 9 in that order, the half-frame bit ``i = 28`` as 10, ``i`` = 29 to 31 as 11 to
+   13, and the other bits ``i`` = 0 and 7 to 23 from 14 to 31 in increasing order.
+
+Payload bit ``i`` is therefore the ``i``-th bit of the 32-bit payload of section 7.1.1: the
+24-bit BCCH-BCH message in bits 0 to 23, the four LSBs of the SFN (fourth LSB first) in bits
+24 to 27, the half-frame bit in bit 28, and bits 29 to 31.
 
 Candidate processing
 --------------------
@@ -490,6 +551,11 @@ every CRC bit after all payload bits that it depends on, so this gives the same 
 bit-by-bit update in decoding order. A path passes while its flag is 1 and its mask is not
 zero.
 
+A PBCH job uses the PBCH rule. Its remainder starts at zero, because the PBCH CRC has no
+leading ones, and every CRC bit ``r`` from 0 to 23 is compared with remainder bit ``r``. A
+mismatch clears the flag, the RNTI mask plays no part, and a path passes while its flag is 1.
+Everything else in this section applies to it unchanged, and its winner reports RNTI index 0.
+
 After each leaf or node with a CRC bit, the best path is the live path with the smallest
 ``pm``, ties to the lower slot. While some live path passes, the check metric is set
 to the best path's absolute metric. It starts at 0.
@@ -523,6 +589,11 @@ that start at ``L = 2`` and one for jobs that start at ``L = 4`` and escalate fo
 entry whose search space starts at ``L = 2``. The second decode gives the record, which then
 shows list size 8 and the escalated flag.
 
+A PBCH job starts at the list size in its ``NS_PBCH_JOB`` register and is treated as a job at
+AL 8 whose only entry has that list size. It escalates when it is not found, escalation is
+enabled in the slot, its list size is 2 and its escalation metric is below the L = 2 field of
+``NS_ESC_THRESHOLD[3]``. A PBCH job that starts at L = 4 or 8 never escalates.
+
 The escalation metric is the growth of the best metric from the last passing CRC check to the
 first failing one. It is small when the paths left after the failing check fit the LLRs about
 as well as the paths that passed the check before, and it grows with the leaves decoded
@@ -545,8 +616,14 @@ winning RNTI is in the entry's own mask and ``NOT_FOUND`` otherwise. Invalid ent
 read of a set of copies fails, the other copies form the job without that entry's RNTI mask
 and search space.
 
-A slot's first job is decoded only after its last descriptor beat has arrived. Jobs are
-decoded in descending AL, and in table order of their first entry within an AL.
+The enabled PBCH jobs of a slot are decoded first, PBCH 0 before PBCH 1, and they do not wait
+for the descriptors. A slot's first table job is decoded only after its last descriptor beat
+has arrived and after the slot's PBCH jobs. Table jobs are decoded in descending AL, and in
+table order of their first entry within an AL.
+
+PBCH jobs never merge with a table job or with each other, never mark or read the found map,
+and count toward no RNTI's expected DCI count. They are never ``SKIPPED``. Two PBCH jobs on the
+same store CCEs, or a PBCH job on a CORESET's CCEs, each decode from the same stored LLRs.
 
 A found DCI marks its CCEs in the slot's found map, except that an AL 16 job marks only its
 first eight CCEs, because an AL 8 DCI repeated over them decodes at AL 16 too. A job whose
@@ -557,8 +634,8 @@ nonzero expected count and every such RNTI has reached it, the slot stops, and t
 not yet decoded report ``SKIPPED``.
 
 When the budget is nonzero and that many cycles have passed since the slot's start was
-accepted, the job in the decoder is aborted and it and every entry not yet decoded report
-``BUDGET``. ``CNT_BUDGET`` counts the slot and ``BUDGET`` is raised. Cycles spent stopped by
+accepted, the job in the decoder is aborted and it and every entry and PBCH job not yet
+decoded report ``BUDGET``. ``CNT_BUDGET`` counts the slot and ``BUDGET`` is raised. Cycles spent stopped by
 the Q-channel count too, so a budget can run out while the block is stopped. Its records are
 then written after the return to run. A budget that runs out before the slot ends counts the
 slot and raises ``BUDGET`` even when every job has already been decoded or skipped, and then
@@ -568,7 +645,8 @@ Results
 -------
 
 Every table entry gets exactly one record of 32 bytes at result address ``+ 32 x entry``,
-written as one burst of two beats. The low five bits of the result address are taken as
+and every enabled PBCH job ``p`` one at result address ``+ 32 x (64 + p)``, each written as one
+burst of two beats. The low five bits of the result address are taken as
 zero. Records may be written in any order. A ``DESC_ERROR`` record carries zero in every field but
 ``status``, ``entry`` and ``seq``. Entries found ``INVALID``, ``LLR_MISSING`` or ``DESC_ERROR``
 keep that status when the budget runs out.
@@ -588,7 +666,10 @@ list size, flag and cycles.
    * - 139:0
      - ``payload``
      - ``a(i)`` in bit ``i`` when found, else zero
-   * - 143:140
+   * - 140
+     - ``pbch``
+     - The record of a PBCH job
+   * - 143:141
      - reserved
      - Zero
    * - 147:144
@@ -625,6 +706,9 @@ list size, flag and cycles.
    * - 239:224
      - ``rnti``
      - Winning RNTI value when found, else zero
+   * - 255:240
+     - ``llr_sum``
+     - LLR magnitude sum of a PBCH job reporting ``FOUND`` or ``NOT_FOUND``, else zero
    * - others
      - reserved
      - Zero
@@ -657,10 +741,16 @@ list size, flag and cycles.
      - ``DESC_ERROR``
      - The descriptor read returned an error
 
-``DCI_FOUND`` and ``CNT_DCI_FOUND`` follow the write response of a ``FOUND`` record, whether
+A PBCH record has ``pbch`` set, ``entry`` = ``p``, ``a`` = 32, and zero ``rnti_idx`` and
+``rnti``. When found, ``payload`` bits 31:0 hold the recovered payload (see PBCH jobs) and bits
+139:32 are zero. Its other fields follow the rules above, so a job below the floor reports
+``NOT_FOUND`` with its ``llr_sum`` and zero ``lsize``, ``escalated``, ``metric`` and ``cycles``.
+
+``DCI_FOUND`` and ``CNT_DCI_FOUND`` follow the write response of a ``FOUND`` DCI record, and
+``PBCH_FOUND`` and ``CNT_PBCH_FOUND`` that of a ``FOUND`` PBCH record, whether
 that response is an error or not. After a record's write response, a status word is pushed into the 64-entry status FIFO:
-``[5:0]`` entry, ``[9:6]`` status, ``[12:10]`` RNTI index, ``[23:16]`` slot sequence and
-``[31]`` valid. A word that finds the FIFO full is dropped, ``CNT_FIFO_OVERFLOW`` counts it and
+``[5:0]`` entry, ``[9:6]`` status, ``[12:10]`` RNTI index, ``[13]`` PBCH, ``[23:16]`` slot
+sequence and ``[31]`` valid. A word that finds the FIFO full is dropped, ``CNT_FIFO_OVERFLOW`` counts it and
 ``FIFO_OVERFLOW`` is raised. The record is written regardless. A record whose write returns
 an error response is not retried. ``CNT_RESULT_ERR`` counts it, ``RESULT_ERR`` is raised and
 its status word is still pushed.
@@ -786,7 +876,19 @@ to a counter clears it, whatever ``pstrb`` holds.
      - RW
      - 0
      - ``[8:0]`` shift index
-   * - 0x200 to 0x230
+   * - 0x1A0 + 4p
+     - ``NS_PBCH_JOB[p]``
+     - RW
+     - 0
+     - ``[0]`` enable, ``[2:1]`` list size (1, 2, 3 for L = 2, 4, 8; 0 means 8), ``[3]``
+       ``L_max`` class (0 for 4 or 8, 1 for 64), ``[6:4]`` scrambling phase ``v``, ``[14:8]``
+       first store CCE, ``[25:16]`` N_ID^cell, p from 0 to 1
+   * - 0x1A8
+     - ``NS_PBCH_FLOOR``
+     - RW
+     - 0x360
+     - ``[15:0]`` smallest LLR magnitude sum of a PBCH job that is decoded
+   * - 0x200 to 0x234
      - Counters
      - RW
      - 0
@@ -795,9 +897,10 @@ to a counter clears it, whatever ``pstrb`` holds.
 The counters are, in address order from 0x200: ``CNT_STREAM_ERR``, ``CNT_START_REFUSED``,
 ``CNT_HALF_REFUSED``, ``CNT_TABLE_OVERRUN``, ``CNT_DESC_ERR``, ``CNT_INVALID``,
 ``CNT_LLR_MISSING``, ``CNT_RESULT_ERR``, ``CNT_FIFO_OVERFLOW``, ``CNT_BUDGET``,
-``CNT_ESCALATED``, ``CNT_DCI_FOUND`` (one per ``FOUND`` record) and ``CNT_SLOTS_DONE``.
+``CNT_ESCALATED``, ``CNT_DCI_FOUND`` (one per ``FOUND`` DCI record), ``CNT_SLOTS_DONE`` and
+``CNT_PBCH_FOUND`` (one per ``FOUND`` PBCH record).
 ``CNT_DESC_ERR`` counts descriptor beats with an error response, ``CNT_INVALID`` and
-``CNT_LLR_MISSING`` count entries, ``CNT_ESCALATED`` counts jobs that escalated to L = 8 (one
+``CNT_LLR_MISSING`` count entries and PBCH jobs, ``CNT_ESCALATED`` counts jobs that escalated to L = 8 (one
 per merged job, whatever its number of entries, and also when the budget stopped the second
 decode) and ``CNT_BUDGET`` counts slots whose budget
 ran out.
@@ -821,7 +924,7 @@ cycle, the bit stays set.
      - A slot ended
    * - 1
      - ``DCI_FOUND``
-     - A ``FOUND`` record was written
+     - A ``FOUND`` DCI record was written
    * - 2
      - ``STATUS_AVAIL``
      - A status word was pushed
@@ -846,6 +949,9 @@ cycle, the bit stays set.
    * - 9
      - ``BUDGET``
      - A slot's cycle budget ran out
+   * - 10
+     - ``PBCH_FOUND``
+     - A ``FOUND`` PBCH record was written
 
 Requests that meet
 ------------------
@@ -884,6 +990,11 @@ cycle. The outcome of every other meeting is below.
 - The budget and a Q-channel stop: the budget counts on. The budget and the slot end: a budget
   that runs out after the last job but before the slot ends counts the slot and changes no
   record (see Search order, merging and early stop).
+- ``NS_PBCH_JOB`` or ``NS_PBCH_FLOOR`` written while a slot is pending: like every next-slot
+  register, the write reaches only later slots, also when the slot's PBCH job is decoding.
+- A PBCH job whose store CCEs overlap a CORESET's CCEs: both decode from the same stored
+  LLRs, and neither changes the other's record.
+- Both PBCH jobs on the same store CCEs: each is decoded and gets its own record.
 - Reset and anything else: reset wins (see Reset).
 
 Q-channel

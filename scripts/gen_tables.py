@@ -13,7 +13,14 @@ K_MAX = 164
 A_MAX = 140
 CRC_LEN = 24
 GOLD_LEN = 31
-VALUES_PER_LINE = {9: 8, 8: 8, 5: 8, 24: 4, 31: 4}
+VALUES_PER_LINE = {9: 8, 8: 8, 5: 8, 24: 4, 31: 4, 116: 1}
+PBCH_E = 864
+PBCH_PHASES = 8
+PBCH_SCRAMBLE_BITS = 116
+CELL_ID_WIDTH = 10
+# PBCH payload interleaver pattern G of 3GPP TS 38.212 Table 7.1.1-1
+PBCH_G = [16, 23, 18, 17, 8, 30, 10, 6, 24, 7, 0, 5, 3, 2, 1, 4,
+          9, 11, 12, 13, 14, 15, 19, 20, 21, 22, 25, 26, 27, 28, 29, 31]
 
 
 def reliability():
@@ -52,6 +59,35 @@ def gold_tables():
         sequence = nrPRBS(1 << column, GOLD_LEN).astype(int) ^ x1
         x2_columns.append(sum(int(bit) << i for i, bit in enumerate(sequence)))
     return x1_state, x2_columns
+
+
+def bits_value(bits):
+    return sum(int(bit) << i for i, bit in enumerate(bits))
+
+
+def pbch_gold_tables():
+    # Gold states after 1600 + 864v steps: c(864v) to c(864v + 30) with x2 at zero gives x1,
+    # and with c_init = 2^column the x2 column
+    x1_states = []
+    x2_columns = []
+    for phase in range(PBCH_PHASES):
+        offset = PBCH_E * phase
+        x1 = nrPRBS(0, offset + GOLD_LEN).astype(int)[offset:]
+        x1_states.append(bits_value(x1))
+        for column in range(GOLD_LEN):
+            sequence = nrPRBS(1 << column, offset + GOLD_LEN).astype(int)[offset:] ^ x1
+            x2_columns.append(bits_value(sequence))
+    return x1_states, x2_columns
+
+
+def pbch_payload_tables():
+    # c(0) to c(115) is the x1 part plus one column per set bit of N_ID^cell
+    base = nrPRBS(0, PBCH_SCRAMBLE_BITS).astype(int)
+    columns = []
+    for column in range(CELL_ID_WIDTH):
+        sequence = nrPRBS(1 << column, PBCH_SCRAMBLE_BITS).astype(int) ^ base
+        columns.append(bits_value(sequence))
+    return bits_value(base), columns
 
 
 def subblock_permutation():
@@ -111,6 +147,19 @@ def render():
         f"  localparam logic [30:0] GOLD_X1_1600 = {literal(31, x1_state)};",
     ]
     out += array_lines("GOLD_X2_ADV", 31, x2_columns)
+    pbch_x1, pbch_x2 = pbch_gold_tables()
+    payload_base, payload_columns = pbch_payload_tables()
+    out += ["", "  // PBCH GOLD STATES AFTER 1600 + 864v STEPS, x2 COLUMN c OF PHASE v AT 31v + c"]
+    out += array_lines("GOLD_X1_PBCH", 31, pbch_x1)
+    out += array_lines("GOLD_X2_PBCH", 31, pbch_x2)
+    out += [
+        "",
+        "  // PBCH PAYLOAD SCRAMBLING c(0) TO c(115), BIT n HOLDING c(n), FROM N_ID^cell",
+        f"  localparam logic [115:0] PBCH_SCRAMBLE_X1 = {literal(116, payload_base)};",
+    ]
+    out += array_lines("PBCH_SCRAMBLE_COL", 116, payload_columns)
+    out += ["", "  // PBCH PAYLOAD INTERLEAVER G(j)"]
+    out += array_lines("PBCH_G", 5, PBCH_G)
     out += [
         "",
         "  // verilog_format: on",

@@ -56,6 +56,8 @@ module atl_core
       .metric(metric_bus)
   );
 
+  assign crc_bus.pbch = dec.pbch;
+
   atl_crc #(
       .L_MAX(L_MAX)
   ) u_crc (

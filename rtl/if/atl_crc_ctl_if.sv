@@ -8,6 +8,9 @@ interface atl_crc_ctl_if;
   k_t k;
   rnti_t [RntiNum-1:0] rnti;
   rnti_mask_t rnti_mask;
+  // PBCH CRC rule, driven by the core from the decode parameters, since the SC controller
+  // has no use for it
+  logic pbch;
 
   // The per-slot state follows every information survivor map by itself. A node with
   // information bits commits them once, at least one cycle after its last map and only while
@@ -41,7 +44,7 @@ interface atl_crc_ctl_if;
   );
 
   modport crc(
-      input start, a, k, rnti, rnti_mask, commit, commit_count, commit_bits, final_req,
+      input start, a, k, rnti, rnti_mask, pbch, commit, commit_count, commit_bits, final_req,
       output ready, fail_all, check_idle, final_valid, found, rnti_idx, payload, metric, esc_valid,
       output esc_metric
   );

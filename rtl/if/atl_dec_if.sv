@@ -14,6 +14,7 @@ interface atl_dec_if;
   rnti_t [RntiNum-1:0] rnti;
   rnti_mask_t rnti_mask;
   logic et_enable;
+  logic pbch;  // PBCH CRC rule
 
   // Stop at the next operation boundary; done still follows, with result.aborted set
   logic abort;
@@ -23,12 +24,14 @@ interface atl_dec_if;
   dec_result_t result;
 
   modport sched(
-      output start, n_log2, a, k, lsize, chan_half, cons_entry, rnti, rnti_mask, et_enable, abort,
+      output start, n_log2, a, k, lsize, chan_half, cons_entry, rnti, rnti_mask, et_enable, pbch,
+      output abort,
       input ready, done, result
   );
 
   modport core(
-      input start, n_log2, a, k, lsize, chan_half, cons_entry, rnti, rnti_mask, et_enable, abort,
+      input start, n_log2, a, k, lsize, chan_half, cons_entry, rnti, rnti_mask, et_enable, pbch,
+      input abort,
       output ready, done, result
   );
 endinterface

@@ -13,6 +13,8 @@ interface atl_job_if;
   // Rate recovery has filled job.chan_half, one cycle
   logic rrec_done;
   logic rrec_llr_missing;
+  llr_sum_t rrec_llr_sum;  // sum of the job's LLR magnitudes
+  logic rrec_below_floor;  // PBCH job whose sum is below the slot's floor, not decoded
   logic rrec_busy;
 
   // Construction entry is ready, one cycle
@@ -28,13 +30,14 @@ interface atl_job_if;
 
   modport sched(
       output job, rrec_valid, cons_valid, cons_lock, cancel,
-      input rrec_ready, cons_ready, rrec_done, rrec_llr_missing, rrec_busy,
+      input rrec_ready, cons_ready, rrec_done, rrec_llr_missing, rrec_llr_sum, rrec_below_floor,
+      input rrec_busy,
       input cons_done, cons_entry, cons_busy
   );
 
   modport rrec(
       input job, rrec_valid, cancel,
-      output rrec_ready, rrec_done, rrec_llr_missing, rrec_busy
+      output rrec_ready, rrec_done, rrec_llr_missing, rrec_llr_sum, rrec_below_floor, rrec_busy
   );
 
   modport cons(

@@ -50,7 +50,6 @@ module atl_out
 
   always_comb begin
     tail = res.tail;
-    tail.reserved_hi = '0;
     tail.reserved_seq = '0;
     tail.reserved_a = '0;
     tail.reserved_lo = '0;

@@ -125,6 +125,32 @@ package atl_pkg;
   typedef logic [RntiWidth-1:0] rnti_t;
   typedef logic [CinitWidth-1:0] cinit_t;
 
+  // PBCH JOBS
+  localparam int unsigned PbchNum = 2;  // PBCH job registers per slot
+  localparam int unsigned PbchA = 32;
+  localparam int unsigned PbchK = PbchA + CrcWidth;  // 56
+  localparam int unsigned PbchE = 864;
+  localparam int unsigned PbchCces = PbchE / LlrsPerCce;  // 8 store CCEs
+  localparam int unsigned PbchPhases = 8;  // scrambling phase v of 3GPP TS 38.211 section 7.3.3.1
+  localparam int unsigned PbchRecordBase = 64;  // record row of PBCH job 0
+  localparam int unsigned PbchScrambleBits = 116;  // c(0) to c(115) of the payload scrambling
+  localparam int unsigned CellIdWidth = 10;
+  localparam int unsigned LlrSumWidth = 16;  // 864 x 31 at most
+  localparam int unsigned PbchFloorReset = 864;
+
+  typedef logic [CellIdWidth-1:0] cell_id_t;
+  typedef logic [LlrSumWidth-1:0] llr_sum_t;
+
+  // One PBCH job register of a slot
+  typedef struct packed {
+    cell_id_t cell_id;  // N_ID^cell, c_init of both scramblings
+    cce_t first_cce;  // store CCE of the first packet
+    logic [2:0] phase;  // v
+    logic lmax64;  // L_max = 64, else 4 or 8
+    lsize_e lsize;
+    logic enable;
+  } pbch_cfg_t;
+
   // CONSTRUCTION CACHE
   localparam int unsigned CacheEntries = 4;
   localparam int unsigned CacheIdxWidth = 2;
@@ -194,6 +220,8 @@ package atl_pkg;
     logic esc_enable;
     logic et_enable;
     logic [BudgetWidth-1:0] budget;  // 0 disables the budget
+    pbch_cfg_t [PbchNum-1:0] pbch;
+    llr_sum_t pbch_floor;  // smallest LLR magnitude sum decoded
     logic half;
     logic [SeqWidth-1:0] seq;
   } slot_ctx_t;
@@ -217,7 +245,9 @@ package atl_pkg;
 
   // JOB, one unique candidate passed down the pipeline
   typedef struct packed {
-    entry_t entry;  // first table entry of the job
+    logic pbch;  // PBCH job, entry holds its index
+    logic [2:0] pbch_phase;  // v of a PBCH job
+    entry_t entry;  // first table entry of the job, or the PBCH index
     logic ctx;
     logic half;  // LLR store half
     logic chan_half;  // channel memory half for preparation
@@ -228,8 +258,8 @@ package atl_pkg;
     k_t k;
     e_t e;
     rm_param_t rm;
-    cinit_t c_init;
-    rnti_mask_t rnti_mask;
+    cinit_t c_init;  // N_ID^cell for a PBCH job
+    rnti_mask_t rnti_mask;  // zero for a PBCH job
     lsize_e lsize;
   } job_t;
 
@@ -247,7 +277,7 @@ package atl_pkg;
 
   // Result record fields beyond the payload (second beat, bits 127:12)
   typedef struct packed {
-    logic [15:0] reserved_hi;
+    llr_sum_t llr_sum;  // PBCH FOUND and NOT_FOUND records, else zero
     rnti_t rnti;
     logic [7:0] reserved_seq;
     logic [SeqWidth-1:0] seq;
@@ -260,7 +290,8 @@ package atl_pkg;
     logic escalated;
     rnti_idx_t rnti_idx;
     status_e status;
-    logic [3:0] reserved_lo;
+    logic [2:0] reserved_lo;
+    logic pbch;
   } record_tail_t;
 
   // Status FIFO word
@@ -268,14 +299,15 @@ package atl_pkg;
     logic valid;  // reads as 0 when the FIFO is empty
     logic [6:0] reserved_hi;
     logic [SeqWidth-1:0] seq;
-    logic [2:0] reserved_lo;
+    logic [1:0] reserved_lo;
+    logic pbch;
     rnti_idx_t rnti_idx;
     status_e status;
     entry_t entry;
   } status_word_t;
 
   // INTERRUPT CAUSES
-  localparam int unsigned CauseNum = 10;
+  localparam int unsigned CauseNum = 11;
   localparam int unsigned CAUSE_SLOT_DONE = 0;
   localparam int unsigned CAUSE_DCI_FOUND = 1;
   localparam int unsigned CAUSE_STATUS_AVAIL = 2;
@@ -286,6 +318,7 @@ package atl_pkg;
   localparam int unsigned CAUSE_RESULT_ERR = 7;
   localparam int unsigned CAUSE_FIFO_OVERFLOW = 8;
   localparam int unsigned CAUSE_BUDGET = 9;
+  localparam int unsigned CAUSE_PBCH_FOUND = 10;
 
   // FUNCTIONS
   function automatic int unsigned al_cces(al_e al);

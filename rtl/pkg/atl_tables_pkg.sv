@@ -266,6 +266,99 @@ package atl_tables_pkg;
       31'h0e111320, 31'h1c222640, 31'h38444c80
   };
 
+  // PBCH GOLD STATES AFTER 1600 + 864v STEPS, x2 COLUMN c OF PHASE v AT 31v + c
+  localparam logic [30:0] GOLD_X1_PBCH[8] = '{
+      31'h5e485840, 31'h69a5b25a, 31'h197432e8, 31'h05a4c800,
+      31'h5041a492, 31'h3a488126, 31'h3d48e868, 31'h733550b3
+  };
+  localparam logic [30:0] GOLD_X2_PBCH[248] = '{
+      31'h70889900, 31'h1199ab01, 31'h53bbcf03, 31'h57ff0707,
+      31'h2ffe0e0e, 31'h5ffc1c1c, 31'h3ff83838, 31'h7ff07070,
+      31'h7fe0e0e1, 31'h7fc1c1c2, 31'h7f838384, 31'h7f070708,
+      31'h7e0e0e11, 31'h7c1c1c22, 31'h78383844, 31'h70707088,
+      31'h60e0e111, 31'h41c1c222, 31'h03838444, 31'h07070889,
+      31'h0e0e1113, 31'h1c1c2226, 31'h3838444c, 31'h70708899,
+      31'h60e11132, 31'h41c22264, 31'h038444c8, 31'h07088990,
+      31'h0e111320, 31'h1c222640, 31'h38444c80, 31'h3dee25ef,
+      31'h46326e30, 31'h318af98e, 31'h5efbd6f3, 31'h3df7ade7,
+      31'h7bef5bcf, 31'h77deb79e, 31'h6fbd6f3d, 31'h5f7ade7b,
+      31'h3ef5bcf7, 31'h7deb79ef, 31'h7bd6f3de, 31'h77ade7bd,
+      31'h6f5bcf7b, 31'h5eb79ef7, 31'h3d6f3dee, 31'h7ade7bdc,
+      31'h75bcf7b8, 31'h6b79ef71, 31'h56f3dee2, 31'h2de7bdc4,
+      31'h5bcf7b89, 31'h379ef712, 31'h6f3dee25, 31'h5e7bdc4b,
+      31'h3cf7b897, 31'h79ef712f, 31'h73dee25e, 31'h67bdc4bd,
+      31'h4f7b897b, 31'h1ef712f7, 31'h08976567, 31'h19b9afa8,
+      31'h3be43a37, 31'h7f5f1108, 31'h7ebe2211, 31'h7d7c4422,
+      31'h7af88844, 31'h75f11088, 31'h6be22111, 31'h57c44222,
+      31'h2f888444, 31'h5f110889, 31'h3e221112, 31'h7c442225,
+      31'h7888444b, 31'h71108897, 31'h6221112e, 31'h4442225d,
+      31'h088444bb, 31'h11088976, 31'h221112ec, 31'h442225d9,
+      31'h08444bb2, 31'h10889765, 31'h21112eca, 31'h42225d95,
+      31'h0444bb2b, 31'h08897656, 31'h1112ecac, 31'h2225d959,
+      31'h444bb2b3, 31'h0efef090, 31'h130311b0, 31'h28f8d3f0,
+      31'h5f0f5770, 31'h3e1eaee1, 31'h7c3d5dc3, 31'h787abb87,
+      31'h70f5770e, 31'h61eaee1d, 31'h43d5dc3b, 31'h07abb877,
+      31'h0f5770ef, 31'h1eaee1df, 31'h3d5dc3bf, 31'h7abb877f,
+      31'h75770efe, 31'h6aee1dfd, 31'h55dc3bfb, 31'h2bb877f7,
+      31'h5770efef, 31'h2ee1dfde, 31'h5dc3bfbc, 31'h3b877f78,
+      31'h770efef0, 31'h6e1dfde1, 31'h5c3bfbc2, 31'h3877f784,
+      31'h70efef09, 31'h61dfde12, 31'h43bfbc24, 31'h077f7848,
+      31'h4eadb152, 31'h53f6d3f6, 31'h694016bf, 31'h1c2d9c2c,
+      31'h385b3859, 31'h70b670b3, 31'h616ce167, 31'h42d9c2ce,
+      31'h05b3859d, 31'h0b670b3a, 31'h16ce1675, 31'h2d9c2cea,
+      31'h5b3859d5, 31'h3670b3ab, 31'h6ce16756, 31'h59c2cead,
+      31'h33859d5b, 31'h670b3ab6, 31'h4e16756d, 31'h1c2ceadb,
+      31'h3859d5b6, 31'h70b3ab6c, 31'h616756d8, 31'h42ceadb1,
+      31'h059d5b62, 31'h0b3ab6c5, 31'h16756d8a, 31'h2ceadb15,
+      31'h59d5b62a, 31'h33ab6c54, 31'h6756d8a9, 31'h2b00d283,
+      31'h7d017785, 31'h51023d88, 31'h0904a992, 31'h12095325,
+      31'h2412a64a, 31'h48254c95, 31'h104a992b, 31'h20953256,
+      31'h412a64ac, 31'h0254c958, 31'h04a992b0, 31'h09532560,
+      31'h12a64ac0, 31'h254c9580, 31'h4a992b00, 31'h15325601,
+      31'h2a64ac03, 31'h54c95806, 31'h2992b00d, 31'h5325601a,
+      31'h264ac034, 31'h4c958069, 31'h192b00d2, 31'h325601a5,
+      31'h64ac034a, 31'h49580694, 31'h12b00d28, 31'h25601a50,
+      31'h4ac034a0, 31'h15806941, 31'h331f8028, 31'h55208078,
+      31'h195e80d9, 31'h01a2819b, 31'h03450336, 31'h068a066c,
+      31'h0d140cd9, 31'h1a2819b3, 31'h34503366, 31'h68a066cc,
+      31'h5140cd98, 31'h22819b31, 31'h45033663, 31'h0a066cc7,
+      31'h140cd98f, 31'h2819b31f, 31'h5033663f, 31'h2066cc7e,
+      31'h40cd98fc, 31'h019b31f8, 31'h033663f0, 31'h066cc7e0,
+      31'h0cd98fc0, 31'h19b31f80, 31'h33663f00, 31'h66cc7e00,
+      31'h4d98fc01, 31'h1b31f802, 31'h3663f005, 31'h6cc7e00a,
+      31'h598fc014, 31'h518ce15d, 31'h729523e6, 31'h34a6a690,
+      31'h38c1ac7d, 31'h718358fa, 31'h6306b1f4, 31'h460d63e8,
+      31'h0c1ac7d1, 31'h18358fa3, 31'h306b1f46, 31'h60d63e8c,
+      31'h41ac7d18, 31'h0358fa31, 31'h06b1f463, 31'h0d63e8c6,
+      31'h1ac7d18c, 31'h358fa319, 31'h6b1f4633, 31'h563e8c67,
+      31'h2c7d18ce, 31'h58fa319c, 31'h31f46338, 31'h63e8c670,
+      31'h47d18ce1, 31'h0fa319c2, 31'h1f463385, 31'h3e8c670a,
+      31'h7d18ce15, 31'h7a319c2b, 31'h74633857, 31'h68c670ae
+  };
+
+  // PBCH PAYLOAD SCRAMBLING c(0) TO c(115), BIT n HOLDING c(n), FROM N_ID^cell
+  localparam logic [115:0] PBCH_SCRAMBLE_X1 = 116'haeac0b3cc5e486ac0a9a45e485840;
+  localparam logic [115:0] PBCH_SCRAMBLE_COL[10] = '{
+      116'h0832aaa98052d2d7ff07070889900,
+      116'h1857fffa80f77778010909199ab01,
+      116'h389d555c81bc3c27fd15153bbcf03,
+      116'h79080010832aaa98052d2d7ff0707,
+      116'hf2100021065555300a5a5affe0e0e,
+      116'he42000420caaaa6014b4b5ffc1c1c,
+      116'hc8400084195554c029696bff83838,
+      116'h9080010832aaa98052d2d7ff07070,
+      116'h2100021065555300a5a5affe0e0e1,
+      116'h42000420caaaa6014b4b5ffc1c1c2
+  };
+
+  // PBCH PAYLOAD INTERLEAVER G(j)
+  localparam logic [4:0] PBCH_G[32] = '{
+      5'h10, 5'h17, 5'h12, 5'h11, 5'h08, 5'h1e, 5'h0a, 5'h06,
+      5'h18, 5'h07, 5'h00, 5'h05, 5'h03, 5'h02, 5'h01, 5'h04,
+      5'h09, 5'h0b, 5'h0c, 5'h0d, 5'h0e, 5'h0f, 5'h13, 5'h14,
+      5'h15, 5'h16, 5'h19, 5'h1a, 5'h1b, 5'h1c, 5'h1d, 5'h1f
+  };
+
   // verilog_format: on
   // verilog_lint: waive-stop parameter-name-style
   /* verilator lint_on UNUSEDPARAM */
