@@ -1,7 +1,7 @@
 MODEL_BUILD := $(BUILD)/model
 MODEL_RUN := PYTHONPATH=$(ROOT)/dv/model PYTHONDONTWRITEBYTECODE=1
 
-.PHONY: test-model test-model-slow accuracy
+.PHONY: test-model test-model-slow accuracy accuracy-pbch
 
 # pytest returns 5 when it collects nothing, which must fail the target
 test-model:
@@ -20,5 +20,11 @@ accuracy:
 	@mkdir -p $(MODEL_BUILD)
 	cd $(MODEL_BUILD) && $(MODEL_RUN) $(PYTHON) -m atl_model.vectors accuracy \
 	  --out $(MODEL_BUILD)/accuracy.txt
+
+# the PBCH point alone, about two minutes
+accuracy-pbch:
+	@mkdir -p $(MODEL_BUILD)
+	cd $(MODEL_BUILD) && $(MODEL_RUN) $(PYTHON) -m atl_model.accuracy --only pbch \
+	  --out $(MODEL_BUILD)/accuracy_pbch.txt
 
 TESTS += test-model

@@ -95,7 +95,7 @@ class ListDecoder:
     node_end_crc = True  # False updates the CRC state bit by bit in decoding order
 
     def __init__(self, channel, frozen, coded_index, a, lsize, rnti, rnti_mask, trace=False,
-                 early_termination=None, fast_nodes=None, node_end_crc=None):
+                 early_termination=None, fast_nodes=None, node_end_crc=None, pbch=None):
         if fast_nodes is not None:
             self.fast_nodes = fast_nodes
         if node_end_crc is not None:
@@ -114,6 +114,9 @@ class ListDecoder:
             early_termination = np.zeros(self.batch, dtype=bool)
         self.early_termination = np.broadcast_to(np.asarray(early_termination, dtype=bool),
                                                  (self.batch,))
+        if pbch is None:
+            pbch = np.zeros(self.batch, dtype=bool)
+        self.pbch = np.broadcast_to(np.asarray(pbch, dtype=bool), (self.batch,))
         self.classes = {}
         if self.fast_nodes:
             for level in range(1, min(fastnode.NODE_MAX_LOG2, self.n_log2) + 1):
@@ -135,9 +138,11 @@ class ListDecoder:
         self.offset = np.zeros(batch, dtype=np.int64)
         self.remainder = np.zeros((batch, SLOTS), dtype=np.int64)
         for a in np.unique(self.a):
-            self.remainder[self.a == a] = tables.crc_generator(int(a))[3]
+            self.remainder[(self.a == a) & ~self.pbch] = tables.crc_generator(int(a))[3]
         self.flag = np.ones((batch, SLOTS), dtype=bool)
-        self.mask = np.broadcast_to(self.rnti_mask[:, None], (batch, SLOTS)).copy()
+        # A PBCH row has no RNTI, so its mask holds RNTI index 0 alone and never changes
+        mask = np.where(self.pbch, 1, self.rnti_mask)
+        self.mask = np.broadcast_to(mask[:, None], (batch, SLOTS)).copy()
         self.payload = np.zeros((batch, SLOTS, tables.A_MAX), dtype=np.uint8)
         self.esc_valid = np.zeros(batch, dtype=bool)
         self.esc_metric = np.zeros(batch, dtype=np.int64)
@@ -329,7 +334,7 @@ class ListDecoder:
         crc_bit = coded[rows] - self.a[rows]
         decided = bits[rows].astype(np.int64)
         expected = (self.remainder[rows] >> (23 - crc_bit)[:, None]) & 1
-        low = crc_bit < 8
+        low = (crc_bit < 8) | self.pbch[rows]
         self.flag[rows] &= np.where(low[:, None], decided == expected, True)
         rnti_position = np.clip(crc_bit - 8, 0, 15)
         rnti_bit = self.rnti_bits[rows, :, rnti_position]  # rows x 8 RNTIs
@@ -527,23 +532,26 @@ class ListDecoder:
 
 
 def decode(channel, codes, lsize, rnti, rnti_mask, trace=False, early_termination=None,
-           fast_nodes=None, node_end_crc=None):
-    """Decode a batch with one mother code size, one Code per codeword."""
+           fast_nodes=None, node_end_crc=None, pbch=None):
+    """Decode a batch with one mother code size, one Code per codeword. Rows flagged in pbch
+    take the PBCH CRC rule."""
     frozen = np.stack([code.frozen for code in codes])
     a_values = np.array([code.a for code in codes])
     coded = leaf_codes(codes)
     decoder = ListDecoder(channel, frozen, coded, a_values, lsize, rnti, rnti_mask, trace,
-                          early_termination, fast_nodes, node_end_crc)
+                          early_termination, fast_nodes, node_end_crc, pbch)
     return decoder.run()
 
 
-def decode_grouped(channels, codes, lsize, rnti, rnti_mask, chunk=1024, early_termination=False):
+def decode_grouped(channels, codes, lsize, rnti, rnti_mask, chunk=1024, early_termination=False,
+                   pbch=False):
     """Decode codewords of mixed sizes, grouping them by N, and return per-codeword results."""
     count = len(codes)
     lsize = np.broadcast_to(np.asarray(lsize), (count,))
     rnti = np.asarray(rnti).reshape(count, SLOTS)
     rnti_mask = np.broadcast_to(np.asarray(rnti_mask), (count,))
     early_termination = np.broadcast_to(np.asarray(early_termination), (count,))
+    pbch = np.broadcast_to(np.asarray(pbch, dtype=bool), (count,))
     found = np.zeros(count, dtype=bool)
     rnti_idx = np.zeros(count, dtype=np.int64)
     payload = np.zeros((count, tables.A_MAX), dtype=np.uint8)
@@ -560,7 +568,8 @@ def decode_grouped(channels, codes, lsize, rnti, rnti_mask, chunk=1024, early_te
             part = members[start : start + chunk]
             channel = np.stack([np.asarray(channels[i]) for i in part])
             result = decode(channel, [codes[i] for i in part], lsize[part], rnti[part],
-                            rnti_mask[part], early_termination=early_termination[part])
+                            rnti_mask[part], early_termination=early_termination[part],
+                            pbch=pbch[part])
             found[part] = result.found
             rnti_idx[part] = result.rnti_idx
             payload[part] = result.payload

@@ -21,6 +21,7 @@ class FloatListDecoder(decoder.ListDecoder):
     g_node = staticmethod(g_float)
     channel_type = np.float64
     fast_nodes = False
+    plain_crc = False  # CRC24C with no leading ones and no RNTI, as on the PBCH
 
     def _reset(self):
         super()._reset()
@@ -72,7 +73,10 @@ class FloatListDecoder(decoder.ListDecoder):
             rows = np.flatnonzero(self.a == a)
             blocks = self.payload[rows, :, : a + tables.CRC_WIDTH].reshape(-1, a + tables.CRC_WIDTH)
             rntis = np.repeat(self.rnti[rows, 0], decoder.SLOTS)
-            expected = polar.crc_attach_batch(blocks[:, :a], rntis)
+            if self.plain_crc:
+                expected = plain_crc_attach(blocks[:, :a])
+            else:
+                expected = polar.crc_attach_batch(blocks[:, :a], rntis)
             match = (expected == blocks).all(axis=1).reshape(rows.size, decoder.SLOTS)
             passing[rows] = match & self.live[rows]
         found = passing.any(axis=1)
@@ -81,8 +85,19 @@ class FloatListDecoder(decoder.ListDecoder):
         return found, np.where(found[:, None], payload, 0)
 
 
-def decode_float(channel, codes, lsize, rnti):
-    """Float CA-SCL over a batch with one mother code size; one RNTI per codeword."""
+def plain_crc_attach(payloads):
+    """Payloads followed by CRC24C over the payload alone."""
+    payloads = np.asarray(payloads, dtype=np.uint8)
+    matrix, _, _, _ = tables.crc_generator(payloads.shape[1])
+    crc = (payloads.astype(np.int64) @ matrix.astype(np.int64)) & 1
+    return np.concatenate([payloads, crc.astype(np.uint8)], axis=1)
+
+
+def decode_float(channel, codes, lsize, rnti, plain_crc=False):
+    """Float CA-SCL over a batch with one mother code size; one RNTI per codeword.
+
+    With plain_crc the final list is checked by the PBCH CRC and the RNTIs are ignored.
+    """
     frozen = np.stack([code.frozen for code in codes])
     a_values = np.array([code.a for code in codes])
     coded = decoder.leaf_codes(codes)
@@ -90,4 +105,5 @@ def decode_float(channel, codes, lsize, rnti):
     table = np.zeros((len(codes), decoder.SLOTS), dtype=np.int64)
     table[:, 0] = rnti
     peer = FloatListDecoder(channel, frozen, coded, a_values, lsize, table, np.ones(len(codes)))
+    peer.plain_crc = plain_crc
     return peer.run()

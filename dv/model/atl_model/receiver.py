@@ -13,6 +13,23 @@ def descramble(stored, c_init):
     return np.where(sequence != 0, -stored, stored)
 
 
+def pbch_gather(store_half, first_cce, cces):
+    """r(108m + t) is LLR t of store CCE first + m, the CCEs read in store order."""
+    return np.asarray(store_half[first_cce : first_cce + cces], dtype=np.int64).reshape(-1)
+
+
+def pbch_descramble(stored, cell_id, phase):
+    """r(i) negated where c(i + Ev) = 1, c_init = N_ID^cell (3GPP TS 38.211 section 7.3.3.1)."""
+    stored = np.asarray(stored, dtype=np.int64)
+    length = stored.shape[-1]
+    sequence = tables.gold_window(cell_id, length * phase, length)
+    return np.where(sequence != 0, -stored, stored)
+
+
+def llr_magnitude_sum(stored):
+    return int(np.abs(np.asarray(stored, dtype=np.int64)).sum())
+
+
 def rate_recover(code, s):
     """8-bit channel LLRs d(0) .. d(N-1) from the E descrambled LLRs."""
     s = np.asarray(s, dtype=np.int64)

@@ -2,6 +2,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from . import bch
 from . import coreset as coreset_module
 from . import decoder, polar, receiver, tables
 
@@ -17,6 +18,16 @@ TABLE_MAX = 64
 AL_COUNT = 5  # AL codes 0 to 4, AL 1 to 16
 LSIZE_CODES = {2: 1, 4: 2, 8: 3}
 FOUND_MAP_AL16_CCES = 8
+
+# PBCH jobs
+PBCH_NUM = 2
+PBCH_ROW_BASE = 64  # record row of PBCH job 0
+PBCH_A = 32
+PBCH_E = 864
+PBCH_AL = 3  # scheduled and escalated as an AL 8 job
+PBCH_CCES = 1 << PBCH_AL
+PBCH_FIRST_MAX = coreset_module.STORE_CCES - PBCH_CCES
+PBCH_FLOOR_RESET = 864
 
 
 def job_key(descriptor):
@@ -56,6 +67,34 @@ class Descriptor:
 
 
 @dataclass
+class PbchJob:
+    enable: int = 0
+    first_cce: int = 0
+    cell_id: int = 0
+    phase: int = 0  # scrambling phase v
+    lmax64: int = 0  # L_max class, 1 for 64
+    lsize: int = 0  # register code, 0 means L = 8
+
+    def register(self):
+        return (
+            (self.enable & 1)
+            | (self.lsize & 3) << 1
+            | (self.lmax64 & 1) << 3
+            | (self.phase & 7) << 4
+            | (self.first_cce & 0x7F) << 8
+            | (self.cell_id & 0x3FF) << 16
+        )
+
+
+def pbch_row(index):
+    return PBCH_ROW_BASE + index
+
+
+def is_pbch_row(row):
+    return row >= PBCH_ROW_BASE
+
+
+@dataclass
 class SlotConfig:
     half: int = 0
     et: int = 0
@@ -70,6 +109,11 @@ class SlotConfig:
     result_addr: int = 0x8000
     table_count: int = 0
     seq: int = 1
+    pbch: list = field(default_factory=lambda: [PbchJob() for _ in range(PBCH_NUM)])
+    pbch_floor: int = PBCH_FLOOR_RESET
+
+    def pbch_rows(self):
+        return [pbch_row(index) for index, job in enumerate(self.pbch) if job.enable & 1]
 
     def ss_lsize_register(self):
         value = 0
@@ -90,12 +134,15 @@ class Record:
     lsize: int = 0  # code 1 to 3, 0 when not decoded
     metric: int = 0
     rnti: int = 0
+    pbch: int = 0
+    llr_sum: int = 0
 
     def pack(self):
         value = 0
         if self.payload is not None:
             for index in np.flatnonzero(self.payload):
                 value |= 1 << int(index)
+        value |= (self.pbch & 1) << 140
         value |= (self.status & 0xF) << 144
         value |= (self.rnti_idx & 0x7) << 148
         value |= (self.escalated & 1) << 151
@@ -105,7 +152,19 @@ class Record:
         value |= (self.a & 0xFF) << 192
         value |= (self.seq & 0xFF) << 208
         value |= (self.rnti & 0xFFFF) << 224
+        value |= (self.llr_sum & 0xFFFF) << 240
         return value
+
+    def status_word(self):
+        """The word pushed into the status FIFO after the record's write response."""
+        return (
+            (self.entry & 0x3F)
+            | (self.status & 0xF) << 6
+            | (self.rnti_idx & 0x7) << 10
+            | (self.pbch & 1) << 13
+            | (self.seq & 0xFF) << 16
+            | 1 << 31
+        )
 
 
 CYCLES_FIELD = ((1 << 16) - 1) << 176
@@ -142,6 +201,11 @@ class Job:
     escalate: bool
     code: polar.Code
     chan: np.ndarray
+    pbch: int = None  # PBCH job index, None for a table job
+    cell_id: int = 0
+    lmax64: int = 0
+    llr_sum: int = 0
+    below_floor: bool = False
 
 
 # ENTRY CHECKS AND MERGING
@@ -160,10 +224,47 @@ def entry_status(config, descriptor, store):
     return None
 
 
-def build_jobs(config, descriptors, store):
-    """Entry statuses known before decoding, and the slot's jobs in table order."""
-    count = min(config.table_count, TABLE_MAX)
+def pbch_status(config, job, store):
+    if job.first_cce > PBCH_FIRST_MAX:
+        return INVALID
+    if not store.written[config.half, job.first_cce : job.first_cce + PBCH_CCES].all():
+        return LLR_MISSING
+    return None
+
+
+def build_pbch_jobs(config, store):
+    """Statuses of the enabled PBCH jobs that are not decoded, and the others as jobs."""
     statuses = {}
+    jobs = []
+    code = polar.construct(PBCH_A, PBCH_E)
+    for index, programmed in enumerate(config.pbch):
+        if not programmed.enable & 1:
+            continue
+        # The fields as the register holds them
+        job = PbchJob(1, programmed.first_cce & 0x7F, programmed.cell_id & 0x3FF,
+                      programmed.phase & 7, programmed.lmax64 & 1, programmed.lsize & 3)
+        row = pbch_row(index)
+        status = pbch_status(config, job, store)
+        if status is not None:
+            statuses[row] = status
+            continue
+        stored = receiver.pbch_gather(store.values[config.half], job.first_cce, PBCH_CCES)
+        llr_sum = receiver.llr_magnitude_sum(stored)
+        chan = receiver.rate_recover(
+            code, receiver.pbch_descramble(stored, job.cell_id, job.phase))
+        lsize = lsize_from_code(job.lsize)
+        jobs.append(Job([row], job.first_cce, PBCH_AL, PBCH_A, job.cell_id, 1, lsize,
+                        lsize == 2, code, chan, pbch=index, cell_id=job.cell_id,
+                        lmax64=job.lmax64, llr_sum=llr_sum,
+                        below_floor=llr_sum < (config.pbch_floor & 0xFFFF)))
+    return statuses, jobs
+
+
+def build_jobs(config, descriptors, store):
+    """Entry and PBCH statuses known before decoding, and the slot's jobs, PBCH jobs first
+    and then table jobs in table order."""
+    count = min(config.table_count, TABLE_MAX)
+    statuses, pbch_jobs = build_pbch_jobs(config, store)
     jobs = {}
     for entry in range(count):
         descriptor = descriptors[entry]
@@ -188,11 +289,13 @@ def build_jobs(config, descriptors, store):
         job.mask |= descriptor.rnti_mask
         job.lsize = max(job.lsize, lsize)
         job.escalate |= lsize == 2
-    return statuses, list(jobs.values())
+    return statuses, pbch_jobs + list(jobs.values())
 
 
 def decode_order(jobs):
-    return sorted(jobs, key=lambda job: (-job.al, job.entries[0]))
+    """PBCH 0 and PBCH 1 first, then table jobs by descending AL and first entry."""
+    return sorted(jobs, key=lambda job: (0, job.pbch) if job.pbch is not None
+                  else (1, -job.al, job.entries[0]))
 
 
 # SLOT PROCESSING
@@ -201,6 +304,8 @@ def decode_requests(config, jobs):
     """Every decode the slot may need, at the job's list size and at L = 8 if it can escalate."""
     requests = []
     for job in jobs:
+        if job.below_floor:
+            continue
         requests.append((job, job.lsize))
         if config.esc and job.escalate and job.lsize < 8:
             requests.append((job, 8))
@@ -217,7 +322,9 @@ def run_requests(items):
     rntis = np.array([config.rnti for config, _, _ in items])
     masks = np.array([job.mask for _, job, _ in items])
     early = np.array([bool(config.et) for config, _, _ in items])
-    result = decoder.decode_grouped(channels, codes, lsizes, rntis, masks, early_termination=early)
+    pbch = np.array([job.pbch is not None for _, job, _ in items])
+    result = decoder.decode_grouped(channels, codes, lsizes, rntis, masks, early_termination=early,
+                                    pbch=pbch)
     return [
         dict(
             found=bool(result.found[index]),
@@ -240,20 +347,59 @@ def escalates(config, job, outcome):
 def budget_job_records(config, job, stop, outcome):
     """Records of a job that the budget stopped in its first decode (stop 1), in its second
     decode or before it (stop 2), or before it reached the decoder (stop 0)."""
+    if stop and job.below_floor:
+        raise ValueError("a budget stop in the decode of a PBCH job below the floor")
     if stop == 2 and not escalates(config, job, outcome):
         raise ValueError("a budget stop in the second decode of a job that does not escalate")
     lsize = {0: 0, 1: LSIZE_CODES[job.lsize], 2: LSIZE_CODES[8]}[stop]
-    return [Record(entry, BUDGET, job.a, config.seq, escalated=int(stop == 2), lsize=lsize)
+    return [job_record(config, job, entry, BUDGET, escalated=int(stop == 2), lsize=lsize)
             for entry in job.entries]
 
 
+def job_record(config, job, row, status, **fields):
+    """Record of one row of a job. A PBCH row reports its job index as entry."""
+    if job.pbch is None:
+        return Record(row, status, job.a, config.seq, **fields)
+    return Record(job.pbch, status, PBCH_A, config.seq, pbch=1, **fields)
+
+
+def status_record(config, descriptors, row, status):
+    """Record of a row that is not decoded for a reason known before decoding."""
+    if is_pbch_row(row):
+        return Record(row - PBCH_ROW_BASE, status, PBCH_A, config.seq, pbch=1)
+    return Record(row, status, descriptors[row].a, config.seq)
+
+
+def pbch_records(config, job, results):
+    """Record of a PBCH job that reached its turn, keyed by its row."""
+    row = job.entries[0]
+    if job.below_floor:
+        return {row: job_record(config, job, row, NOT_FOUND, llr_sum=job.llr_sum)}
+    outcome = results[(id(job), job.lsize)]
+    lsize = job.lsize
+    escalated = 0
+    if escalates(config, job, outcome):
+        outcome = results[(id(job), 8)]
+        lsize = 8
+        escalated = 1
+    payload = None
+    if outcome["found"]:
+        payload = bch.recover_payload(outcome["payload"][:PBCH_A], job.cell_id, job.lmax64)
+    record = job_record(config, job, row, FOUND if outcome["found"] else NOT_FOUND,
+                        payload=payload, escalated=escalated, lsize=LSIZE_CODES[lsize],
+                        metric=outcome["metric"], llr_sum=job.llr_sum)
+    return {row: record}
+
+
 def finish_slot(config, descriptors, statuses, jobs, results, budget_stop=None):
-    """Records of every entry, given decode results keyed by (id(job), lsize). A budget stop
-    (position in decode order, decode 1 or 2) cuts the slot at that job."""
+    """Records of every entry and enabled PBCH job keyed by row, given decode results keyed
+    by (id(job), lsize). A budget stop (position in decode order, decode 0, 1 or 2) cuts the
+    slot at that job. Positions count the PBCH jobs that are neither INVALID nor LLR_MISSING
+    first, below the floor or not, then the table jobs."""
     count = min(config.table_count, TABLE_MAX)
     records = {}
-    for entry, status in statuses.items():
-        records[entry] = Record(entry, status, descriptors[entry].a, config.seq)
+    for row, status in statuses.items():
+        records[row] = status_record(config, descriptors, row, status)
 
     found_map = np.zeros(coreset_module.STORE_CCES, dtype=bool)
     found_count = [0] * 8
@@ -262,8 +408,12 @@ def finish_slot(config, descriptors, statuses, jobs, results, budget_stop=None):
         cces = range(job.store_cce, job.store_cce + (1 << job.al))
         if budget_stop is not None and position >= budget_stop[0]:
             stop = budget_stop[1] if position == budget_stop[0] else 0
-            for record in budget_job_records(config, job, stop, results[(id(job), job.lsize)]):
-                records[record.entry] = record
+            outcome = results.get((id(job), job.lsize))
+            for row, record in zip(job.entries, budget_job_records(config, job, stop, outcome)):
+                records[row] = record
+            continue
+        if job.pbch is not None:
+            records.update(pbch_records(config, job, results))
             continue
         if stopped or found_map[list(cces)].any():
             for entry in job.entries:
@@ -302,7 +452,7 @@ def finish_slot(config, descriptors, statuses, jobs, results, budget_stop=None):
             if watched and all(found_count[k] >= config.expected[k] for k in watched):
                 stopped = True
 
-    assert sorted(records) == list(range(count))
+    assert sorted(records) == list(range(count)) + config.pbch_rows()
     return records
 
 

@@ -102,3 +102,26 @@ def gold(c_init, length):
     bits = (int(c_init) >> np.arange(CINIT_WIDTH)) & 1
     sequence = zero ^ (np.bitwise_xor.reduce(rows[bits != 0], axis=0) if bits.any() else 0)
     return sequence[:length].astype(np.uint8)
+
+
+PBCH_GOLD_LENGTH = 6912  # c(0) to c(864 x 8 - 1), every scrambling phase of a PBCH
+CELL_ID_WIDTH = 10
+
+
+@lru_cache(maxsize=None)
+def pbch_gold_basis():
+    zero = np.asarray(py3gpp.nrPRBS(0, PBCH_GOLD_LENGTH), dtype=np.uint8)
+    rows = [np.asarray(py3gpp.nrPRBS(1 << bit, PBCH_GOLD_LENGTH), dtype=np.uint8) ^ zero
+            for bit in range(CELL_ID_WIDTH)]
+    return zero, np.stack(rows)
+
+
+def gold_window(c_init, start, length):
+    """c(start) .. c(start + length - 1) for a c_init below 2^10, as N_ID^cell is."""
+    if not 0 <= int(c_init) < 1 << CELL_ID_WIDTH or start + length > PBCH_GOLD_LENGTH:
+        return np.asarray(py3gpp.nrPRBS(int(c_init), int(start + length)),
+                          dtype=np.uint8)[start:]
+    zero, rows = pbch_gold_basis()
+    bits = (int(c_init) >> np.arange(CELL_ID_WIDTH)) & 1
+    sequence = zero ^ (np.bitwise_xor.reduce(rows[bits != 0], axis=0) if bits.any() else 0)
+    return sequence[start : start + length].astype(np.uint8)

@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from . import channel, coreset, decoder, fastnode, polar, receiver, slot, stimulus, tables
+from . import bch, channel, coreset, decoder, fastnode, polar, receiver, slot, stimulus, tables
 
 LSIZES = (2, 4, 8)
 CORE_MODES = ("random", "saturated", "zero", "sat4095", "kmin", "kmax", "chan127", "chanzero",
@@ -234,6 +234,8 @@ REG_ESC_THRESHOLD = 0x124  # one word per AL code
 REG_RNTI = 0x140
 REG_CORESET_GEOM = 0x180
 REG_CORESET_SHIFT = 0x184
+REG_PBCH_JOB = 0x1A0  # one word per PBCH job
+REG_PBCH_FLOOR = 0x1A8
 
 
 @dataclass
@@ -720,6 +722,209 @@ def single_combinations(count, rng):
     return chosen[:count]
 
 
+# PBCH SLOTS
+
+PBCH_SETTINGS = 16  # L_max class, the two SFN bits of v' and the half-frame bit
+PBCH_CELL_ENDS = (0, 1007)
+PBCH_LSIZE_CODES = (0, 1, 1, 2, 3)  # L = 2 twice, because only L = 2 jobs escalate
+
+
+@dataclass
+class PbchSent:
+    row: int
+    payload: np.ndarray
+    lmax64: int
+    kind: str
+
+
+def pbch_setting(number):
+    """Phase v and (L_max class, SFN bits, half-frame bit) of the number-th PBCH codeword.
+
+    Every v comes up in 8 codewords, every setting in 16, and every pair of the two in 128.
+    """
+    setting = (5 * number + number // 16) % PBCH_SETTINGS
+    return number % 8, setting & 1, (setting >> 1) & 3, setting >> 3
+
+
+def pbch_codeword(rng, number, cell_id):
+    """Coded bits, payload and L_max class of one BCH transport block. L_max 4 and 8 with
+    the three extra bits clear come from py3gpp, checked against the model's own encoder."""
+    phase, lmax64, sfn_bits, hrf = pbch_setting(number)
+    sfn = (int(rng.integers(0, 1024)) & ~0x6) | sfn_bits << 1
+    message = rng.integers(0, 2, bch.MIB_BITS).astype(np.uint8)
+    message[1:7] = (sfn >> np.arange(9, 3, -1)) & 1
+    lmax = 64 if lmax64 else int(rng.choice([4, 8]))
+    extra = int(rng.integers(0, 8)) if lmax64 or rng.random() < 0.4 else 0
+    payload = bch.build_payload(message, sfn, hrf, extra)
+    coded = bch.encode_bch(payload, cell_id, lmax)
+    if lmax != 64 and extra == 0 and cell_id <= 1007:
+        reference = bch.py3gpp_bch(message, sfn, hrf, lmax, cell_id)
+        if not np.array_equal(coded, reference):
+            raise AssertionError(f"BCH encoder differs from py3gpp nrBCH at N_ID {cell_id}")
+        coded = reference
+    return phase, lmax64, coded, payload
+
+
+def pbch_cell(rng, number):
+    if number < len(PBCH_CELL_ENDS):
+        return PBCH_CELL_ENDS[number]
+    if rng.random() < 0.03:
+        return int(rng.integers(1008, 1024))  # used as written
+    return int(rng.integers(0, 1008))
+
+
+def pbch_channel(rng, code):
+    """Mostly AWGN from 4 dB below to 2 dB above the reference SNR, so both outcomes occur."""
+    draw = rng.random()
+    if draw < 0.04:
+        return "zero", None
+    if draw < 0.07:
+        return "near_zero", None
+    if draw < 0.10:
+        return "saturated", None
+    if draw < 0.15:
+        return "awgn", None
+    return "awgn", stimulus.reference_snr(code) + float(rng.uniform(-4.0, 2.0))
+
+
+def pbch_dcis(rng, config, free):
+    """A CORESET of up to four candidates on free store CCEs, some carrying a DCI."""
+    runs = [start for start in range(coreset.STORE_CCES - 16 + 1)
+            if all(free[start : start + 16])]
+    if not runs:
+        return [], [], []
+    base = int(rng.choice(runs))
+    geometry = random_geometry(rng, 16, max_cces=16, store_base=base)
+    free[base : base + 16] = False
+    config.coresets = [geometry] + [random_geometry(rng, 1) for _ in range(3)]
+    descriptors = []
+    for _ in range(int(rng.integers(1, 5))):
+        al_code = int(rng.integers(0, 5))
+        al = 1 << al_code
+        a = int(rng.integers(12, min(140, 108 * al - 24) + 1))
+        first = int(rng.integers(0, geometry.cce_count // al)) * al
+        mask = int(rng.integers(1, 256))
+        descriptors.append(slot.Descriptor(0, first, al_code, a, int(rng.integers(0, 1 << 31)),
+                                           mask, int(rng.integers(0, 16))))
+    grid = coreset.ResourceGrid(geometry, rng, noise=2.0)
+    taken = set()
+    sent = []
+    for descriptor in descriptors:
+        cces = set(range(descriptor.first_cce, descriptor.first_cce + descriptor.cces))
+        if cces & taken or rng.random() < 0.3:
+            continue
+        members = [k for k in range(8) if (descriptor.rnti_mask >> k) & 1]
+        rnti = config.rnti[int(rng.choice(members))]
+        code = polar.construct(descriptor.a, 108 * descriptor.cces)
+        kind, snr = channel_choice(rng, code, saturated_share=0.0, low_snr_share=0.2)
+        payload = stimulus.random_payload(rng, descriptor.a)
+        grid.place(descriptor.first_cce, descriptor.cces,
+                   transmit(rng, code, payload, rnti, descriptor.c_init, kind, snr))
+        taken |= cces
+        sent.append((rnti, payload))
+    packets = [(config.half, base + cce, grid.packet(cce)) for cce in range(geometry.cce_count)]
+    return descriptors, packets, sent
+
+
+def pbch_slot(rng, first_number):
+    """One or two PBCH jobs, sometimes beside a few DCI candidates. Returns the case, the
+    codewords sent per row and the number of PBCH codewords in it."""
+    config = slot.SlotConfig()
+    config.half = int(rng.integers(0, 2))
+    config.et = int(rng.integers(0, 2))
+    config.esc = int(rng.random() < 0.8)
+    config.esc_threshold = [int(value) for value in rng.integers(0, 3000, slot.AL_COUNT)]
+    config.esc_threshold_l4 = [int(value) for value in rng.integers(0, 3000, slot.AL_COUNT)]
+    config.esc_threshold[slot.PBCH_AL] = int(rng.choice([0, 65535, int(rng.integers(1, 3000))]))
+    config.ss_lsize = list_size_codes(rng, "random")
+    config.rnti = stimulus.random_rntis(rng)
+    code = polar.construct(slot.PBCH_A, slot.PBCH_E)
+
+    shape = str(rng.choice(["first", "second", "both", "both", "shared"]))
+    indices = {"first": [0], "second": [1]}.get(shape, [0, 1])
+    free = np.ones(coreset.STORE_CCES, dtype=bool)
+    packets = []
+    pbch_sent = []
+    number = first_number
+    for index in indices:
+        if shape == "shared" and index == 1:
+            shared = config.pbch[0]
+            config.pbch[1] = slot.PbchJob(1, shared.first_cce, shared.cell_id, shared.phase,
+                                          int(rng.integers(0, 2)), int(rng.integers(0, 4)))
+            pbch_sent.append(PbchSent(slot.pbch_row(1), pbch_sent[0].payload,
+                                      pbch_sent[0].lmax64, pbch_sent[0].kind))
+            number += 1
+            continue
+        starts = [start for start in range(slot.PBCH_FIRST_MAX + 1)
+                  if free[start : start + slot.PBCH_CCES].all()]
+        first = int(rng.choice(starts))
+        free[first : first + slot.PBCH_CCES] = False
+        cell_id = pbch_cell(rng, number)
+        phase, lmax64, coded, payload = pbch_codeword(rng, number, cell_id)
+        kind, snr = pbch_channel(rng, code)
+        llrs = bch.pbch_llrs(rng, coded, cell_id, phase, snr_db=snr, kind=kind)
+        config.pbch[index] = slot.PbchJob(1, first, cell_id, phase, lmax64,
+                                          int(rng.choice(PBCH_LSIZE_CODES)))
+        job_packets = bch.pbch_packets(config.half, first, llrs)
+        if rng.random() < 0.03:
+            job_packets.pop(int(rng.integers(0, slot.PBCH_CCES)))
+        packets += job_packets
+        pbch_sent.append(PbchSent(slot.pbch_row(index), payload, lmax64, kind))
+        number += 1
+
+    # Floor at its reset value, at zero, or near the first job's LLR magnitude sum
+    draw = rng.random()
+    if draw < 0.05:
+        config.pbch_floor = 0
+    elif draw < 0.15:
+        start = config.pbch[indices[0]].first_cce
+        total = sum(int(np.abs(receiver.saturate_store(llrs)).sum()) for _, cce, llrs
+                    in packets if start <= cce < start + slot.PBCH_CCES)
+        config.pbch_floor = int(np.clip(total + rng.integers(-1000, 1001), 0, 0xFFFF))
+
+    # An invalid job in the unused register
+    if shape != "both" and shape != "shared" and rng.random() < 0.1:
+        other = 1 - indices[0]
+        config.pbch[other] = slot.PbchJob(1, int(rng.integers(slot.PBCH_FIRST_MAX + 1, 128)),
+                                          int(rng.integers(0, 1008)), int(rng.integers(0, 8)))
+
+    descriptors, sent = [], []
+    if rng.random() < 0.3:
+        descriptors, dci_packets, sent = pbch_dcis(rng, config, free)
+        packets += dci_packets
+    config.table_count = len(descriptors)
+    case = finish_case(rng, config, descriptors, packets)
+    case.sent = sent
+    return case, pbch_sent, number - first_number
+
+
+def generate_pbch(rng, count):
+    """Slots until count PBCH codewords are placed, every found PBCH checked against the
+    payload sent."""
+    cases = []
+    sent = []
+    number = 0
+    while number < count:
+        case, pbch_sent, placed = pbch_slot(rng, number)
+        cases.append(case)
+        sent.append(pbch_sent)
+        number += placed
+    return cases, sent
+
+
+def check_pbch_payloads(cases, sent, records):
+    """A found PBCH must give the payload sent, unless its LLRs were zero (found only with
+    the floor at zero) or the job reads them with another L_max class."""
+    for case, pbch_sent, slot_records in zip(cases, sent, records):
+        for item in pbch_sent:
+            record = slot_records[item.row]
+            job = case.config.pbch[item.row - slot.PBCH_ROW_BASE]
+            if record.status != slot.FOUND or item.kind == "zero" or job.lmax64 != item.lmax64:
+                continue
+            if not np.array_equal(record.payload, item.payload):
+                raise AssertionError(f"PBCH row {item.row} found a payload that was not sent")
+
+
 def register_writes(case):
     config = case.config
     writes = [
@@ -740,6 +945,9 @@ def register_writes(case):
     for index, geometry in enumerate(config.coresets):
         writes.append((REG_CORESET_GEOM + 8 * index, geometry.geom_register()))
         writes.append((REG_CORESET_SHIFT + 8 * index, geometry.shift))
+    for index, job in enumerate(config.pbch):
+        writes.append((REG_PBCH_JOB + 4 * index, job.register()))
+    writes.append((REG_PBCH_FLOOR, config.pbch_floor & 0xFFFF))
     writes.append((REG_SLOT_START, 1))
     return writes
 
@@ -747,20 +955,25 @@ def register_writes(case):
 # Event counters in register order from CNT_STREAM_ERR at 0x200
 COUNTERS = ("STREAM_ERR", "START_REFUSED", "HALF_REFUSED", "TABLE_OVERRUN", "DESC_ERR",
             "INVALID", "LLR_MISSING", "RESULT_ERR", "FIFO_OVERFLOW", "BUDGET", "ESCALATED",
-            "DCI_FOUND", "SLOTS_DONE")
+            "DCI_FOUND", "SLOTS_DONE", "PBCH_FOUND")
 STATUS_FIFO_DEPTH = 64
 
 
 def slot_counts(case, records):
     """Counter increments of one slot started on an idle block with an empty status FIFO,
     well-formed packets and OKAY responses on every AXI transfer. A job whose records carry
-    the escalated flag counts once, whatever its number of entries."""
+    the escalated flag counts once, whatever its number of entries, and a PBCH job counts
+    like any other job."""
     statuses = [record.status for record in records.values()]
     jobs = set()
-    for entry, record in records.items():
+    for row, record in records.items():
         if record.escalated and record.status not in (slot.INVALID, slot.LLR_MISSING,
                                                       slot.DESC_ERROR):
-            jobs.add(slot.job_key(case.descriptors[entry]))
+            if slot.is_pbch_row(row):
+                jobs.add(("pbch", row))
+            else:
+                jobs.add(slot.job_key(case.descriptors[row]))
+    found = [record.pbch for record in records.values() if record.status == slot.FOUND]
     counts = dict.fromkeys(COUNTERS, 0)
     counts["TABLE_OVERRUN"] = int((case.config.table_count & 0xFF) > slot.TABLE_MAX)
     counts["DESC_ERR"] = statuses.count(slot.DESC_ERROR)
@@ -769,8 +982,9 @@ def slot_counts(case, records):
     counts["FIFO_OVERFLOW"] = max(0, len(statuses) - STATUS_FIFO_DEPTH)
     counts["BUDGET"] = int(slot.BUDGET in statuses)
     counts["ESCALATED"] = len(jobs)
-    counts["DCI_FOUND"] = statuses.count(slot.FOUND)
+    counts["DCI_FOUND"] = found.count(0)
     counts["SLOTS_DONE"] = 1
+    counts["PBCH_FOUND"] = found.count(1)
     return [counts[name] for name in COUNTERS]
 
 
@@ -793,6 +1007,9 @@ def write_slot(out, slot_id, case, records, counts=None):
 def generate_top(args):
     rng = np.random.default_rng(args.seed)
     cases = []
+    pbch_sent = None
+    if args.kind == "pbch":
+        cases, pbch_sent = generate_pbch(rng, args.count)
     if args.kind in ("single", "mixed"):
         count = args.count if args.kind == "single" else args.count // 2
         for al_code, a in single_combinations(count, rng):
@@ -819,11 +1036,14 @@ def generate_top(args):
             store.write(half, cce, llrs)
         slots.append((case.config, case.descriptors, store))
     records = slot.run_slots(slots)
+    if pbch_sent is not None:
+        check_pbch_payloads(cases, pbch_sent, records)
 
     with open(args.out, "w") as out:
         out.write(f"# Generated by python3 -m atl_model.vectors {args.command_line}\n")
         for number, (case, slot_records) in enumerate(zip(cases, records)):
-            counts = slot_counts(case, slot_records) if args.kind == "multi" else None
+            counted = args.kind in ("multi", "pbch")
+            counts = slot_counts(case, slot_records) if counted else None
             write_slot(out, number, case, slot_records, counts)
     statuses = np.bincount([record.status for slot_records in records
                             for record in slot_records.values()], minlength=7)
@@ -832,6 +1052,13 @@ def generate_top(args):
     )
     print(f"wrote {len(cases)} slots to {args.out}, entry statuses {statuses.tolist()}, "
           f"escalated {escalated}")
+    if pbch_sent is not None:
+        rows = [record for slot_records in records for row, record in slot_records.items()
+                if slot.is_pbch_row(row)]
+        below = sum(record.status == slot.NOT_FOUND and record.lsize == 0 for record in rows)
+        print(f"PBCH jobs {len(rows)}, statuses "
+              f"{np.bincount([record.status for record in rows], minlength=7).tolist()}, "
+              f"below the floor {below}, escalated {sum(record.escalated for record in rows)}")
 
 
 def run_accuracy(args):
@@ -862,7 +1089,8 @@ def main(argv=None):
     top.add_argument("--out", required=True)
     top.add_argument("--count", type=int, default=100)
     top.add_argument("--seed", type=int, default=1)
-    top.add_argument("--kind", choices=["single", "multi", "mixed", "slot64"], default="single")
+    top.add_argument("--kind", choices=["single", "multi", "mixed", "slot64", "pbch"],
+                     default="single")
     top.add_argument("--lsize", choices=["2", "4", "8", "random"], default="8")
     top.add_argument("--et", choices=["0", "1", "random"], default="0")
     top.add_argument("--esc", choices=["0", "1", "random"], default="0")
