@@ -35,6 +35,7 @@ rtl/sched/atl_sched_pkg.sv
 rtl/sched/atl_sched_fetch.sv
 rtl/sched/atl_sched_table.sv
 rtl/sched/atl_sched_report.sv
+rtl/sched/atl_sched_pbch.sv
 rtl/sched/atl_sched_dec.sv
 rtl/sched/atl_sched.sv
 rtl/rrec/atl_rrec_fill.sv
@@ -51,6 +52,7 @@ rtl/path/atl_path_sort.sv
 rtl/path/atl_path.sv
 rtl/crc/atl_crc.sv
 rtl/core/atl_core.sv
+rtl/out/atl_out_pbch.sv
 rtl/out/atl_out.sv
 rtl/pwr/atl_pwr.sv
 rtl/top/atl_top.sv

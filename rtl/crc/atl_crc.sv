@@ -33,7 +33,7 @@ module atl_crc
     a_t place;  // payload position
     rem_t column;  // remainder of the payload bit, zero for a CRC bit
     select_t select;  // remainder bit compared by a CRC bit
-    logic flag;  // CRC bit 0 to 7
+    logic flag;  // CRC bit 0 to 7, or any CRC bit of a PBCH
     rnti_mask_t rnti;  // that bit of every RNTI
   } info_entry_t;
 
@@ -58,6 +58,7 @@ module atl_crc
   // Entries in flight count against the sixteen window places, so a commit always finds the
   // window full or holding the rest of K, and never meets an entry being appended.
   k_t k_q;
+  logic pbch_q;  // PBCH rule for this decode
   k_t fetch_index;  // next entry to read
   k_t fetch_next;
   logic fetch_en;
@@ -73,11 +74,13 @@ module atl_crc
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       k_q <= '0;
+      pbch_q <= 1'b0;
       fetch_index <= '0;
       fetch_en <= 1'b0;
       read_valid <= 1'b0;
     end else if (ctl.start) begin
       k_q <= ctl.k;
+      pbch_q <= ctl.pbch;
       fetch_index <= '0;
       fetch_en <= ctl.k != '0;
       read_valid <= 1'b0;
@@ -105,7 +108,7 @@ module atl_crc
     read_entry.column = '0;
     if (read_entry.payload) read_entry.column = atl_tables_pkg::CRC_COL[column_index[KWidth-1:0]];
     read_entry.select = select_index;
-    read_entry.flag   = select_index >= select_t'(CrcMasked);
+    read_entry.flag   = select_index >= select_t'(CrcMasked) || pbch_q;
     for (int unsigned k = 0; k < RntiNum; k++) begin
       read_entry.rnti[k] = ctl.rnti[k][select_index[SelectWidth-2:0]];
     end
@@ -178,9 +181,9 @@ module atl_crc
     for (int unsigned s = 0; s < L_MAX; s++) begin
       if (ctl.start) begin
         payload_q[s] <= '0;
-        rem_q[s] <= atl_tables_pkg::CRC_INIT[ctl.a];
+        rem_q[s] <= ctl.pbch ? '0 : atl_tables_pkg::CRC_INIT[ctl.a];
         flag_q[s] <= 1'b1;
-        mask_q[s] <= ctl.rnti_mask;
+        mask_q[s] <= ctl.pbch ? '0 : ctl.rnti_mask;
       end else if (info_map && surv.live[s]) begin
         payload_q[s] <= payload_q[parent[s]];
         rem_q[s] <= rem_q[parent[s]];
@@ -268,10 +271,13 @@ module atl_crc
   end
 
   // PASS STATE
+  // A PBCH decode clears every mask at the start, so its winner reports RNTI index 0.
   logic [L_MAX-1:0] slot_pass;
 
   always_comb begin
-    for (int unsigned s = 0; s < L_MAX; s++) slot_pass[s] = live_q[s] && flag_q[s] && |mask_q[s];
+    for (int unsigned s = 0; s < L_MAX; s++) begin
+      slot_pass[s] = live_q[s] && flag_q[s] && (|mask_q[s] || pbch_q);
+    end
   end
 
   // CHECK METRICS

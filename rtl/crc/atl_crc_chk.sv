@@ -8,13 +8,17 @@ module atl_crc_chk
     input logic clk,
     input logic rst_n,
     input logic start,
+    input a_t a,
     input k_t k,
+    input logic pbch,
     input logic commit,
     input logic [NodeCountWidth-1:0] commit_count,
+    input logic [LMax-1:0][NodeMax-1:0] commit_bits,
     input logic ready,
     input logic final_req,
     input logic final_valid,
     input logic found,
+    input rnti_idx_t rnti_idx,
     input payload_t payload,
     input logic fail_all,
     input logic esc_valid,
@@ -24,6 +28,7 @@ module atl_crc_chk
     input logic [LMax-1:0][LMaxLog2-1:0] surv_parent,
     input logic pi_en,
     input k_t pi_addr,
+    input k_t pi_data,
     input logic read_valid,
     input k_t fetch_index,
     input k_t fill_index,
@@ -191,5 +196,75 @@ module atl_crc_chk
         commit_check |-> (prior_payload[s] & ~payload_q[s]) == '0
         && (mask_q[s] & ~prior_mask[s]) == '0 && flag_q[s] <= prior_flag[s]);
   end
+
+  // PBCH RULE
+  // A shadow of the CRC bits each slot has taken, copied on maps like the slot state, so that
+  // a found PBCH can be checked against the remainder of its own payload.
+  k_t pi_seen[1 << KWidth];  // interleaver entry of every information bit read
+  logic [L_MAX-1:0][CrcWidth-1:0] crc_taken;  // bit r set once CRC bit r is committed
+  logic [L_MAX-1:0][CrcWidth-1:0] crc_value;
+
+  always_ff @(posedge clk) begin
+    if (read_valid) pi_seen[fill_index] <= pi_data;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      crc_taken <= '0;
+      crc_value <= '0;
+    end else if (surv_valid && surv_info) begin
+      for (int unsigned s = 0; s < L_MAX; s++) begin
+        if (surv_live[s]) begin
+          crc_taken[s] <= crc_taken[surv_parent[s][SlotWidth-1:0]];
+          crc_value[s] <= crc_value[surv_parent[s][SlotWidth-1:0]];
+        end
+      end
+    end else if (commit) begin
+      for (int unsigned s = 0; s < L_MAX; s++) begin
+        for (int unsigned w = 0; w < NodeMax; w++) begin
+          int unsigned place;
+          place = 32'(pi_seen[commit_base+k_t'(w)]);
+          if (live_q[s] && count_t'(w) < commit_count && place >= 32'(a)
+              && place < 32'(a) + CrcWidth) begin
+            crc_taken[s][place-32'(a)] <= 1'b1;
+            crc_value[s][place-32'(a)] <= commit_bits[s][w];
+          end
+        end
+      end
+    end
+  end
+
+  // CRC bits 0 to 23 of a payload with no leading ones, bit r at index r
+  function automatic logic [CrcWidth-1:0] payload_crc(payload_t bits, a_t size);
+    logic [CrcWidth-1:0] remainder;
+    logic [CrcWidth-1:0] result;
+    remainder = '0;
+    for (int unsigned i = 0; i < AMax; i++) begin
+      if (i < 32'(size) && bits[i]) remainder ^= atl_tables_pkg::CRC_COL[32'(size)-1-i];
+    end
+    for (int unsigned r = 0; r < CrcWidth; r++) result[r] = remainder[CrcWidth-1-r];
+    return result;
+  endfunction
+
+  logic [CrcWidth-1:0] winner_taken;
+  logic [CrcWidth-1:0] winner_mismatch;
+
+  assign winner_taken = crc_taken[winner_slot];
+  assign winner_mismatch = (crc_value[winner_slot] ^ payload_crc(payload, a)) & winner_taken;
+
+  a_pbch_no_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) pbch |-> mask_q == '0);
+
+  a_pbch_pass_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) pbch |-> slot_pass == (live_q & flag_q));
+
+  a_pbch_rnti_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) final_valid && pbch |-> rnti_idx == '0);
+
+  // Every CRC bit the winner took matches, and all 24 once the whole block is committed
+  a_pbch_found_crc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      final_valid && found && pbch |-> winner_mismatch == '0
+      && (commit_base != k || winner_taken == '1));
 
 endmodule

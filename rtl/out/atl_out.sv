@@ -25,6 +25,7 @@ module atl_out
   localparam logic [3:0] CacheAttr = 4'b0011;
 
   typedef struct packed {
+    logic pbch;
     logic [SeqWidth-1:0] seq;
     rnti_idx_t rnti_idx;
     status_e status;
@@ -43,8 +44,24 @@ module atl_out
     else active <= 1'b1;
   end
 
+  // PBCH PAYLOAD RECOVERY
+  // The recovery feeds only the data of the W queue. res.ready comes from flops and the write
+  // enable does not pass through it, so it needs no register stage of its own.
+  logic [PbchA-1:0] pbch_payload;
+  logic pbch_found;
+
+  atl_out_pbch u_pbch (
+      .coded  (res.payload[PbchA-1:0]),
+      .cell_id(res.cell_id),
+      .lmax64 (res.lmax64),
+      .payload(pbch_payload)
+  );
+
+  assign pbch_found = res.tail.pbch && res.tail.status == ST_FOUND;
+
   // RECORD ASSEMBLY
   record_tail_t tail;
+  payload_t payload;
   logic [RecordWidth-1:0] record;
   info_t info_in;
 
@@ -55,8 +72,10 @@ module atl_out
     tail.reserved_lo = '0;
   end
 
-  assign record = {tail, res.payload};
+  assign payload = pbch_found ? payload_t'(pbch_payload) : res.payload;
+  assign record = {tail, payload};
   assign info_in = '{
+          pbch: res.tail.pbch,
           seq: res.tail.seq,
           rnti_idx: res.tail.rnti_idx,
           status: res.tail.status,
@@ -203,6 +222,7 @@ module atl_out
     stat.data = '0;
     if (status_valid) begin
       stat.data.valid = 1'b1;
+      stat.data.pbch = status_head.pbch;
       stat.data.seq = status_head.seq;
       stat.data.rnti_idx = status_head.rnti_idx;
       stat.data.status = status_head.status;
@@ -213,28 +233,32 @@ module atl_out
   // EVENTS
   logic result_err_q;
   logic dci_found_q;
+  logic pbch_found_q;
   logic fifo_overflow_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       result_err_q <= 1'b0;
       dci_found_q <= 1'b0;
+      pbch_found_q <= 1'b0;
       fifo_overflow_q <= 1'b0;
     end else begin
       result_err_q <= b_fire && axi.bresp[1];  // SLVERR or DECERR
-      dci_found_q <= b_fire && info_head.status == ST_FOUND;
+      dci_found_q <= b_fire && info_head.status == ST_FOUND && !info_head.pbch;
+      pbch_found_q <= b_fire && info_head.status == ST_FOUND && info_head.pbch;
       fifo_overflow_q <= b_fire && !status_in_ready;
     end
   end
 
   assign evt.result_err = result_err_q;
   assign evt.dci_found = dci_found_q;
+  assign evt.pbch_found = pbch_found_q;
   assign evt.fifo_overflow = fifo_overflow_q;
 
   // ACTIVITY
   // Event pulses count as work because their flops must be clocked once more to fall.
   assign res.idle = outstanding == '0 && aw_empty && w_empty;
   assign pwr.out_busy = res.valid || outstanding != '0 || result_err_q || dci_found_q
-      || fifo_overflow_q;
+      || pbch_found_q || fifo_overflow_q;
 
 endmodule

@@ -8,6 +8,11 @@ bind atl_out atl_out_chk #(
     .res_valid(res.valid),
     .res_ready(res.ready),
     .res_idle(res.idle),
+    .res_payload(res.payload),
+    .res_cell_id(res.cell_id),
+    .res_lmax64(res.lmax64),
+    .pbch_found(pbch_found),
+    .payload(payload),
     .awvalid(axi.awvalid),
     .awready(axi.awready),
     .awid(axi.awid),
@@ -26,5 +31,7 @@ bind atl_out atl_out_chk #(
     .bready(axi.bready),
     .pop(stat.pop),
     .empty(stat.empty),
-    .outstanding(outstanding)
+    .outstanding(outstanding),
+    .evt_dci_found(evt.dci_found),
+    .evt_pbch_found(evt.pbch_found)
 );

@@ -140,6 +140,8 @@ module atl_crc_tb #(
   int unsigned final_latency_max;
   int unsigned refused_rnti;  // compared jobs whose escalation metric is a refusal
   int unsigned refused_saturated;
+  int unsigned pbch_found;  // compared PBCH jobs
+  int unsigned pbch_not_found;
 
   int unsigned reports;
 
@@ -190,6 +192,7 @@ module atl_crc_tb #(
     int unsigned a;
     int unsigned k;
     int unsigned mask;
+    int unsigned pbch;
     int unsigned rnti[RntiNum];
     bit final_with_event;
     bit in_reset_job;
@@ -201,6 +204,8 @@ module atl_crc_tb #(
     checks_seen = 0;
     refused_rnti = 0;
     refused_saturated = 0;
+    pbch_found = 0;
+    pbch_not_found = 0;
     reports = 0;
     final_latency_max = 0;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors file given");
@@ -212,6 +217,7 @@ module atl_crc_tb #(
     ctl.k = '0;
     ctl.rnti = '0;
     ctl.rnti_mask = '0;
+    ctl.pbch = 1'b0;
     ctl.final_req = 1'b0;
     ctl.commit = 1'b0;
     ctl.commit_count = '0;
@@ -238,7 +244,7 @@ module atl_crc_tb #(
         fd, "%s", tag
     ) == 1) begin
       if (tag == "J") begin
-        void'($fscanf(fd, "%d %d %h", a, k, mask));
+        void'($fscanf(fd, "%d %d %h %d", a, k, mask, pbch));
         for (int r = 0; r < RntiNum; r++) void'($fscanf(fd, "%h", rnti[r]));
         void'($fscanf(fd, "%s", kind));
         void'($fscanf(fd, "%s", tag));
@@ -250,6 +256,7 @@ module atl_crc_tb #(
         ctl.a <= a_t'(a);
         ctl.k <= k_t'(k);
         ctl.rnti_mask <= rnti_mask_t'(mask);
+        ctl.pbch <= pbch[0];
         for (int r = 0; r < RntiNum; r++) ctl.rnti[r] <= rnti_t'(rnti[r]);
         metric.live <= LMax'(1);
         metric.pm <= '0;
@@ -401,7 +408,14 @@ module atl_crc_tb #(
 
         if (seen_found != found[0]) begin
           ok = 1'b0;
-          report(job, $sformatf("%s, A %0d: found %0d, expected %0d", kind, a, seen_found, found));
+          report(job, $sformatf(
+                 "%s%s, A %0d: found %0d, expected %0d",
+                 pbch != 0 ? "PBCH " : "",
+                 kind,
+                 a,
+                 seen_found,
+                 found
+                 ));
         end
         if (seen_rnti_idx != rnti_idx_t'(rnti_idx)) begin
           ok = 1'b0;
@@ -443,6 +457,8 @@ module atl_crc_tb #(
                  ));
         end
         if (first_fail >= 0) checks_seen++;
+        if (pbch != 0 && found != 0) pbch_found++;
+        if (pbch != 0 && found == 0) pbch_not_found++;
         if (ok) passed++;
         else failed++;
         job++;
@@ -463,6 +479,7 @@ module atl_crc_tb #(
     $display("%0d settled cycles, %0d with fail_all high", settled_cycles, settled_failing);
     $display("escalations refused: %0d on RNTI bits, %0d saturated", refused_rnti,
              refused_saturated);
+    $display("PBCH jobs: %0d found, %0d not found", pbch_found, pbch_not_found);
     if (maps_watched == 0 || commits_watched == 0 || settled_failing == 0 ||
         settled_failing == settled_cycles || esc_violations != 0) begin
       failed++;
@@ -475,6 +492,14 @@ module atl_crc_tb #(
     if (refused_rnti == 0 || refused_saturated == 0) begin
       failed++;
       $display("no job with an escalation refused on RNTI bits, or none saturated");
+    end else begin
+      passed++;
+    end
+
+    // PBCH jobs compared both ways
+    if (pbch_found == 0 || pbch_not_found == 0) begin
+      failed++;
+      $display("no PBCH job found, or none not found");
     end else begin
       passed++;
     end

@@ -20,6 +20,11 @@ A_MAX = 140
 MAP_SPACING = 3
 
 JOB_KINDS = ("clean", "clean", "error", "lost", "other_rnti", "noise", "partial")
+# A "masked" PBCH word carries an RNTI in CRC bits 8 to 23, which a DCI check would take as
+# masked bits; "zero" is the all-zero word, whose PBCH CRC is zero
+PBCH_KINDS = ("clean", "error", "masked", "lost", "zero", "noise", "partial", "clean")
+PBCH_A = 32
+PBCH_EVERY = 4  # one PBCH job after every fourth DCI job
 
 # Escalation metric kinds as the testbench reads them, and the refusals the run must reach
 ESC_TOKENS = {None: "none", "growth": "growth", "growth from 0": "growth_from_0",
@@ -39,25 +44,35 @@ def crc_bits(payload, rnti):
     return _crc_cache[key]
 
 
+def pbch_crc_bits(payload):
+    """The 24 CRC bits of a PBCH payload, MSB first: CRC24C with no leading ones and no mask."""
+    key = ("pbch", tuple(payload))
+    if key not in _crc_cache:
+        coded = nrCRCEncode(np.array(payload, dtype=int), "24C").flatten()
+        _crc_cache[key] = [int(b) for b in coded[-CRC_WIDTH:]]
+    return _crc_cache[key]
+
+
 def rnti_bit(rnti, index):
     """Bit of an RNTI counted from its MSB."""
     return (rnti >> (15 - index)) & 1
 
 
 class Path:
-    def __init__(self, a, mask):
+    def __init__(self, a, mask, pbch=False):
         self.payload = [0] * a
         self.flag = 1
         self.mask = mask
+        self.pbch = pbch
 
     def clone(self):
-        other = Path(0, self.mask)
+        other = Path(0, self.mask, self.pbch)
         other.payload = list(self.payload)
         other.flag = self.flag
         return other
 
     def passes(self):
-        return self.flag == 1 and self.mask != 0
+        return self.flag == 1 and (self.pbch or self.mask != 0)
 
 
 def absorb(path, bit, position, a, rntis):
@@ -66,6 +81,10 @@ def absorb(path, bit, position, a, rntis):
         path.payload[position] = bit
         return
     r = position - a
+    if path.pbch:
+        if bit != pbch_crc_bits(path.payload)[r]:
+            path.flag = 0
+        return
     expected = crc_bits(path.payload, 0)[r]
     if r < FLAG_BITS:
         if bit != expected:
@@ -127,23 +146,35 @@ def space_events(rng, events):
         cycle += 1 + event["gap"]
 
 
-def make_job(rng, a, size, kind, early_stop):
+def make_job(rng, a, size, kind, early_stop, pbch=False):
     k_len = a + CRC_WIDTH
     pi = [int(x) for x in polar_precode_interleave(k_len)]
     rntis = [rng.randrange(1 << 16) for _ in range(RNTI_NUM)]
     mask = rng.randrange(1, 1 << RNTI_NUM)
-    true_index = rng.choice([k for k in range(RNTI_NUM) if (mask >> k) & 1])
-    if rng.random() < 0.15:
-        # a duplicate RNTI at a lower index must win
-        low = rng.randrange(RNTI_NUM)
-        rntis[low] = rntis[true_index]
-        mask |= 1 << low
-    payload = [rng.randrange(2) for _ in range(a)]
-    sent_rnti = rntis[true_index]
-    if kind == "other_rnti":
-        outside = [k for k in range(RNTI_NUM) if not (mask >> k) & 1]
-        sent_rnti = rntis[rng.choice(outside)] if outside else rntis[true_index] ^ 0x0101
-    coded = payload + crc_bits(payload, sent_rnti)
+    if pbch:
+        # The scheduler sends no mask for a PBCH, and a stale one must play no part
+        if rng.random() < 0.7:
+            mask = 0
+        true_index = 0
+        payload = [0] * a if kind == "zero" else [rng.randrange(2) for _ in range(a)]
+        coded = payload + pbch_crc_bits(payload)
+        if kind == "masked":
+            rnti = rng.randrange(1, 1 << 16)
+            for r in range(FLAG_BITS, CRC_WIDTH):
+                coded[a + r] ^= rnti_bit(rnti, r - FLAG_BITS)
+    else:
+        true_index = rng.choice([k for k in range(RNTI_NUM) if (mask >> k) & 1])
+        if rng.random() < 0.15:
+            # a duplicate RNTI at a lower index must win
+            low = rng.randrange(RNTI_NUM)
+            rntis[low] = rntis[true_index]
+            mask |= 1 << low
+        payload = [rng.randrange(2) for _ in range(a)]
+        sent_rnti = rntis[true_index]
+        if kind == "other_rnti":
+            outside = [k for k in range(RNTI_NUM) if not (mask >> k) & 1]
+            sent_rnti = rntis[rng.choice(outside)] if outside else rntis[true_index] ^ 0x0101
+        coded = payload + crc_bits(payload, sent_rnti)
     target = [coded[p] for p in pi]
     if kind == "noise":
         target = [rng.randrange(2) for _ in range(k_len)]
@@ -160,7 +191,7 @@ def make_job(rng, a, size, kind, early_stop):
     # A partial job asks for the result early, while several paths still pass
     stop_node = rng.randrange(1, len(groups)) if kind == "partial" else len(groups)
 
-    paths = {0: Path(a, mask)}
+    paths = {0: Path(a, 0 if pbch else mask, pbch)}
     guided = 0
     offset = 0
     events = []
@@ -258,18 +289,21 @@ def make_job(rng, a, size, kind, early_stop):
                 if early_stop:
                     break
 
-    # The partial checks must let the sent codeword through with its own RNTI
-    if kind == "clean" and guided is not None and stop_node == len(groups):
+    # The partial checks must let the sent codeword through with its own RNTI, and a PBCH word
+    # with an RNTI in its CRC must fail on those bits alone
+    if kind in ("clean", "zero") and guided is not None and stop_node == len(groups):
         survivor = paths[guided]
-        if not survivor.passes() or not (survivor.mask >> true_index) & 1:
+        if not survivor.passes() or not (pbch or (survivor.mask >> true_index) & 1):
             raise RuntimeError("reference rejects a clean codeword at A = %d" % a)
+    if kind == "masked" and guided is not None and paths[guided].passes():
+        raise RuntimeError("reference passes a PBCH word with masked CRC bits")
 
     passing = [s for s in sorted(paths) if paths[s].passes()]
     if passing:
         winner = min(passing, key=lambda s: (pm[s], s))
         found = 1
         win_mask = paths[winner].mask
-        rnti_idx = min(k for k in range(RNTI_NUM) if (win_mask >> k) & 1)
+        rnti_idx = 0 if pbch else min(k for k in range(RNTI_NUM) if (win_mask >> k) & 1)
         result_payload = sum(b << i for i, b in enumerate(paths[winner].payload))
         metric = min(offset + pm[winner], METRIC_MAX)
     else:
@@ -294,13 +328,14 @@ def make_job(rng, a, size, kind, early_stop):
         "first_fail": first_fail,
         "esc_kind": esc_kind,
         "kind": kind,
+        "pbch": pbch,
     }
 
 
 def write_job(out, job):
-    out.write("J %d %d %x %s %s\n" % (job["a"], job["k"], job["mask"],
-                                      " ".join("%x" % r for r in job["rntis"]),
-                                      job["kind"]))
+    out.write("J %d %d %x %d %s %s\n" % (job["a"], job["k"], job["mask"], int(job["pbch"]),
+                                         " ".join("%x" % r for r in job["rntis"]),
+                                         job["kind"]))
     out.write("I %s\n" % " ".join(str(p) for p in job["pi"]))
     for n, event in enumerate(job["events"]):
         last = 1 if n == len(job["events"]) - 1 else 0
@@ -327,33 +362,55 @@ def main():
     parser.add_argument("--l-max", type=int, default=8)
     args = parser.parse_args()
 
+    # PBCH jobs draw from their own generator, so the DCI jobs stay those of the seed
     rng = random.Random(args.seed)
+    pbch_rng = random.Random(args.seed + 1)
     sizes = [s for s in (2, 4, 8) if s <= args.l_max]
     lengths = list(range(A_MIN, A_MAX + 1))
     counts = {}
     node_counts = {}
+    pbch_jobs = 0
     with open(args.out, "w") as out:
         for n in range(args.jobs):
             a = lengths[n] if n < len(lengths) else rng.randrange(A_MIN, A_MAX + 1)
             kind = JOB_KINDS[n % len(JOB_KINDS)]
-            job = make_job(rng, a, rng.choice(sizes), kind, rng.random() < 0.5)
-            write_job(out, job)
-            label = "found" if job["found"] else "not found"
-            counts[label] = counts.get(label, 0) + 1
-            if job["first_fail"] >= 0:
-                counts["failing check"] = counts.get("failing check", 0) + 1
-                escalation = "escalation " + job["esc_kind"]
-                counts[escalation] = counts.get(escalation, 0) + 1
-            for event in job["events"]:
-                if event["tag"] == "C":
-                    node_counts[event["count"]] = node_counts.get(event["count"], 0) + 1
-    print("crc vectors: %d jobs, %s" % (args.jobs, ", ".join(
+            jobs = [make_job(rng, a, rng.choice(sizes), kind, rng.random() < 0.5)]
+            if n % PBCH_EVERY == PBCH_EVERY - 1:
+                kind = PBCH_KINDS[pbch_jobs % len(PBCH_KINDS)]
+                jobs.append(make_job(pbch_rng, PBCH_A, pbch_rng.choice(sizes), kind,
+                                     pbch_rng.random() < 0.5, pbch=True))
+                pbch_jobs += 1
+            for job in jobs:
+                write_job(out, job)
+                prefix = "PBCH " if job["pbch"] else ""
+                label = prefix + ("found" if job["found"] else "not found")
+                counts[label] = counts.get(label, 0) + 1
+                if job["pbch"]:
+                    label = "PBCH %s %s" % (job["kind"], "found" if job["found"] else "not found")
+                    counts[label] = counts.get(label, 0) + 1
+                    if job["mask"]:
+                        counts["PBCH with a mask"] = counts.get("PBCH with a mask", 0) + 1
+                if job["first_fail"] >= 0:
+                    label = prefix + "failing check"
+                    counts[label] = counts.get(label, 0) + 1
+                    escalation = prefix + "escalation " + job["esc_kind"]
+                    counts[escalation] = counts.get(escalation, 0) + 1
+                for event in job["events"]:
+                    if event["tag"] == "C":
+                        node_counts[event["count"]] = node_counts.get(event["count"], 0) + 1
+    print("crc vectors: %d DCI and %d PBCH jobs, %s" % (args.jobs, pbch_jobs, ", ".join(
         "%d %s" % (v, k) for k, v in sorted(counts.items()))))
     print("commits by size: %s" % " ".join(
         "%d:%d" % (size, node_counts[size]) for size in sorted(node_counts)))
     missing = [kind for kind in REFUSALS if not counts.get("escalation " + kind)]
     if missing:
         sys.exit("crc vectors: no escalation %s" % " and none ".join(missing))
+    # PBCH cases the run must reach
+    needed = ("PBCH clean found", "PBCH zero found", "PBCH masked not found",
+              "PBCH escalation growth", "PBCH with a mask")
+    missing = [label for label in needed if not counts.get(label)]
+    if missing:
+        sys.exit("crc vectors: no %s" % ", no ".join(missing))
 
 
 if __name__ == "__main__":

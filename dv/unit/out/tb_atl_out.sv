@@ -31,7 +31,11 @@ module tb_atl_out;
   // RECORDS
   typedef struct {
     logic [39:0] addr;
-    logic [139:0] payload;
+    logic [139:0] payload;  // driven
+    logic [139:0] written;  // expected in the record
+    logic pbch;
+    logic [9:0] cell_id;
+    logic lmax64;
     logic [3:0] status;
     logic [2:0] rnti_idx;
     logic escalated;
@@ -42,14 +46,28 @@ module tb_atl_out;
     logic [7:0] a;
     logic [7:0] seq;
     logic [15:0] rnti;
+    logic [15:0] llr_sum;
     logic [115:0] junk;  // driven into the reserved tail fields
   } rec_t;
+
+  // PBCH vectors: decoded word d and the payload it carries
+  typedef struct {
+    logic [9:0]  cell_id;
+    logic        lmax64;
+    logic [31:0] coded;
+    logic [31:0] payload;
+  } pbch_vec_t;
+
+  pbch_vec_t pbch_vectors[$];
+  int pbch_next;  // next vector for a found PBCH record
+  int pbch_percent;  // share of PBCH records
 
   // Record bytes from the result table of the specification
   function automatic logic [255:0] pack_record(rec_t r);
     logic [255:0] bits;
     bits = '0;
-    bits[139:0] = r.payload;
+    bits[139:0] = r.written;
+    bits[140] = r.pbch;
     bits[147:144] = r.status;
     bits[150:148] = r.rnti_idx;
     bits[151] = r.escalated;
@@ -60,11 +78,12 @@ module tb_atl_out;
     bits[199:192] = r.a;
     bits[215:208] = r.seq;
     bits[239:224] = r.rnti;
+    bits[255:240] = r.llr_sum;
     return bits;
   endfunction
 
   function automatic logic [31:0] status_word(rec_t r);
-    return {1'b1, 7'd0, r.seq, 3'd0, r.rnti_idx, r.status, r.entry};
+    return {1'b1, 7'd0, r.seq, 2'd0, r.pbch, r.rnti_idx, r.status, r.entry};
   endfunction
 
   function automatic rec_t random_record();
@@ -81,8 +100,30 @@ module tb_atl_out;
     r.a = 8'($urandom);
     r.seq = 8'($urandom);
     r.rnti = 16'($urandom);
+    r.llr_sum = 16'($urandom);
     r.junk = {20'($urandom), $urandom, $urandom, $urandom};
+    r.cell_id = 10'($urandom);
+    r.lmax64 = 1'($urandom);
+    r.pbch = $urandom_range(99) < pbch_percent;
+    r.written = r.payload;
+    if (r.pbch) begin
+      // A PBCH record is FOUND, NOT_FOUND, BUDGET, INVALID or LLR_MISSING
+      r.status = 4'($urandom_range(0, 5));
+      if (r.status == 4'd2) r.status = 4'd1;
+      if (r.status == 4'd1) pbch_found_record(r, pbch_vectors[pbch_next%pbch_vectors.size()]);
+    end
     return r;
+  endfunction
+
+  // Found PBCH: the word d in bits 31:0 and junk above, which the record must not show
+  function automatic void pbch_found_record(ref rec_t r, input pbch_vec_t v);
+    r.pbch = 1'b1;
+    r.status = 4'd1;
+    r.cell_id = v.cell_id;
+    r.lmax64 = v.lmax64;
+    r.payload[31:0] = v.coded;
+    r.written = {108'd0, v.payload};
+    pbch_next++;
   endfunction
 
   // TESTBENCH STATE
@@ -105,13 +146,17 @@ module tb_atl_out;
   logic [31:0] expect_fifo[$];
   logic expect_result_err;
   logic expect_dci_found;
+  logic expect_pbch_found;
   logic expect_overflow;
   int pop_percent;
   int overflow_count;
   int result_err_count;
   int dci_found_count;
+  int pbch_found_count;
+  int pbch_words;  // status words popped with the PBCH bit
   int pop_count;
   int max_outstanding;
+  int pbch_checked;  // found PBCH records whose data was compared
   int full_meetings;  // pushes that met a pop of a full FIFO
 
   // One block samples the pre-edge values and then updates every model, so that the
@@ -132,6 +177,7 @@ module tb_atl_out;
       expect_fifo.delete();
       expect_result_err = 1'b0;
       expect_dci_found  = 1'b0;
+      expect_pbch_found = 1'b0;
       expect_overflow   = 1'b0;
     end else begin
       check_outputs();
@@ -145,9 +191,11 @@ module tb_atl_out;
   task automatic check_outputs();
     check(evt.result_err == expect_result_err, "result_err pulse");
     check(evt.dci_found == expect_dci_found, "dci_found pulse");
+    check(evt.pbch_found == expect_pbch_found, "pbch_found pulse");
     check(evt.fifo_overflow == expect_overflow, "fifo_overflow pulse");
     result_err_count += int'(evt.result_err);
     dci_found_count += int'(evt.dci_found);
+    pbch_found_count += int'(evt.pbch_found);
     overflow_count += int'(evt.fifo_overflow);
 
     check(stat.empty == (expect_fifo.size() == 0), "status FIFO empty flag");
@@ -156,7 +204,7 @@ module tb_atl_out;
     check(res.idle == (sent.size() == 0), "idle when nothing is in flight");
     check(
         !pwr.out_busy == (sent.size() == 0 && !res.valid && !evt.result_err &&
-                            !evt.dci_found && !evt.fifo_overflow),
+                            !evt.dci_found && !evt.pbch_found && !evt.fifo_overflow),
         "out_busy");
     if (sent.size() > max_outstanding) max_outstanding = sent.size();
   endtask
@@ -170,7 +218,8 @@ module tb_atl_out;
         stat.data.valid,
         7'd0,
         stat.data.seq,
-        3'd0,
+        2'd0,
+        stat.data.pbch,
         stat.data.rnti_idx,
         stat.data.status,
         stat.data.entry
@@ -182,10 +231,12 @@ module tb_atl_out;
         void'(expect_fifo.pop_front());
       end
       pop_count++;
+      pbch_words += int'(stat.data.pbch);
     end
 
     expect_result_err = 1'b0;
     expect_dci_found  = 1'b0;
+    expect_pbch_found = 1'b0;
     expect_overflow   = 1'b0;
     if (axi.bvalid && axi.bready) begin
       rec_t r;
@@ -193,7 +244,8 @@ module tb_atl_out;
       r = sent[0];
       response_count++;
       expect_result_err = axi.bresp[1];
-      expect_dci_found  = r.status == 4'd1;
+      expect_dci_found  = r.status == 4'd1 && !r.pbch;
+      expect_pbch_found = r.status == 4'd1 && r.pbch;
       if (expect_fifo.size() < FifoDepth) expect_fifo.push_back(status_word(r));
       else expect_overflow = 1'b1;
     end
@@ -224,7 +276,12 @@ module tb_atl_out;
         r = sent[w_done];
         bits = pack_record(r);
         check(axi.wdata == (w_beat ? bits[255:128] : bits[127:0]), $sformatf(
-              "record %0d beat %0d data", w_done, w_beat));
+              "record %0d beat %0d data%s",
+              w_done,
+              w_beat,
+              r.pbch && r.status == 4'd1 ? " of a found PBCH" : ""
+              ));
+        if (w_beat && r.pbch && r.status == 4'd1) pbch_checked++;
       end
       check(axi.wlast == w_beat, "wlast on the second beat only");
       check(axi.wstrb == '1, "wstrb all ones");
@@ -267,6 +324,10 @@ module tb_atl_out;
       res.addr <= r.addr;
       res.payload <= r.payload;
       res.tail <= r.junk;
+      res.tail.pbch <= r.pbch;
+      res.tail.llr_sum <= r.llr_sum;
+      res.cell_id <= r.cell_id;
+      res.lmax64 <= r.lmax64;
       res.tail.status <= status_e'(r.status);
       res.tail.rnti_idx <= r.rnti_idx;
       res.tail.escalated <= r.escalated;
@@ -326,6 +387,46 @@ module tb_atl_out;
     repeat (count) to_send.push_back(random_record());
   endtask
 
+  // Every vector as a found PBCH record, and its word again in a PBCH record of every other
+  // status and in a found DCI record, which keep the payload as driven
+  task automatic send_pbch_sweep();
+    foreach (pbch_vectors[n]) begin
+      rec_t r;
+      rec_t other;
+      r = random_record();
+      pbch_found_record(r, pbch_vectors[n]);
+      to_send.push_back(r);
+      other = r;
+      other.status = 4'(n % 6);
+      if (other.status == 4'd1) other.status = 4'd0;
+      if (other.status == 4'd2) other.status = 4'd3;
+      other.written = other.payload;
+      to_send.push_back(other);
+      other = r;
+      other.pbch = 1'b0;
+      other.written = other.payload;
+      to_send.push_back(other);
+    end
+  endtask
+
+  task automatic read_pbch_vectors();
+    string path;
+    int fd;
+    string tag;
+    pbch_vec_t v;
+    if (!$value$plusargs("pbch_vectors=%s", path)) $fatal(1, "no +pbch_vectors file given");
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fscanf(
+        fd, "%s %d %d %h %h", tag, v.cell_id, v.lmax64, v.coded, v.payload
+    ) == 5) begin
+      if (tag != "P") $fatal(1, "bad PBCH vector tag %s", tag);
+      pbch_vectors.push_back(v);
+    end
+    $fclose(fd);
+    if (pbch_vectors.size() == 0) $fatal(1, "no PBCH vectors in %s", path);
+  endtask
+
   task automatic wait_drained(int limit = 50_000);
     int waited = 0;
     while ((to_send.size() != 0 || sent.size() != 0 || res.valid) && waited < limit) begin
@@ -347,6 +448,9 @@ module tb_atl_out;
   initial begin
     int before_resp;
     int before_overflow;
+    int before_dci;
+    read_pbch_vectors();
+    pbch_percent = 0;
     rst_n = 1'b0;
     res.valid = 1'b0;
     stat.pop = 1'b0;
@@ -361,11 +465,25 @@ module tb_atl_out;
     repeat (4) @(posedge clk);
     check(pop_count == 1, "status word popped");
 
-    // Random traffic with back-pressure, B latency and errors
+    // PBCH records of every vector, then random traffic with back-pressure, B latency and
+    // errors, a quarter of it PBCH records
+    set_traffic(0, 100, 100, 2, 0, 100);
+    before_dci = dci_found_count;
+    send_pbch_sweep();
+    wait_drained();
+    check(pbch_checked == pbch_vectors.size(), $sformatf(
+          "found PBCH records compared %0d, expected %0d", pbch_checked, pbch_vectors.size()));
+    check(pbch_found_count == pbch_vectors.size(), $sformatf(
+          "pbch_found pulses %0d, expected %0d", pbch_found_count, pbch_vectors.size()));
+    check(dci_found_count - before_dci == pbch_vectors.size(), $sformatf(
+          "dci_found pulses %0d, expected %0d", dci_found_count - before_dci, pbch_vectors.size()));
+    before_resp  = response_count;
+    pbch_percent = 25;
     set_traffic(30, 60, 60, 12, 10, 40);
     send(400);
     wait_drained();
-    check(response_count == 401, $sformatf("every record answered (%0d)", response_count));
+    check(response_count - before_resp == 400, $sformatf(
+          "every record answered (%0d)", response_count - before_resp));
     check(result_err_count > 0, "error responses seen");
     check(dci_found_count > 0, "found records seen");
     check(overflow_count == 0, "no overflow while popping");
@@ -476,8 +594,12 @@ module tb_atl_out;
       check(response_count - before_resp == 10, "records after a one-cycle reset answered");
     end
 
-    $display("records %0d, errors %0d, found %0d, overflows %0d, pops %0d", response_count,
-             result_err_count, dci_found_count, overflow_count, pop_count);
+    check(pbch_words > 0, "status words with the PBCH bit popped");
+    check(pbch_checked > pbch_vectors.size(), "found PBCH records in random traffic");
+    $display("records %0d, errors %0d, found %0d DCI and %0d PBCH (%0d compared), overflows %0d",
+             response_count, result_err_count, dci_found_count, pbch_found_count, pbch_checked,
+             overflow_count);
+    $display("pops %0d, %0d with the PBCH bit", pop_count, pbch_words);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "atl_out unit test failed");
     $finish;
