@@ -22,6 +22,8 @@
 #define ATL_NS_RNTI(k)            (0x140u + 4u * (unsigned)(k))
 #define ATL_NS_CORESET_GEOM(c)    (0x180u + 8u * (unsigned)(c))
 #define ATL_NS_CORESET_SHIFT(c)   (0x184u + 8u * (unsigned)(c))
+#define ATL_NS_PBCH_JOB(p)        (0x1A0u + 4u * (unsigned)(p))
+#define ATL_NS_PBCH_FLOOR         0x1A8u
 
 #define ATL_CNT_STREAM_ERR        0x200u
 #define ATL_CNT_START_REFUSED     0x204u
@@ -36,6 +38,7 @@
 #define ATL_CNT_ESCALATED         0x228u
 #define ATL_CNT_DCI_FOUND         0x22Cu
 #define ATL_CNT_SLOTS_DONE        0x230u
+#define ATL_CNT_PBCH_FOUND        0x234u
 #define ATL_CNT_MASK              0xFFFFu
 
 /* LIMITS */
@@ -46,6 +49,8 @@
 #define ATL_SS_NUM                16u
 #define ATL_TABLE_MAX             64u
 #define ATL_STATUS_FIFO_DEPTH     64u
+#define ATL_PBCH_NUM              2u
+#define ATL_PBCH_RECORD_BASE      64u  /* record row of PBCH job 0 */
 
 /* CTRL AND STATUS */
 #define ATL_CTRL_POLICY_DENY      0x00000001u
@@ -98,6 +103,18 @@
 #define ATL_GEOM_R_MASK               0x70000000u
 #define ATL_CORESET_SHIFT_MASK        0x000001FFu
 
+#define ATL_PBCH_ENABLE               0x00000001u
+#define ATL_PBCH_LSIZE_SHIFT          1u
+#define ATL_PBCH_LSIZE_MASK           0x00000006u  /* ATL_LSIZE_* codes */
+#define ATL_PBCH_LMAX64               0x00000008u
+#define ATL_PBCH_PHASE_SHIFT          4u
+#define ATL_PBCH_PHASE_MASK           0x00000070u
+#define ATL_PBCH_FIRST_CCE_SHIFT      8u
+#define ATL_PBCH_FIRST_CCE_MASK       0x00007F00u
+#define ATL_PBCH_CELL_ID_SHIFT        16u
+#define ATL_PBCH_CELL_ID_MASK         0x03FF0000u
+#define ATL_NS_PBCH_FLOOR_MASK        0x0000FFFFu
+
 /* INTERRUPT CAUSES */
 #define ATL_IRQ_SLOT_DONE         (1u << 0)
 #define ATL_IRQ_DCI_FOUND         (1u << 1)
@@ -109,7 +126,8 @@
 #define ATL_IRQ_RESULT_ERR        (1u << 7)
 #define ATL_IRQ_FIFO_OVERFLOW     (1u << 8)
 #define ATL_IRQ_BUDGET            (1u << 9)
-#define ATL_IRQ_ALL               0x000003FFu
+#define ATL_IRQ_PBCH_FOUND        (1u << 10)
+#define ATL_IRQ_ALL               0x000007FFu
 
 /* ENTRY STATUS CODES */
 #define ATL_ST_NOT_FOUND          0u
@@ -127,6 +145,7 @@
 #define ATL_SW_STATUS_MASK        0x000003C0u
 #define ATL_SW_RNTI_IDX_SHIFT     10u
 #define ATL_SW_RNTI_IDX_MASK      0x00001C00u
+#define ATL_SW_PBCH               0x00002000u
 #define ATL_SW_SEQ_SHIFT          16u
 #define ATL_SW_SEQ_MASK           0x00FF0000u
 #define ATL_SW_VALID              0x80000000u
@@ -152,6 +171,8 @@
 #define ATL_RECORD_BYTES          32u
 #define ATL_REC_PAYLOAD_LSB       0u
 #define ATL_REC_PAYLOAD_BITS      140u
+#define ATL_REC_PBCH_LSB          140u
+#define ATL_REC_PBCH_BITS         1u
 #define ATL_REC_STATUS_LSB        144u
 #define ATL_REC_STATUS_BITS       4u
 #define ATL_REC_RNTI_IDX_LSB      148u
@@ -173,5 +194,7 @@
 #define ATL_REC_SEQ_BITS          8u
 #define ATL_REC_RNTI_LSB          224u
 #define ATL_REC_RNTI_BITS         16u
+#define ATL_REC_LLR_SUM_LSB       240u
+#define ATL_REC_LLR_SUM_BITS      16u
 
 #endif

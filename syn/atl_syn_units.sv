@@ -79,6 +79,7 @@ module atl_sc_syn
     input rnti_t [RntiNum-1:0] dec_rnti,
     input rnti_mask_t dec_rnti_mask,
     input logic dec_et_enable,
+    input logic dec_pbch,
     input logic dec_abort,
     output logic dec_ready,
     output logic dec_done,
@@ -167,6 +168,7 @@ module atl_sc_syn
   assign dec.rnti = dec_rnti;
   assign dec.rnti_mask = dec_rnti_mask;
   assign dec.et_enable = dec_et_enable;
+  assign dec.pbch = dec_pbch;
   assign dec.abort = dec_abort;
   assign dec_ready = dec.ready;
   assign dec_done = dec.done;
@@ -235,6 +237,12 @@ module atl_sc_syn
   assign ps_rd_chunk = ps.rd_chunk;
   assign ps.rd_bits = ps_rd_bits;
 
+  // The core takes the CRC rule to the CRC unit, so the SC controller leaves it unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_dec_pbch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_dec_pbch = dec.pbch;
+
   atl_sc #(
       .L_MAX(L_MAX),
       .N_MAX(N_MAX)
@@ -266,6 +274,7 @@ module atl_crc_syn
     input k_t ctl_k,
     input rnti_t [RntiNum-1:0] ctl_rnti,
     input rnti_mask_t ctl_rnti_mask,
+    input logic ctl_pbch,
     input logic ctl_commit,
     input logic [NodeCountWidth-1:0] ctl_commit_count,
     input logic [LMax-1:0][NodeMax-1:0] ctl_commit_bits,
@@ -306,6 +315,7 @@ module atl_crc_syn
   assign ctl.k = ctl_k;
   assign ctl.rnti = ctl_rnti;
   assign ctl.rnti_mask = ctl_rnti_mask;
+  assign ctl.pbch = ctl_pbch;
   assign ctl.commit = ctl_commit;
   assign ctl.commit_count = ctl_commit_count;
   assign ctl.commit_bits = ctl_commit_bits;
@@ -489,12 +499,14 @@ module atl_rrec_syn
     input logic clk,
     input logic rst_n,
 
-    input  job_t job,
-    input  logic rrec_valid,
-    input  logic cancel,
+    input job_t job,
+    input logic rrec_valid,
+    input logic cancel,
     output logic rrec_ready,
     output logic rrec_done,
     output logic rrec_llr_missing,
+    output llr_sum_t rrec_llr_sum,
+    output logic rrec_below_floor,
     output logic rrec_busy,
 
     input slot_ctx_t [CtxNum-1:0] slot_ctx,
@@ -525,6 +537,8 @@ module atl_rrec_syn
   assign rrec_ready = job_bus.rrec_ready;
   assign rrec_done = job_bus.rrec_done;
   assign rrec_llr_missing = job_bus.rrec_llr_missing;
+  assign rrec_llr_sum = job_bus.rrec_llr_sum;
+  assign rrec_below_floor = job_bus.rrec_below_floor;
   assign rrec_busy = job_bus.rrec_busy;
 
   assign slot.ctx = slot_ctx;
@@ -596,6 +610,8 @@ module atl_sched_syn
     input logic job_cons_ready,
     input logic job_rrec_done,
     input logic job_rrec_llr_missing,
+    input llr_sum_t job_rrec_llr_sum,
+    input logic job_rrec_below_floor,
     input logic job_rrec_busy,
     input logic job_cons_done,
     input logic [CacheIdxWidth-1:0] job_cons_entry,
@@ -614,6 +630,7 @@ module atl_sched_syn
     output rnti_t [RntiNum-1:0] dec_rnti,
     output rnti_mask_t dec_rnti_mask,
     output logic dec_et_enable,
+    output logic dec_pbch,
     output logic dec_abort,
     input logic dec_done,
     input dec_result_t dec_result,
@@ -623,6 +640,8 @@ module atl_sched_syn
     output logic [AxiAddrWidth-1:0] res_addr,
     output payload_t res_payload,
     output record_tail_t res_tail,
+    output cell_id_t res_cell_id,
+    output logic res_lmax64,
     input logic res_idle,
 
     output logic evt_desc_err,
@@ -694,6 +713,8 @@ module atl_sched_syn
   assign job.cons_ready = job_cons_ready;
   assign job.rrec_done = job_rrec_done;
   assign job.rrec_llr_missing = job_rrec_llr_missing;
+  assign job.rrec_llr_sum = job_rrec_llr_sum;
+  assign job.rrec_below_floor = job_rrec_below_floor;
   assign job.rrec_busy = job_rrec_busy;
   assign job.cons_done = job_cons_done;
   assign job.cons_entry = job_cons_entry;
@@ -712,6 +733,7 @@ module atl_sched_syn
   assign dec_rnti = dec.rnti;
   assign dec_rnti_mask = dec.rnti_mask;
   assign dec_et_enable = dec.et_enable;
+  assign dec_pbch = dec.pbch;
   assign dec_abort = dec.abort;
   assign dec.done = dec_done;
   assign dec.result = dec_result;
@@ -721,6 +743,8 @@ module atl_sched_syn
   assign res_addr = res.addr;
   assign res_payload = res.payload;
   assign res_tail = res.tail;
+  assign res_cell_id = res.cell_id;
+  assign res_lmax64 = res.lmax64;
   assign res.idle = res_idle;
 
   assign evt_desc_err = evt.desc_err;
@@ -800,6 +824,7 @@ module atl_regs_syn
     input logic evt_slot_done,
     input logic evt_escalated,
     input logic evt_dci_found,
+    input logic evt_pbch_found,
     input logic evt_result_err,
     input logic evt_fifo_overflow,
 
@@ -847,6 +872,7 @@ module atl_regs_syn
   assign evt.slot_done = evt_slot_done;
   assign evt.escalated = evt_escalated;
   assign evt.dci_found = evt_dci_found;
+  assign evt.pbch_found = evt_pbch_found;
   assign evt.result_err = evt_result_err;
   assign evt.fifo_overflow = evt_fifo_overflow;
 
@@ -881,6 +907,8 @@ module atl_out_syn
     input  logic         [AxiAddrWidth-1:0] res_addr,
     input  payload_t                        res_payload,
     input  record_tail_t                    res_tail,
+    input  cell_id_t                        res_cell_id,
+    input  logic                            res_lmax64,
     output logic                            res_idle,
 
     output logic                    m_axi_awvalid,
@@ -908,6 +936,7 @@ module atl_out_syn
     output logic         [6:0] stat_level,
 
     output logic evt_dci_found,
+    output logic evt_pbch_found,
     output logic evt_result_err,
     output logic evt_fifo_overflow,
 
@@ -925,6 +954,8 @@ module atl_out_syn
   assign res.addr = res_addr;
   assign res.payload = res_payload;
   assign res.tail = res_tail;
+  assign res.cell_id = res_cell_id;
+  assign res.lmax64 = res_lmax64;
   assign res_idle = res.idle;
 
   assign m_axi_awvalid = axi.awvalid;
@@ -952,6 +983,7 @@ module atl_out_syn
   assign stat_level = stat.level;
 
   assign evt_dci_found = evt.dci_found;
+  assign evt_pbch_found = evt.pbch_found;
   assign evt_result_err = evt.result_err;
   assign evt_fifo_overflow = evt.fifo_overflow;
 

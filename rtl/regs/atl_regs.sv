@@ -31,10 +31,12 @@ module atl_regs
   localparam logic [ApbAddrWidth-1:0] AddrNsGap = 12'h118;  // not mapped
   localparam logic [ApbAddrWidth-1:0] AddrRntiBase = 12'h140;  // 0x140 to 0x15C
   localparam logic [ApbAddrWidth-1:0] AddrCoresetBase = 12'h180;  // 0x180 to 0x19C
+  localparam logic [ApbAddrWidth-1:0] AddrPbchFirst = 12'h1A0;
+  localparam logic [ApbAddrWidth-1:0] AddrPbchLast = 12'h1A8;  // NS_PBCH_FLOOR
   localparam logic [ApbAddrWidth-1:0] AddrCounterFirst = 12'h200;
-  localparam logic [ApbAddrWidth-1:0] AddrCounterLast = 12'h230;
+  localparam logic [ApbAddrWidth-1:0] AddrCounterLast = 12'h234;
 
-  // Next-slot words in address order, then the RNTI and CORESET words
+  // Next-slot words in address order, then the RNTI, CORESET and PBCH words
   localparam int unsigned NsTableLo = 0;
   localparam int unsigned NsTableHi = 1;
   localparam int unsigned NsTableCount = 2;
@@ -47,10 +49,12 @@ module atl_regs
   localparam int unsigned NsEscThreshold = 9;  // one word per AL
   localparam int unsigned NsRnti = NsEscThreshold + AlNum;
   localparam int unsigned NsCoreset = NsRnti + RntiNum;
-  localparam int unsigned NsWords = NsCoreset + 2 * CoresetNum;
+  localparam int unsigned NsPbchJob = NsCoreset + 2 * CoresetNum;  // one word per PBCH job
+  localparam int unsigned NsPbchFloor = NsPbchJob + PbchNum;
+  localparam int unsigned NsWords = NsPbchFloor + 1;
   localparam int unsigned NsIdxWidth = $clog2(NsWords);
 
-  localparam int unsigned CounterNum = 13;
+  localparam int unsigned CounterNum = 14;
   localparam int unsigned CounterWidth = 16;
   localparam int unsigned CntIdxWidth = 4;
   localparam int unsigned CntStreamErr = 0;
@@ -66,8 +70,20 @@ module atl_regs
   localparam int unsigned CntEscalated = 10;
   localparam int unsigned CntDciFound = 11;
   localparam int unsigned CntSlotsDone = 12;
+  localparam int unsigned CntPbchFound = 13;
 
   localparam logic [7:0] TableCountMax = 8'(CandMax);
+
+  // PBCH job word fields
+  localparam int unsigned PbchEnableBit = 0;
+  localparam int unsigned PbchLsizeLsb = 1;
+  localparam int unsigned PbchLmaxBit = 3;
+  localparam int unsigned PbchPhaseLsb = 4;
+  localparam int unsigned PbchCceLsb = 8;
+  localparam int unsigned PbchCellLsb = 16;
+  localparam logic [31:0] PbchJobMask = 32'h03FF_7F7F;
+  localparam logic [31:0] PbchFloorMask = 32'h0000_FFFF;
+  localparam logic [31:0] PbchFloorInit = 32'(PbchFloorReset);
 
   typedef enum logic [3:0] {
     SEL_NONE,
@@ -100,6 +116,8 @@ module atl_regs
     else if (idx == NsBudget) mask = 32'h00FF_FFFF;
     else if (idx < NsRnti) mask = 32'hFFFF_FFFF;
     else if (idx < NsCoreset) mask = 32'h0F00_FFFF;
+    else if (idx >= NsPbchFloor) mask = PbchFloorMask;
+    else if (idx >= NsPbchJob) mask = PbchJobMask;
     else if (((idx - NsCoreset) & 1) == 0) mask = 32'h7173_FF7F;
     else mask = 32'h0000_01FF;
     return mask;
@@ -139,6 +157,10 @@ module atl_regs
     if (addr[ApbAddrWidth-1:5] == AddrCoresetBase[ApbAddrWidth-1:5]) begin
       result.kind   = SEL_NS;
       result.ns_idx = NsIdxWidth'(NsCoreset) + NsIdxWidth'(addr[4:2]);
+    end
+    if (addr >= AddrPbchFirst && addr <= AddrPbchLast) begin
+      result.kind   = SEL_NS;
+      result.ns_idx = NsIdxWidth'(NsPbchJob) + NsIdxWidth'(addr[3:2]);
     end
     if (addr >= AddrCounterFirst && addr <= AddrCounterLast) begin
       result.kind = SEL_COUNTER;
@@ -181,6 +203,7 @@ module atl_regs
     if (!stat.empty) begin
       pop_word[31] = 1'b1;
       pop_word[23:16] = stat.data.seq;
+      pop_word[13] = stat.data.pbch;
       pop_word[12:10] = stat.data.rnti_idx;
       pop_word[9:6] = stat.data.status;
       pop_word[5:0] = stat.data.entry;
@@ -332,6 +355,15 @@ module atl_regs
     ctx_next.esc_enable = ns_q[NsSlotCfg][2];
     ctx_next.et_enable = ns_q[NsSlotCfg][1];
     ctx_next.budget = ns_q[NsBudget][BudgetWidth-1:0];
+    for (int p = 0; p < PbchNum; p++) begin
+      ctx_next.pbch[p].enable = ns_q[NsPbchJob+p][PbchEnableBit];
+      ctx_next.pbch[p].lsize = lsize_e'(ns_q[NsPbchJob+p][PbchLsizeLsb+:2]);
+      ctx_next.pbch[p].lmax64 = ns_q[NsPbchJob+p][PbchLmaxBit];
+      ctx_next.pbch[p].phase = ns_q[NsPbchJob+p][PbchPhaseLsb+:3];
+      ctx_next.pbch[p].first_cce = ns_q[NsPbchJob+p][PbchCceLsb+:CceWidth];
+      ctx_next.pbch[p].cell_id = ns_q[NsPbchJob+p][PbchCellLsb+:CellIdWidth];
+    end
+    ctx_next.pbch_floor = ns_q[NsPbchFloor][LlrSumWidth-1:0];
     ctx_next.half = start_half;
     ctx_next.seq = seq_q + 1'b1;
   end
@@ -375,7 +407,7 @@ module atl_regs
   // NEXT-SLOT REGISTERS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < NsWords; i++) ns_q[i] <= '0;
+      for (int i = 0; i < NsWords; i++) ns_q[i] <= i == NsPbchFloor ? PbchFloorInit : '0;
     end else begin
       for (int i = 0; i < NsWords; i++) begin
         if (write && decode_q.kind == SEL_NS && decode_q.ns_idx == NsIdxWidth'(i)) begin
@@ -407,6 +439,7 @@ module atl_regs
     cause_set[CAUSE_RESULT_ERR] = evt.result_err;
     cause_set[CAUSE_FIFO_OVERFLOW] = evt.fifo_overflow;
     cause_set[CAUSE_BUDGET] = evt.budget;
+    cause_set[CAUSE_PBCH_FOUND] = evt.pbch_found;
   end
 
   assign irq_clear = (write && decode_q.kind == SEL_IRQ_STATUS) ?
@@ -455,6 +488,7 @@ module atl_regs
     count_event[CntEscalated] = evt.escalated;
     count_event[CntDciFound] = evt.dci_found;
     count_event[CntSlotsDone] = evt.slot_done;
+    count_event[CntPbchFound] = evt.pbch_found;
   end
 
   // A clearing write wins over an increment in the same cycle.

@@ -2,8 +2,9 @@
 module atl_regs_chk
   import atl_pkg::*;
 #(
-    parameter int unsigned CounterNum   = 13,
-    parameter int unsigned CounterWidth = 16
+    parameter int unsigned CounterNum   = 14,
+    parameter int unsigned CounterWidth = 16,
+    parameter int unsigned CntPbchFound = 13
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,12 +23,20 @@ module atl_regs_chk
     input logic [CtxNum-1:0] ctx_busy,
     input logic [1:0] half_sealed,
 
+    input logic start_accept,
+    input logic start_new_ctx,
+    input logic [PbchNum-1:0][31:0] pbch_job,
+    input logic [31:0] pbch_floor,
+
     input logic pop,
     input logic empty,
 
     input logic [CauseNum-1:0] irq_status,
     input logic [CauseNum-1:0] irq_enable,
     input logic irq,
+    input logic pbch_found,
+    input logic counter_write,
+    input logic [3:0] counter_idx,
     input logic [CounterWidth-1:0] counter[CounterNum]
 );
 
@@ -85,6 +94,53 @@ module atl_regs_chk
     ));
   end
 
+  // PBCH REGISTERS
+  localparam logic [31:0] PbchJobReserved = 32'hFC00_8080;
+  localparam logic [31:0] PbchFloorReserved = 32'hFFFF_0000;
+
+  for (genvar p = 0; p < PbchNum; p++) begin : g_pbch_word
+    a_pbch_job_reserved :
+    assert property (@(posedge clk) disable iff (!rst_n) (pbch_job[p] & PbchJobReserved) == 0);
+  end
+
+  a_pbch_floor_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) (pbch_floor & PbchFloorReserved) == 0);
+
+  a_pbch_floor_reset :
+  assert property (@(posedge clk) !$past(rst_n) |-> pbch_floor == 32'(PbchFloorReset));
+
+  // The words seen at an accepted start are checked in the context one cycle later
+  logic copy_due;
+  logic copy_ctx;
+  logic [PbchNum-1:0][31:0] copy_job;
+  llr_sum_t copy_floor;
+
+  always_ff @(posedge clk) begin
+    copy_due   <= start_accept && rst_n;
+    copy_ctx   <= start_new_ctx;
+    copy_job   <= pbch_job;
+    copy_floor <= pbch_floor[LlrSumWidth-1:0];
+  end
+
+  for (genvar p = 0; p < PbchNum; p++) begin : g_pbch_copy
+    pbch_cfg_t copied;
+
+    assign copied = ctx[copy_ctx].pbch[p];
+
+    a_pbch_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        copy_due |-> copied.enable == copy_job[p][0] && copied.lsize == lsize_e'(copy_job[p][2:1])
+            && copied.lmax64 == copy_job[p][3] && copied.phase == copy_job[p][6:4]
+            && copied.first_cce == copy_job[p][14:8] && copied.cell_id == copy_job[p][25:16]);
+  end
+
+  a_pbch_floor_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_due |-> ctx[copy_ctx].pbch_floor == copy_floor);
+
+  a_pbch_found_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) pbch_found |=> irq_status[CAUSE_PBCH_FOUND]);
+
   // STATUS FIFO
   a_pop_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty);
@@ -107,5 +163,22 @@ module atl_regs_chk
         counter_prev_valid && counter_prev[i] == CounterMax |->
             counter[i] == CounterMax || counter[i] == 0);
   end
+
+  logic pbch_count_due;
+  logic pbch_clear_due;
+
+  always_ff @(posedge clk) begin
+    pbch_count_due <= rst_n && pbch_found && counter[CntPbchFound] != CounterMax;
+    pbch_clear_due <= rst_n && counter_write && counter_idx == 4'(CntPbchFound);
+  end
+
+  a_pbch_found_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pbch_count_due && !pbch_clear_due |->
+          counter[CntPbchFound] == counter_prev[CntPbchFound] + 1'b1);
+
+  a_pbch_counter_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pbch_clear_due |-> counter[CntPbchFound] == 0);
 
 endmodule

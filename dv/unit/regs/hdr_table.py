@@ -17,6 +17,7 @@ FIELD_NAMES = {
     ("STATUS_POP", "entry"): ("ENTRY", "SW_ENTRY"),
     ("STATUS_POP", "status"): ("STATUS", "SW_STATUS"),
     ("STATUS_POP", "RNTI index"): ("RNTI_IDX", "SW_RNTI_IDX"),
+    ("STATUS_POP", "PBCH"): ("PBCH", "SW_PBCH"),
     ("STATUS_POP", "slot sequence"): ("SEQ", "SW_SEQ"),
     ("STATUS_POP", "valid"): ("VALID", "SW_VALID"),
     ("NS_TABLE_ADDR_HI", "address"): ("ADDR", "NS_ADDR_HI"),
@@ -38,6 +39,14 @@ FIELD_NAMES = {
     ("NS_CORESET_GEOM", "interleaved"): ("INTERLEAVED", "GEOM_INTERLEAVED"),
     ("NS_CORESET_GEOM", "R"): ("R", "GEOM_R"),
     ("NS_CORESET_SHIFT", "shift index"): ("SHIFT", "CORESET_SHIFT"),
+    ("NS_PBCH_JOB", "enable"): ("ENABLE", "PBCH_ENABLE"),
+    ("NS_PBCH_JOB", "list size"): ("LSIZE", "PBCH_LSIZE"),
+    ("NS_PBCH_JOB", "L_max class"): ("LMAX64", "PBCH_LMAX64"),
+    ("NS_PBCH_JOB", "scrambling phase v"): ("PHASE", "PBCH_PHASE"),
+    ("NS_PBCH_JOB", "first store CCE"): ("FIRST_CCE", "PBCH_FIRST_CCE"),
+    ("NS_PBCH_JOB", "N_ID^cell"): ("CELL_ID", "PBCH_CELL_ID"),
+    ("NS_PBCH_FLOOR", "smallest LLR magnitude sum of a PBCH job that is decoded"):
+        ("FLOOR", "NS_PBCH_FLOOR"),
 }
 
 ACCESS = ("RO", "RW", "WO", "W1C")
@@ -159,13 +168,15 @@ def field_name(reg, phrase, where):
     return FIELD_NAMES[(reg, phrase)]
 
 
-# Each position in a fields cell names the words after it, up to the next punctuation
+# Each position in a fields cell names the words after it, up to the next punctuation outside
+# parentheses
 def positions(text, where):
     found = []
     matches = list(POSITION.finditer(text))
     for number, match in enumerate(matches):
         end = matches[number + 1].start() if number + 1 < len(matches) else len(text)
-        phrase = re.split(r"[,.;:]", text[match.end():end])[0].replace("``", "")
+        phrase = re.sub(r"\([^)]*\)", "", text[match.end():end])
+        phrase = re.split(r"[,.;:]", phrase)[0].replace("``", "")
         phrase = re.sub(r"\s+and$", "", phrase.strip())
         if not phrase:
             fail(f"{where}: field {match.group(0)} has no name")
@@ -198,6 +209,7 @@ def register_map(spec):
     fields = []
     counts = {}
     limits = {"SS_NUM": None}
+    lsize_codes = []
     for offset, name, access, reset, text in rows:
         what = f"{where}: {name.strip('`') or offset}"
         if access not in ACCESS:
@@ -264,6 +276,9 @@ def register_map(spec):
             limits[f"LSIZE_{codes.group(8)}_DEFAULT"] = int(codes.group(7))
         elif POSITION.search(text):
             found = positions(text, what)
+            codes = LSIZE_CODES.search(text)
+            if codes:
+                lsize_codes.append((what, codes.groups()))
         elif re.search(r"\bOne bit per cause\b", text):
             fields += [(reg, cause, 0, bit, 1, f"IRQ_{cause}", False)
                        for cause, bit in causes.items()]
@@ -276,12 +291,24 @@ def register_map(spec):
                 field, stem = field_name(reg, phrase, what)
                 fields.append((reg, field, 0, lsb, width, stem, False))
 
+    # Every other list size field must use the codes of the search spaces
+    for what, codes in lsize_codes:
+        for code, size in zip(codes[:3], codes[3:6]):
+            if limits.get(f"LSIZE_{size}") != int(code):
+                fail(f"{what}: list size code {code} for L = {size} differs from NS_SS_LSIZE")
+        if limits.get(f"LSIZE_{codes[7]}_DEFAULT") != int(codes[6]):
+            fail(f"{what}: list size code {codes[6]} differs from NS_SS_LSIZE")
+
     limits["STATUS_FIFO_DEPTH"] = int(fifo_depth)
     limits["IRQ_ALL"] = sum(1 << bit for bit in causes.values())
     limits["ID_VALUE"] = next((reg[5] for reg in registers if reg[0] == "ID"), None)
     limits["RNTI_NUM"] = counts.get("NS_RNTI")
     limits["CORESET_NUM"] = counts.get("NS_CORESET_GEOM")
     limits["AL_NUM"] = counts.get("NS_ESC_THRESHOLD")
+    limits["PBCH_NUM"] = counts.get("NS_PBCH_JOB")
+    limits["PBCH_RECORD_BASE"] = int(sentence(
+        section(spec, "Results"), r"every enabled PBCH job ``p`` one at result address "
+        r"``\+ 32 x \((\d+) \+ p\)``", "Results"))
     missing = [name for name, value in limits.items() if value is None]
     if missing:
         fail(f"{where}: no register gives {', '.join(missing)}")

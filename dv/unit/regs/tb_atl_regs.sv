@@ -101,7 +101,7 @@ module tb_atl_regs;
     ACC_COUNTER
   } access_e;
 
-  localparam int CounterNum = 13;
+  localparam int CounterNum = 14;
   string counter_name[CounterNum] = '{
       "CNT_STREAM_ERR",
       "CNT_START_REFUSED",
@@ -115,7 +115,8 @@ module tb_atl_regs;
       "CNT_BUDGET",
       "CNT_ESCALATED",
       "CNT_DCI_FOUND",
-      "CNT_SLOTS_DONE"
+      "CNT_SLOTS_DONE",
+      "CNT_PBCH_FOUND"
   };
 
   access_e map_access[string];
@@ -151,6 +152,7 @@ module tb_atl_regs;
 
   // Writable bits of every RW register from its header fields, the whole word when it has none
   logic [31:0] writable[logic [11:0]];
+  logic [31:0] reset_at[logic [11:0]];
   logic [11:0] ns_addr[$];  // next-slot registers
   bit mapped_addr[logic [11:0]];
 
@@ -169,6 +171,7 @@ module tb_atl_regs;
       if (!map_access.exists(name) || map_access[name] != ACC_RW) mask = '0;
       writable[12'(atl_hdr_reg_offset(row))] = mask;
       mapped_addr[12'(atl_hdr_reg_offset(row))] = 1'b1;
+      if (map_access.exists(name)) reset_at[12'(atl_hdr_reg_offset(row))] = map_reset(name);
     end
     foreach (map_order[i]) begin
       if (map_order[i].substr(0, 2) == "NS_") begin
@@ -183,6 +186,10 @@ module tb_atl_regs;
     return writable.exists(addr) ? writable[addr] : 32'h0;
   endfunction
 
+  function automatic logic [31:0] reset_word(logic [11:0] addr);
+    return reset_at.exists(addr) ? reset_at[addr] : 32'h0;
+  endfunction
+
   // Counter and cause of each event source, empty for none
   typedef enum int {
     EV_STREAM_ERR,
@@ -194,9 +201,10 @@ module tb_atl_regs;
     EV_ESCALATED,
     EV_DCI_FOUND,
     EV_RESULT_ERR,
-    EV_FIFO_OVERFLOW
+    EV_FIFO_OVERFLOW,
+    EV_PBCH_FOUND
   } event_e;
-  localparam int EventNum = 10;
+  localparam int EventNum = 11;
 
   function automatic string event_counter(int ev);
     case (ev)
@@ -210,6 +218,7 @@ module tb_atl_regs;
       EV_ESCALATED: return "CNT_ESCALATED";
       EV_DCI_FOUND: return "CNT_DCI_FOUND";
       EV_SLOT_DONE: return "CNT_SLOTS_DONE";
+      EV_PBCH_FOUND: return "CNT_PBCH_FOUND";
       default: return "";
     endcase
   endfunction
@@ -223,6 +232,7 @@ module tb_atl_regs;
       EV_RESULT_ERR: return "RESULT_ERR";
       EV_FIFO_OVERFLOW: return "FIFO_OVERFLOW";
       EV_BUDGET: return "BUDGET";
+      EV_PBCH_FOUND: return "PBCH_FOUND";
       default: return "";
     endcase
   endfunction
@@ -259,6 +269,7 @@ module tb_atl_regs;
   logic rst_n;
   logic core_busy;
   logic policy_deny;
+  logic start_waiting;
   logic irq;
 
   always #5 clk = ~clk;
@@ -277,6 +288,7 @@ module tb_atl_regs;
       .stat(stat),
       .core_busy(core_busy),
       .policy_deny(policy_deny),
+      .start_waiting(start_waiting),
       .irq(irq)
   );
 
@@ -317,6 +329,7 @@ module tb_atl_regs;
     logic [5:0] entry;
     logic [3:0] status;
     logic [2:0] rnti_idx;
+    logic pbch;
     logic [7:0] seq;
   } word_t;
 
@@ -344,6 +357,7 @@ module tb_atl_regs;
       stat.data.entry <= fifo[0].entry;
       stat.data.status <= status_e'(fifo[0].status);
       stat.data.rnti_idx <= fifo[0].rnti_idx;
+      stat.data.pbch <= fifo[0].pbch;
       stat.data.seq <= fifo[0].seq;
     end
   end
@@ -354,6 +368,7 @@ module tb_atl_regs;
     word = field_put("STATUS_POP", "VALID", 1);
     word |= field_put("STATUS_POP", "SEQ", 32'(w.seq));
     word |= field_put("STATUS_POP", "RNTI_IDX", 32'(w.rnti_idx));
+    word |= field_put("STATUS_POP", "PBCH", 32'(w.pbch));
     word |= field_put("STATUS_POP", "STATUS", 32'(w.status));
     word |= field_put("STATUS_POP", "ENTRY", 32'(w.entry));
     return word;
@@ -372,6 +387,7 @@ module tb_atl_regs;
   assign evt.dci_found = event_drive[EV_DCI_FOUND];
   assign evt.result_err = event_drive[EV_RESULT_ERR];
   assign evt.fifo_overflow = event_drive[EV_FIFO_OVERFLOW];
+  assign evt.pbch_found = event_drive[EV_PBCH_FOUND];
 
   task automatic pulse_event(int ev, int count = 1);
     repeat (count) begin
@@ -516,6 +532,15 @@ module tb_atl_regs;
     ctx.esc_enable = 1'(ns_field("NS_SLOT_CFG", "ESC"));
     ctx.et_enable = 1'(ns_field("NS_SLOT_CFG", "ET"));
     ctx.budget = 24'(ns_field("NS_BUDGET", "BUDGET"));
+    for (int p = 0; p < PbchNum; p++) begin
+      ctx.pbch[p].enable = 1'(ns_field("NS_PBCH_JOB", "ENABLE", p));
+      ctx.pbch[p].lsize = lsize_e'(2'(ns_field("NS_PBCH_JOB", "LSIZE", p)));
+      ctx.pbch[p].lmax64 = 1'(ns_field("NS_PBCH_JOB", "LMAX64", p));
+      ctx.pbch[p].phase = 3'(ns_field("NS_PBCH_JOB", "PHASE", p));
+      ctx.pbch[p].first_cce = 7'(ns_field("NS_PBCH_JOB", "FIRST_CCE", p));
+      ctx.pbch[p].cell_id = 10'(ns_field("NS_PBCH_JOB", "CELL_ID", p));
+    end
+    ctx.pbch_floor = 16'(ns_field("NS_PBCH_FLOOR", "FLOOR"));
     ctx.half = 1'(ns_field("NS_SLOT_CFG", "HALF"));
     ctx.seq = seq;
     return ctx;
@@ -545,7 +570,7 @@ module tb_atl_regs;
   endtask
 
   function automatic void forget_expected();
-    foreach (shadow[a]) shadow[a] = '0;
+    foreach (shadow[a]) shadow[a] = reset_word(a);
     expected_seq = '0;
     foreach (expected_counter[i]) expected_counter[i] = 0;
     expected_irq = '0;
@@ -647,6 +672,7 @@ module tb_atl_regs;
     #1
     check(slot.start && slot.start_ctx == 1'b0 && slot.start_half == 1'b0,
           "older of two waiting starts shown first");
+    check(start_waiting, "start_waiting while the scheduler has not taken the starts");
     @(negedge clk);
     sched_stall = 1'b0;
     @(posedge clk);
@@ -655,6 +681,188 @@ module tb_atl_regs;
           "second waiting start shown after the first is taken");
     @(posedge clk);
     #1 check(!slot.start && ctx_busy == 2'b11, "both waiting starts taken");
+    @(posedge clk);
+    #1 check(!start_waiting, "start_waiting low once the scheduler shows both contexts busy");
+  endtask
+
+  // PBCH JOB REGISTERS
+  function automatic logic [31:0] pbch_word(pbch_cfg_t job);
+    /* verilator no_inline_task */
+    logic [31:0] word;
+    word = field_put("NS_PBCH_JOB", "ENABLE", 32'(job.enable));
+    word |= field_put("NS_PBCH_JOB", "LSIZE", 32'(job.lsize));
+    word |= field_put("NS_PBCH_JOB", "LMAX64", 32'(job.lmax64));
+    word |= field_put("NS_PBCH_JOB", "PHASE", 32'(job.phase));
+    word |= field_put("NS_PBCH_JOB", "FIRST_CCE", 32'(job.first_cce));
+    word |= field_put("NS_PBCH_JOB", "CELL_ID", 32'(job.cell_id));
+    return word;
+  endfunction
+
+  function automatic logic [31:0] pbch_floor_word(int floor);
+    /* verilator no_inline_task */
+    return field_put("NS_PBCH_FLOOR", "FLOOR", 32'(floor));
+  endfunction
+
+  // Expected words and context fields are written out from the register map, not the header
+  task automatic pbch_registers();
+    pbch_cfg_t before_start[PbchNum];
+    pbch_cfg_t after_start[PbchNum];
+    slot_ctx_t started;
+    logic started_ctx;
+    int starts_before;
+
+    do_reset();
+    sched_stall = 1'b0;
+
+    // Reset values, reserved bits and strobes
+    read_expect(reg_addr("NS_PBCH_FLOOR"), 32'd864, "PBCH floor reset");
+    read_expect(12'h1A8, 32'h0000_0360, "PBCH floor reset at its address");
+    for (int p = 0; p < PbchNum; p++) begin
+      read_expect(12'(12'h1A0 + 4 * p), 32'h0, "PBCH job reset");
+      apb_write(reg_addr("NS_PBCH_JOB", p), 32'hFFFF_FFFF);
+      read_expect(12'(12'h1A0 + 4 * p), 32'h03FF_7F7F, "PBCH job reserved bits read zero");
+    end
+    apb_write(reg_addr("NS_PBCH_JOB", 0), 32'h0, 4'h2);
+    read_expect(reg_addr("NS_PBCH_JOB", 0), 32'h03FF_007F, "PBCH job byte 1 cleared alone");
+    apb_write(reg_addr("NS_PBCH_JOB", 1), 32'h0, 4'h8);
+    read_expect(reg_addr("NS_PBCH_JOB", 1), 32'h00FF_7F7F, "PBCH job byte 3 cleared alone");
+    apb_write(reg_addr("NS_PBCH_FLOOR"), 32'hFFFF_FFFF);
+    read_expect(reg_addr("NS_PBCH_FLOOR"), 32'h0000_FFFF, "PBCH floor reserved bits read zero");
+    apb_write(reg_addr("NS_PBCH_FLOOR"), 32'h1234_5600, 4'h1);
+    read_expect(reg_addr("NS_PBCH_FLOOR"), 32'h0000_FF00, "PBCH floor low byte alone");
+
+    // A start from reset values copies disabled jobs and the reset floor
+    do_reset();
+    slot_start("accept");
+    check(last_ctx.pbch[0] == '0 && last_ctx.pbch[1] == '0 && last_ctx.pbch_floor == 16'd864,
+          "start after reset copies disabled PBCH jobs and a floor of 864");
+    release_slot(last_start_ctx);
+    @(negedge clk);
+
+    // Written right before the start, and rewritten in the transfers right after it
+    before_start[0] = '{
+        cell_id: 10'd1007,
+        first_cce: 7'd120,
+        phase: 3'd7,
+        lmax64: 1'b1,
+        lsize: LSIZE_2,
+        enable: 1'b1
+    };
+    before_start[1] = '{
+        cell_id: 10'd1023,
+        first_cce: 7'd0,
+        phase: 3'd0,
+        lmax64: 1'b0,
+        lsize: LSIZE_8_RSVD,
+        enable: 1'b1
+    };
+    after_start[0] = '{
+        cell_id: 10'd1,
+        first_cce: 7'd127,
+        phase: 3'd2,
+        lmax64: 1'b0,
+        lsize: LSIZE_4,
+        enable: 1'b0
+    };
+    after_start[1] = '{
+        cell_id: 10'd512,
+        first_cce: 7'd64,
+        phase: 3'd5,
+        lmax64: 1'b1,
+        lsize: LSIZE_8,
+        enable: 1'b1
+    };
+    write_shadow(reg_addr("NS_SLOT_CFG"), slot_cfg(1'b0));
+    write_shadow(reg_addr("NS_PBCH_FLOOR"), pbch_floor_word(1234));
+    write_shadow(reg_addr("NS_PBCH_JOB", 1), pbch_word(before_start[1]));
+    write_shadow(reg_addr("NS_PBCH_JOB", 0), pbch_word(before_start[0]));
+    starts_before = starts_seen;
+    apb_write(reg_addr("SLOT_START"), field_bits("SLOT_START", "GO"));
+    write_shadow(reg_addr("NS_PBCH_JOB", 0), pbch_word(after_start[0]));
+    write_shadow(reg_addr("NS_PBCH_FLOOR"), pbch_floor_word(4321));
+    write_shadow(reg_addr("NS_PBCH_JOB", 1), pbch_word(after_start[1]));
+    expected_seq++;
+    check(starts_seen == starts_before + 1, "PBCH slot started");
+    started_ctx = last_start_ctx;
+    started = slot.ctx[started_ctx];
+    check(started.pbch[0] == before_start[0] && started.pbch[1] == before_start[1],
+          "start copies the PBCH jobs written just before it");
+    check(started.pbch_floor == 16'd1234, "start copies the PBCH floor written just before it");
+    check(started.seq == expected_seq, "PBCH slot sequence");
+    read_expect(reg_addr("NS_PBCH_JOB", 0), pbch_word(after_start[0]), "PBCH job 0 rewritten");
+    read_expect(12'h1A4, 32'h0200_405F, "PBCH job 1 rewritten, word from the register map");
+
+    // The next slot takes the later values, and the pending slot keeps its own
+    write_shadow(reg_addr("NS_SLOT_CFG"), slot_cfg(1'b1));
+    slot_start("accept");
+    check(last_start_ctx != started_ctx, "second PBCH slot takes the other context");
+    check(last_ctx.pbch[0] == after_start[0] && last_ctx.pbch[1] == after_start[1] &&
+          last_ctx.pbch_floor == 16'd4321, "next slot takes the PBCH registers written after");
+    check(slot.ctx[started_ctx] == started, "pending slot keeps its PBCH copy");
+    release_slot(started_ctx);
+    release_slot(last_start_ctx);
+    @(negedge clk);
+
+    // PBCH_FOUND has its own cause and counter
+    clear_all();
+    apb_write(reg_addr("IRQ_ENABLE"), 32'h0000_0400);
+    pulse_event(EV_PBCH_FOUND, 3);
+    expected_counter["CNT_PBCH_FOUND"] += 3;
+    expected_irq |= cause_bit("PBCH_FOUND");
+    check_counters("PBCH found");
+    read_expect(12'h234, 32'd3, "CNT_PBCH_FOUND at 0x234");
+    read_expect(reg_addr("IRQ_STATUS"), 32'h0000_0400, "PBCH_FOUND at bit 10 alone");
+    @(negedge clk);
+    check(irq == 1'b1, "PBCH_FOUND enabled raises irq");
+    apb_write(reg_addr("IRQ_ENABLE"), 32'h0000_03FF);
+    @(negedge clk);
+    check(irq == 1'b0, "PBCH_FOUND needs its own enable");
+
+    fork
+      apb_write(reg_addr("IRQ_STATUS"), 32'h0000_0400);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        event_drive[EV_PBCH_FOUND] = 1'b1;
+        @(negedge clk);
+        event_drive[EV_PBCH_FOUND] = 1'b0;
+      end
+    join
+    expected_counter["CNT_PBCH_FOUND"]++;
+    check_counters("PBCH_FOUND set wins over W1C");
+
+    fork
+      apb_write(reg_addr("CNT_PBCH_FOUND"), 32'h0, 4'h0);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        event_drive[EV_PBCH_FOUND] = 1'b1;
+        @(negedge clk);
+        event_drive[EV_PBCH_FOUND] = 1'b0;
+      end
+    join
+    expected_counter["CNT_PBCH_FOUND"] = 0;
+    check_counters("PBCH increment meets clear");
+
+    @(negedge clk);
+    event_drive[EV_PBCH_FOUND] = 1'b1;
+    repeat (65_537) @(negedge clk);
+    event_drive[EV_PBCH_FOUND] = 1'b0;
+    read_expect(12'h234, 32'h0000_FFFF, "CNT_PBCH_FOUND saturates");
+    apb_write(12'h234, 32'h0);
+    read_expect(12'h234, 32'h0, "CNT_PBCH_FOUND cleared");
+
+    // Status word PBCH bit
+    @(negedge clk);
+    push_request = 1'b1;
+    push_word = '{entry: 6'd1, status: 4'd1, rnti_idx: 3'd0, pbch: 1'b1, seq: 8'd42};
+    @(negedge clk);
+    push_word = '{entry: 6'd1, status: 4'd1, rnti_idx: 3'd0, pbch: 1'b0, seq: 8'd42};
+    @(negedge clk);
+    push_request = 1'b0;
+    read_expect(reg_addr("STATUS_POP"), 32'h802A_2041, "status word of a found PBCH");
+    read_expect(reg_addr("STATUS_POP"), 32'h802A_0041, "status word of a DCI for RNTI 0");
+    read_expect(reg_addr("STATUS_POP"), 0, "status FIFO empty after the PBCH words");
   endtask
 
   // HEADER CHECKS
@@ -757,6 +965,8 @@ module tb_atl_regs;
     check(atl_hdr_const("CORESET_NUM") == longint'(map_count["NS_CORESET_GEOM"]),
           "header CORESET count");
     check(atl_hdr_const("SS_NUM") == 16, "header search space count");
+    check(atl_hdr_const("PBCH_NUM") == longint'(map_count["NS_PBCH_JOB"]) &&
+          map_count["NS_PBCH_JOB"] == PbchNum, "header PBCH job count");
     check(atl_hdr_const("TABLE_MAX") == 64, "header table maximum");
     check(atl_hdr_const("STATUS_FIFO_DEPTH") == 64, "header status FIFO depth");
     all_causes = '0;
@@ -863,7 +1073,9 @@ module tb_atl_regs;
       check(data == 0, $sformatf("unmapped 0x%03h reads zero", addr));
       apb_write(12'(addr), 32'hFFFF_FFFF, 4'hF, 1'b1);
     end
-    foreach (ns_addr[i]) read_expect(ns_addr[i], 0, "after writes to every unmapped word");
+    foreach (ns_addr[i]) begin
+      read_expect(ns_addr[i], reset_word(ns_addr[i]), "after writes to every unmapped word");
+    end
   endtask
 
   // TESTS
@@ -888,7 +1100,7 @@ module tb_atl_regs;
     load_map();
     load_header();
     check_header();
-    foreach (ns_addr[i]) shadow[ns_addr[i]] = '0;
+    foreach (ns_addr[i]) shadow[ns_addr[i]] = reset_word(ns_addr[i]);
     foreach (counter_name[i]) expected_counter[counter_name[i]] = 0;
     do_reset();
 
@@ -900,7 +1112,7 @@ module tb_atl_regs;
     read_expect(reg_addr("IRQ_STATUS"), 0);
     read_expect(reg_addr("IRQ_ENABLE"), 0);
     read_expect(reg_addr("STATUS_POP"), 0);
-    foreach (ns_addr[i]) read_expect(ns_addr[i], 0, "reset");
+    foreach (ns_addr[i]) read_expect(ns_addr[i], reset_word(ns_addr[i]), "reset");
     foreach (counter_name[i]) read_expect(reg_addr(counter_name[i]), 0, "reset");
 
     // Unmapped and unaligned addresses
@@ -916,9 +1128,10 @@ module tb_atl_regs;
           12'h13C,
           12'h160,
           12'h17C,
-          12'h1A0,
+          12'h1AC,
+          12'h1B0,
           12'h1FC,
-          12'h234,
+          12'h238,
           12'h800,
           12'hFFC,
           12'h001,
@@ -931,7 +1144,9 @@ module tb_atl_regs;
         apb_write(unmapped[i], 32'hFFFF_FFFF, 4'hF, 1'b1);
       end
     end
-    foreach (ns_addr[i]) read_expect(ns_addr[i], 0, "after unmapped writes");
+    foreach (ns_addr[i]) begin
+      read_expect(ns_addr[i], reset_word(ns_addr[i]), "after unmapped writes");
+    end
 
     // Read-only registers ignore writes without error
     apb_write(reg_addr("ID"), 32'h0);
@@ -1145,6 +1360,7 @@ module tb_atl_regs;
           entry: 6'($urandom),
           status: 4'($urandom_range(0, 6)),
           rnti_idx: 3'($urandom),
+          pbch: 1'($urandom),
           seq: 8'($urandom)
       };
       @(negedge clk);
@@ -1167,20 +1383,20 @@ module tb_atl_regs;
     // Push and pop in one cycle
     @(negedge clk);
     push_request = 1'b1;
-    push_word = '{entry: 6'd9, status: 4'd1, rnti_idx: 3'd2, seq: 8'd7};
+    push_word = '{entry: 6'd9, status: 4'd1, rnti_idx: 3'd2, pbch: 1'b0, seq: 8'd7};
     @(negedge clk);
     push_request = 1'b0;
     apb_write(reg_addr("IRQ_STATUS"), cause_bit("STATUS_AVAIL"));
     expected_irq &= ~cause_bit("STATUS_AVAIL");
     fork
       read_expect(reg_addr("STATUS_POP"), word_value(
-                  '{entry: 6'd9, status: 4'd1, rnti_idx: 3'd2, seq: 8'd7}),
+                  '{entry: 6'd9, status: 4'd1, rnti_idx: 3'd2, pbch: 1'b0, seq: 8'd7}),
                   "pop meeting a push");
       begin
         @(negedge clk);
         @(negedge clk);
         push_request = 1'b1;
-        push_word = '{entry: 6'd10, status: 4'd0, rnti_idx: 3'd0, seq: 8'd7};
+        push_word = '{entry: 6'd10, status: 4'd0, rnti_idx: 3'd0, pbch: 1'b1, seq: 8'd7};
         @(negedge clk);
         push_request = 1'b0;
       end
@@ -1188,7 +1404,7 @@ module tb_atl_regs;
     expected_irq |= cause_bit("STATUS_AVAIL");
     read_expect(reg_addr("IRQ_STATUS"), expected_irq, "STATUS_AVAIL when push meets pop");
     read_expect(reg_addr("STATUS_POP"), word_value(
-                '{entry: 6'd10, status: 4'd0, rnti_idx: 3'd0, seq: 8'd7}),
+                '{entry: 6'd10, status: 4'd0, rnti_idx: 3'd0, pbch: 1'b1, seq: 8'd7}),
                 "word pushed during a pop");
     read_expect(reg_addr("STATUS_POP"), 0, "empty again");
 
@@ -1248,7 +1464,9 @@ module tb_atl_regs;
     write_at_reset_edge(reg_addr("NS_BUDGET"), 32'hFFFF_FFFF, 1'b0);
     read_expect(reg_addr("NS_BUDGET"), 0, "write at the edge that starts a one-cycle reset lost");
     write_at_reset_edge(12'h800, 32'hFFFF_FFFF, 1'b1);
-    foreach (ns_addr[i]) read_expect(ns_addr[i], 0, "after an unmapped write at a reset edge");
+    foreach (ns_addr[i]) begin
+      read_expect(ns_addr[i], reset_word(ns_addr[i]), "after an unmapped write at a reset edge");
+    end
 
     // Write presented in the first cycle after reset, as setup (0) or access (1) phase
     for (int phase = 0; phase < 2; phase++) begin
@@ -1302,6 +1520,7 @@ module tb_atl_regs;
     walk_unmapped();
 
     two_waiting_starts();
+    pbch_registers();
 
     repeat (4) @(negedge clk);
     $display("%0d passed, %0d failed", passed, failed);
