@@ -40,6 +40,9 @@ module atl_rrec
   logic [NMaxLog2-1:0] job_e_low;
   rm_param_t job_rm;
   cinit_t job_c_init;
+  logic job_pbch;
+  logic [2:0] job_phase;
+  llr_sum_t job_floor;
 
   // Division by R (2, 3 or 6) for values below 512, with x/3 taken as (171x) >> 9.
   function automatic logic [PosWidth-1:0] divide_by_r(logic [PosWidth-1:0] x, logic [2:0] r);
@@ -74,16 +77,37 @@ module atl_rrec
   assign accept = job.rrec_valid && job.rrec_ready;
   assign job.rrec_busy = state != ST_IDLE;
 
+  // A PBCH job is gathered as AL 8 in a one-symbol non-interleaved CORESET based at its first
+  // store CCE, and the slot's CORESET registers play no part.
+  coreset_t pbch_geometry;
+
+  always_comb begin
+    pbch_geometry = '0;
+    pbch_geometry.store_base = job.job.first_cce;
+    pbch_geometry.cce_count = 8'(PbchCces);
+    pbch_geometry.duration = 2'd1;
+    pbch_geometry.bundle = 3'd6;
+  end
+
   always_ff @(posedge clk) begin
     if (accept) begin
       job_half <= job.job.half;
       job_chan_half <= job.job.chan_half;
-      job_first_cce <= job.job.first_cce;
-      job_al <= job.job.al;
       job_e_low <= job.job.e[NMaxLog2-1:0];
       job_rm <= job.job.rm;
       job_c_init <= job.job.c_init;
-      geometry <= slot.ctx[job.job.ctx].coreset[job.job.coreset];
+      job_pbch <= job.job.pbch;
+      job_phase <= job.job.pbch_phase;
+      job_floor <= slot.ctx[job.job.ctx].pbch_floor;
+      if (job.job.pbch) begin
+        job_first_cce <= '0;
+        job_al <= AL_8;
+        geometry <= pbch_geometry;
+      end else begin
+        job_first_cce <= job.job.first_cce;
+        job_al <= job.job.al;
+        geometry <= slot.ctx[job.job.ctx].coreset[job.job.coreset];
+      end
     end
   end
 
@@ -322,10 +346,78 @@ module atl_rrec
     else outstanding <= outstanding + OutstandingWidth'(llr.req) - OutstandingWidth'(llr.rvalid);
   end
 
+  // LLR MAGNITUDE SUM
+  // The magnitudes are registered straight off the store, then each word goes through one
+  // adder tree into the accumulator. That is as deep as the channel fill, so the sum is final
+  // when the fill drains and the finish condition needs no term of its own.
+  localparam int unsigned MagWidth = ChLlrWidth;  // 6 bits, so a stray -32 still counts 32
+  localparam int unsigned WordSumWidth = MagWidth + 4;  // 18 x 32 at most
+  localparam int unsigned PairNum = LlrsPerReg / 2;
+  localparam int unsigned QuadNum = 4;
+
+  logic word_valid;
+  logic mag_valid;
+  logic word_sum_valid;
+  logic [LlrsPerReg-1:0][MagWidth-1:0] magnitude;
+  logic [WordSumWidth-1:0] word_sum;
+  logic [WordSumWidth-1:0] word_sum_next;
+  llr_sum_t llr_sum;
+  logic below_floor;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job.cancel) begin
+      mag_valid <= 1'b0;
+      word_sum_valid <= 1'b0;
+    end else begin
+      mag_valid <= word_valid;
+      word_sum_valid <= mag_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_valid) begin
+      for (int j = 0; j < LlrsPerReg; j++) begin
+        ch_llr_t value;
+        value = llr.rdata[j*ChLlrWidth+:ChLlrWidth];
+        magnitude[j] <= value[ChLlrWidth-1] ? MagWidth'(-value) : MagWidth'(value);
+      end
+    end
+  end
+
+  // Balanced tree, 18 to 9 to 4 (the ninth pair waits) to 2 to 1, then the ninth pair
+  logic [PairNum-1:0][MagWidth:0] pair_sum;
+  logic [QuadNum-1:0][MagWidth+1:0] quad_sum;
+  logic [1:0][MagWidth+2:0] octet_sum;
+
+  always_comb begin
+    for (int p = 0; p < PairNum; p++) begin
+      pair_sum[p] = (MagWidth + 1)'(magnitude[2*p]) + (MagWidth + 1)'(magnitude[2*p+1]);
+    end
+    for (int q = 0; q < QuadNum; q++) begin
+      quad_sum[q] = (MagWidth + 2)'(pair_sum[2*q]) + (MagWidth + 2)'(pair_sum[2*q+1]);
+    end
+    for (int o = 0; o < 2; o++) begin
+      octet_sum[o] = (MagWidth + 3)'(quad_sum[2*o]) + (MagWidth + 3)'(quad_sum[2*o+1]);
+    end
+    word_sum_next = WordSumWidth'(octet_sum[0]) + WordSumWidth'(octet_sum[1])
+        + WordSumWidth'(pair_sum[PairNum-1]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (mag_valid) word_sum <= word_sum_next;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || accept) llr_sum <= '0;
+    else if (word_sum_valid) llr_sum <= llr_sum + LlrSumWidth'(word_sum);
+  end
+
+  assign below_floor = job_pbch && (llr_sum < job_floor);
+  assign job.rrec_llr_sum = llr_sum;
+
   // CONTROL
   logic fill_busy;
   logic fill_init;
-  logic word_valid;
 
   assign fill_init = (state == ST_SETUP) && (setup_step == '0);
   assign word_valid = llr.rvalid && ((state == ST_READ) || (state == ST_DRAIN));
@@ -338,9 +430,11 @@ module atl_rrec
       rank_count <= '0;
       job.rrec_done <= 1'b0;
       job.rrec_llr_missing <= 1'b0;
+      job.rrec_below_floor <= 1'b0;
     end else begin
       job.rrec_done <= 1'b0;
       job.rrec_llr_missing <= 1'b0;
+      job.rrec_below_floor <= 1'b0;
 
       case (state)
         ST_IDLE: begin
@@ -370,6 +464,7 @@ module atl_rrec
           if (finish) begin
             state <= ST_IDLE;
             job.rrec_done <= 1'b1;
+            job.rrec_below_floor <= below_floor;
           end
         end
         default: state <= ST_IDLE;
@@ -380,6 +475,7 @@ module atl_rrec
         state <= ST_IDLE;
         job.rrec_done <= 1'b0;
         job.rrec_llr_missing <= 1'b0;
+        job.rrec_below_floor <= 1'b0;
       end
     end
   end
@@ -395,6 +491,8 @@ module atl_rrec
       .rm(job_rm),
       .e_low(job_e_low),
       .c_init(job_c_init),
+      .pbch(job_pbch),
+      .phase(job_phase),
       .word_valid(word_valid),
       .word(llr.rdata),
       .flush(job.cancel),

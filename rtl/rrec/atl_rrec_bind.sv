@@ -17,9 +17,14 @@ bind atl_rrec atl_rrec_chk #(
     .r(geometry.r),
     .llr_req(llr.req),
     .llr_half(llr.half),
+    .llr_addr(llr.addr),
     .llr_rvalid(llr.rvalid),
     .chan_en(chan.en),
     .chan_half(chan.half),
     .job_half(job_half),
-    .job_chan_half(job_chan_half)
+    .job_chan_half(job_chan_half),
+    .llr_sum(job.rrec_llr_sum),
+    .sum_busy(mag_valid || word_sum_valid),
+    .below_floor(job.rrec_below_floor),
+    .pbch_floor(job_floor)
 );

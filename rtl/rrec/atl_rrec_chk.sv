@@ -21,13 +21,19 @@ module atl_rrec_chk
 
     input logic llr_req,
     input logic llr_half,
+    input store_addr_t llr_addr,
     input logic llr_rvalid,
 
     input logic chan_en,
     input logic chan_half,
 
     input logic job_half,
-    input logic job_chan_half
+    input logic job_chan_half,
+
+    input llr_sum_t llr_sum,
+    input logic sum_busy,
+    input logic below_floor,
+    input llr_sum_t pbch_floor
 );
 
   logic accept;
@@ -85,5 +91,63 @@ module atl_rrec_chk
   a_decoder_reads_other_half :
   assert property (@(posedge clk) disable iff (!rst_n)
       rrec_busy && chan_en |-> chan_half != job_chan_half);
+
+  // PBCH JOBS
+  localparam int unsigned PbchWords = PbchCces * RegsPerCce;  // 48
+  localparam int unsigned ReadCountWidth = 8;
+
+  logic pbch_q;
+  store_addr_t pbch_base;
+  logic [ReadCountWidth-1:0] read_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pbch_q <= 1'b0;
+      pbch_base <= '0;
+      read_count <= '0;
+    end else if (accept) begin
+      pbch_q <= job.pbch;
+      pbch_base <= store_addr_t'(job.first_cce) * store_addr_t'(RegsPerCce);
+      read_count <= '0;
+    end else if (llr_req) begin
+      read_count <= read_count + 1'b1;
+    end
+  end
+
+  // The scheduler marks a PBCH job past CCE 120 INVALID and never sends it.
+  a_pbch_inside_store :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && job.pbch |-> job.first_cce <= cce_t'(StoreCces - PbchCces));
+
+  a_pbch_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && job.pbch |-> (job.e == e_t'(PbchE)) && (job.rm.mode == RM_REPEAT)
+      && (job.rm.n_log2 == NLog2Width'(NMaxLog2)));
+
+  a_pbch_store_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_req && pbch_q |-> llr_addr == pbch_base + store_addr_t'(read_count));
+
+  a_pbch_all_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrec_done && pbch_q && !rrec_llr_missing |-> read_count == ReadCountWidth'(PbchWords));
+
+  a_sum_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) rrec_done |-> !sum_busy);
+
+  a_pbch_sum_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrec_done && pbch_q |-> llr_sum <= llr_sum_t'(PbchE * ChLlrMax));
+
+  a_below_floor_pbch_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      below_floor |-> rrec_done && pbch_q && !rrec_llr_missing);
+
+  a_below_floor_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrec_done && pbch_q && !rrec_llr_missing |-> below_floor == (llr_sum < pbch_floor));
+
+  a_no_sum_when_missing :
+  assert property (@(posedge clk) disable iff (!rst_n) rrec_llr_missing |-> llr_sum == '0);
 
 endmodule

@@ -13,6 +13,8 @@ module atl_rrec_fill
     input rm_param_t rm,
     input logic [NMaxLog2-1:0] e_low,  // E, used only when E < N
     input cinit_t c_init,
+    input logic pbch,
+    input logic [2:0] phase,  // v of a PBCH job
 
     // REG words in gather order
     input logic word_valid,
@@ -61,16 +63,32 @@ module atl_rrec_fill
   // GOLD SEQUENCE
   logic [GoldWidth-1:0] x1;
   logic [GoldWidth-1:0] x2;
+  logic [GoldWidth-1:0] x1_start;
   logic [GoldWidth-1:0] x2_start;
+  logic [GoldWidth-1:0] x1_jump;
+  logic [GoldWidth-1:0] x2_jump;
   logic [GoldWidth-1:0] x1_next;
   logic [GoldWidth-1:0] x2_next;
   logic [Lanes-1:0] gold;
 
+  // Start states by constant GF(2) jumps, 1600 steps for a DCI and 1600 + 864v for a PBCH.
+  // The job fields settle at acceptance, two cycles ahead of init, so the jump is registered
+  // to keep its 31-input XOR apart from the generator step.
   always_comb begin
-    x2_start = '0;
+    x1_jump = atl_tables_pkg::GOLD_X1_1600;
+    x2_jump = '0;
+    if (pbch) x1_jump = atl_tables_pkg::GOLD_X1_PBCH[phase];
     for (int c = 0; c < GoldWidth; c++) begin
-      if (c_init[c]) x2_start ^= atl_tables_pkg::GOLD_X2_ADV[c];
+      if (c_init[c]) begin
+        if (pbch) x2_jump ^= atl_tables_pkg::GOLD_X2_PBCH[GoldWidth*int'(phase)+c];
+        else x2_jump ^= atl_tables_pkg::GOLD_X2_ADV[c];
+      end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    x1_start <= x1_jump;
+    x2_start <= x2_jump;
   end
 
   always_comb begin
@@ -98,7 +116,7 @@ module atl_rrec_fill
 
   always_ff @(posedge clk) begin
     if (init) begin
-      x1 <= atl_tables_pkg::GOLD_X1_1600;
+      x1 <= x1_start;
       x2 <= x2_start;
       n_pos <= n_start;
       repeat_mode <= rm.mode == RM_REPEAT;

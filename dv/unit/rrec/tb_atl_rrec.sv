@@ -120,6 +120,11 @@ module tb_atl_rrec
     longint c_init;
     bit missing;
     int cancel;
+    bit pbch;
+    int phase;
+    int floor;
+    int llr_sum;
+    bit below;
     int word_count;
     int address[MaxRegs];
     int llrs[MaxRegs][LlrsPerReg];
@@ -166,6 +171,12 @@ module tb_atl_rrec
     c.missing = 1'(read_int());
     c.cancel  = read_int();
     void'($fscanf(fd, "%s", token));
+    c.pbch = 1'(read_int());
+    c.phase = read_int();
+    c.floor = read_int();
+    c.llr_sum = read_int();
+    c.below = 1'(read_int());
+    void'($fscanf(fd, "%s", token));
     c.word_count = read_int();
     for (int w = 0; w < c.word_count; w++) begin
       c.address[w] = read_int();
@@ -178,9 +189,18 @@ module tb_atl_rrec
   endfunction
 
   // ONE JOB
+  // A PBCH job names its first store CCE and always takes eight.
+  function automatic int first_store_cce(ref case_t c);
+    return c.pbch ? c.first_cce : int'(c.geo.store_base) + c.first_cce;
+  endfunction
+
+  function automatic int cce_count(ref case_t c);
+    return c.pbch ? PbchCces : 1 << c.al_code;
+  endfunction
+
   task automatic load_store(ref case_t c);
     int start;
-    start = int'(c.geo.store_base) + c.first_cce;
+    start = first_store_cce(c);
     for (int h = 0; h < 2; h++) begin
       for (int w = 0; w < StoreWords; w++) begin
         store[h][w] = {$urandom(), $urandom(), $urandom(), $urandom()};
@@ -193,8 +213,8 @@ module tb_atl_rrec
       word[j*ChLlrWidth+:ChLlrWidth] = ChLlrWidth'(c.llrs[w][j]);
       store[c.half][c.address[w]] = word;
     end
-    for (int t = 0; t < (1 << c.al_code); t++) llr.written[c.half][start+t] = 1'b1;
-    if (c.missing) llr.written[c.half][start+$urandom_range(0, (1<<c.al_code)-1)] = 1'b0;
+    for (int t = 0; t < cce_count(c); t++) llr.written[c.half][start+t] = 1'b1;
+    if (c.missing) llr.written[c.half][start+$urandom_range(0, cce_count(c)-1)] = 1'b0;
   endtask
 
   task automatic drive_job(ref case_t c, input logic chan_half, input bit at_once = 0);
@@ -209,6 +229,8 @@ module tb_atl_rrec
       end
     end
     slot.ctx[ctx].coreset[coreset] = c.geo;
+    slot.ctx[ctx].pbch_floor = llr_sum_t'(c.floor);
+    slot.ctx[1-ctx].pbch_floor = llr_sum_t'($urandom());
 
     j = job_t'({$urandom(), $urandom(), $urandom(), $urandom()});
     j.ctx = 1'(ctx);
@@ -223,6 +245,13 @@ module tb_atl_rrec
     j.rm.n_log2 = NLog2Width'(c.n_log2);
     j.rm.mode = rm_mode_e'(c.mode);
     j.c_init = cinit_t'(c.c_init);
+    j.pbch = c.pbch;
+
+    // The phase of a DCI job and the CORESET and AL of a PBCH job stay random, unused.
+    if (c.pbch) begin
+      j.pbch_phase = 3'(c.phase);
+      j.al = al_e'($urandom_range(0, AlNum - 1));
+    end
 
     if (!at_once) repeat ($urandom_range(0, 3)) @(negedge clk);
     job.job = j;
@@ -238,9 +267,12 @@ module tb_atl_rrec
     job.rrec_valid = 1'b0;
   endtask
 
-  task automatic wait_done(output bit done, output bit missing, output int cycles);
+  task automatic wait_done(output bit done, output bit missing, output int llr_sum,
+                           output bit below, output int cycles);
     done = 0;
     missing = 0;
+    llr_sum = 0;
+    below = 0;
     cycles = 0;
     while (cycles < JobTimeout) begin
       @(negedge clk);
@@ -248,6 +280,8 @@ module tb_atl_rrec
       if (job.rrec_done) begin
         done = 1;
         missing = job.rrec_llr_missing;
+        llr_sum = int'(job.rrec_llr_sum);
+        below = job.rrec_below_floor;
         break;
       end
     end
@@ -278,6 +312,8 @@ module tb_atl_rrec
     int cycles;
     bit done;
     bit missing;
+    int llr_sum;
+    bit below;
     bit ok;
     rm_param_t rm;
     string label;
@@ -337,7 +373,7 @@ module tb_atl_rrec
       background_en = 1'b1;
       drive_job(c, chan_half);
     end
-    wait_done(done, missing, cycles);
+    wait_done(done, missing, llr_sum, below, cycles);
     @(negedge clk);
     background_en = 1'b0;
     repeat (2) @(negedge clk);
@@ -347,6 +383,10 @@ module tb_atl_rrec
       ok = 0;
     end else if (missing != c.missing) begin
       $display("  case %0d: llr_missing %0d, expected %0d", c.index, missing, c.missing);
+      ok = 0;
+    end else if ((llr_sum != c.llr_sum) || (below != c.below)) begin
+      $display("  case %0d: LLR sum %0d below floor %0d, expected %0d and %0d (floor %0d)",
+               c.index, llr_sum, below, c.llr_sum, c.below, c.floor);
       ok = 0;
     end else if (c.missing) begin
       if (reads != reads_before) begin
@@ -372,11 +412,19 @@ module tb_atl_rrec
     if (ok) passed++;
     else begin
       failed++;
-      $display("FAIL case %s: AL %0d A %0d D %0d CCEs %0d B %0d int %0d R %0d shift %0d N %0d mode %0d",
-               label, 1 << c.al_code, c.a, c.geo.duration, c.geo.cce_count, c.geo.bundle,
-               c.geo.interleaved, c.geo.r, c.geo.shift, 1 << c.n_log2, c.mode);
+      if (c.pbch) begin
+        $display("FAIL case %s: PBCH v %0d N_ID %0d first CCE %0d floor %0d", label, c.phase,
+                 c.c_init, c.first_cce, c.floor);
+      end else begin
+        $display("FAIL case %s: AL %0d A %0d D %0d CCEs %0d B %0d int %0d R %0d shift %0d",
+                 label, 1 << c.al_code, c.a, c.geo.duration, c.geo.cce_count, c.geo.bundle,
+                 c.geo.interleaved, c.geo.r, c.geo.shift);
+        $display("  N %0d mode %0d", 1 << c.n_log2, c.mode);
+      end
     end
-    if (!c.missing) begin
+    if (!c.missing && c.pbch) begin
+      $display("case %s: PBCH v %0d sum %0d, %0d cycles", label, c.phase, c.llr_sum, cycles);
+    end else if (!c.missing) begin
       $display("case %s: AL %0d N %0d mode %0d, %0d cycles", label, 1 << c.al_code, c.n, c.mode,
                cycles);
     end
