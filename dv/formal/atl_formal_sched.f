@@ -16,5 +16,6 @@ atl_sched_fetch.sv
 atl_sched_table.sv
 atl_sched_report.sv
 atl_sched_dec.sv
+atl_sched_pbch.sv
 atl_sched.sv
 atl_formal_sched.sv

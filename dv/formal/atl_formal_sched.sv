@@ -5,7 +5,9 @@ module atl_formal_sched
     parameter int unsigned TableCountMax = 4,
     parameter bit Fair = 1'b0,  // bounded stalls and no drain, for the progress check
     parameter int unsigned StallMax = 1,
-    parameter int unsigned GapCyclesMax = 24
+    parameter int unsigned GapCyclesMax = 24,
+    // The written map is free here, so the wait for it only delays the PBCH jobs.
+    parameter int unsigned PbchSettle = 1
 ) (
     input logic clk,
 
@@ -23,6 +25,8 @@ module atl_formal_sched
     input logic                            rrec_ready_free,
     input logic                            rrec_finish,
     input logic                            rrec_missing_free,
+    input llr_sum_t                        rrec_sum_free,
+    input logic                            rrec_floor_free,
     input logic                            cons_ready_free,
     input logic                            cons_finish,
     input logic        [CacheIdxWidth-1:0] cons_entry_free,
@@ -62,7 +66,9 @@ module atl_formal_sched
   atl_llr_rd_if llr ();
   logic drained;
 
-  atl_sched u_sched (
+  atl_sched #(
+      .PBCH_SETTLE(PbchSettle)
+  ) u_sched (
       .clk(clk),
       .rst_n(rst_n),
       .slot(slot),
@@ -182,6 +188,8 @@ module atl_formal_sched
   assign job.rrec_ready = !rrec_busy_q && rrec_ready_free;
   assign job.rrec_done = rrec_busy_q && rrec_finish;
   assign job.rrec_llr_missing = job.rrec_done && rrec_missing_free;
+  assign job.rrec_llr_sum = rrec_sum_free;
+  assign job.rrec_below_floor = job.rrec_done && rrec_floor_free;
   assign job.rrec_busy = rrec_busy_q;
 
   assign job.cons_ready = !cons_busy_q && !job.cancel && cons_ready_free;
@@ -261,30 +269,44 @@ module atl_formal_sched
   assign head_count = ctx_q[head_q].table_count;
 
   // RECORD BOOKKEEPING
-  logic [CandMax-1:0] written_q;
-  logic [CandMax-1:0] expected;
-  logic record_take;
-  entry_t record_entry;
+  // Row r holds the record of table entry r, and rows 64 and 65 those of the PBCH jobs.
+  localparam int unsigned RowNum = CandMax + PbchNum;
 
-  assign record_take  = res.valid && res.ready;
-  assign record_entry = res.tail.entry;
+  logic [RowNum-1:0] written_q;
+  logic [RowNum-1:0] expected;
+  logic record_take;
+  logic [6:0] record_row;
+  logic record_known;
+  pbch_cfg_t [PbchNum-1:0] head_pbch;
+
+  assign head_pbch = ctx_q[head_q].pbch;
+  assign record_take = res.valid && res.ready;
+  assign record_row = res.tail.pbch ? 7'(PbchRecordBase) + 7'(res.tail.entry[0]) :
+      7'(res.tail.entry);
+  assign record_known = res.tail.pbch ?
+      res.tail.entry < entry_t'(PbchNum) && head_pbch[res.tail.entry[0]].enable :
+      7'(res.tail.entry) < head_count;
 
   for (genvar i = 0; i < CandMax; i++) begin : g_expected
     assign expected[i] = 7'(i) < head_count;
   end
 
+  for (genvar p = 0; p < PbchNum; p++) begin : g_expected_pbch
+    assign expected[CandMax+p] = head_pbch[p].enable;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) written_q <= '0;
     else if (slot.release_valid) written_q <= '0;
-    else if (record_take) written_q[record_entry] <= 1'b1;
+    else if (record_take) written_q[record_row] <= 1'b1;
   end
 
-  // ONE RECORD PER ENTRY
+  // ONE RECORD PER ENTRY AND ENABLED PBCH JOB
   always_comb begin
     if (rst_n) begin
       if (record_take) begin
-        a_record_once : assert (!written_q[record_entry]);
-        a_record_in_table : assert (7'(record_entry) < head_count);
+        a_record_once : assert (!written_q[record_row]);
+        a_record_in_table : assert (record_known);
         a_record_head_busy : assert (busy_q[head_q]);
       end
       if (slot.release_valid) begin
@@ -306,6 +328,8 @@ module atl_formal_sched
     if (rst_n) begin
       c_full_slot : cover (slot.release_valid && head_count == 7'(TableCountMax));
       c_two_slots : cover (slot.release_valid && released_q == 2'd1 && head_count != '0);
+      c_pbch_slot : cover (slot.release_valid && head_pbch[0].enable &&
+                           head_pbch[1].enable);
     end
   end
 

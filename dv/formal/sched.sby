@@ -45,5 +45,6 @@ atl_formal_sched.f
 ../../rtl/sched/atl_sched_table.sv
 ../../rtl/sched/atl_sched_report.sv
 ../../rtl/sched/atl_sched_dec.sv
+../../rtl/sched/atl_sched_pbch.sv
 ../../rtl/sched/atl_sched.sv
 atl_formal_sched.sv

@@ -3,7 +3,10 @@ module atl_sched
   import atl_pkg::*;
   import atl_sched_pkg::*;
 #(
-    parameter int unsigned CAND_MAX = CandMax  // table depth per context
+    parameter int unsigned CAND_MAX = CandMax,  // table depth per context
+    // A packet whose last beat meets a slot start reaches the written map up to seven cycles
+    // after the start is seen here, so PBCH jobs read the map eight cycles after the start.
+    parameter int unsigned PBCH_SETTLE = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -36,8 +39,20 @@ module atl_sched
   logic release_ready;
   logic release_fire;
 
+  // PBCH jobs of the head slot
+  logic [PbchNum-1:0] pbch_enabled;
+  logic [PbchNum-1:0] pbch_recorded;
+  logic pbch_all_recorded;
+  logic pbch_open;
+
   assign head_ctx = slot.ctx[head_q];
   assign all_recorded = record_count == head_ctx.table_count;
+
+  for (genvar p = 0; p < PbchNum; p++) begin : g_pbch_enabled
+    assign pbch_enabled[p] = head_ctx.pbch[p].enable;
+  end
+
+  assign pbch_all_recorded = (pbch_recorded | ~pbch_enabled) == '1;
 
   // FETCH AND MERGE
   logic entry_valid;
@@ -55,6 +70,7 @@ module atl_sched
   logic [CtxNum-1:0] merging;
   logic [CtxNum-1:0] merged;
   logic fetch_idle;
+  logic fetch_invalid;
   entry_t dispatch_entry;
   logic dispatch_load;
   entry_t member;
@@ -79,7 +95,7 @@ module atl_sched
       .fetched(fetched),
       .idle(fetch_idle),
       .desc_err(evt.desc_err),
-      .invalid(evt.invalid)
+      .invalid(fetch_invalid)
   );
 
   atl_sched_table #(
@@ -127,7 +143,7 @@ module atl_sched
     logic settled;
 
     assign next_elapsed = elapsed_q[c] + 1'b1;
-    assign settled = head_q == 1'(c) && merged[c] && all_recorded;
+    assign settled = head_q == 1'(c) && merged[c] && all_recorded && pbch_all_recorded;
     assign expire_now[c] = busy_q[c] && !expired_q[c] && !settled &&
         slot.ctx[c].budget != '0 && next_elapsed >= slot.ctx[c].budget;
 
@@ -147,6 +163,8 @@ module atl_sched
 
   // REPORT
   logic report_load;
+  logic report_pbch;
+  llr_sum_t report_llr_sum;
   logic report_ready;
   logic report_done;
   logic report_idle;
@@ -161,7 +179,8 @@ module atl_sched
   rnti_idx_t report_rnti_idx;
 
   // DISPATCH
-  // The lists are walked once the whole table is merged: bad entries, then AL 16 down to AL 1.
+  // The lists are walked once the whole table is merged and the slot's PBCH jobs have left for
+  // preparation or their records: bad entries, then AL 16 down to AL 1.
   list_t list_q;
   entry_t list_entry_q;
   logic list_at_head_q;
@@ -204,7 +223,8 @@ module atl_sched
 
   // An entry is read from the macro only when the candidate register is free in the next cycle.
   assign dispatch_step = busy_q[head_q] && merged[head_q] && !release_q && !hold && list_active &&
-      table_ready && !read_valid_q && (!cand_valid_q || cand_to_prep || cand_to_report);
+      table_ready && !read_valid_q && (!cand_valid_q || cand_to_prep || cand_to_report) &&
+      !pbch_open;
   assign dispatch_load = dispatch_step && list_filled[list_index];
 
   // A job overlapping the found map, or meeting a stopped slot, is skipped only when every
@@ -283,6 +303,46 @@ module atl_sched
     end
   end
 
+  // PBCH CANDIDATE
+  logic pbch_ready;
+  logic pbch_fixed;
+  status_e pbch_status;
+  job_t pbch_job;
+  logic pbch_starts_2;
+  logic pbch_to_prep;
+  logic pbch_to_report;
+  logic pbch_invalid_record;
+  logic pbch_invalid_owed;
+
+  atl_sched_pbch #(
+      .SETTLE(PBCH_SETTLE)
+  ) u_pbch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx(slot.ctx),
+      .busy(busy_q),
+      .head(head_q),
+      .start(slot.start),
+      .start_ctx(slot.start_ctx),
+      .release_slot(release_q),
+      .hold(hold),
+      .expired(head_expired),
+      .written(llr.written),
+      .ready(pbch_ready),
+      .fixed(pbch_fixed),
+      .status(pbch_status),
+      .job(pbch_job),
+      .starts_at_2(pbch_starts_2),
+      .take(pbch_to_prep || pbch_to_report),
+      .open(pbch_open),
+      .invalid_record(pbch_invalid_record),
+      .fetch_invalid(fetch_invalid),
+      .invalid(evt.invalid),
+      .invalid_owed(pbch_invalid_owed)
+  );
+
+  assign pbch_to_prep = pbch_ready && !pbch_fixed && !prep_valid_q && !hold;
+
   // PREPARE
   job_t prep_job_q;
   logic prep_starts_2_q;
@@ -294,6 +354,8 @@ module atl_sched
   logic prep_missing_q;
   logic prep_budget_q;
   logic prep_skipped_q;
+  logic prep_floor_q;  // PBCH job below the LLR magnitude floor
+  llr_sum_t prep_llr_sum_q;
   logic prep_reported_q;
   logic prep_cons_have_q;
   logic [CacheIdxWidth-1:0] prep_cons_entry_q;
@@ -305,13 +367,15 @@ module atl_sched
   logic prep_to_dec;
   logic prep_to_report;
   logic prep_free;
+  logic prep_load;
   job_t cand_job;
+  job_t prep_pbch_job;
 
   assign prep_running = rrec_req_q || rrec_wait_q || cons_req_q || cons_wait_q;
-  assign prep_dead = prep_missing_q || prep_budget_q || prep_skipped_q;
+  assign prep_dead = prep_missing_q || prep_budget_q || prep_skipped_q || prep_floor_q;
   assign prep_kill = prep_valid_q && !prep_dead && head_expired;
   assign prep_turn = prep_valid_q && !prep_running && !prep_dead && !head_expired && !dec_valid;
-  assign prep_blocked = (prep_cces_q & found) != '0 || stopped;
+  assign prep_blocked = !prep_job_q.pbch && ((prep_cces_q & found) != '0 || stopped);
   assign prep_skip = prep_turn && prep_blocked;
   assign prep_to_dec = prep_turn && !prep_blocked;
   assign prep_free = prep_valid_q && !prep_running && prep_dead &&
@@ -319,6 +383,8 @@ module atl_sched
 
   // Job fields from the first entry and the job summary
   always_comb begin
+    cand_job.pbch = 1'b0;
+    cand_job.pbch_phase = '0;
     cand_job.entry = cand_entry_q;
     cand_job.ctx = head_q;
     cand_job.half = head_ctx.half;
@@ -336,6 +402,14 @@ module atl_sched
     cand_job.lsize = cand_job_q.lsize;
   end
 
+  always_comb begin
+    prep_pbch_job = pbch_job;
+    prep_pbch_job.chan_half = dec_valid ? !dec_chan_half : 1'b0;
+  end
+
+  // A PBCH candidate and a table candidate are never held at once.
+  assign prep_load = cand_to_prep || pbch_to_prep;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prep_valid_q <= 1'b0;
@@ -346,20 +420,22 @@ module atl_sched
       prep_missing_q <= 1'b0;
       prep_budget_q <= 1'b0;
       prep_skipped_q <= 1'b0;
+      prep_floor_q <= 1'b0;
       prep_reported_q <= 1'b0;
       prep_cons_have_q <= 1'b0;
       prep_cons_entry_q <= '0;
       prep_starts_2_q <= 1'b0;
-    end else if (cand_to_prep) begin
+    end else if (prep_load) begin
       prep_valid_q <= 1'b1;
       rrec_req_q <= 1'b1;
       cons_req_q <= 1'b1;
       prep_missing_q <= 1'b0;
       prep_budget_q <= 1'b0;
       prep_skipped_q <= 1'b0;
+      prep_floor_q <= 1'b0;
       prep_reported_q <= 1'b0;
       prep_cons_have_q <= 1'b0;
-      prep_starts_2_q <= cand_job_q.starts_at_2;
+      prep_starts_2_q <= pbch_ready ? pbch_starts_2 : cand_job_q.starts_at_2;
     end else if (prep_kill) begin
       // Budget ran out: drop the preparation, the done pulses of this cycle included.
       rrec_req_q <= 1'b0;
@@ -376,6 +452,7 @@ module atl_sched
       if (rrec_wait_q && job.rrec_done) begin
         rrec_wait_q <= 1'b0;
         if (job.rrec_llr_missing) prep_missing_q <= 1'b1;
+        else if (job.rrec_below_floor && prep_job_q.pbch) prep_floor_q <= 1'b1;
       end
       if (cons_req_q && job.cons_ready) begin
         cons_req_q  <= 1'b0;
@@ -396,10 +473,11 @@ module atl_sched
   end
 
   always_ff @(posedge clk) begin
-    if (cand_to_prep) begin
-      prep_job_q  <= cand_job;
+    if (prep_load) begin
+      prep_job_q  <= pbch_ready ? prep_pbch_job : cand_job;
       prep_cces_q <= cand_cces_q;
     end
+    if (rrec_wait_q && job.rrec_done) prep_llr_sum_q <= job.rrec_llr_sum;
   end
 
   assign job.job = prep_job_q;
@@ -410,6 +488,8 @@ module atl_sched
   // DECODE
   logic dec_report_req;
   logic dec_to_report;
+  logic dec_pbch;
+  llr_sum_t dec_llr_sum;
   entry_t dec_entry;
   status_e dec_status;
   logic dec_decoded;
@@ -439,6 +519,7 @@ module atl_sched
       .load_starts_at_2(prep_starts_2_q),
       .load_cons_entry(prep_cons_entry_q),
       .load_cces(prep_cces_q),
+      .load_llr_sum(prep_llr_sum_q),
       .valid(dec_valid),
       .open(dec_open),
       .chan_half(dec_chan_half),
@@ -448,6 +529,7 @@ module atl_sched
       .report_req(dec_report_req),
       .report_take(dec_to_report),
       .report_done(report_done),
+      .report_pbch(dec_pbch),
       .report_entry(dec_entry),
       .report_status(dec_status),
       .report_decoded(dec_decoded),
@@ -458,6 +540,7 @@ module atl_sched
       .report_metric(dec_metric),
       .report_rnti_idx(dec_rnti_idx),
       .report_payload(dec_payload),
+      .report_llr_sum(dec_llr_sum),
       .escalated(evt.escalated)
   );
 
@@ -475,9 +558,13 @@ module atl_sched
       !dec_to_report;
   assign cand_to_report = cand_valid_q && cand_fixed && !hold && report_ready && !dec_to_report &&
       !(prep_valid_q && prep_dead && !prep_reported_q);
-  assign report_load = dec_to_report || prep_to_report || cand_to_report;
+  assign pbch_to_report = pbch_ready && pbch_fixed && !hold && report_ready && !dec_to_report &&
+      !(prep_valid_q && prep_dead && !prep_reported_q);
+  assign report_load = dec_to_report || prep_to_report || cand_to_report || pbch_to_report;
 
   always_comb begin
+    report_pbch = 1'b0;
+    report_llr_sum = '0;
     report_decoded = 1'b0;
     report_lsize = LSIZE_8_RSVD;
     report_escalated = 1'b0;
@@ -485,6 +572,8 @@ module atl_sched
     report_metric = '0;
     report_rnti_idx = '0;
     if (dec_to_report) begin
+      report_pbch = dec_pbch;
+      report_llr_sum = dec_llr_sum;
       report_entry = dec_entry;
       report_status = dec_status;
       report_a = dec_a;
@@ -495,11 +584,19 @@ module atl_sched
       report_metric = dec_metric;
       report_rnti_idx = dec_rnti_idx;
     end else if (prep_to_report) begin
+      report_pbch = prep_job_q.pbch;
+      report_llr_sum = prep_llr_sum_q;
       report_entry = prep_job_q.entry;
       report_a = prep_job_q.a;
       if (prep_missing_q) report_status = ST_LLR_MISSING;
       else if (prep_budget_q) report_status = ST_BUDGET;
+      else if (prep_floor_q) report_status = ST_NOT_FOUND;
       else report_status = ST_SKIPPED;
+    end else if (pbch_ready) begin
+      report_pbch = 1'b1;
+      report_entry = pbch_job.entry;
+      report_a = pbch_job.a;
+      report_status = pbch_status;
     end else begin
       report_entry  = cand_entry_q;
       report_a      = cand_q.a;
@@ -514,9 +611,11 @@ module atl_sched
       .result_row(head_ctx.result_addr[AxiAddrWidth-1:5]),
       .seq(head_ctx.seq),
       .rnti(head_ctx.rnti),
+      .pbch(head_ctx.pbch),
       .release_slot(release_q),
       .load(report_load),
       .ready(report_ready),
+      .load_pbch(report_pbch),
       .load_entry(report_entry),
       .load_status(report_status),
       .load_decoded(report_decoded),
@@ -526,6 +625,7 @@ module atl_sched
       .load_cycles(report_cycles),
       .load_metric(report_metric),
       .load_rnti_idx(report_rnti_idx),
+      .load_llr_sum(report_llr_sum),
       .payload(dec_payload),
       .member(member),
       .member_next(member_next),
@@ -534,13 +634,15 @@ module atl_sched
       .done(report_done),
       .idle(report_idle),
       .record_count(record_count),
-      .llr_missing(evt.llr_missing)
+      .pbch_recorded(pbch_recorded),
+      .llr_missing(evt.llr_missing),
+      .pbch_invalid(pbch_invalid_record)
   );
 
   // RELEASE
   // The condition must hold for two cycles because res.idle may lag a record handshake by one.
   assign release_ready = busy_q[head_q] && merged[head_q] && all_recorded && !read_valid_q &&
-      !cand_valid_q &&
+      !cand_valid_q && !pbch_open && pbch_all_recorded &&
       !prep_valid_q && !dec_valid && report_idle && res.idle && !job.rrec_busy &&
       !job.cons_busy;
   assign release_fire = release_ready && release_ready_q && !release_q;
@@ -592,7 +694,7 @@ module atl_sched
   // A start waiting in the registers wakes the scheduler through the power unit, not through
   // this flag, so no input of the unit reaches it.
   assign pwr.sched_busy = |busy_q || !fetch_idle || read_valid_q || cand_valid_q ||
-      prep_valid_q || dec_valid || !report_idle;
+      prep_valid_q || dec_valid || !report_idle || pbch_invalid_owed;
   // The idle flags of the result writer and the preparing units join at the power unit.
   assign drained = fetch_idle && !prep_valid_q && !dec_valid && report_idle;
 

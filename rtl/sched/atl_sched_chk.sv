@@ -1,6 +1,7 @@
 // Assertions for the slot scheduler.
 module atl_sched_chk
   import atl_pkg::*;
+  import atl_sched_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -42,6 +43,8 @@ module atl_sched_chk
     input logic         [AxiAddrWidth-1:0] res_addr,
     input record_tail_t                    res_tail,
     input logic                            res_idle,
+    input cell_id_t                        res_cell_id,
+    input logic                            res_lmax64,
 
     // Slots
     input logic                    start,
@@ -52,6 +55,7 @@ module atl_sched_chk
     input logic                    head,
     input logic [             6:0] head_count,
     input logic [AxiAddrWidth-1:5] head_result_row,  // result address without its low bits
+    input pbch_cfg_t [PbchNum-1:0] head_pbch,
 
     // Merging, found map and early stop of the head slot
     input logic                 head_merged,
@@ -63,6 +67,11 @@ module atl_sched_chk
     input logic                 stopped,
     input logic                 found_mark,
     input logic [StoreCces-1:0] mark_cces,
+    input logic                 dec_pbch,
+
+    // INVALID events of PBCH records waiting for a free cycle
+    input logic pbch_invalid_record,
+    input logic pbch_invalid_owed_full,
 
     // Escalation settings at the power unit and in the head slot
     input logic                dec_valid,  // the decode stage holds a job
@@ -161,21 +170,35 @@ module atl_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       decoding && (rrec_valid && rrec_ready) |-> job.chan_half != dec_chan_half);
 
-  // RECORDS, ONE PER ENTRY
-  logic [CandMax-1:0] written;
-  logic [CandMax-1:0] expected;
+  // RECORDS, ONE PER ENTRY AND ENABLED PBCH JOB
+  // Row r holds the record of table entry r, and rows 64 and 65 those of the PBCH jobs.
+  localparam int unsigned RowNum = CandMax + PbchNum;
+
+  logic [RowNum-1:0] written;
+  logic [RowNum-1:0] expected;
   logic record_take;
+  logic [6:0] record_row;
+  logic record_known;
 
   assign record_take = res_valid && res_ready;
+  assign record_row = res_tail.pbch ? 7'(PbchRecordBase) + 7'(res_tail.entry[0]) :
+      7'(res_tail.entry);
+  assign record_known = res_tail.pbch ?
+      res_tail.entry < entry_t'(PbchNum) && head_pbch[res_tail.entry[0]].enable :
+      7'(res_tail.entry) < head_count;
 
   for (genvar i = 0; i < CandMax; i++) begin : g_expected
     assign expected[i] = 7'(i) < head_count;
   end
 
+  for (genvar p = 0; p < PbchNum; p++) begin : g_expected_pbch
+    assign expected[CandMax+p] = head_pbch[p].enable;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) written <= '0;
     else if (release_valid) written <= '0;
-    else if (record_take) written[res_tail.entry] <= 1'b1;
+    else if (record_take) written[record_row] <= 1'b1;
   end
 
   a_record_held :
@@ -187,16 +210,36 @@ module atl_sched_chk
   ));
 
   a_record_once :
-  assert property (@(posedge clk) disable iff (!rst_n) record_take |-> !written[res_tail.entry]);
+  assert property (@(posedge clk) disable iff (!rst_n) record_take |-> !written[record_row]);
 
   a_record_in_table :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      record_take |-> 7'(res_tail.entry) < head_count);
+  assert property (@(posedge clk) disable iff (!rst_n) record_take |-> record_known);
 
   a_record_address :
   assert property (@(posedge clk) disable iff (!rst_n)
       res_valid |-> res_addr == {head_result_row, 5'b00000} +
-      (AxiAddrWidth'(res_tail.entry) << 5));
+      (AxiAddrWidth'({res_tail.pbch, res_tail.entry}) << 5));
+
+  // PBCH RECORDS
+  a_pbch_record_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_tail.pbch |-> res_tail.a == a_t'(PbchA) && res_tail.rnti == '0 &&
+      res_tail.rnti_idx == '0 && res_tail.status != ST_SKIPPED &&
+      res_tail.status != ST_DESC_ERROR && res_cell_id == head_pbch[res_tail.entry[0]].cell_id &&
+      res_lmax64 == head_pbch[res_tail.entry[0]].lmax64);
+
+  a_pbch_llr_sum_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_tail.status != ST_FOUND && res_tail.status != ST_NOT_FOUND |->
+      res_tail.llr_sum == '0);
+
+  a_dci_record_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && !res_tail.pbch |-> res_tail.llr_sum == '0 && res_cell_id == '0 && !res_lmax64);
+
+  a_pbch_invalid_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pbch_invalid_record |-> !pbch_invalid_owed_full);
 
   // SLOTS
   a_start_free_context :
@@ -211,6 +254,48 @@ module atl_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       release_valid |-> written == expected && res_idle && !res_valid && !rrec_busy);
 
+  // PBCH JOBS AHEAD OF TABLE JOBS
+  // A PBCH job has passed once rate recovery took it or its record was taken.
+  logic [PbchNum-1:0] pbch_passed;
+  logic [PbchNum-1:0] pbch_waiting;
+  logic rrec_take;
+
+  assign rrec_take = rrec_valid && rrec_ready;
+
+  for (genvar p = 0; p < PbchNum; p++) begin : g_pbch_passed
+    assign pbch_waiting[p] = head_pbch[p].enable && !pbch_passed[p];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || release_valid) begin
+        pbch_passed[p] <= 1'b0;
+      end else if (rrec_take && job.pbch && job.entry == entry_t'(p) ||
+                   record_take && res_tail.pbch && res_tail.entry == entry_t'(p)) begin
+        pbch_passed[p] <= 1'b1;
+      end
+    end
+  end
+
+  a_pbch_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrec_take && !job.pbch |-> pbch_waiting == '0);
+
+  a_pbch_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrec_take && job.pbch && job.entry != '0 |-> !pbch_waiting[0]);
+
+  a_pbch_job_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrec_valid && job.pbch |-> job.entry < entry_t'(PbchNum) && job.al == AL_8 &&
+      job.coreset == '0 && job.a == a_t'(PbchA) && job.k == k_t'(PbchK) &&
+      job.e == e_t'(PbchE) && job.rm == rm_params(k_t'(PbchK), e_t'(PbchE)) &&
+      job.rnti_mask == '0 && job.first_cce == head_pbch[job.entry[0]].first_cce &&
+      job.c_init == cinit_t'(head_pbch[job.entry[0]].cell_id) &&
+      job.pbch_phase == head_pbch[job.entry[0]].phase &&
+      job.lsize == lsize_of(head_pbch[job.entry[0]].lsize));
+
+  a_pbch_not_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) found_mark |-> !dec_pbch);
+
   // MERGING
   // No entry leaves the table before the last descriptor of the slot has passed the merge.
   a_dispatch_merged :
@@ -220,9 +305,10 @@ module atl_sched_chk
   a_table_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) dispatch_load |-> !table_write);
 
+  // PBCH jobs do not wait for the descriptors.
   a_prepare_merged :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rrec_valid || cons_valid || dec_start |-> head_merged);
+      (rrec_valid || cons_valid) && !job.pbch || dec_start && !dec_pbch |-> head_merged);
 
   // FOUND MAP AND EARLY STOP
   a_decode_clear_of_found :

@@ -25,6 +25,7 @@ module atl_sched_dec
     input logic                           load_starts_at_2,
     input logic     [CacheIdxWidth-1:0]   load_cons_entry,
     input logic     [    StoreCces-1:0]   load_cces,
+    input llr_sum_t                       load_llr_sum,
 
     output logic                     valid,
     output logic                     open,        // the job's outcome is not decided yet
@@ -39,6 +40,7 @@ module atl_sched_dec
     output logic                   report_req,
     input  logic                   report_take,
     input  logic                   report_done,
+    output logic                   report_pbch,
     output entry_t                 report_entry,
     output status_e                report_status,
     output logic                   report_decoded,
@@ -49,6 +51,7 @@ module atl_sched_dec
     output metric_t                report_metric,
     output rnti_idx_t              report_rnti_idx,
     output payload_t               report_payload,
+    output llr_sum_t               report_llr_sum,
 
     output logic escalated  // one cycle per escalation
 );
@@ -71,6 +74,7 @@ module atl_sched_dec
   /* verilator lint_on UNUSEDSIGNAL */
   logic dec_starts_2_q;
   logic [StoreCces-1:0] dec_cces_q;
+  llr_sum_t dec_llr_sum_q;
   logic [CacheIdxWidth-1:0] dec_cons_entry_q;
   logic dec_escalated_q;
   logic dec_started_q;
@@ -187,6 +191,7 @@ module atl_sched_dec
       dec_job_q <= load_job;
       dec_job_q.lsize <= job_lsize;
       dec_cces_q <= load_cces;
+      dec_llr_sum_q <= load_llr_sum;
     end else if (escalate_now) begin
       dec_job_q.lsize <= LSIZE_8;
     end
@@ -218,6 +223,7 @@ module atl_sched_dec
   assign dec.rnti = rnti;
   assign dec.rnti_mask = dec_job_q.rnti_mask;
   assign dec.et_enable = et_enable;
+  assign dec.pbch = dec_job_q.pbch;
   assign dec.abort = dec_valid_q && dec_state_q == DEC_RUN && expired;
 
   // Starting list size for the prepared job, escalation inputs for the decoding job
@@ -254,6 +260,7 @@ module atl_sched_dec
   // FOUND MAP AND COUNTS
   // Both belong to the head slot and are cleared when it is released. A found AL 16 job marks
   // only its first eight CCEs, because an AL 8 DCI repeated over them decodes at AL 16 too.
+  // A PBCH job neither marks nor counts.
   logic [StoreCces-1:0] found_q;
   logic [RntiNum-1:0][ExpectWidth-1:0] found_count_q;
   logic [RntiNum-1:0] count_met;
@@ -261,7 +268,7 @@ module atl_sched_dec
   logic found_mark;
   logic [StoreCces-1:0] mark_cces;
 
-  assign found_mark = dec_final && res_found_q && !res_aborted_q;
+  assign found_mark = dec_final && res_found_q && !res_aborted_q && !dec_job_q.pbch;
   assign mark_cces = dec_job_q.al == AL_16 ? dec_cces_q & ~(dec_cces_q << MarkedAl16Cces) :
       dec_cces_q;
 
@@ -287,6 +294,7 @@ module atl_sched_dec
 
   // REPORT
   assign report_req = dec_valid_q && dec_state_q == DEC_REPORT;
+  assign report_pbch = dec_job_q.pbch;
   assign report_entry = dec_job_q.entry;
   assign report_status = dec_status_q;
   assign report_decoded = dec_status_q != ST_BUDGET;
@@ -296,6 +304,7 @@ module atl_sched_dec
   assign report_cycles = dec_started_q ? res_cycles_q : '0;
   assign report_rnti_idx = res_rnti_idx_q;
   assign report_payload = res_payload_q;
+  assign report_llr_sum = dec_llr_sum_q;
 
   always_comb begin
     report_metric = '0;

@@ -2,7 +2,8 @@
 module tb_atl_sched;
   import atl_pkg::*;
 
-  localparam int unsigned WatchdogCycles = 400_000;
+  localparam int unsigned WatchdogCycles = 600_000;
+  localparam int RowNum = CandMax + PbchNum;  // table rows, then one row per PBCH job
   localparam int unsigned SlotTimeout = 60_000;
 
   logic clk = 1'b0;
@@ -212,7 +213,12 @@ module tb_atl_sched;
     slot_ctx_t cfg;
     int ctx;
     plan_t plan[CandMax];
-    bit recorded[CandMax];
+    plan_t pbch_plan[PbchNum];  // desc unused
+    int pbch_llr_sum[PbchNum];
+    bit pbch_prep_due[PbchNum];  // the PBCH job must reach rate recovery
+    bit pbch_prepared[PbchNum];
+    bit table_prepared;
+    bit recorded[RowNum];
     int records;
     bit released;
     longint unsigned start_cycle;
@@ -225,9 +231,9 @@ module tb_atl_sched;
     rnti_mask_t job_mask[CandMax];
     int job_lsize[CandMax];
     bit job_starts_2[CandMax];
-    record_tail_t x_tail[CandMax];
-    payload_t x_payload[CandMax];
-    bit x_decoded[CandMax];
+    record_tail_t x_tail[RowNum];
+    payload_t x_payload[RowNum];
+    bit x_decoded[RowNum];
     int x_skip[CandMax];  // skipped by the found map (1) or the early stop (2)
   } slot_t;
 
@@ -245,14 +251,112 @@ module tb_atl_sched;
   payload_t model_payload[CandMax];
 
   // Per entry of the head slot: decode history
-  longint unsigned first_start[CandMax];
-  longint unsigned last_done[CandMax];
-  int decode_count[CandMax];
-  int prep_half_of[CandMax];
-  int cons_entry_of[CandMax];
+  longint unsigned first_start[RowNum];
+  longint unsigned last_done[RowNum];
+  int decode_count[RowNum];
+  int prep_half_of[RowNum];
+  int cons_entry_of[RowNum];
+
+  // PBCH plans for the next add_slot, and the last PBCH records seen
+  plan_t pbch_plan_next[PbchNum];
+  int pbch_sum_next[PbchNum];
+  record_tail_t pbch_tail_seen[PbchNum];
+  payload_t pbch_payload_seen[PbchNum];
+
+  function automatic int job_row(job_t j);
+    return j.pbch ? CandMax + int'(j.entry) : int'(j.entry);
+  endfunction
+
+  function automatic plan_t head_plan(int row);
+    if (row >= CandMax) return slots[head_slot].pbch_plan[row-CandMax];
+    return slots[head_slot].plan[row];
+  endfunction
+
+  // Starting list size code, L = 2 flag and AL code of a row's job in the head slot
+  function automatic int row_lsize(int row);
+    if (row >= CandMax) return lsize_code(slots[head_slot].cfg.pbch[row-CandMax].lsize);
+    return slots[head_slot].job_lsize[row];
+  endfunction
+
+  function automatic bit row_starts_2(int row);
+    return row >= CandMax ? row_lsize(row) == 1 : slots[head_slot].job_starts_2[row];
+  endfunction
+
+  function automatic int row_al(int row);
+    return row >= CandMax ? 3 : int'(slots[head_slot].plan[row].desc.al);
+  endfunction
+
+  function automatic int pbch_count(slot_ctx_t cfg);
+    int n = 0;
+    for (int p = 0; p < PbchNum; p++) n += int'(cfg.pbch[p].enable);
+    return n;
+  endfunction
 
   // REFERENCE SLOT OUTCOME
   // Merging, decode order, found map and early stop, from the plans of the stand-in decoder
+  // PBCH rows: checks, floor, decode at the register's list size and escalation as at AL 8
+  function automatic void build_pbch_reference(ref slot_t s);
+    for (int p = 0; p < PbchNum; p++) begin
+      record_tail_t x;
+      plan_t pl;
+      pbch_cfg_t c;
+      int row;
+      int l;
+      bit found;
+      bit escalated;
+      logic [StoreCces-1:0] cces;
+      row = CandMax + p;
+      c = s.cfg.pbch[p];
+      pl = s.pbch_plan[p];
+      x = '0;
+      x.pbch = 1'b1;
+      x.entry = 6'(p);
+      x.seq = s.cfg.seq;
+      x.a = 8'd32;
+      s.x_payload[row] = '0;
+      s.x_decoded[row] = 0;
+      s.pbch_prep_due[p] = 0;
+      cces = '0;
+      for (int m = 0; m < 8 && int'(c.first_cce) + m < StoreCces; m++)
+        cces[int'(c.first_cce)+m] = 1'b1;
+      if (!c.enable) begin
+        s.x_tail[row] = x;
+        continue;
+      end
+      if (int'(c.first_cce) > 120) begin
+        x.status = ST_INVALID;
+      end else if ((cces & ~s.written) != '0) begin
+        x.status = ST_LLR_MISSING;
+      end else begin
+        s.pbch_prep_due[p] = 1;
+        if (pl.rrec_missing) begin
+          x.status = ST_LLR_MISSING;
+        end else if (s.pbch_llr_sum[p] < int'(s.cfg.pbch_floor)) begin
+          x.status = ST_NOT_FOUND;
+          x.llr_sum = 16'(s.pbch_llr_sum[p]);
+        end else begin
+          l = lsize_code(c.lsize);
+          found = l >= pl.found_from;
+          escalated = 0;
+          if (!found && s.cfg.esc_enable && l == 1 &&
+              pl.esc_metric < int'(s.cfg.esc_threshold[3])) begin
+            l = 3;
+            escalated = 1;
+            found = l >= pl.found_from;
+          end
+          s.x_decoded[row] = 1;
+          x.status = found ? ST_FOUND : ST_NOT_FOUND;
+          x.lsize = lsize_e'(l);
+          x.escalated = escalated;
+          x.metric = 16'(found ? pl.metric : pl.esc_metric);
+          x.llr_sum = 16'(s.pbch_llr_sum[p]);
+          if (found) s.x_payload[row] = pl.payload & payload_t'(32'hffff_ffff);
+        end
+      end
+      s.x_tail[row] = x;
+    end
+  endfunction
+
   function automatic void build_reference(ref slot_t s);
     int jobs[$];
     logic [StoreCces-1:0] found_map;
@@ -483,11 +587,37 @@ module tb_atl_sched;
   int   dec_entry = 0;
   int   dec_half = 0;
 
+  // PBCH job fields from the slot's register copy
+  function automatic void check_pbch_job(job_t j, string who);
+    pbch_cfg_t c;
+    slot_t s;
+    s = slots[head_slot];
+    if (int'(j.entry) >= PbchNum) begin
+      fail($sformatf("%s PBCH job %0d", who, j.entry));
+      return;
+    end
+    c = s.cfg.pbch[j.entry];
+    if (!c.enable) fail($sformatf("%s job of disabled PBCH %0d", who, j.entry));
+    if (!s.pbch_prep_due[j.entry]) fail($sformatf("%s job of PBCH %0d, which must not be prepared",
+                                                  who, j.entry));
+    if (j.ctx != 1'(s.ctx) || j.half != s.cfg.half) fail($sformatf("%s PBCH job ctx or half", who));
+    if (j.coreset != 0 || j.first_cce != c.first_cce || j.al != AL_8 || j.a != 8'd32 ||
+        int'(j.k) != 56 || int'(j.e) != 864 || j.rm != ref_rm(56, 864) ||
+        j.c_init != 31'(c.cell_id) || j.rnti_mask != 0 || j.pbch_phase != c.phase ||
+        lsize_code(j.lsize) != lsize_code(c.lsize))
+      fail($sformatf("%s job fields of PBCH %0d: %p", who, j.entry, j));
+  endfunction
+
   function automatic void check_job(job_t j, string who);
     slot_t s;
     plan_t p;
     int e;
+    if (j.pbch) begin
+      check_pbch_job(j, who);
+      return;
+    end
     s = slots[head_slot];
+    if (j.pbch_phase != 0) fail($sformatf("%s job of entry %0d with a PBCH phase", who, j.entry));
     p = s.plan[j.entry];
     e = 108 << p.desc.al;
     if (int'(j.entry) >= int'(s.cfg.table_count)) fail($sformatf("%s job entry %0d", who, j.entry));
@@ -514,12 +644,17 @@ module tb_atl_sched;
       job.rrec_ready <= 1'b0;
       job.rrec_done <= 1'b0;
       job.rrec_llr_missing <= 1'b0;
+      job.rrec_llr_sum <= '0;
+      job.rrec_below_floor <= 1'b0;
       job.rrec_busy <= 1'b0;
       rrec_active = 0;
       rrec_drain = 0;
     end else begin
       job.rrec_done <= 1'b0;
       job.rrec_llr_missing <= 1'b0;
+      job.rrec_below_floor <= 1'b0;
+      // Any sum between the done pulses, without a draw that would move the random stream
+      job.rrec_llr_sum <= 16'(cycle * 40503);
       if (job.cancel && rrec_active) begin
         rrec_active = 0;
         rrec_cancels++;
@@ -533,8 +668,15 @@ module tb_atl_sched;
           rrec_active = 0;
           job.rrec_busy <= 1'b0;
           job.rrec_done <= 1'b1;
-          job.rrec_llr_missing <= slots[head_slot].plan[rrec_job.entry].rrec_missing;
-          rrec_finished = int'(rrec_job.entry);
+          job.rrec_llr_missing <= head_plan(job_row(rrec_job)).rrec_missing;
+          // A table job gets any sum and never the floor flag
+          if (rrec_job.pbch) begin
+            int sum;
+            sum = slots[head_slot].pbch_llr_sum[rrec_job.entry];
+            job.rrec_llr_sum <= 16'(sum);
+            job.rrec_below_floor <= sum < int'(slots[head_slot].cfg.pbch_floor);
+          end
+          rrec_finished = job_row(rrec_job);
         end else begin
           rrec_timer--;
         end
@@ -543,10 +685,25 @@ module tb_atl_sched;
         if (rrec_active) fail("rrec job while busy");
         rrec_job = job.job;
         check_job(job.job, "rrec");
-        if (slots[head_slot].beats_seen != int'(slots[head_slot].cfg.table_count))
-          fail("preparation before the last descriptor beat");
+        if (job.job.pbch) begin
+          // PBCH jobs first, PBCH 0 before PBCH 1, without waiting for the descriptors
+          if (slots[head_slot].table_prepared)
+            fail($sformatf("PBCH %0d prepared after a table job", job.job.entry));
+          if (job.job.entry != 0 && slots[head_slot].pbch_prep_due[0] &&
+              !slots[head_slot].pbch_prepared[0])
+            fail("PBCH 1 prepared ahead of PBCH 0");
+          if (int'(job.job.entry) < PbchNum) slots[head_slot].pbch_prepared[job.job.entry] = 1;
+        end else begin
+          if (slots[head_slot].beats_seen != int'(slots[head_slot].cfg.table_count))
+            fail("preparation before the last descriptor beat");
+          for (int p = 0; p < PbchNum; p++) begin
+            if (slots[head_slot].pbch_prep_due[p] && !slots[head_slot].pbch_prepared[p])
+              fail($sformatf("entry %0d prepared ahead of PBCH %0d", job.job.entry, p));
+          end
+          slots[head_slot].table_prepared = 1;
+        end
         // Descending AL, table order within an AL
-        if (order_al >= 0 && (int'(job.job.al) > order_al ||
+        if (!job.job.pbch && order_al >= 0 && (int'(job.job.al) > order_al ||
             int'(job.job.al) == order_al && int'(job.job.entry) <= order_entry))
           fail($sformatf(
                "entry %0d at AL code %0d prepared after entry %0d at AL code %0d",
@@ -555,14 +712,16 @@ module tb_atl_sched;
                order_entry,
                order_al
                ));
-        order_al = int'(job.job.al);
-        order_entry = int'(job.job.entry);
+        if (!job.job.pbch) begin
+          order_al = int'(job.job.al);
+          order_entry = int'(job.job.entry);
+        end
         if (dec_active && int'(job.job.chan_half) == dec_half)
           fail("preparation writes the channel half under decode");
-        prep_half_of[job.job.entry] = int'(job.job.chan_half);
+        prep_half_of[job_row(job.job)] = int'(job.job.chan_half);
         rrec_active = 1;
-        rrec_timer = slots[head_slot].plan[job.job.entry].rrec_delay >= 0 ?
-            slots[head_slot].plan[job.job.entry].rrec_delay : rnd_range(3, 40);
+        rrec_timer = head_plan(job_row(job.job)).rrec_delay >= 0 ?
+            head_plan(job_row(job.job)).rrec_delay : rnd_range(3, 40);
         job.rrec_busy <= 1'b1;
       end
       job.rrec_ready <= !rrec_active && rrec_drain == 0 && (rnd() % 3) != 0;
@@ -597,8 +756,8 @@ module tb_atl_sched;
           job.cons_busy  <= 1'b0;
           job.cons_done  <= 1'b1;
           job.cons_entry <= 2'(pick);
-          cons_entry_of[cons_job.entry] = pick;
-          cons_finished = int'(cons_job.entry);
+          cons_entry_of[job_row(cons_job)] = pick;
+          cons_finished = job_row(cons_job);
         end else begin
           cons_timer--;
         end
@@ -608,7 +767,7 @@ module tb_atl_sched;
         cons_job = job.job;
         check_job(job.job, "cons");
         cons_active = 1;
-        cons_timer  = slots[head_slot].plan[job.job.entry].cons_delay;
+        cons_timer  = head_plan(job_row(job.job)).cons_delay;
         job.cons_busy <= 1'b1;
       end
       job.cons_ready <= !cons_active && cons_drain == 0 && (rnd() % 3) != 0;
@@ -643,7 +802,7 @@ module tb_atl_sched;
   int dec_entry_of_half[2];
 
   always @(posedge clk) begin
-    if (job.rrec_valid && job.rrec_ready) dec_entry_of_half[job.job.chan_half] = job.job.entry;
+    if (job.rrec_valid && job.rrec_ready) dec_entry_of_half[job.job.chan_half] = job_row(job.job);
   end
 
   always @(posedge clk) begin
@@ -659,7 +818,7 @@ module tb_atl_sched;
         if (dec_timer == 0 || dec.abort) begin
           plan_t p;
           dec_result_t r;
-          p = slots[head_slot].plan[dec_entry];
+          p = head_plan(dec_entry);
           r = '0;
           if (dec.abort) begin
             r.aborted = 1'b1;
@@ -691,19 +850,24 @@ module tb_atl_sched;
         dec_entry = dec_entry_of_half[dec.chan_half];
         dec_half = int'(dec.chan_half);
         s = slots[head_slot];
-        p = s.plan[dec_entry];
+        p = head_plan(dec_entry);
         if (prep_half_of[dec_entry] != int'(dec.chan_half))
           fail("decode on the wrong channel half");
         if (int'(dec.cons_entry) != cons_entry_of[dec_entry])
           fail("decode on the wrong cons entry");
-        if (dec.a != p.desc.a || int'(dec.k) != int'(p.desc.a) + 24 || dec.n_log2 != ref_rm(
-                int'(p.desc.a) + 24, 108 << p.desc.al
-            ).n_log2)
-          fail($sformatf("decode parameters of entry %0d", dec_entry));
-        if (dec.rnti != s.cfg.rnti || dec.rnti_mask != s.job_mask[dec_entry] ||
-            dec.et_enable != s.cfg.et_enable)
-          fail("decode RNTIs or early termination");
-        expect_l = decode_count[dec_entry] == 0 ? s.job_lsize[dec_entry] : 3;
+        if (dec_entry >= CandMax) begin
+          if (!dec.pbch || dec.a != 8'd32 || int'(dec.k) != 56 || int'(dec.n_log2) != 9 ||
+              dec.rnti_mask != 0 || dec.et_enable != s.cfg.et_enable)
+            fail($sformatf("decode parameters of PBCH %0d", dec_entry - CandMax));
+        end else begin
+          if (dec.pbch || dec.a != p.desc.a || int'(dec.k) != int'(p.desc.a) + 24 ||
+              dec.n_log2 != ref_rm(int'(p.desc.a) + 24, 108 << p.desc.al).n_log2)
+            fail($sformatf("decode parameters of entry %0d", dec_entry));
+          if (dec.rnti != s.cfg.rnti || dec.rnti_mask != s.job_mask[dec_entry] ||
+              dec.et_enable != s.cfg.et_enable)
+            fail("decode RNTIs or early termination");
+        end
+        expect_l = decode_count[dec_entry] == 0 ? row_lsize(dec_entry) : 3;
         if (decode_count[dec_entry] > (s.x_tail[dec_entry].escalated ? 1 : 0))
           fail($sformatf("job of entry %0d decoded %0d times", dec_entry,
                          decode_count[dec_entry] + 1));
@@ -715,7 +879,7 @@ module tb_atl_sched;
                dec.lsize,
                expect_l
                ));
-        if (model_check) begin
+        if (model_check && dec_entry < CandMax) begin
           if (dec.rnti_mask != model_mask[dec_entry])
             fail($sformatf("decode of entry %0d with mask %h, model %h", dec_entry, dec.rnti_mask,
                            model_mask[dec_entry]));
@@ -772,10 +936,10 @@ module tb_atl_sched;
       bit l4_field;
       bit escalates;
       s = slots[head_slot];
-      expect_l = decode_count[dec_entry] > 1 ? 3 : s.job_lsize[dec_entry];
+      expect_l = decode_count[dec_entry] > 1 ? 3 : row_lsize(dec_entry);
       if (esc.esc_threshold != s.cfg.esc_threshold || esc.esc_threshold_l4 != s.cfg.esc_threshold_l4
-          || esc.dec_al != al_e'(s.plan[dec_entry].desc.al) || lsize_code(esc.dec_lsize) != expect_l
-          || esc.starts_at_2 != s.job_starts_2[dec_entry] || esc.esc_enable != s.cfg.esc_enable)
+          || esc.dec_al != al_e'(row_al(dec_entry)) || lsize_code(esc.dec_lsize) != expect_l
+          || esc.starts_at_2 != row_starts_2(dec_entry) || esc.esc_enable != s.cfg.esc_enable)
         fail($sformatf("escalation inputs of entry %0d: AL code %0d, list size %0d, L = 2 entry %0d",
                        dec_entry, esc.dec_al, lsize_code(esc.dec_lsize), esc.starts_at_2));
       if (esc_compared) begin
@@ -797,35 +961,45 @@ module tb_atl_sched;
   longint unsigned response_due[$];
 
   function automatic void check_record(logic [AxiAddrWidth-1:0] addr, payload_t payload,
-                                       record_tail_t t);
+                                       record_tail_t t, cell_id_t cell_id, logic lmax64);
     slot_t s;
-    plan_t p;
     int e;
+    int row;
     record_tail_t x;
     payload_t x_payload;
     bit budget_ok;
+    cell_id_t x_cell_id;
+    logic x_lmax64;
 
     s = slots[head_slot];
     e = int'(t.entry);
-    if (e >= int'(s.cfg.table_count)) begin
+    row = t.pbch ? CandMax + e : e;
+    if (t.pbch && (e >= PbchNum || !s.cfg.pbch[e%PbchNum].enable)) begin
+      fail($sformatf("record for PBCH %0d, which is not enabled", e));
+      return;
+    end
+    if (!t.pbch && e >= int'(s.cfg.table_count)) begin
       fail($sformatf("record for entry %0d beyond the table", e));
       return;
     end
-    if (s.recorded[e]) fail($sformatf("second record for entry %0d", e));
-    slots[head_slot].recorded[e] = 1;
+    if (s.recorded[row]) fail($sformatf("second record for row %0d", row));
+    slots[head_slot].recorded[row] = 1;
     status_seen[t.status]++;
     if (t.escalated) escalated_seen++;
     slots[head_slot].records++;
-    p = s.plan[e];
-    if (addr != {s.cfg.result_addr[AxiAddrWidth-1:5], 5'b0} + AxiAddrWidth'(32 * e))
-      fail($sformatf("record address %h for entry %0d", addr, e));
+    if (addr != {s.cfg.result_addr[AxiAddrWidth-1:5], 5'b0} + AxiAddrWidth'(32 * row))
+      fail($sformatf("record address %h for row %0d", addr, row));
+    x_cell_id = t.pbch ? s.cfg.pbch[e%PbchNum].cell_id : '0;
+    x_lmax64 = t.pbch ? s.cfg.pbch[e%PbchNum].lmax64 : 1'b0;
+    if (cell_id != x_cell_id || lmax64 != x_lmax64)
+      fail($sformatf("record of row %0d with N_ID %0d and L_max class %0d", row, cell_id, lmax64));
 
     // Expected record, with the cycles of the job's decodes
-    x = s.x_tail[e];
-    x_payload = s.x_payload[e];
-    if (s.x_decoded[e]) begin
+    x = s.x_tail[row];
+    x_payload = s.x_payload[row];
+    if (s.x_decoded[row]) begin
       int lead;
-      lead = s.leader[e];
+      lead = t.pbch ? row : s.leader[e];
       x.cycles = (last_done[lead] - first_start[lead] > 65535) ? 16'hffff :
           16'(last_done[lead] - first_start[lead]);
     end
@@ -835,14 +1009,18 @@ module tb_atl_sched;
         ST_DESC_ERROR, ST_LLR_MISSING});
     if (budget_ok) begin
       if (payload != '0 || t.rnti != 0 || t.rnti_idx != 0 || t.metric != 0 || t.a != x.a ||
-          t.seq != x.seq)
-        fail($sformatf("budget record of entry %0d: %p", e, t));
+          t.seq != x.seq || t.pbch != x.pbch || t.llr_sum != 0)
+        fail($sformatf("budget record of row %0d: %p", row, t));
     end else if (t != x || payload != x_payload) begin
-      fail($sformatf("record of entry %0d\n  seen     %p\n  expected %p", e, t, x));
+      fail($sformatf("record of row %0d\n  seen     %p\n  expected %p", row, t, x));
+    end
+    if (t.pbch) begin
+      pbch_tail_seen[e%PbchNum] = t;
+      pbch_payload_seen[e%PbchNum] = payload;
     end
 
     // The model has no cycle timing and numbers slots on its own
-    if (model_check) begin
+    if (model_check && !t.pbch) begin
       record_tail_t m;
       m = model_tail[e];
       m.seq = t.seq;
@@ -864,7 +1042,7 @@ module tb_atl_sched;
         inflight--;
       end
       if (res.valid && res.ready) begin
-        check_record(res.addr, res.payload, res.tail);
+        check_record(res.addr, res.payload, res.tail, res.cell_id, res.lmax64);
         if (res.tail.status == ST_LLR_MISSING && cons_active)
           slots[head_slot].missing_record_while_cons = 1;
         inflight++;
@@ -959,6 +1137,26 @@ module tb_atl_sched;
   endgroup
 
   cg_record record_cover = new();
+
+  covergroup cg_pbch_record with function sample (status_e status, bit escalated, bit index);
+    cp_status: coverpoint status {
+      bins not_found = {ST_NOT_FOUND};
+      bins found = {ST_FOUND};
+      bins budget = {ST_BUDGET};
+      bins invalid = {ST_INVALID};
+      bins llr_missing = {ST_LLR_MISSING};
+    }
+    cp_escalated: coverpoint escalated {
+      bins not_escalated = {0};
+      bins escalated = {1};
+    }
+    cp_index: coverpoint index {
+      bins pbch_0 = {0};
+      bins pbch_1 = {1};
+    }
+  endgroup
+
+  cg_pbch_record pbch_cover = new();
   int interleaver_records = 0;
   int rule_records[RuleNum] = '{default: 0};
 
@@ -972,7 +1170,9 @@ module tb_atl_sched;
       e = int'(res.tail.entry);
       members = 0;
       rule = RULE_NONE;
-      if (e < CandMax) begin
+      if (res.tail.pbch) begin
+        pbch_cover.sample(res.tail.status, res.tail.escalated, res.tail.entry[0]);
+      end else if (e < CandMax) begin
         for (int i = 0; i < int'(s.cfg.table_count); i++)
         if (s.leader[e] >= 0 && s.leader[i] == s.leader[e]) members++;
         if (res.tail.status == ST_INVALID)
@@ -991,12 +1191,18 @@ module tb_atl_sched;
   bit budget_watch = 0;
   int desc_err_pulses = 0;
   int invalid_pulses = 0;
+  int llr_missing_pulses = 0;
+  int escalated_pulses = 0;
+  int ar_taken = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (evt.budget) budget_pulses++;
       if (evt.desc_err) desc_err_pulses++;
       if (evt.invalid) invalid_pulses++;
+      if (evt.llr_missing) llr_missing_pulses++;
+      if (evt.escalated) escalated_pulses++;
+      if (axi.arvalid && axi.arready) ar_taken++;
       if (slot.release_valid) begin
         if (!evt.slot_done) fail("release without slot_done");
         if (head_slot >= slots.size()) begin
@@ -1007,8 +1213,9 @@ module tb_atl_sched;
           if (int'(slot.release_ctx) != s.ctx || slot.release_half != s.cfg.half)
             fail("release of the wrong context or half");
           if (s.beats_seen != int'(s.cfg.table_count)) fail("release before every descriptor beat");
-          if (s.records != int'(s.cfg.table_count))
-            fail($sformatf("release with %0d of %0d records", s.records, s.cfg.table_count));
+          if (s.records != int'(s.cfg.table_count) + pbch_count(s.cfg))
+            fail($sformatf("release with %0d of %0d records", s.records,
+                           int'(s.cfg.table_count) + pbch_count(s.cfg)));
           if (inflight != 0 || res.valid) fail("release with a record in flight");
           if (rrec_active || cons_active || job.rrec_busy || job.cons_busy)
             fail("release while a preparation runs");
@@ -1016,7 +1223,7 @@ module tb_atl_sched;
           slots[head_slot].released = 1;
           head_slot++;
           order_al = -1;
-          for (int i = 0; i < CandMax; i++) begin
+          for (int i = 0; i < RowNum; i++) begin
             decode_count[i] = 0;
             first_start[i] = 0;
             last_done[i] = 0;
@@ -1166,6 +1373,36 @@ module tb_atl_sched;
     end
   endfunction
 
+  // PBCH job register and decode plan with random fields, enabled
+  function automatic pbch_cfg_t make_pbch(int first_cce);
+    pbch_cfg_t c;
+    c = pbch_cfg_t'(rnd());
+    c.enable = 1'b1;
+    c.first_cce = 7'(first_cce);
+    return c;
+  endfunction
+
+  function automatic plan_t make_pbch_plan();
+    plan_t p;
+    p.desc = '0;
+    p.desc_error = 0;
+    p.missing = 0;
+    p.rrec_missing = 0;
+    p.found_from = rnd_range(1, 4);
+    p.rnti_idx = 0;
+    p.metric = rnd_range(0, 3000);
+    p.esc_metric = rnd_range(0, 2000);
+    // Bits above the payload stand for decoder state that the record must not show
+    p.payload = payload_t'({5{rnd()}});
+    p.cons_delay = rnd_range(2, 30);
+    p.rrec_delay = -1;
+    p.dec_delay = -1;
+    return p;
+  endfunction
+
+  // Store CCE offset of a hole in each PBCH job's CCEs for the next add_slot, -1 for none
+  int pbch_hole[PbchNum] = '{default: -1};
+
   // Place the table in memory and queue the slot
   task automatic add_slot(slot_ctx_t cfg, plan_t plan[CandMax], bit allow_budget, int holes = 0);
     slot_t s;
@@ -1176,9 +1413,17 @@ module tb_atl_sched;
     s.allow_budget = allow_budget;
     s.missing_record_while_cons = 0;
     s.beats_seen = 0;
-    for (int i = 0; i < CandMax; i++) s.recorded[i] = 0;
+    for (int i = 0; i < RowNum; i++) s.recorded[i] = 0;
+    s.pbch_plan = pbch_plan_next;
+    s.pbch_llr_sum = pbch_sum_next;
+    s.pbch_prepared = '{default: 0};
+    s.table_prepared = 0;
     s.written = '1;
     for (int i = 0; i < holes; i++) s.written[rnd_range(0, StoreCces - 1)] = 1'b0;
+    for (int p = 0; p < PbchNum; p++) begin
+      if (pbch_hole[p] >= 0) s.written[cfg.pbch[p].first_cce+7'(pbch_hole[p])] = 1'b0;
+      pbch_hole[p] = -1;
+    end
     for (int i = 0; i < int'(cfg.table_count); i++) begin
       coreset_t g;
       g = cfg.coreset[plan[i].desc.coreset];
@@ -1186,6 +1431,7 @@ module tb_atl_sched;
           (ref_cces(plan[i].desc, g, 1 << plan[i].desc.al) & ~s.written) != '0;
     end
     build_reference(s);
+    build_pbch_reference(s);
     for (int i = 0; i < int'(cfg.table_count); i++) begin
       logic [AxiAddrWidth-1:0] addr;
       addr = {cfg.table_addr[AxiAddrWidth-1:4], 4'b0} + AxiAddrWidth'(16 * i);
@@ -1442,7 +1688,7 @@ module tb_atl_sched;
     rst_n <= 1'b1;
     head_slot = slots.size();
     order_al  = -1;
-    for (int i = 0; i < CandMax; i++) decode_count[i] = 0;
+    for (int i = 0; i < RowNum; i++) decode_count[i] = 0;
     @(posedge clk);
     if (axi.rready || axi.arvalid) fail("read channel active in the first cycle after reset");
     cfg = make_cfg(20, next_table(240), 40'h80_0041_0000, 0, seq_next++);
@@ -2178,6 +2424,350 @@ module tb_atl_sched;
     finish_case("preparation cancelled by the budget just before the slot ends");
   endtask
 
+  // PBCH JOBS
+  // Decode plans of both PBCH jobs for the next slot, with their LLR magnitude sums
+  function automatic void pbch_plans(int sum_0 = 5000, int sum_1 = 5000);
+    for (int p = 0; p < PbchNum; p++) pbch_plan_next[p] = make_pbch_plan();
+    pbch_sum_next[0] = sum_0;
+    pbch_sum_next[1] = sum_1;
+  endfunction
+
+  function automatic slot_ctx_t pbch_cfg(int count, int half, int row);
+    slot_ctx_t cfg;
+    cfg = make_cfg(count, next_table(rnd_range(0, 200)), 40'h80_0100_0000 + 40'(row) * 40'h1000,
+                   half, seq_next++);
+    cfg.pbch_floor = 16'(PbchFloorReset);
+    return cfg;
+  endfunction
+
+  // Slots of no table entries with one PBCH job each: no descriptor is read and the slot ends
+  // with that record alone
+  task automatic case_pbch_only();
+    plan_t plan[CandMax];
+    int first;
+    first = slots.size();
+    for (int round = 0; round < 2; round++) begin
+      slot_ctx_t cfg;
+      int ar_before;
+      cfg = pbch_cfg(0, round, round);
+      cfg.pbch[round] = make_pbch(round == 0 ? 0 : 120);
+      pbch_plans();
+      pbch_plan_next[round].found_from = round == 0 ? 1 : 4;
+      ar_before = ar_taken;
+      add_slot(cfg, plan, 0);
+      wait_slots_done("PBCH only");
+      if (ar_taken != ar_before) fail("descriptor read in a slot of no table entries");
+    end
+    if (slots[first].x_tail[CandMax].status != ST_FOUND ||
+        slots[first+1].x_tail[CandMax+1].status != ST_NOT_FOUND)
+      fail("PBCH-only slots do not give one found and one missed job");
+    finish_case("PBCH jobs in slots of no table entries");
+  endtask
+
+  // Both PBCH jobs on the same store CCEs ahead of a table that arrives at full rate, then
+  // PBCH 1 alone beside a table
+  task automatic case_pbch_table();
+    plan_t plan[CandMax];
+    for (int round = 0; round < 2; round++) begin
+      slot_ctx_t cfg;
+      int count;
+      count = round == 0 ? 30 : 20;
+      cfg = pbch_cfg(count, round, 2 + round);
+      if (round == 0) begin
+        cfg.pbch[0] = make_pbch(48);
+        cfg.pbch[1] = make_pbch(48);
+      end else begin
+        cfg.pbch[1] = make_pbch(rnd_range(0, 120));
+      end
+      for (int i = 0; i < count; i++) plan[i] = make_plan(make_good_desc(cfg));
+      add_copies(cfg, plan, count);
+      pbch_plans();
+      memory_fast = round == 0;
+      add_slot(cfg, plan, 0);
+      wait_slots_done("PBCH with a table");
+      memory_fast = 0;
+      for (int p = 0; p < PbchNum; p++) begin
+        if (cfg.pbch[p].enable && !slots[slots.size()-1].pbch_prepared[p])
+          fail($sformatf("PBCH %0d never prepared", p));
+      end
+    end
+    finish_case("PBCH jobs ahead of the table jobs, both on the same CCEs, PBCH 1 alone");
+  endtask
+
+  // Found PBCH jobs on the CCEs of table candidates, in a slot that expects one DCI for RNTI 0.
+  // Neither marks the found map nor counts, so the AL 8 and AL 4 candidates below them are
+  // decoded and the slot stops only after the AL 2 DCI.
+  task automatic case_pbch_stop();
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    int first[6] = '{0, 8, 16, 24, 26, 28};
+    int al[6] = '{3, 2, 1, 0, 0, 0};
+    slot_t s;
+    cfg = pbch_cfg(6, 0, 4);
+    cfg.expected = '0;
+    cfg.expected[0] = 4'd1;
+    cfg.pbch[0] = make_pbch(0);
+    cfg.pbch[1] = make_pbch(8);
+    for (int i = 0; i < 6; i++) begin
+      desc_t d;
+      d = make_good_desc(cfg, 0);
+      d.al = 3'(al[i]);
+      d.first_cce = 7'(first[i]);
+      d.a = 8'd40;
+      d.rnti_mask = 8'h01;
+      plan[i] = make_plan(d);
+      plan[i].found_from = i == 2 ? 1 : (i < 2 ? 4 : 1);
+      plan[i].rnti_idx = 0;
+    end
+    pbch_plans();
+    pbch_plan_next[0].found_from = 1;
+    pbch_plan_next[1].found_from = 1;
+    add_slot(cfg, plan, 0);
+    wait_slots_done("PBCH with the found map and early stop");
+    s = slots[slots.size()-1];
+    if (s.x_tail[CandMax].status != ST_FOUND || s.x_tail[CandMax+1].status != ST_FOUND ||
+        !s.x_decoded[0] || !s.x_decoded[1] || s.x_tail[2].status != ST_FOUND ||
+        s.x_skip[3] != 2 || s.x_skip[5] != 2)
+      fail("found map and early stop case does not take the intended turns");
+    finish_case("PBCH jobs beside the found map and the early stop");
+  endtask
+
+  // INVALID and LLR_MISSING PBCH jobs, each counted once. The third slot reads 64 invalid
+  // descriptors from a memory without wait states, so the descriptor checks raise their
+  // event in the cycles where the PBCH records are written.
+  task automatic case_pbch_fixed();
+    plan_t plan[CandMax];
+    int invalid_before;
+    int llr_before;
+    int invalid_records;
+    int llr_records;
+    invalid_before = invalid_pulses;
+    llr_before = llr_missing_pulses;
+    invalid_records = status_seen[ST_INVALID];
+    llr_records = status_seen[ST_LLR_MISSING];
+    for (int round = 0; round < 3; round++) begin
+      slot_ctx_t cfg;
+      int count;
+      count = round == 0 ? 8 : (round == 1 ? 0 : 64);
+      cfg = pbch_cfg(count, round % 2, 5 + round);
+      for (int i = 0; i < count; i++) begin
+        plan[i] = make_plan(make_good_desc(cfg));
+        if (round == 2) plan[i].desc.rnti_mask = '0;
+      end
+      pbch_plans();
+      case (round)
+        0: begin
+          cfg.pbch[0] = make_pbch(121);
+          cfg.pbch[1] = make_pbch(40);
+          pbch_hole[1] = 7;
+        end
+        1: begin
+          cfg.pbch[0] = make_pbch(127);
+          cfg.pbch[1] = make_pbch(100);
+          pbch_plan_next[1].rrec_missing = 1;
+        end
+        default: begin
+          cfg.pbch[0] = make_pbch(122);
+          cfg.pbch[1] = make_pbch(125);
+        end
+      endcase
+      memory_fast = round == 2;
+      add_slot(cfg, plan, 0);
+      wait_slots_done("INVALID and LLR_MISSING PBCH jobs");
+      memory_fast = 0;
+    end
+    invalid_records = status_seen[ST_INVALID] - invalid_records;
+    llr_records = status_seen[ST_LLR_MISSING] - llr_records;
+    if (invalid_records != 68 || invalid_pulses - invalid_before != invalid_records)
+      fail($sformatf("%0d INVALID events for %0d records, expected 68", invalid_pulses -
+                     invalid_before, invalid_records));
+    if (llr_records != 2 || llr_missing_pulses - llr_before != llr_records)
+      fail($sformatf("%0d LLR_MISSING events for %0d records, expected 2", llr_missing_pulses -
+                     llr_before, llr_records));
+    finish_case("INVALID and LLR_MISSING PBCH jobs and their events");
+  endtask
+
+  // LLR magnitude sums at the floor and one below it, all-zero LLRs under the reset floor and
+  // the largest sum
+  task automatic case_pbch_floor();
+    plan_t plan[CandMax];
+    int first;
+    first = slots.size();
+    for (int round = 0; round < 2; round++) begin
+      slot_ctx_t cfg;
+      cfg = pbch_cfg(4, round, 8 + round);
+      for (int i = 0; i < 4; i++) plan[i] = make_plan(make_good_desc(cfg));
+      cfg.pbch[0] = make_pbch(rnd_range(0, 120));
+      cfg.pbch[1] = make_pbch(rnd_range(0, 120));
+      if (round == 0) begin
+        cfg.pbch_floor = 16'd1000;
+        pbch_plans(999, 1000);
+      end else begin
+        pbch_plans(0, 26784);
+      end
+      pbch_plan_next[0].found_from = 1;
+      pbch_plan_next[1].found_from = 1;
+      add_slot(cfg, plan, 0);
+      wait_slots_done("PBCH floor");
+    end
+    for (int round = 0; round < 2; round++) begin
+      slot_t s;
+      s = slots[first+round];
+      if (s.x_decoded[CandMax] || s.x_tail[CandMax].status != ST_NOT_FOUND ||
+          !s.x_decoded[CandMax+1])
+        fail("floor case does not skip the decode below the floor alone");
+    end
+    finish_case("PBCH LLR magnitude floor");
+  endtask
+
+  // Escalation as at AL 8 from L = 2 only: metrics one below and at the L = 2 threshold, an
+  // L = 4 job under a large L = 4 threshold, list size code 0 and a slot with escalation off
+  task automatic case_pbch_escalation();
+    plan_t plan[CandMax];
+    int first;
+    int pulses_before;
+    lsize_e lsize[3][2] = '{'{LSIZE_2, LSIZE_2}, '{LSIZE_4, LSIZE_8_RSVD}, '{LSIZE_2, LSIZE_2}};
+    int metric[3][2] = '{'{699, 700}, '{10, 10}, '{10, 10}};
+    bit escalates[3][2] = '{'{1, 0}, '{0, 0}, '{0, 0}};
+    first = slots.size();
+    pulses_before = escalated_pulses;
+    for (int round = 0; round < 3; round++) begin
+      slot_ctx_t cfg;
+      cfg = pbch_cfg(round == 1 ? 3 : 0, round % 2, 10 + round);
+      for (int i = 0; i < int'(cfg.table_count); i++) begin
+        plan[i] = make_plan(make_good_desc(cfg));
+        plan[i].found_from = 4;
+      end
+      cfg.esc_threshold = {AlNum{16'd0}};
+      cfg.esc_threshold_l4 = {AlNum{16'd5000}};
+      cfg.esc_threshold[3] = 16'd700;
+      cfg.esc_enable = round != 2;
+      pbch_plans();
+      for (int p = 0; p < PbchNum; p++) begin
+        cfg.pbch[p] = make_pbch(rnd_range(0, 120));
+        cfg.pbch[p].lsize = lsize[round][p];
+        pbch_plan_next[p].found_from = 3;
+        pbch_plan_next[p].esc_metric = metric[round][p];
+      end
+      add_slot(cfg, plan, 0);
+      wait_slots_done("PBCH escalation");
+    end
+    for (int round = 0; round < 3; round++) begin
+      for (int p = 0; p < PbchNum; p++) begin
+        record_tail_t x;
+        x = slots[first+round].x_tail[CandMax+p];
+        if (x.escalated != escalates[round][p] || (x.status == ST_FOUND) !=
+            (escalates[round][p] || lsize[round][p] inside {LSIZE_8, LSIZE_8_RSVD}))
+          fail($sformatf("slot %0d PBCH %0d: reference escalation %0d, status %s", round, p,
+                         x.escalated, x.status.name()));
+      end
+    end
+    if (escalated_pulses - pulses_before != 1)
+      fail($sformatf("%0d escalation events, expected one", escalated_pulses - pulses_before));
+    finish_case("PBCH escalation from L = 2 against the AL 8 threshold");
+  endtask
+
+  // The budget stops PBCH 0 in its first decode, and in round 1 in its escalated second
+  // decode. PBCH 1 and the table are not decoded.
+  task automatic case_pbch_budget();
+    plan_t plan[CandMax];
+    for (int round = 0; round < 2; round++) begin
+      slot_ctx_t cfg;
+      record_tail_t t;
+      int pulses_before;
+      cfg = pbch_cfg(4, round, 13 + round);
+      cfg.expected = '0;
+      for (int i = 0; i < 4; i++) plan[i] = make_plan(make_good_desc(cfg));
+      cfg.esc_enable = 1'b1;
+      cfg.esc_threshold[3] = 16'd1000;
+      cfg.budget = round == 0 ? 24'd400 : 24'd220;
+      pbch_plans();
+      for (int p = 0; p < PbchNum; p++) begin
+        cfg.pbch[p] = make_pbch(rnd_range(0, 120));
+        pbch_plan_next[p].rrec_delay = 5;
+        pbch_plan_next[p].cons_delay = 5;
+      end
+      cfg.pbch[0].lsize = round == 0 ? LSIZE_4 : LSIZE_2;
+      pbch_plan_next[0].found_from = round == 0 ? 1 : 4;
+      pbch_plan_next[0].esc_metric = 10;
+      pbch_plan_next[0].dec_delay = round == 0 ? 3000 : 100;
+      pbch_tail_seen = '{default: '0};
+      pulses_before = escalated_pulses;
+      budget_pulses = 0;
+      budget_watch = 1;
+      add_slot(cfg, plan, 1);
+      wait_slots_done("PBCH budget");
+      budget_watch = 0;
+      t = pbch_tail_seen[0];
+      if (t.status != ST_BUDGET || !t.pbch || lsize_code(t.lsize) != (round == 0 ? 2 : 3) ||
+          t.escalated != 1'(round) || t.cycles == 0 || t.llr_sum != 0 || t.metric != 0 ||
+          pbch_payload_seen[0] != '0)
+        fail($sformatf("round %0d: PBCH 0 record stopped in its decode: %p", round, t));
+      t = pbch_tail_seen[1];
+      if (t.status != ST_BUDGET || !t.pbch || t.lsize != LSIZE_8_RSVD || t.cycles != 0 ||
+          t.escalated)
+        fail($sformatf("round %0d: PBCH 1 record not decoded: %p", round, t));
+      if (budget_pulses != 1 || escalated_pulses - pulses_before != round)
+        fail($sformatf("round %0d: %0d budget and %0d escalation events", round, budget_pulses,
+                       escalated_pulses - pulses_before));
+    end
+    finish_case("budget in a PBCH decode and in its escalated decode");
+  endtask
+
+  // Hold from the slot start: no PBCH preparation begins until it falls
+  task automatic case_pbch_hold();
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    cfg = pbch_cfg(10, 0, 15);
+    for (int i = 0; i < 10; i++) plan[i] = make_plan(make_good_desc(cfg));
+    cfg.pbch[0] = make_pbch(rnd_range(0, 120));
+    cfg.pbch[1] = make_pbch(rnd_range(0, 120));
+    pbch_plans();
+    fork
+      add_slot(cfg, plan, 0);
+      begin
+        @(posedge clk);
+        hold <= 1'b1;
+        repeat (300) @(posedge clk);
+        if (slots[slots.size()-1].pbch_prepared[0] || slots[slots.size()-1].pbch_prepared[1])
+          fail("PBCH job prepared under hold");
+        hold <= 1'b0;
+      end
+    join
+    wait_slots_done("PBCH under hold");
+    finish_case("hold stops PBCH preparation");
+  endtask
+
+  // Random tables with random PBCH jobs, budgets, holes and expected counts
+  task automatic case_pbch_random(int n);
+    plan_t plan[CandMax];
+    for (int k = 0; k < n; k++) begin
+      slot_ctx_t cfg;
+      int count;
+      count = rnd_range(0, 64);
+      read_latency_max = rnd_range(1, 60);
+      cfg = pbch_cfg(count, k % 2, 16 + k);
+      if (rnd() % 3 == 0) cfg.budget = 24'(rnd_range(200, 6000));
+      cfg.pbch_floor = 16'(rnd_range(0, 3000));
+      for (int i = 0; i < count; i++) begin
+        plan[i] = make_plan(rnd() % 4 == 0 ? make_bad_desc(cfg) : make_good_desc(cfg));
+        plan[i].desc_error = (rnd() % 16) == 0;
+      end
+      add_copies(cfg, plan, count);
+      if (rnd() % 2 == 0) for (int r = 0; r < RntiNum; r++) cfg.expected[r] = 4'(rnd_range(0, 2));
+      pbch_plans(rnd_range(0, 6000), rnd_range(0, 6000));
+      for (int p = 0; p < PbchNum; p++) begin
+        cfg.pbch[p] = make_pbch(rnd_range(0, 127));
+        cfg.pbch[p].enable = rnd() % 4 != 0;
+        pbch_plan_next[p].rrec_missing = rnd() % 10 == 0;
+        if (rnd() % 8 == 0) pbch_hole[p] = rnd_range(0, 7);
+      end
+      add_slot(cfg, plan, cfg.budget != 0, rnd_range(0, 6));
+    end
+    wait_slots_done("PBCH random");
+    finish_case($sformatf("%0d random slots with PBCH jobs", n));
+  endtask
+
   // MAIN
   initial begin
     start_pending = 1'b0;
@@ -2209,6 +2799,15 @@ module tb_atl_sched;
     case_threshold_by_lsize();
     case_slot_thresholds();
     case_cancel_release();
+    case_pbch_only();
+    case_pbch_table();
+    case_pbch_stop();
+    case_pbch_fixed();
+    case_pbch_floor();
+    case_pbch_escalation();
+    case_pbch_budget();
+    case_pbch_hold();
+    case_pbch_random(12);
     if (starts_held == 0) begin
       fail("no slot start had to wait for the scheduler clock");
       cases_failed++;
