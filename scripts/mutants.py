@@ -107,15 +107,30 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def added_lines(path, base):
+    """Line numbers of path that the tree adds or changes since the revision base."""
+    diff = subprocess.run(["git", "diff", "-U0", base, "--", path], capture_output=True,
+                          text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first = int(match.group(1))
+        count = 1 if match.group(2) is None else int(match.group(2))
+        numbers.update(range(first, first + count))
+    return numbers
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = max([int(row["id"]) for row in rows] + [0]) + 1
     candidates = []
     for path in unit_files(args.unit):
+        allowed = added_lines(path, args.since) if args.since else None
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 if SKIP_LINE.match(text) or (path, str(number)) in taken:
+                    continue
+                if allowed is not None and number not in allowed:
                     continue
                 if apply_operator(text.rstrip("\n")):
                     candidates.append(f"{path}:{number}")
@@ -351,6 +366,7 @@ def main():
     drawing.add_argument("--control", type=int, required=True)
     drawing.add_argument("--test", required=True)
     drawing.add_argument("--seed", type=int, default=1)
+    drawing.add_argument("--since", default="", help="draw only lines added since this revision")
     running = commands.add_parser("run")
     running.add_argument("--build", default="build/mutants")
     running.add_argument("--timeout", type=int, default=900)
