@@ -134,6 +134,60 @@ block uses 64. A reduced build is for layout only and must not be given a table 
 so the layout size is 16. At that size ``make synth synth-report SYN_TOP=atl_sched_syn
 SYN_PARAMS="CAND_MAX=16"`` maps the unit to 27,570 cells and the macro.
 
+PBCH jobs
+~~~~~~~~~
+
+A PBCH job is the DCI code of ``A = 32`` at AL 8 with another CRC rule, so it runs through the
+same three stages and the decoder core, the construction unit and the power unit are
+unchanged. It shares a construction cache entry with a DCI of ``A = 32`` at AL 8. What
+differs is where the job comes from, its gather and scrambling offset, its CRC rule and its
+record.
+
+- Scheduler. ``atl_sched_pbch`` holds one registered PBCH candidate of the head slot. It takes
+  PBCH 0 and then PBCH 1 from the slot context, skips disabled ones at once, and decides
+  ``INVALID`` (first store CCE above 120), ``LLR_MISSING`` and ``BUDGET`` in that order, as
+  for a table entry. Dispatch of table jobs waits until the slot's PBCH jobs have left for
+  preparation or for their records, but the PBCH jobs do not wait for the descriptor fetch.
+  A PBCH job gets the fields of a DCI job at AL 8 (``a`` = 32, ``k`` = 56, ``e`` = 864,
+  N = 512 with repetition), with ``c_init`` = N_ID^cell, ``entry`` = p and an empty RNTI
+  mask. It never reads or marks the found map and never counts toward an expected count. Its
+  escalation goes through the power unit as a job at AL 8 whose only entry has the
+  register's list size, so it escalates only from L = 2, against the L = 2 threshold of AL 8.
+- Written map. The LLR store marks a CCE written only after its six word writes, up to about
+  seven cycles after a start that the packet still belongs to. The PBCH candidate therefore
+  reads the written map ``PBCH_SETTLE`` = 8 cycles after the start reaches the scheduler.
+  Table jobs get this margin from the descriptor fetch. A slot without an enabled PBCH job
+  does not wait. The scheduler proofs run with ``PBCH_SETTLE`` = 1, because their written map
+  is a free input.
+- Rate recovery. A PBCH job is gathered as an AL 8, one-symbol, non-interleaved CORESET whose
+  base is the first store CCE, so the CORESET registers are not read. The starting Gold
+  states are registered ahead of the fill. For a PBCH job they are ``GOLD_X1_PBCH[v]`` and the
+  XOR of the columns ``GOLD_X2_PBCH[31v + c]`` over the set bits of N_ID^cell, the state after
+  1600 + 864v steps, so the generator never steps through the offset. The eighteen
+  magnitudes of each word are registered off the store data, summed in a balanced tree and
+  accumulated in 16 bits beside the fill, which adds no latency. The floor flag compares the
+  sum with the floor latched at accept. A PBCH job takes 66 cycles. For a DCI job the sum
+  covers its E LLRs and the floor flag stays low.
+- CRC unit. The PBCH flag is registered at start. The remainder starts at zero, every CRC
+  bit clears the pass flag on a mismatch, the RNTI mask is cleared at start and a path passes
+  on its flag alone, so the winner reports RNTI index 0. The core passes the flag from the
+  decode request to the CRC unit, because the SC controller has no use for it.
+- Records. The scheduler writes PBCH job p at row 64 + p, with the decoded bits d(0) to
+  d(31), the magnitude sum and the job's N_ID^cell and ``L_max`` class beside the record.
+  ``atl_out_pbch`` undoes the payload scrambling and the interleaver of a ``FOUND`` PBCH record
+  as a constant network. The scrambling bits c(0) to c(115) are the generated x1 part XOR the
+  column of every set bit of N_ID^cell. Each of the 32 positions then selects its bit by
+  ``L_max`` class and v' (an 8-way select), and a fixed permutation gives the payload order.
+  The selections are computed at elaboration from ``PBCH_G``. The recovery drives only the data
+  input of the write queue, never ``res.ready``, and a standalone synthesis at the slow
+  corner gave 456 ps for it.
+
+The constant tables (``GOLD_X1_PBCH``, ``GOLD_X2_PBCH``, ``PBCH_SCRAMBLE_X1``,
+``PBCH_SCRAMBLE_COL`` and ``PBCH_G``) are written into ``atl_tables_pkg`` by
+``scripts/gen_tables.py`` from py3gpp's Gold sequence. ``PBCH_G`` is the pattern of 3GPP TS
+38.212 Table 7.1.1-1, typed into the generator and checked by the model tests against
+py3gpp's ``nrBCH``.
+
 Units
 -----
 
@@ -150,12 +204,13 @@ Units
      - Stream input, 6-bit saturation, REG word assembly, sealing and written maps
      - Three ``fakeram_256x128`` macros per half
    * - ``atl_sched``
-     - Slot contexts, descriptor fetch and validation, merging, job pipeline, found map and
-       early stop, records, budget
+     - Slot contexts, descriptor fetch and validation, merging, PBCH jobs, job pipeline,
+       found map and early stop, records, budget
      - One ``fakeram7_128x64`` macro for the entries of both contexts. Per context the
        merge keys, job summaries, member chains and list links in flops
    * - ``atl_rrec``
-     - REG order rebuild, descrambling, rate recovery, sub-block deinterleaving
+     - REG order rebuild, PBCH gather, descrambling, LLR magnitude sum, rate recovery,
+       sub-block deinterleaving
      - Two N_MAX x 8-bit channel halves in flops (512 entries at full size)
    * - ``atl_cons``
      - Construction cache of four entries keyed by (K, E)
@@ -176,7 +231,7 @@ Units
      - Per-path payload bits, remainder, pass flag, RNTI mask, final check
      - Flops
    * - ``atl_out``
-     - Record writes, up to four outstanding, status FIFO
+     - Record writes, up to four outstanding, PBCH payload recovery, status FIFO
      - 64 x 32-bit FIFO in flops
    * - ``atl_pwr``
      - Clock enables, list size and escalation decisions, Q-channel

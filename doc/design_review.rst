@@ -163,6 +163,66 @@ Second review
        the port is a false path in the constraints.
      - ``make test-pwr`` (requests at random phases), ``make test-top-qchannel``
 
+PBCH review
+-----------
+
+PBCH decoding changed the architecture, so the PBCH plan got the same review. One reviewer
+who had no part in it read the requirements and the whole plan. The standard's facts in
+the plan (K = 56, E = 864, N = 512 with repetition, the pattern G, the excluded positions,
+M and the offset 864v) were checked against py3gpp.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PB1
+     - A descriptor kind field for PBCH breaks release 1.0 tables. A driver may leave stale
+       data in reserved descriptor bits, so a common search-space descriptor with a stale
+       kind bit would decode as a PBCH and lose the SI-RNTI DCI that release 1.0 finds.
+     - high
+     - PBCH jobs are programmed in next-slot registers, and the descriptor format is
+       unchanged.
+     - ``make test-top-pbchcases`` (release 1.0 tables with random data in every reserved
+       descriptor bit and PBCH jobs disabled, every record equal to the model)
+   * - PB2
+     - PBCH entries take table capacity. An SS/PBCH slot with 64 PDCCH candidates needs 65
+       entries, so one candidate gets no record, and a PBCH in a slot of its own holds off the
+       next slot's stream.
+     - medium
+     - Up to two PBCH jobs per slot from registers, with records at the result address plus
+       32 x (64 + p).
+     - ``make test-top-slot64-pbch`` (64 candidates and both PBCH jobs, every record equal to
+       the model, with the slot's cycle figure)
+   * - PB3
+     - All-zero LLRs report a found MIB. 864 zero LLRs decode to the all-zero word at metric
+       0, whose PBCH CRC is zero, so the job reports ``FOUND`` like a clean PBCH.
+     - medium
+     - Rate recovery sums the LLR magnitudes, the record carries the sum, and a PBCH job
+       whose sum is below ``NS_PBCH_FLOOR`` (reset 864) is not decoded and reports
+       ``NOT_FOUND``.
+     - ``make test-top-pbchcases`` (all-zero, near-zero and all-saturated inputs, floor at
+       reset and programmed), ``make test-rrec``, ``make test-model``
+   * - PB4
+     - No unit produced the payload scrambling bits. Rate recovery jumps straight to
+       c(864v), so for v above 0 it never produces c(0) to c(115), and the plan's window of
+       119 bits was also too long.
+     - low
+     - ``atl_out`` maps N_ID^cell to c(0) to c(115) through a constant GF(2) map.
+     - ``make test-top-pbchcases`` (every v against every value of the two SFN bits at both
+       ``L_max`` classes), ``make test-out``
+   * - PB5
+     - The status word did not mark a PBCH. A found PBCH pushed the same word as a DCI found
+       for RNTI index 0, so a driver counting DCIs from the FIFO miscounts.
+     - low
+     - A PBCH bit in the status word (bit 13), as in the record.
+     - ``make test-top-pbchcases`` (a found PBCH and a found DCI for RNTI index 0, status
+       words checked against the model), ``make test-regs``
+
 Code review
 -----------
 

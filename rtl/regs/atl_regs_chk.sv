@@ -107,7 +107,7 @@ module atl_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) (pbch_floor & PbchFloorReserved) == 0);
 
   a_pbch_floor_reset :
-  assert property (@(posedge clk) !$past(rst_n) |-> pbch_floor == 32'(PbchFloorReset));
+  assert property (@(posedge clk) rst_n && !$past(rst_n) |-> pbch_floor == 32'(PbchFloorReset));
 
   // The words seen at an accepted start are checked in the context one cycle later
   logic copy_due;
