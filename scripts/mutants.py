@@ -258,16 +258,16 @@ def run_one(row, build_root, timeout, equivalent, jobs, variables):
     copy_tree(copy)
     if not apply_row(row, copy):
         return "line-gone"
-    # A mutant that does not elaborate is no kill
-    built = subprocess.run(
+    # A mutant that does not elaborate is no kill. Synthesis and the equivalence proofs read
+    # the design through slang, which refuses some faults that Verilator only warns about.
+    for command in (
         ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module",
          "atl_top", "-f", "rtl/atl.f"],
-        cwd=copy,
-        capture_output=True,
-        text=True,
-    )
-    if built.returncode != 0:
-        return "no-build"
+        ["slang", "--top", "atl_top", "-f", "rtl/atl.f"],
+    ):
+        built = subprocess.run(command, cwd=copy, capture_output=True, text=True)
+        if built.returncode != 0:
+            return "no-build"
     build_dir = os.path.join(copy, "build")
     log = os.path.join(build_root, f"m{row['id']}.log")
     try:
