@@ -447,8 +447,11 @@ module atl_tb;
     words.push_back('{expects[e].entry, slot_seq, expects[e].record, expects[e].mask});
   endfunction
 
-  task automatic check_status_words(input string id, input word_expect_t expected[$]);
+  // A full FIFO drops words, so exactly dropped records may go without one
+  task automatic check_status_words(input string id, input word_expect_t expected[$],
+                                    input int dropped = 0);
     int seen[int];
+    int missing;
     logic [31:0] word;
     for (int pops = 0; pops <= 130; pops++) begin
       int match;
@@ -459,7 +462,9 @@ module atl_tb;
       end
       match = -1;
       foreach (expected[e])
-      if (expected[e].entry == int'(word[5:0]) && expected[e].seq == word[23:16]) match = e;
+      if (row_entry(expected[e].entry) == int'(word[5:0]) &&
+          pbch_row(expected[e].entry) == word[13] && expected[e].seq == word[23:16])
+        match = e;
       if (match < 0) begin
         note(0, $sformatf("%s: status word %h matches no record", id, word));
         continue;
@@ -479,12 +484,19 @@ module atl_tb;
                  expected[match].record
              )
              ));
-      note((word & 32'h7F00_E000) == 0, $sformatf(
+      note((word & 32'h7F00_C000) == 0, $sformatf(
            "%s: status word %h has reserved bits set", id, word));
     end
-    foreach (expected[e])
-      note(seen.exists(e), $sformatf(
-           "%s: no status word for entry %0d of slot %0d", id, expected[e].entry, expected[e].seq));
+    missing = 0;
+    foreach (expected[e]) begin
+      if (dropped == 0)
+        note(seen.exists(e), $sformatf(
+             "%s: no status word for row %0d of slot %0d", id, expected[e].entry, expected[e].seq));
+      missing += int'(!seen.exists(e));
+    end
+    if (dropped > 0)
+      note(missing == dropped, $sformatf(
+           "%s: %0d records without a status word, expected %0d dropped", id, missing, dropped));
   endtask
 
   task automatic irq_expect(input int cause, input string what);
@@ -518,7 +530,8 @@ module atl_tb;
   endtask
 
   task automatic finish_slot(slot_case slot, input logic [7:0] slot_seq,
-                             input bit allow_error_response = 1'b0, input bit clear_irq = 1'b1);
+                             input bit allow_error_response = 1'b0, input bit clear_irq = 1'b1,
+                             input int dropped = 0);
     word_expect_t words[$];
     slots_done++;
     wait_slots_done(slots_done, $sformatf("slot %s", slot.id));
@@ -526,7 +539,7 @@ module atl_tb;
     cover_slot(slot);
     sb.check_leftover($sformatf("slot %s", slot.id));
     expect_words(slot.expects, slot_seq, words);
-    check_status_words($sformatf("slot %s", slot.id), words);
+    check_status_words($sformatf("slot %s", slot.id), words, dropped);
     if (clear_irq) reg_write(RegIrqStatus, IrqMask);
   endtask
 
@@ -696,6 +709,7 @@ module atl_tb;
   `include "atl_tb_tests_decode.svh"
   `include "atl_tb_tests_meet.svh"
   `include "atl_tb_tests_escslots.svh"
+  `include "atl_tb_tests_pbch.svh"
 
   bit test_go = 1'b0;
   bit test_done = 1'b0;
@@ -726,7 +740,8 @@ module atl_tb;
     wait (test_go);
     if (!(test_name inside {"bitexact", "latency", "reset", "errors", "registers", "qchannel",
                             "merge", "budget", "multi", "slot64", "energy", "etinv", "midreset",
-                            "mergerate", "meet", "escslots"})) begin
+                            "mergerate", "meet", "escslots", "pbch", "pbchcases",
+                            "latencypbch"})) begin
       note(0, $sformatf("unknown test %s", test_name));
       test_done = 1'b1;
     end
@@ -856,6 +871,30 @@ module atl_tb;
     wait (test_go);
     if (test_name == "escslots") begin
       test_escslots();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "pbch") begin
+      test_pbch();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "pbchcases") begin
+      test_pbchcases();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "latencypbch") begin
+      test_latencypbch();
       test_done = 1'b1;
     end
   end

@@ -87,6 +87,7 @@ covergroup cg_irq_cause with function sample (int cause);
     bins result_err = {IrqResultErr};
     bins fifo_overflow = {IrqFifoOverflow};
     bins budget = {IrqBudget};
+    bins pbch_found = {IrqPbchFound};
   }
 endgroup
 
@@ -122,6 +123,29 @@ covergroup cg_reset with function sample (int phase);
   }
 endgroup
 
+typedef enum int {
+  PBCH_FOUND,
+  PBCH_NOT_FOUND,
+  PBCH_BELOW_FLOOR,
+  PBCH_BUDGET,
+  PBCH_OTHER
+} pbch_result_e;
+
+covergroup cg_pbch with function sample (int phase, bit lmax64, int result, bit escalated);
+  cp_phase: coverpoint phase {bins v[] = {[0 : 7]};}
+  cp_lmax: coverpoint lmax64 {
+    bins lmax_4_or_8 = {0};
+    bins lmax_64 = {1};
+  }
+  cp_result: coverpoint result {
+    bins found = {PBCH_FOUND};
+    bins not_found = {PBCH_NOT_FOUND};
+    bins below_floor = {PBCH_BELOW_FLOOR};
+    bins budget = {PBCH_BUDGET};
+  }
+  cp_escalated: coverpoint escalated {bins escalated = {1};}
+endgroup
+
 cg_outcome cover_outcome = new;
 cg_decode cover_decode = new;
 cg_escalation cover_escalation = new;
@@ -131,6 +155,7 @@ cg_slot_stop cover_slot_stop = new;
 cg_irq_cause cover_irq_cause = new;
 cg_qchannel cover_qchannel = new;
 cg_reset cover_reset = new;
+cg_pbch cover_pbch = new;
 
 // ENABLES AND Q-CHANNEL
 function automatic int paths_enabled();
@@ -154,7 +179,7 @@ always @(posedge clk) begin
 end
 
 function automatic void cover_irq_status(logic [31:0] value);
-  for (int cause = 0; cause <= IrqBudget; cause++) if (value[cause]) cover_irq_cause.sample(cause);
+  for (int cause = 0; cause <= IrqLast; cause++) if (value[cause]) cover_irq_cause.sample(cause);
 endfunction
 
 // RECORDS OF A CHECKED SLOT
@@ -162,6 +187,25 @@ endfunction
 // known.
 function automatic void cover_outcomes();
   foreach (sb.checked[entry]) cover_outcome.sample(rec_status(sb.checked[entry]));
+endfunction
+
+// A PBCH job that reports NOT_FOUND without a list size was below the floor
+function automatic void cover_pbch_rows(slot_case slot);
+  foreach (sb.checked[row]) begin
+    logic [31:0] job;
+    record_t record;
+    pbch_result_e result;
+    if (!pbch_row(row)) continue;
+    record = sb.checked[row];
+    job = slot.reg_value(RegPbchJob + 12'(4 * (row - PbchRowBase)), 0);
+    case (rec_status(record))
+      StFound: result = PBCH_FOUND;
+      StNotFound: result = record[RecLsizeLsb+:2] == 0 ? PBCH_BELOW_FLOOR : PBCH_NOT_FOUND;
+      StBudget: result = PBCH_BUDGET;
+      default: result = PBCH_OTHER;
+    endcase
+    cover_pbch.sample(int'(job[6:4]), job[3], int'(result), record[RecEscalatedBit]);
+  end
 endfunction
 
 function automatic void cover_slot(slot_case slot);
@@ -177,6 +221,7 @@ function automatic void cover_slot(slot_case slot);
   int job_not_found[string];
 
   cover_outcomes();
+  cover_pbch_rows(slot);
   slot_cfg = slot.reg_value(RegSlotCfg, 0);
   counts_set = 1'b0;
   for (int k = 0; k < 8; k++) if (slot.reg_value(RegRnti + 12'(4 * k), 0) [27:24] != 0) counts_set = 1'b1;
@@ -184,6 +229,7 @@ function automatic void cover_slot(slot_case slot);
   foreach (sb.checked[entry]) begin
     logic [127:0] beat;
     logic [31:0] geom;
+    if (pbch_row(entry)) continue;
     if (!slot.find_mem({slot.table_addr() [39:4], 4'd0} + 40'(16 * entry), beat)) continue;
     descs[entry] = unpack_desc(beat);
     geom = slot.reg_value(RegCoresetGeom + 12'(8 * descs[entry].coreset), 0);

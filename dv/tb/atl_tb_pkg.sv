@@ -20,6 +20,8 @@ package atl_tb_pkg;
   localparam logic [11:0] RegRnti = 12'h140;  // plus 4k
   localparam logic [11:0] RegCoresetGeom = 12'h180;  // plus 8c
   localparam logic [11:0] RegCoresetShift = 12'h184;  // plus 8c
+  localparam logic [11:0] RegPbchJob = 12'h1A0;  // plus 4p
+  localparam logic [11:0] RegPbchFloor = 12'h1A8;
   localparam logic [11:0] RegCounters = 12'h200;
 
   localparam logic [31:0] IdValue = 32'h4154_4C01;
@@ -38,9 +40,10 @@ package atl_tb_pkg;
     CNT_BUDGET,
     CNT_ESCALATED,
     CNT_DCI_FOUND,
-    CNT_SLOTS_DONE
+    CNT_SLOTS_DONE,
+    CNT_PBCH_FOUND
   } counter_e;
-  localparam int CounterNum = 13;
+  localparam int CounterNum = 14;
 
   function automatic logic [11:0] counter_addr(counter_e counter);
     return RegCounters + 12'(4 * int'(counter));
@@ -57,7 +60,39 @@ package atl_tb_pkg;
   localparam int IrqResultErr = 7;
   localparam int IrqFifoOverflow = 8;
   localparam int IrqBudget = 9;
-  localparam logic [31:0] IrqMask = 32'h0000_03FF;
+  localparam int IrqPbchFound = 10;
+  localparam int IrqLast = IrqPbchFound;
+  localparam logic [31:0] IrqMask = 32'h0000_07FF;
+
+  // PBCH JOBS
+  localparam int PbchNum = 2;
+  localparam int PbchRowBase = 64;  // record row of PBCH job 0
+  localparam int RecordRows = PbchRowBase + PbchNum;
+  localparam logic [31:0] PbchFloorReset = 32'h0000_0360;
+  localparam logic [31:0] PbchJobMask = 32'h03FF_7F7F;
+  localparam logic [7:0] PbchA = 8'd32;
+
+  function automatic bit pbch_row(int row);
+    return row >= PbchRowBase && row < RecordRows;
+  endfunction
+
+  // Entry field of the record and the status word at a record row
+  function automatic int row_entry(int row);
+    return pbch_row(row) ? row - PbchRowBase : row;
+  endfunction
+
+  function automatic logic [31:0] pbch_job(bit enable, int lsize_code, bit lmax64, int phase,
+                                           int first_cce, int cell_id);
+    logic [31:0] value;
+    value = '0;
+    value[0] = enable;
+    value[2:1] = 2'(lsize_code);
+    value[3] = lmax64;
+    value[6:4] = 3'(phase);
+    value[14:8] = 7'(first_cce);
+    value[25:16] = 10'(cell_id);
+    return value;
+  endfunction
 
   // Entry outcomes
   localparam logic [3:0] StNotFound = 4'd0;
@@ -81,6 +116,8 @@ package atl_tb_pkg;
   localparam int RecALsb = 192;
   localparam int RecSeqLsb = 208;
   localparam int RecRntiLsb = 224;
+  localparam int RecPbchBit = 140;
+  localparam int RecLlrSumLsb = 240;
 
   localparam record_t RecCyclesMask = record_t'(16'hFFFF) << RecCyclesLsb;
   localparam record_t RecSeqMask = record_t'(8'hFF) << RecSeqLsb;
@@ -98,6 +135,14 @@ package atl_tb_pkg;
 
   function automatic logic [5:0] rec_entry(record_t record);
     return record[RecEntryLsb+:6];
+  endfunction
+
+  function automatic bit rec_pbch(record_t record);
+    return record[RecPbchBit];
+  endfunction
+
+  function automatic logic [15:0] rec_llr_sum(record_t record);
+    return record[RecLlrSumLsb+:16];
   endfunction
 
   function automatic logic [7:0] rec_seq(record_t record);

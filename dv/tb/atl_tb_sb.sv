@@ -33,7 +33,7 @@ module atl_tb_sb
   logic [127:0] open_beats[$];  // W beats of the burst still open
   burst_t bursts[$];  // W bursts complete but without an address yet
   write_t writes[$];  // every completed burst since the last check
-  record_t checked[int];  // records matched by the last check, by entry
+  record_t checked[int];  // records matched by the last check, by record row
   int unanswered[$];  // indices into writes awaiting a response
   longint cycle;
 
@@ -109,8 +109,9 @@ module atl_tb_sb
     end
   endfunction
 
-  // Compares the writes inside the slot's record window with the expected records and
-  // removes them. The seq field of every expectation is replaced by the slot's own number.
+  // Compares the writes inside the slot's record window (64 table rows and the PBCH rows) with
+  // the expected records and removes them. The seq field of every expectation is replaced by
+  // the slot's own number.
   task automatic check_slot(input string id, input logic [39:0] result_addr,
                             input case_expect_t expects[$], input logic [7:0] seq,
                             input bit allow_error_response = 1'b0);
@@ -125,7 +126,7 @@ module atl_tb_sb
       int entry;
       int match;
       offset = writes[w].addr - base;
-      if (offset >= 40'(64 * 32)) begin
+      if (offset >= 40'(RecordRows * 32)) begin
         others.push_back(writes[w]);
         continue;
       end

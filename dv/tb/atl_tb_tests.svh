@@ -458,6 +458,7 @@ task automatic rw_registers(ref rw_reg_t list[$]);
     list.push_back('{RegCoresetGeom + 12'(8 * c), 32'h7173_FF7F});
     list.push_back('{RegCoresetShift + 12'(8 * c), 32'h0000_01FF});
   end
+  for (int p = 0; p < PbchNum; p++) list.push_back('{RegPbchJob + 12'(4 * p), PbchJobMask});
 endtask
 
 function automatic logic [31:0] strobe_mask(logic [3:0] strb);
@@ -486,6 +487,10 @@ task automatic test_registers();
   reg_expect(RegIrqEnable, 32'd0, '1, "reset value");
   expect_reset_state("reset value");
   foreach (list[i]) reg_expect(list[i].offset, 32'd0, '1, "reset value");
+  reg_expect(RegPbchFloor, PbchFloorReset, '1, "reset value");
+
+  // The floor is the only next-slot register with a nonzero reset value
+  list.push_back('{RegPbchFloor, 32'h0000_FFFF});
 
   // Read and write, full and partial strobes
   foreach (list[i]) begin
@@ -535,9 +540,9 @@ task automatic test_registers();
       12'h13C,
       12'h160,
       12'h17C,
-      12'h1A0,
+      12'h1AC,
       12'h1FC,
-      12'h234,
+      12'h238,
       12'h300,
       12'hFFC
   };
@@ -549,6 +554,9 @@ task automatic test_registers();
     note(error, $sformatf("write to unmapped %h: pslverr %b", unmapped[i], error));
   end
   foreach (list[i]) reg_expect(list[i].offset, shadow[list[i].offset], '1, "after unmapped writes");
+
+  // The slots below have no PBCH job
+  for (int p = 0; p < PbchNum; p++) reg_write(RegPbchJob + 12'(4 * p), 32'd0);
 
   // Counters clear on any write
   reg_write(RegIrqStatus, IrqMask);
@@ -1022,6 +1030,8 @@ end
 task automatic test_slot64();
   int fd;
   string path;
+  int dropped;
+  int overflows;
   read_cases(1);
   note(cases[0].reg_value(RegTableCount, 0) == 64, "slot64: the first slot is not a 64-entry table");
   mem.set_profile(20, 20, 100, 0);
@@ -1034,8 +1044,13 @@ task automatic test_slot64();
   slot64_end   = -1;
   slot64_armed = 1'b1;
   program_slot(cases[0]);
-  finish_slot(cases[0], seq);
+  // With PBCH records the slot has more status words than the FIFO holds
+  dropped = cases[0].expects.size() > 64 ? cases[0].expects.size() - 64 : 0;
+  finish_slot(cases[0], seq, 1'b0, 1'b1, dropped);
   slot64_armed = 1'b0;
+  counter_read(CNT_FIFO_OVERFLOW, overflows);
+  note(overflows == dropped, $sformatf("slot64: CNT_FIFO_OVERFLOW %0d, expected %0d", overflows,
+                                       dropped));
   note(slot64_start >= 0 && slot64_end >= 0, "slot64: no record arrived");
   if (slot64_start < 0 || slot64_end < 0) return;
   $display("slot64: %0d cycles from the first descriptor read request to the last write response (target 95000)",

@@ -811,6 +811,7 @@ task automatic meet_reset();
     end
   join_none
   foreach (list[i]) reg_write(list[i].offset, $urandom | 32'h0000_0001);
+  reg_write(RegPbchFloor, 32'h0000_1234);
   reg_write(RegIrqEnable, IrqMask);
   repeat (20) @(posedge clk);
   require(!sender_done, "reset with beats held: the packet for the sealed half went through");
@@ -825,6 +826,7 @@ task automatic meet_reset();
   reg_expect(RegCtrl, 32'd0, '1, "after reset with both contexts busy");
   reg_expect(RegIrqEnable, 32'd0, '1, "after reset with both contexts busy");
   foreach (list[i]) reg_expect(list[i].offset, 32'd0, '1, "after reset with both contexts busy");
+  reg_expect(RegPbchFloor, PbchFloorReset, '1, "after reset with both contexts busy");
   note(!irq, "irq high after reset");
 
   // Both halves are free, and neither the held beats nor the earlier packet count as written

@@ -2,7 +2,7 @@
 TB_BUILD := $(BUILD)/tb
 TB_SOURCES := $(shell cat dv/tb/atl_tb.f) dv/tb/atl_tb_tests.svh dv/tb/atl_tb_energy.svh \
   dv/tb/atl_tb_cover.svh dv/tb/atl_tb_tests_decode.svh dv/tb/atl_tb_tests_meet.svh \
-  dv/tb/atl_tb_tests_escslots.svh
+  dv/tb/atl_tb_tests_escslots.svh dv/tb/atl_tb_tests_pbch.svh
 TB_SEED ?= 1
 # Single-candidate slots; CI runs 200 and the full bit-exact set is TB_COUNT=2000
 TB_COUNT ?= 200
@@ -20,7 +20,7 @@ TB_SIM := $(TB_BUILD)/obj/Vatl_tb
 TB_RUN_ARGS = +seed=$(TB_SEED) +latency_file=$(TB_BUILD)/latency.txt
 
 .PHONY: test-top build-top latency test-latency-target test-top-slot64 $(TB_TARGETS) \
-  $(TB_DECODE_TARGETS)
+  $(TB_DECODE_TARGETS) test-top-slot64-pbch test-latency-pbch
 
 TB_RTL := $(wildcard rtl/atl.f rtl/atl_chk.f $(shell cat rtl/atl.f rtl/atl_chk.f 2> /dev/null))
 
@@ -80,22 +80,31 @@ test-top: $(TB_TARGETS)
 # Simulator and case files alone, so the tests can run one by one afterwards
 build-top: $(TB_SIM) $(TB_CASES) $(TB_BITEXACT_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_CASES) \
   $(TB_SLOT64_CASES) $(TB_MIDRESET_CASES) $(TB_MERGERATE_CASES) $(TB_MEET_CASES) \
-  $(TB_BUDGET_CASES) $(TB_ESCSLOTS_CASES)
+  $(TB_BUDGET_CASES) $(TB_ESCSLOTS_CASES) $(TB_PBCH_CASES) $(TB_PBCHCASES_CASES) \
+  $(TB_SLOT64PBCH_CASES)
 
 # DECODE TESTS
 # Early-termination pairs at the BLER 1e-2 and 1e-3 points and on noise. CI runs the default
 # count, and test-top-etinv TB_ETINV_COUNT=1000 the full set. The threshold and the BLER 1e-3
 # points come from a reduced energy derivation, the BLER 1e-2 points from the accuracy search.
 TB_ETINV_COUNT ?= 36
+# PBCH pairs on noise and near the decoding threshold, after the DCI candidates
+TB_ETINV_PBCH_COUNT ?= 12
 TB_ETINV_DERIVED := $(TB_BUILD)/etinv_derived.txt
-TB_ETINV_CASES := $(TB_BUILD)/etinv_$(TB_ETINV_COUNT)_$(TB_SEED).txt
+TB_ETINV_CASES := $(TB_BUILD)/etinv_$(TB_ETINV_COUNT)_$(TB_ETINV_PBCH_COUNT)_$(TB_SEED).txt
 TB_MIDRESET_CASES := $(TB_BUILD)/midreset_$(TB_SEED).txt
 TB_MERGERATE_CASES := $(TB_BUILD)/mergerate_$(TB_SEED).txt
 # Slots for requests that meet on one address or resource
 TB_MEET_CASES := $(TB_BUILD)/meet_$(TB_SEED).txt
 # One table under high, low and disabled escalation settings, for slots that follow each other
 TB_ESCSLOTS_CASES := $(TB_BUILD)/escslots_$(TB_SEED).txt
-TB_DECODE_TESTS := etinv midreset mergerate meet escslots
+# Bit-exact PBCH slots. CI runs TB_PBCH_COUNT codewords, and TB_PBCH_COUNT=500 the full set.
+TB_PBCH_COUNT ?= 40
+TB_PBCH_CASES := $(TB_BUILD)/pbch_$(TB_PBCH_COUNT)_$(TB_SEED).txt
+# Directed PBCH slots, by name (topcases.py pbchcases)
+TB_PBCHCASES_CASES := $(TB_BUILD)/pbchcases_$(TB_SEED).txt
+TB_SLOT64PBCH_CASES := $(TB_BUILD)/slot64pbch_$(TB_SEED).txt
+TB_DECODE_TESTS := etinv midreset mergerate meet escslots pbch pbchcases
 TB_DECODE_TARGETS := $(addprefix test-top-,$(TB_DECODE_TESTS))
 TB_TOPCASES := PYTHONPATH=dv/model $(PYTHON) -m atl_model.topcases
 
@@ -105,7 +114,8 @@ $(TB_ETINV_DERIVED): $(filter-out %/topcases.py,$(wildcard dv/model/atl_model/*.
 
 $(TB_BUILD)/etinv_%.txt: $(TB_ETINV_DERIVED) $(wildcard dv/model/atl_model/*.py)
 	$(TB_TOPCASES) etinv --out $@ --derived $(TB_ETINV_DERIVED) \
-	  --count $(word 1,$(subst _, ,$*)) --seed $(word 2,$(subst _, ,$*))
+	  --count $(word 1,$(subst _, ,$*)) --pbch-count $(word 2,$(subst _, ,$*)) \
+	  --seed $(word 3,$(subst _, ,$*))
 
 $(TB_BUILD)/midreset_%.txt: $(wildcard dv/model/atl_model/*.py)
 	mkdir -p $(TB_BUILD)
@@ -118,6 +128,19 @@ $(TB_BUILD)/mergerate_%.txt: $(wildcard dv/model/atl_model/*.py)
 $(TB_BUILD)/meet_%.txt: $(wildcard dv/model/atl_model/*.py)
 	mkdir -p $(TB_BUILD)
 	$(TB_TOPCASES) meet --out $@ --seed $*
+
+$(TB_BUILD)/pbch_%.txt: $(wildcard dv/model/atl_model/*.py)
+	mkdir -p $(TB_BUILD)
+	PYTHONPATH=dv/model $(PYTHON) -m atl_model.vectors top --kind pbch --out $@ \
+	  --count $(word 1,$(subst _, ,$*)) --seed $(word 2,$(subst _, ,$*))
+
+$(TB_BUILD)/pbchcases_%.txt: $(wildcard dv/model/atl_model/*.py)
+	mkdir -p $(TB_BUILD)
+	$(TB_TOPCASES) pbchcases --out $@ --seed $*
+
+$(TB_BUILD)/slot64pbch_%.txt: $(wildcard dv/model/atl_model/*.py)
+	mkdir -p $(TB_BUILD)
+	$(TB_TOPCASES) slot64pbch --out $@ --seed $*
 
 $(TB_BUILD)/escslots_%.txt: dv/tb/atl_tb_escslots.py $(wildcard dv/model/atl_model/*.py)
 	mkdir -p $(TB_BUILD)
@@ -133,6 +156,10 @@ test-top-meet: TB_DECODE_CASES = $(TB_MEET_CASES)
 test-top-meet: $(TB_MEET_CASES)
 test-top-escslots: TB_DECODE_CASES = $(TB_ESCSLOTS_CASES)
 test-top-escslots: $(TB_ESCSLOTS_CASES)
+test-top-pbch: TB_DECODE_CASES = $(TB_PBCH_CASES)
+test-top-pbch: $(TB_PBCH_CASES)
+test-top-pbchcases: TB_DECODE_CASES = $(TB_PBCHCASES_CASES)
+test-top-pbchcases: $(TB_PBCHCASES_CASES)
 
 $(TB_DECODE_TARGETS): test-top-%: $(TB_SIM)
 	@$(TB_SIM) +test=$* +cases=$(TB_DECODE_CASES) $(TB_RUN_ARGS) $(call cov_file,$@) \
@@ -154,6 +181,30 @@ test-top-slot64: $(TB_SIM) $(TB_SLOT64_CASES)
 	[ $$code -eq 0 ] && [ -n "$$summary" ] && figure=$$(cat $(TB_BUILD)/slot64.txt) && \
 	echo "64-candidate slot $$figure cycles, target 95000" && [ "$$figure" -le 95000 ]
 
+# The 64-candidate table with both PBCH jobs, every record against the model. Its figure is
+# printed beside the 64-candidate target for comparison.
+test-top-slot64-pbch: $(TB_SIM) $(TB_SLOT64PBCH_CASES)
+	@$(TB_SIM) +test=slot64 +cases=$(TB_SLOT64PBCH_CASES) $(TB_RUN_ARGS) \
+	  +slot64_file=$(TB_BUILD)/slot64_pbch.txt $(call cov_file,$@) \
+	  > $(TB_BUILD)/slot64_pbch.log 2>&1; \
+	code=$$?; \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TB_BUILD)/slot64_pbch.log | tail -n 1); \
+	echo "top slot64 with PBCH: $${summary:-no summary} (exit $$code, log $(TB_BUILD)/slot64_pbch.log)"; \
+	[ $$code -eq 0 ] && [ -n "$$summary" ] && figure=$$(cat $(TB_BUILD)/slot64_pbch.txt) && \
+	echo "64-candidate slot with two PBCH jobs $$figure cycles, 64-candidate target 95000"
+
+# One PBCH job at L = 8 from SLOT_START to its record's write response, after a reset
+test-latency-pbch: $(TB_SIM) $(TB_PBCHCASES_CASES)
+	@rm -f $(TB_BUILD)/latency_pbch.txt; \
+	$(TB_SIM) +test=latencypbch +cases=$(TB_PBCHCASES_CASES) +seed=$(TB_SEED) \
+	  +latency_file=$(TB_BUILD)/latency_pbch.txt $(call cov_file,$@) \
+	  > $(TB_BUILD)/latencypbch.log 2>&1; \
+	code=$$?; \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TB_BUILD)/latencypbch.log | tail -n 1); \
+	echo "top latencypbch: $${summary:-no summary} (exit $$code, log $(TB_BUILD)/latencypbch.log)"; \
+	[ $$code -eq 0 ] && [ -n "$$summary" ] && figure=$$(cat $(TB_BUILD)/latency_pbch.txt) && \
+	echo "PBCH latency $$figure cycles, target 1400" && [ "$$figure" -le 1400 ]
+
 # The single-candidate latency against its 1,400-cycle target
 test-latency-target: test-top-latency
 	@figure=$$(cat $(TB_BUILD)/latency.txt) && \
@@ -164,7 +215,8 @@ latency: $(TB_SIM) $(TB_LATENCY_CASES)
 	  code=$$?; grep -E '^latency|passed' $(TB_BUILD)/latency.log || \
 	  echo "latency: no figure, see $(TB_BUILD)/latency.log"; exit $$code
 
-TESTS += $(TB_TARGETS) $(TB_DECODE_TARGETS) test-latency-target test-top-slot64
+TESTS += $(TB_TARGETS) $(TB_DECODE_TARGETS) test-latency-target test-top-slot64 \
+  test-top-slot64-pbch test-latency-pbch
 
 # ENERGY
 # The threshold and the BLER 1e-3 operating points come from the model (make energy-threshold),

@@ -1,10 +1,12 @@
 import argparse
 import copy
+import io
 import sys
+from dataclasses import dataclass
 
 import numpy as np
 
-from . import accuracy, coreset, energy, polar, slot, stimulus, vectors
+from . import accuracy, bch, coreset, energy, polar, slot, stimulus, vectors
 
 LSIZE_CYCLE = (2, 4, 8, 2)  # L = 2 twice, because only L = 2 jobs escalate
 PLAIN_CORESET = coreset.Coreset(0, 64, 1, 6, False, 2, 0)
@@ -114,12 +116,43 @@ def etinv(args):
         names += [f"etinv{candidate}_{kind}_et0", f"etinv{candidate}_{kind}_et1"]
         kinds.append(kind)
 
+    # PBCH pairs on noise and on codewords near the decoding threshold, from a generator of
+    # their own so that the candidates above do not change
+    pbch_rng = np.random.default_rng([args.seed, 3])
+    pbch_snr = stimulus.reference_snr(bch.pbch_code())
+    for pair in range(args.pbch_count):
+        lsize = LSIZE_CYCLE[pair % len(LSIZE_CYCLE)]
+        kind = ("pbchnoise", "pbchcode")[pair % 2]
+        drawn = [int(value) for value in pbch_rng.integers(1, 4096, 2 * slot.AL_COUNT)]
+        limit = (threshold, ([0xFFFF] * slot.AL_COUNT,) * 2,
+                 (drawn[: slot.AL_COUNT], drawn[slot.AL_COUNT :]))[pair // 2 % 3]
+        case = empty_slot(pbch_rng)
+        case.config.esc = 1
+        case.config.esc_threshold, case.config.esc_threshold_l4 = (list(values) for values in limit)
+        cell_id = int(pbch_rng.integers(0, 1008))
+        v = int(pbch_rng.integers(0, 8))
+        if kind == "pbchnoise":
+            llrs = np.clip(np.round(pbch_rng.normal(0.0, 10.0, bch.PBCH_E)), -127, 127)
+            add_pbch(pbch_rng, case, 0, int(pbch_rng.integers(0, 121)), cell_id, v, 0,
+                     slot.LSIZE_CODES[lsize], llrs=llrs.astype(np.int64))
+        else:
+            add_pbch(pbch_rng, case, 0, int(pbch_rng.integers(0, 121)), cell_id, v,
+                     int(pbch_rng.integers(0, 2)), slot.LSIZE_CODES[lsize],
+                     snr=pbch_snr + float(pbch_rng.uniform(-4.0, 1.0)))
+        early = copy.deepcopy(case)
+        early.config.et = 1
+        cases += [case, early]
+        number = args.count + pair
+        names += [f"etinv{number}_{kind}_et0", f"etinv{number}_{kind}_et1"]
+        kinds.append(kind)
+
     records = write_cases(args.out, args.command_line, cases, names)
 
     # The model must keep the invariant itself, or the test would compare against a broken rule
     differing = found = escalated = 0
     for pair in range(len(kinds)):
-        full, early = records[2 * pair][0], records[2 * pair + 1][0]
+        row = min(records[2 * pair])
+        full, early = records[2 * pair][row], records[2 * pair + 1][row]
         found += full.status == slot.FOUND
         escalated += full.escalated
         same = (full.status == early.status and full.escalated == early.escalated
@@ -468,6 +501,345 @@ def meet(args):
     print(f"wrote {len(cases)} slots to {args.out}")
 
 
+# PBCH JOBS
+# Directed slots for the top-level PBCH tests. The testbench picks its handling from the slot
+# name, so each name below is part of the case file format.
+REG_PBCH_FLOOR = 0x1A8
+LSIZE_L2, LSIZE_L4, LSIZE_L8 = 1, 2, 3
+DESCRIPTOR_FIELDS = (0x3 | 0x7F << 8 | 0x7 << 16 | 0xFF << 24 | 0x7FFFFFFF << 32 | 0xFF << 64
+                     | 0xF << 72)
+DESCRIPTOR_RESERVED = ((1 << 128) - 1) ^ DESCRIPTOR_FIELDS
+
+
+@dataclass
+class ReservedBitsDescriptor(slot.Descriptor):
+    """A descriptor whose reserved bits carry stale data, which the block must ignore."""
+    stale: int = 0
+
+    def pack(self):
+        return super().pack() | (self.stale & DESCRIPTOR_RESERVED)
+
+
+@dataclass
+class PbchSent:
+    row: int
+    payload: np.ndarray
+
+
+def empty_slot(rng):
+    """A slot with no table entry and no CORESET, for PBCH jobs alone."""
+    config = slot.SlotConfig()
+    config.half = int(rng.integers(0, 2))
+    config.rnti = stimulus.random_rntis(rng)
+    config.table_count = 0
+    case = vectors.finish_case(rng, config, [], [])
+    case.sent = []
+    return case
+
+
+def pbch_stream(rng, cell_id, v, lmax64, kind="awgn", snr=None, sfn=None, extra=None):
+    """The 864 stream LLRs of one PBCH and the payload sent, from the model's own section 7.1
+    encoder so that L_max 64 and the three bits after the half-frame bit are covered."""
+    mib = int(rng.integers(0, 1 << bch.MIB_BITS))
+    if sfn is None:
+        sfn = int(rng.integers(0, 16))
+    hrf = int(rng.integers(0, 2))
+    if extra is None:
+        extra = int(rng.integers(0, 8)) if lmax64 else 0
+    payload = bch.build_payload(mib, sfn, hrf, extra)
+    coded = bch.encode_bch(payload, cell_id, 64 if lmax64 else 8)
+    llrs = bch.pbch_llrs(rng, coded, cell_id, v, snr_db=snr, kind=kind)
+    # Zero and near-zero inputs carry no codeword, so no payload is compared
+    return llrs, payload if kind in ("awgn", "saturated") else None
+
+
+def add_pbch(rng, case, p, first_cce, cell_id, v, lmax64, lsize, llrs=None, payload=None,
+             **stream):
+    """Enables PBCH job p and sends its eight packets, unless llrs is given as False."""
+    case.config.pbch[p] = slot.PbchJob(enable=1, first_cce=first_cce, cell_id=cell_id, phase=v,
+                                       lmax64=lmax64, lsize=lsize)
+    if llrs is None:
+        llrs, payload = pbch_stream(rng, cell_id, v, lmax64, **stream)
+    if llrs is not False:
+        case.packets += bch.pbch_packets(case.config.half, first_cce, llrs)
+    if payload is not None:
+        case.sent.append(PbchSent(slot.PBCH_ROW_BASE + p, payload))
+    return case
+
+
+def payload_value(bits):
+    return sum(int(bit) << index for index, bit in enumerate(bits))
+
+
+def reserved_slots(rng):
+    """Review row PB1: release 1.0 tables with stale data in every reserved descriptor bit and
+    both PBCH jobs disabled."""
+    options = argparse.Namespace(et="random", lsize="random", esc="random")
+    cases = []
+    # The review's case: common search-space copies with c_init 500, one DCI for the first RNTI
+    cases.append(vectors.directed_slot(rng, coreset.Coreset(0, 32, 1, 6, False, 2, 0),
+                                       [(0, 3, 60, 500, 0), (8, 2, 40, 500, 0)],
+                                       [slot.Descriptor(0, 0, 3, 60, 500, 0x01, 0),
+                                        slot.Descriptor(0, 0, 3, 60, 500, 0x03, 1),
+                                        slot.Descriptor(0, 8, 2, 40, 500, 0x01, 2)],
+                                       ss_lsize=[3] * 16))
+    for number in range(5):
+        if number % 2:
+            cases.append(vectors.single_slot(rng, int(rng.integers(0, 5)), 40, options))
+        else:
+            cases.append(vectors.multi_slot(rng, options))
+    for case in cases:
+        case.descriptors = [
+            ReservedBitsDescriptor(**vars(descriptor),
+                                   stale=int.from_bytes(rng.bytes(16), "little"))
+            for descriptor in case.descriptors]
+    return cases
+
+
+def floor_slots(rng):
+    """Review row PB3: all-zero, near-zero and all-saturated PBCH inputs, at the reset floor
+    (the floor register is left unwritten) and at programmed floors around the sum."""
+    cases, names = [], []
+    for kind in ("zero", "near_zero", "saturated"):
+        case = empty_slot(rng)
+        cell_id = int(rng.integers(0, 1008))
+        v = int(rng.integers(0, 8))
+        add_pbch(rng, case, 0, int(rng.integers(0, 121)), cell_id, v, 0, LSIZE_L8, kind=kind)
+        cases.append(case)
+        names.append(f"pb3_{kind}_resetfloor")
+        sum_magnitude = int(np.abs(np.clip(np.concatenate(
+            [llrs for _, _, llrs in case.packets]), -31, 31)).sum())
+        for floor in sorted({0, sum_magnitude, sum_magnitude + 1}):
+            programmed = copy.deepcopy(case)
+            programmed.config.pbch_floor = floor
+            programmed = moved(rng, programmed, [case])
+            cases.append(programmed)
+            names.append(f"pb3_{kind}_floor{floor}")
+    return cases, names
+
+
+def phase_slots(rng):
+    """Review row PB4: every v of the second scrambling against every value of the 2nd and 3rd
+    SFN LSBs at both L_max classes, two PBCH jobs a slot, noiseless."""
+    cases, names = [], []
+    pairs = [(v, bits, lmax64) for lmax64 in (0, 1) for v in range(8) for bits in range(4)]
+    for number in range(0, len(pairs), 2):
+        case = empty_slot(rng)
+        for p, (v, bits, lmax64) in enumerate(pairs[number : number + 2]):
+            sfn = int(rng.integers(0, 16)) & ~0x6 | bits << 1
+            # Both ends of N_ID^cell, and 1023, which is used as written
+            cell_id = (0, 1007, 1023)[number // 2] if number < 6 else int(rng.integers(0, 1008))
+            add_pbch(rng, case, p, 16 * p + int(rng.integers(0, 8)), cell_id, v, lmax64,
+                     int(rng.integers(0, 4)), sfn=sfn)
+        cases.append(case)
+        names.append("pb4_" + "_".join(f"v{v}s{bits}m{lmax64}"
+                                       for v, bits, lmax64 in pairs[number : number + 2]))
+    return cases, names
+
+
+def pbch_dci_slot(rng):
+    """Review row PB5: a found PBCH and a found DCI for RNTI index 0 in one slot."""
+    geometry = coreset.Coreset(0, 16, 1, 6, False, 2, 0)
+    case = vectors.directed_slot(rng, geometry, [(0, 3, 40, 4321, 0)],
+                                 [slot.Descriptor(0, 0, 3, 40, 4321, 0x01, 0)], ss_lsize=[3] * 16)
+    return add_pbch(rng, case, 0, 32, int(rng.integers(0, 1008)), int(rng.integers(0, 8)), 0,
+                    LSIZE_L8)
+
+
+def long_pbch_slot(rng, p=0):
+    """One PBCH job at L = 8 without early termination, for stops in mid-decode."""
+    case = empty_slot(rng)
+    case.config.et = 0
+    return add_pbch(rng, case, p, int(rng.integers(0, 121)), int(rng.integers(0, 1008)),
+                    int(rng.integers(0, 8)), int(rng.integers(0, 2)), LSIZE_L8)
+
+
+def status_slots(rng):
+    """INVALID and LLR_MISSING PBCH jobs, PBCH 1 alone, PBCH jobs on a CORESET's CCEs and both
+    jobs on the same CCEs."""
+    cases, names = [], []
+
+    # First store CCE 121 to 127 is invalid, 120 is the last valid one
+    case = empty_slot(rng)
+    add_pbch(rng, case, 0, 120, int(rng.integers(0, 1008)), 3, 0, LSIZE_L4)
+    add_pbch(rng, case, 1, int(rng.integers(121, 128)), 5, 2, 0, LSIZE_L8, llrs=False)
+    cases.append(case)
+    names.append("pbch_invalid")
+
+    # One of the eight CCEs unwritten, in PBCH 0, beside a complete PBCH 1
+    case = empty_slot(rng)
+    add_pbch(rng, case, 0, 40, int(rng.integers(0, 1008)), 1, 1, LSIZE_L8)
+    hole = 40 + int(rng.integers(0, 8))
+    case.packets = [packet for packet in case.packets if packet[1] != hole]
+    add_pbch(rng, case, 1, 80, int(rng.integers(0, 1008)), 6, 0, LSIZE_L2)
+    cases.append(case)
+    names.append("pbch_llr_missing")
+
+    # PBCH 1 enabled alone, with PBCH 0 disabled but programmed
+    case = empty_slot(rng)
+    add_pbch(rng, case, 1, int(rng.integers(0, 121)), int(rng.integers(0, 1008)),
+             int(rng.integers(0, 8)), 0, LSIZE_L4)
+    case.config.pbch[0] = slot.PbchJob(enable=0, first_cce=7, cell_id=99, phase=5, lmax64=1,
+                                       lsize=LSIZE_L2)
+    cases.append(case)
+    names.append("pbch_one_alone")
+
+    # Table count 0 with one PBCH job
+    case = empty_slot(rng)
+    add_pbch(rng, case, 0, int(rng.integers(0, 121)), int(rng.integers(0, 1008)),
+             int(rng.integers(0, 8)), 1, LSIZE_L8)
+    cases.append(case)
+    names.append("pbch_count0")
+
+    # PBCH 0 on the CCEs of an AL 8 DCI candidate, which then reads the PBCH's LLRs, and PBCH
+    # 1 on CCEs that hold noise for the CORESET's other candidates
+    geometry = coreset.Coreset(8, 32, 1, 6, False, 2, 0)
+    case = vectors.directed_slot(rng, geometry, [(16, 3, 50, 777, 2)],
+                                 [slot.Descriptor(0, 0, 3, 50, 888, 0xFF, 0),
+                                  slot.Descriptor(0, 16, 3, 50, 777, 0x04, 1),
+                                  slot.Descriptor(0, 24, 2, 30, 999, 0xFF, 2)], ss_lsize=[3] * 16)
+    case.packets = [packet for packet in case.packets if not 8 <= packet[1] < 16]
+    add_pbch(rng, case, 0, 8, int(rng.integers(0, 1008)), int(rng.integers(0, 8)), 0, LSIZE_L8)
+    add_pbch(rng, case, 1, 32, int(rng.integers(0, 1008)), int(rng.integers(0, 8)), 0, LSIZE_L4,
+             llrs=False)
+    cases.append(case)
+    names.append("pbch_on_coreset")
+
+    # Both jobs on the same CCEs, with another v and another L_max class in PBCH 1
+    case = empty_slot(rng)
+    cell_id = int(rng.integers(0, 1008))
+    first = int(rng.integers(0, 121))
+    add_pbch(rng, case, 0, first, cell_id, 2, 0, LSIZE_L8)
+    add_pbch(rng, case, 1, first, cell_id, 3, 1, LSIZE_L2, llrs=False)
+    cases.append(case)
+    names.append("pbch_same_cces")
+    return cases, names
+
+
+def budget_pbch_slots(rng):
+    """A long PBCH decode whole, and again with the records of a budget stop in it (position
+    0 of the decode order is PBCH 0), for the testbench to time and cut."""
+    case = long_pbch_slot(rng)
+    case.config.pbch[1] = slot.PbchJob(enable=1, first_cce=case.config.pbch[0].first_cce,
+                                       cell_id=case.config.pbch[0].cell_id, phase=1, lmax64=0,
+                                       lsize=LSIZE_L2)
+    stopped = copy.deepcopy(case)
+    return [case, stopped], ["pbch_budget_whole", "pbch_budget_stopped"], [None, (0, 1)]
+
+
+def slot64pbch(args):
+    """Review row PB2: the 64-candidate table with both PBCH jobs enabled at L = 8. The PBCH
+    packets replace the noise of CCEs 0 to 7 and 64 to 71, which candidates also read."""
+    rng = np.random.default_rng(args.seed)
+    case = vectors.slot64_slot(rng)
+    case.sent = []
+    for p, first in enumerate((0, 64)):
+        case.packets = [packet for packet in case.packets if not first <= packet[1] < first + 8]
+        add_pbch(rng, case, p, first, int(rng.integers(0, 1008)), int(rng.integers(0, 8)), p,
+                 LSIZE_L8)
+    records = write_cases(args.out, args.command_line, [case], ["slot64_pbch"])[0]
+    statuses = [records[row].status for row in sorted(records)]
+    print(f"wrote 1 slot to {args.out}, statuses {statuses}")
+    if len(records) != 66 or records[slot.PBCH_ROW_BASE].status != slot.FOUND:
+        print("slot64_pbch: the slot needs 64 table records and two PBCH records, PBCH 0 found")
+        return False
+
+
+def pbchcases(args):
+    rng = np.random.default_rng(args.seed)
+    cases, names, stops = [], [], []
+
+    def extend(more, more_names, more_stops=None):
+        cases.extend(more)
+        names.extend(more_names)
+        stops.extend(more_stops or [None] * len(more))
+
+    reserved = reserved_slots(rng)
+    extend(reserved, [f"pb1_reserved_{number}" for number in range(len(reserved))])
+    extend(*floor_slots(rng))
+    extend(*phase_slots(rng))
+    extend([pbch_dci_slot(rng)], ["pb5_pbch_dci"])
+    extend(*budget_pbch_slots(rng))
+    extend([long_pbch_slot(rng)], ["pbch_qchannel"])
+    extend([long_pbch_slot(rng, 1)], ["pbch_reset"])
+    meeting = long_pbch_slot(rng)
+    extend([meeting], ["pbch_meet_write"])
+    extend(*status_slots(rng))
+    for number, case in enumerate(cases):
+        case.config.seq = (number + 1) & 0xFF
+    records = records_of(cases, stops)
+
+    with open(args.out, "w") as out:
+        out.write(f"# Generated by python3 -m atl_model.topcases {args.command_line}\n")
+        for name, case, slot_records in zip(names, cases, records):
+            text = io.StringIO()
+            vectors.write_slot(text, name, case, slot_records,
+                               vectors.slot_counts(case, slot_records))
+            lines = text.getvalue().splitlines(keepends=True)
+            if name.endswith("_resetfloor"):
+                lines = [line for line in lines if not line.startswith(f"reg {REG_PBCH_FLOOR:03x} ")]
+            out.writelines(lines)
+
+    # Each slot must carry the outcome its test relies on
+    by_name = dict(zip(names, records))
+    failures = []
+
+    def want(name, row, status, condition=True, what=""):
+        record = by_name[name].get(row)
+        if record is None or record.status != status or not condition:
+            seen = None if record is None else record.status
+            failures.append(f"{name} row {row}: status {seen}, the test needs {status} {what}")
+
+    pbch0, pbch1 = slot.PBCH_ROW_BASE, slot.PBCH_ROW_BASE + 1
+    for name, case in zip(names, cases):
+        for sent in getattr(case, "sent", []):
+            if isinstance(sent, PbchSent) and by_name[name][sent.row].status == slot.FOUND:
+                decoded = by_name[name][sent.row].pack() & 0xFFFFFFFF
+                if decoded != payload_value(sent.payload):
+                    failures.append(f"{name} row {sent.row}: payload {decoded:08x}, sent "
+                                    f"{payload_value(sent.payload):08x}")
+        if name.startswith("pb4_"):
+            want(name, pbch0, slot.FOUND)
+            want(name, pbch1, slot.FOUND)
+        if name.startswith("pb1_"):
+            if any(row >= slot.PBCH_ROW_BASE for row in by_name[name]):
+                failures.append(f"{name}: a PBCH record in a slot with PBCH disabled")
+    for kind in ("zero", "near_zero"):
+        record = by_name[f"pb3_{kind}_resetfloor"][pbch0]
+        want(f"pb3_{kind}_resetfloor", pbch0, slot.NOT_FOUND, record.lsize == 0, "undecoded")
+    want("pb3_zero_floor0", pbch0, slot.FOUND, what="(the all-zero word)")
+    want("pb3_zero_floor1", pbch0, slot.NOT_FOUND, by_name["pb3_zero_floor1"][pbch0].lsize == 0)
+    want("pb3_saturated_resetfloor", pbch0, slot.FOUND,
+         by_name["pb3_saturated_resetfloor"][pbch0].llr_sum == 26784)
+    want("pb3_saturated_floor26784", pbch0, slot.FOUND)
+    want("pb3_saturated_floor26785", pbch0, slot.NOT_FOUND)
+    want("pb5_pbch_dci", 0, slot.FOUND, by_name["pb5_pbch_dci"][0].rnti_idx == 0)
+    want("pb5_pbch_dci", pbch0, slot.FOUND)
+    want("pbch_budget_whole", pbch0, slot.FOUND)
+    want("pbch_budget_stopped", pbch0, slot.BUDGET,
+         by_name["pbch_budget_stopped"][pbch0].lsize == LSIZE_L8)
+    want("pbch_budget_stopped", pbch1, slot.BUDGET)
+    for name in ("pbch_qchannel", "pbch_meet_write", "pbch_count0"):
+        want(name, pbch0, slot.FOUND)
+    want("pbch_reset", pbch1, slot.FOUND)
+    want("pbch_invalid", pbch0, slot.FOUND)
+    want("pbch_invalid", pbch1, slot.INVALID)
+    want("pbch_llr_missing", pbch0, slot.LLR_MISSING)
+    want("pbch_llr_missing", pbch1, slot.FOUND)
+    want("pbch_one_alone", pbch1, slot.FOUND, pbch0 not in by_name["pbch_one_alone"])
+    want("pbch_on_coreset", pbch0, slot.FOUND)
+    want("pbch_on_coreset", 0, slot.NOT_FOUND)
+    want("pbch_on_coreset", 1, slot.FOUND)
+    want("pbch_same_cces", pbch0, slot.FOUND)
+    want("pbch_same_cces", pbch1, slot.NOT_FOUND)
+    if sorted(by_name["pbch_count0"]) != [pbch0]:
+        failures.append("pbch_count0: records other than PBCH 0")
+    for line in failures:
+        print(line)
+    print(f"wrote {len(cases)} slots to {args.out}")
+    return not failures
+
+
 # COMMAND LINE
 
 def main(argv=None):
@@ -481,6 +853,7 @@ def main(argv=None):
     command.add_argument("--seed", type=int, default=1)
     command.add_argument("--accuracy-count", type=int, default=400)
     command.add_argument("--accuracy-seed", type=int, default=2024)
+    command.add_argument("--pbch-count", type=int, default=12, help="PBCH pairs after the rest")
     command.set_defaults(handler=etinv)
 
     command = commands.add_parser("midreset", help="slots for resets in mid-decode")
@@ -497,6 +870,16 @@ def main(argv=None):
     command.add_argument("--out", required=True)
     command.add_argument("--seed", type=int, default=1)
     command.set_defaults(handler=mergerate)
+
+    command = commands.add_parser("slot64pbch", help="64 candidates and two PBCH jobs")
+    command.add_argument("--out", required=True)
+    command.add_argument("--seed", type=int, default=1)
+    command.set_defaults(handler=slot64pbch)
+
+    command = commands.add_parser("pbchcases", help="directed slots with PBCH jobs")
+    command.add_argument("--out", required=True)
+    command.add_argument("--seed", type=int, default=1)
+    command.set_defaults(handler=pbchcases)
 
     command = commands.add_parser("meet", help="slots for requests that meet")
     command.add_argument("--out", required=True)
