@@ -801,13 +801,20 @@ commit and the SDC hash of each run are given. The scheduler's core utilization 
 for that run alone, so the runs made before it keep the flow settings they were made with.
 Slacks are in picoseconds with extracted parasitics.
 
-The ``atl_sc``, ``atl_psum``, ``atl_sched``, ``atl_out``, ``atl_regs`` and ``atl_path`` rows
-come from the present report script, which keeps the smallest of the three slack figures. The
-``atl_llrbuf``, ``atl_cons``, ``atl_rrec`` and ``atl_crc`` rows come from the earlier script,
+The ``atl_sc``, ``atl_psum``, ``atl_sched``, ``atl_out``, ``atl_regs``, ``atl_path`` and
+``atl_llrbuf`` rows come from the present report script, which keeps the smallest of the three
+slack figures. The ``atl_cons``, ``atl_rrec`` and ``atl_crc`` rows come from the earlier script,
 which timed each corner alone. Its BC figures can be above the flow's. The scheduler run made
 again with the same SDC hash gave the same layout, and its BC hold slack reads +0.4 ps where
 the earlier script gave +5.8 ps. The result writer, register and path manager runs read 1.1,
-2.1 and 0.9 ps lower.
+2.1 and 0.9 ps lower, and the LLR store run, made again on the release 1.0 tree with the same
+SDC hash, reads 8.0 ps where the earlier script gave 13.0 ps. The LLR store's RTL and wrapper
+are unchanged by PBCH decoding.
+
+PBCH decoding changed the RTL of the scheduler, rate recovery, CRC unit, result writer and
+register runs, and the wrappers of those units and of the SC controller gained ports. Their
+rows below come from the release 1.0 tree and are not valid for this tree until they are made
+again.
 
 .. list-table::
    :header-rows: 1
@@ -852,10 +859,10 @@ the earlier script gave +5.8 ps. The result writer, register and path manager ru
      - ``u_llrbuf.assembly[0]$_DFFE_PP_/CLK``
      - 11,258, 12,014, 0
      - 129.2, 79.5
-     - 418.1, 13.0
+     - 418.1, 8.0
      - 3,802
-     - 1.10 h, 6.8 GB
-     - ``c484752``, ``2d417e07b451``
+     - 1.70 h, 6.9 GB
+     - ``6a1832c``, ``2d417e07b451``
      - pass, with the hold buffer limit of ``syn/hold_repair.tcl``
    * - ``atl_cons_syn``
      - ``u_cons.age[0][0]$_SDFFCE_PN0P_/CLK``

@@ -24,6 +24,16 @@ which produces the AL 1, 2 and 4 stimulus. py3gpp has no DCI function and its de
 SC, so the floating-point CA-SCL peer is the model's own at L = 8 (exact f and log-likelihood
 metrics), decoding leaf by leaf without fast nodes.
 
+PBCH jobs follow the same rules in the model, with the store-order gather, descrambling from
+c(864v), the magnitude floor, the PBCH CRC rule and the payload recovery of the specification.
+The PBCH stimulus comes from py3gpp's ``nrBCH`` and ``nrPBCH`` for ``L_max`` 4 and 8. The
+model's own encoder of 3GPP TS 38.212 section 7.1 (``atl_model.bch``) covers ``L_max`` 64 and
+nonzero values of the three bits after the half-frame bit, and it equals ``nrBCH`` wherever
+both apply. The model's payload recovery is written separately from that encoder, from the
+specification's three steps, and agrees with ``nrBCHDecode`` at ``L_max`` 8. No outside
+reference covers ``L_max`` 64 or the three extra bits, so only the model's own round trip
+checks those.
+
 Unit tests
 ----------
 
@@ -38,7 +48,12 @@ unit targets are described here and the top-level ones under Top level and Energ
   termination on and off, metric normalization at AL 16, record packing, merging and the found
   map, fast-node classes, the CORESET geometry rules, the escalation rule with its per-AL and
   L = 4 thresholds, and the records of a budget stop in an escalated job, against py3gpp, the
-  scalar decoder and the specification's examples.
+  scalar decoder and the specification's examples. For PBCH it checks ``encode_bch`` against
+  ``nrBCH`` on 224 random cases (N_ID^cell 0, 1 and 1007, every SFN and half-frame value), the
+  recovery against ``nrBCHDecode``, the LLR signs against ``nrPBCHPRBS`` at every v, decodes of
+  clean codewords, all-zero LLRs below the reset floor (which decode ``FOUND`` without it), the
+  PBCH CRC rule against ``nrCRCDecode`` and the records and counters of PBCH slots. A wrong G
+  and a wrong M each fail the ``nrBCH`` comparison.
 - ``tables-check`` requires the committed table package to equal a fresh generation from py3gpp.
 - ``test-cons`` checks the frozen map, fast-node class words and interleaver sequence of all 589
   valid (A, AL) pairs against model construction, with hits, misses, evictions under locks,
@@ -50,7 +65,11 @@ unit targets are described here and the top-level ones under Top level and Energ
   interleaver shift index at most 274, and every other rule of the Descriptors section of the
   interface specification). Rejected geometries are named directed cases, each stating that it
   lies outside the specification. Builds at N_MAX = 256 and 128 take the cases whose code fits,
-  and N_MAX = 128 is the size at which rate recovery is laid out.
+  and N_MAX = 128 is the size at which rate recovery is laid out. 38 PBCH cases cover every v
+  at N_ID^cell 0, 1007, 1023 and a random value, first store CCEs 0, 120 and random, all-zero,
+  saturated and all-31 inputs, the floor at, above and below the sum, a missing CCE, cancel and
+  reset mid-job. Their expected channel LLRs and sums come from ``nrPBCHPRBS`` and the
+  generator's own gather.
 - ``test-llrbuf`` checks saturation, every malformed packet kind, sealing and release, gaps,
   back-pressure, reset mid-packet and a beat in the first cycle after reset against a
   behavioural store.
@@ -65,7 +84,9 @@ unit targets are described here and the top-level ones under Top level and Energ
   flag against the fail flag. Of the 400 decodes at L_MAX = 8, the escalation metric is a growth
   from a passed check in 143 and from zero in 29, and it is refused for an RNTI-only failure in
   46 and for a saturated metric in 3. The test fails when no compared decode refuses an
-  escalation on RNTI bits or on saturation.
+  escalation on RNTI bits or on saturation. 100 PBCH decodes, expected from ``nrCRCEncode``
+  with no leading ones, include the all-zero word (found) and a word with an RNTI XORed into
+  CRC bits 8 to 23 (not found), and about a third carry a stray RNTI mask.
 - ``test-psum`` checks the partial sums read for g after random maps and node commits of every
   size, at L_MAX = 8 and 2, against per-path copies of every stage array.
 - ``test-regs`` writes its header table at build time from every macro of ``sw/atl_regs.h``.
@@ -77,7 +98,9 @@ unit targets are described here and the top-level ones under Top level and Energ
   other word address. Every header field lies inside 32 bits, agrees with its mask and overlaps no
   other field of its register, and no two registers share an offset. Start refusals, the copy
   into the slot context, counters and causes, the status FIFO and reset in mid-access are
-  checked with the header's offsets and field positions.
+  checked with the header's offsets and field positions, and so are the PBCH job registers, the
+  floor's reset value, a write right after ``SLOT_START`` that must reach only the next slot,
+  ``CNT_PBCH_FOUND`` and the ``PBCH_FOUND`` cause.
 - ``test-out``, ``test-pwr`` and ``test-sched`` check record layout and write errors, the status
   FIFO, the escalation table, path enables that follow the core's live set and end with its
   walk, the Q-channel at random phases, fetch bursts, validation, merging, decode order, the
@@ -89,6 +112,15 @@ unit targets are described here and the top-level ones under Top level and Energ
   start at L = 2 and L = 4 meet threshold fields that differ and reverse the outcome, with three
   escalations and three refusals on each field, and the first decision of each of three queued
   slots with different thresholds must follow its own slot.
+- ``test-out`` also sends 56 PBCH records (both ``L_max`` classes, every v', N_ID^cell 0, 1,
+  1007, 1023 and three random values) whose expected payloads come from a generator checked
+  against ``nrBCH`` and ``nrBCHDecode``, the same words as records of another status and as DCI
+  records, which keep their payload, and checks the status word's PBCH bit and both found
+  events. ``test-sched`` adds nine PBCH cases: PBCH jobs alone with a table count of 0, PBCH 1
+  alone, both on the same CCEs and ahead of the table jobs, beside the found map and the early
+  stop, ``INVALID`` and ``LLR_MISSING`` jobs and their events, the floor, escalation from L = 2
+  against the AL 8 threshold, budget stops in a PBCH decode and its escalated decode, and the
+  power hold.
 
 ``test-regs``, ``test-llrbuf`` and ``test-out`` check the reset rule of the interface
 specification at the units' own ports. Every ready, valid, ``pslverr`` and ``irq`` must be low
@@ -165,6 +197,38 @@ section of the interface specification gives (control outputs low, ``qaccept_n``
   escalation. ``CNT_BUDGET`` must count every slot and ``CNT_ESCALATED`` every job whose record
   shows the flag.
 
+PBCH jobs
+~~~~~~~~~
+
+Every PBCH slot is checked against the model on every record, status word and all 14 counters,
+and the ``DCI_FOUND`` and ``PBCH_FOUND`` causes must each be set exactly when a ``FOUND`` record
+of that kind exists.
+
+- ``test-top-pbch`` runs bit-exact PBCH slots from ``atl_model.vectors top --kind pbch``: one or
+  two PBCH jobs per slot, sometimes beside DCI candidates, over every v, both ``L_max``
+  classes, N_ID^cell over 0 to 1007 with both ends and 1023, random BCCH-BCH messages, every
+  value of the two SFN bits and the half-frame bit, random list sizes, early termination on and
+  off and escalation on, at SNRs that give both outcomes. CI runs 40 codewords, and
+  ``make test-top-pbch TB_PBCH_COUNT=500`` runs 514 PBCH jobs in 309 slots (326 ``FOUND``, 121
+  decoded ``NOT_FOUND``, 36 below the floor, 13 ``INVALID``, 18 ``LLR_MISSING``, 21 escalated).
+- ``test-top-pbchcases`` runs the directed cases: release 1.0 tables with random data in every
+  reserved descriptor bit and PBCH jobs disabled (review row PB1), all-zero, near-zero and
+  all-saturated inputs with the floor at reset and programmed (PB3), every v against every
+  value of the two SFN bits at both ``L_max`` classes (PB4), a found PBCH beside a found DCI for
+  RNTI index 0 with the status words checked (PB5), a budget stop in a PBCH decode, a Q-channel
+  request in mid-PBCH decode, a reset in mid-PBCH decode with an APB access and a stream beat in
+  the first cycle after it, PBCH registers written while their slot decodes, ``INVALID`` and
+  ``LLR_MISSING`` jobs, PBCH 1 alone, a table count of 0 with a PBCH job and no descriptor read,
+  and PBCH jobs on a CORESET's CCEs and on each other's CCEs. The generator fails when the
+  model does not give the outcome a case relies on.
+- ``test-top-slot64-pbch`` decodes the 64-candidate table of ``test-top-slot64`` with both
+  PBCH jobs enabled (review row PB2). The 66 status words overflow the 64-word FIFO, so exactly
+  two words must be missing and ``CNT_FIFO_OVERFLOW`` must read 2. Its cycle figure is printed
+  beside the 95,000-cycle target of the table alone and does not gate the target.
+- ``test-latency-pbch`` measures one PBCH job at L = 8 after a reset, with an empty
+  construction cache, from the edge that completes the ``SLOT_START`` write to its record's
+  write response, and fails above 1,400 cycles.
+
 Early-termination invariant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -183,7 +247,8 @@ random value. Each pair must agree in the status, escalated flag and list size o
 and in every field but the cycles of a FOUND record, and both slots are checked against the
 model. The test takes the escalation rule only from the model's records, and the generator fails
 when those records break the invariant. CI runs 36 pairs, and
-``make test-top-etinv TB_ETINV_COUNT=1000`` runs 1,000.
+``make test-top-etinv TB_ETINV_COUNT=1000`` runs 1,000. ``TB_ETINV_PBCH_COUNT`` (12 by default)
+PBCH pairs follow, on noise and on codewords near the decoding threshold.
 
 Resets in mid-decode
 ~~~~~~~~~~~~~~~~~~~~
@@ -281,7 +346,8 @@ The run takes 253,082 cycles and passes 12,025 checks.
 Accuracy
 --------
 
-``make accuracy`` runs the model alone, without the RTL, on three codes at L = 8. For each it
+``make accuracy`` runs the model alone, without the RTL, on three DCI codes and the PBCH code at
+L = 8, and ``make accuracy-pbch`` on the PBCH code alone. For each it
 finds the Es/N0 where the floating-point peer has BLER 1e-2, in steps of 0.25 dB with log-linear
 interpolation, and the bit-exact BLER there must be at most 1.5e-2. Both decoders take the same
 4,000 codewords per step.
@@ -294,7 +360,14 @@ interpolation, and the bit-exact BLER there must be at most 1.5e-2. Both decoder
    A = 40, AL 1   3.06 dB            0.0126
    A = 40, AL 4   -4.30 dB           0.0117
    A = 100, AL 8  -4.35 dB           0.0099
+   PBCH           -7.98 dB           0.0121
    =============  =================  ==============
+
+The PBCH point draws N_ID^cell, v, the ``L_max`` class and the store position at random, uses
+the floor at its reset value and counts a codeword as correct when the recovered payload equals
+the one sent. Its float peer checks the PBCH CRC with no leading ones and no RNTI. The crossing
+is interpolated between -8.00 dB (float 0.0107) and -7.75 dB (0.0050), where 4,000 codewords
+leave a spread of about 15%.
 
 Energy
 ------
@@ -407,17 +480,17 @@ a proof that is undecided at its 20-minute limit times out and fails. All seven 
 
 .. table:: Formal proofs, ``make formal``
 
-   ============================  ============================  ======================  =========  ======
-   Target                        Size                          Engine                  Depth      Result
-   ============================  ============================  ======================  =========  ======
-   ``formal-sched-safe``         4 entries                     smtbmc bitwuzla         17         PASS
-   ``formal-sched-safe_two``     2 entries                     smtbmc bitwuzla         19         PASS
-   ``formal-sched-live``         1 entry, prompt responders    smtbmc bitwuzla         21         PASS
-   ``formal-sched-reach``        2 entries, prompt responders  smtbmc bitwuzla, cover  24         PASS
-   ``formal-core-prove_l4_n32``  L_MAX 4, N_MAX 32             abc pdr                 unbounded  PASS
-   ``formal-core-prove_l2_n64``  L_MAX 2, N_MAX 64             abc pdr                 unbounded  PASS
-   ``formal-core-reach``         L_MAX 4, N_MAX 32             smtbmc bitwuzla, cover  30         PASS
-   ============================  ============================  ======================  =========  ======
+   ============================  ==============================  ======================  =========  ======
+   Target                        Size                            Engine                  Depth      Result
+   ============================  ==============================  ======================  =========  ======
+   ``formal-sched-safe``         4 entries, 2 PBCH jobs          smtbmc bitwuzla         17         PASS
+   ``formal-sched-safe_two``     2 entries, 2 PBCH jobs          smtbmc bitwuzla         19         PASS
+   ``formal-sched-live``         1 entry, 2 PBCH jobs, prompt    smtbmc bitwuzla         21         PASS
+   ``formal-sched-reach``        2 entries, 2 PBCH jobs, prompt  smtbmc bitwuzla, cover  24         PASS
+   ``formal-core-prove_l4_n32``  L_MAX 4, N_MAX 32               abc pdr                 unbounded  PASS
+   ``formal-core-prove_l2_n64``  L_MAX 2, N_MAX 64               abc pdr                 unbounded  PASS
+   ``formal-core-reach``         L_MAX 4, N_MAX 32               smtbmc bitwuzla, cover  30         PASS
+   ============================  ==============================  ======================  =========  ======
 
 Scheduler
 ~~~~~~~~~
@@ -435,8 +508,12 @@ keep the rules of the specification:
 The safety properties hold in every cycle. Every record belongs to an entry of the head slot's
 table and no entry gets two records (``a_record_once``, ``a_record_in_table``), records are
 written only while the head slot is busy (``a_record_head_busy``), slots end in start order
-(``a_release_in_order``) and a slot ends only with one record for every entry
-(``a_release_complete``). The head slot is kept from the slot ports alone.
+(``a_release_in_order``) and a slot ends only with one record for every entry and every enabled
+PBCH job (``a_release_complete``), whose records go only to rows 64 and 65 and never twice.
+The head slot is kept from the slot ports alone. The PBCH job registers of each slot are free,
+and the harness runs the scheduler with ``PBCH_SETTLE`` = 1, because its written map is a free
+input, so that PBCH records fall within the depths. The four scheduler proofs took 67, 127, 138
+and 774 s on this machine, against 59, 118, 134 and 582 s before PBCH jobs.
 
 Progress is checked with every responder prompt (answering in every cycle in which it is waited
 on) and no power hold. A busy head slot must see a handshake on one of the scheduler's ports (a
@@ -456,7 +533,8 @@ well inside the time-out.
   cycle after the first descriptor can arrive. The bound allows for the cycle that the read of
   the candidate macro adds to dispatch.
 - ``formal-sched-reach`` reaches a full two-entry slot (``c_full_slot``), two ended slots
-  (``c_two_slots``) and a gap of 12 cycles, two below the bound (``c_gap_near``).
+  (``c_two_slots``), a gap of 12 cycles, two below the bound (``c_gap_near``), and a slot with
+  a PBCH record (``c_pbch_slot``, at step 15).
 
 Core
 ~~~~
@@ -544,12 +622,18 @@ Mutants
 -------
 
 ``dv/mutants.tsv`` holds 30 one-line faults drawn with ``shuf`` over every unit, half on control
-lines, each with the test that must catch it. ``make mutants`` applies each row of the units
+lines, each with the test that must catch it, and six more drawn with ``scripts/mutants.py draw
+--since`` on the lines that PBCH decoding added (rows 35 to 40, three on control lines). ``make mutants`` applies each row of the units
 listed in ``dv/mutant_units.txt`` (all eleven) to a copy of the tree and runs that test,
-``JOBS`` rows at a time. A row that no longer elaborates, whose line is gone or whose test times
-out fails, because none of these is a kill. A survivor needs a new test or an equivalence proof.
-Up to two rows may be waived with a reason in ``dv/mutant_waivers.tsv``, which holds one (row
-12), and ``make mutants`` fails at once when that table holds more.
+``JOBS`` rows at a time. A row that no longer elaborates in Verilator or slang, whose line is gone or whose test
+times out fails, because none of these is a kill. A survivor needs a new test or an equivalence proof.
+Up to two rows may be waived with a reason in ``dv/mutant_waivers.tsv``, which holds two (rows
+12 and 38), and ``make mutants`` fails at once when that table holds more. Row 38 adds an
+eleventh pass over the 10-bit N_ID^cell in the payload recovery. The extra bit reads X, on
+which the ``if`` takes no branch, so no simulation can see it, and eqy cannot prove it
+equivalent, because synthesis may resolve the X either way. Row 34, the first draw on the
+scheduler, indexed past the two slot contexts in a generate loop. Verilator only warned and
+its test passed, but slang refuses it, so it left the table and row 40 was drawn in its place.
 
 An equivalence proof runs only on a row that its test did not kill. It runs eqy with the ``sat``
 strategy at depth 5 on the unit's instance in the original tree against the same instance in the
