@@ -326,7 +326,8 @@ code of a DCI with ``A = 32`` at AL 8 apart from the CRC (see CRC checks).
 
 An enabled PBCH job is ``INVALID`` and is not decoded when its first store CCE is above 120,
 so that its eight CCEs would run past CCE 127. It is ``LLR_MISSING`` and is not decoded when
-any of its eight store CCEs is not written in the slot's half. N_ID^cell is used as written,
+any of its eight store CCEs is not written in the slot's half. These outcomes and ``BUDGET``
+are decided in that order, as for a table entry. N_ID^cell is used as written,
 also above 1007, and ``v`` takes every value from 0 to 7 whatever the ``L_max`` class.
 
 The LLRs of a PBCH job go through the steps of the next section with these changes:

@@ -3,7 +3,8 @@
 Antlia-SCL is a 5G NR downlink control (PDCCH) blind decoder. It decodes the candidates of a
 slot with CRC-aided successive-cancellation list decoding at list size 2, 4 or 8 for polar
 codes up to N = 512, checks every candidate against up to eight RNTIs, and writes one
-result record per table entry over AXI. It targets ASAP7 at 575 MHz on one clock.
+result record per table entry over AXI. It also decodes up to two PBCH jobs per slot and
+reports the 32-bit PBCH payload. It targets ASAP7 at 575 MHz on one clock.
 
 ```
                APB4                          AXI4 master (128 bit)
@@ -52,6 +53,14 @@ result record per table entry over AXI. It targets ASAP7 at 575 MHz on one clock
   dropped when the tree walk ends, and the Q-channel with drain before acceptance.
 - Every output of the block is a flop or a function of flops, with no path from an input, so
   the block boundary is timed from registers at both ends.
+- PBCH decoding (3GPP TS 38.212 section 7.1) of up to two PBCH jobs per slot, programmed in
+  next-slot registers so that release 1.0 descriptors keep their meaning. A PBCH job is
+  gathered from eight store CCEs, descrambled from c(864v) by a constant jump of the Gold
+  sequence, decoded ahead of the table jobs with the PBCH CRC rule, and skipped as
+  `NOT_FOUND` when its LLR magnitude sum is below a programmable floor. Its record, at rows 64
+  and 65 of the result area, carries the payload before interleaving and scrambling, the
+  magnitude sum and a PBCH flag, which the status word also carries. Found PBCHs have their own
+  interrupt cause and counter.
 
 The interface specification, the design notes, the verification notes and the design
 review are in `doc/`.
@@ -66,10 +75,12 @@ make coverage      # the CI test set built and run with COVERAGE=1, then make co
 make coverage-report  # line, branch and cover-point coverage per unit from the tests' data
 make formal        # SymbiYosys proofs of the scheduler and the decoder core (FORMAL_JOBS at a time)
 make mutants       # the mutant table, each row on a copy of the tree
-make accuracy      # bit-exact model against the floating-point CA-SCL peer (about five minutes)
+make accuracy      # bit-exact model against the floating-point CA-SCL peer, DCI and PBCH (about seven minutes)
+make accuracy-pbch # the PBCH point alone (about three minutes)
 make energy        # both energy figures at the top level and in the model, per AL for information
 make energy-distributions  # the share of failed L = 2 decodes that escalate, per population
 make test-top-etinv TB_ETINV_COUNT=1000  # the early-termination invariant on 1,000 pairs
+make test-top-pbch TB_PBCH_COUNT=500     # at least 500 PBCH codewords against the model
 make synth         # OpenROAD flow synthesis of SYN_TOP (atl_top or a wrapper such as atl_sc_syn) at SYN_PARAMS
 make synth-report  # cells, flops, macros, area and slow-corner slack per unit of that netlist
 make pnr           # layout of every run in syn/pnr_plan.txt (make pnr-unit runs one)
