@@ -109,12 +109,16 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Single candidate, N = 512, K = 164, L = 8, descriptor fetch to result | 1,400 cycles | 1,337 cycles | `make test-latency-target` |
 | Decode alone, N = 512, K = 164, L = 8 | | 1,189 cycles | `make test-core` |
 | 64 candidates at N = 512, L = 8, no early termination, first fetch to last record | 95,000 cycles | 77,059 cycles | `make test-top-slot64` |
+| The same 64 candidates with both PBCH jobs, first fetch to last record | reported beside 95,000 | 78,297 cycles, every record equal to the model | `make test-top-slot64-pbch` |
+| One PBCH job at L = 8, `SLOT_START` on an idle block to its record | 1,400 cycles | 767 cycles | `make test-latency-pbch` |
 | Fork at L = 2, 4, 8 | at most 5 cycles at L = 8 | 3, 4, 5 cycles | `make test-path` |
 | Construction cache miss | about 100 cycles | 45 cycles | `make test-cons` |
 | Bit-exact against the model, single candidates | 2,000 codewords | 2,000 slots, every record equal (every AL, A from 12 to 140, random list size, early termination and escalation), 200 per CI run | `make test-top-bitexact TB_COUNT=2000` |
 | Multi-candidate slots against the model | 64 candidates, zero to four DCIs | 8,761 checks, every record and event counter equal | `make test-top-multi` |
+| Bit-exact PBCH against the model | at least 500 codewords | 514 PBCH jobs in 309 slots (every v, both L_max classes, N_ID^cell 0 to 1007 and 1023), every record, status word and counter equal, 40 codewords per CI run | `make test-top-pbch TB_PBCH_COUNT=500` |
+| PBCH directed cases | review rows PB1 to PB5, budget, Q-channel, reset, INVALID, LLR_MISSING, table count 0 | 3,344 checks against the model | `make test-top-pbchcases` |
 | Merges at full descriptor rate | | jobs of 3 to 12 back-to-back entries, every record equal to the model | `make test-top-mergerate`, `make test-sched` |
-| Early termination never changes a successful result | invariant | no difference in 1,000 candidate pairs (noise-only, BLER 1e-2 and 1e-3), 36 pairs per CI run | `make test-top-etinv TB_ETINV_COUNT=1000` |
+| Early termination never changes a successful result | invariant | no difference in 1,000 candidate pairs (noise-only, BLER 1e-2 and 1e-3) on the release 1.0 tree, 36 DCI and 12 PBCH pairs per CI run on this tree | `make test-top-etinv TB_ETINV_COUNT=1000` |
 | Requests that meet on one address or resource | outcome given for each | 12,025 checks against the specification or the model | `make test-top-meet` |
 | Escalated job stopped by the budget | record fields specified | stops at 2%, 50% and 95% of the second decode and 33 budgets across the first, every record equal to the model | `make test-top-budget` |
 | Reset in mid-decode | each reset alone, in mid-traffic, access in the first cycle after it | resets in an L = 8 tree walk, an escalated decode and a Q-channel drain, each slot equal to the model | `make test-top-midreset`, `make test-top-reset` |
@@ -122,14 +126,15 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | BLER at the float peer's 1e-2 SNR, A = 40, AL 1 | at most 1.5e-2 | 1.26e-2 | `make accuracy` |
 | Same, A = 40, AL 4 | at most 1.5e-2 | 1.17e-2 | `make accuracy` |
 | Same, A = 100, AL 8 | at most 1.5e-2 | 9.9e-3 | `make accuracy` |
+| Same, PBCH (A = 32, K = 56, E = 864) | at most 1.5e-2 | 1.21e-2 at -7.98 dB | `make accuracy-pbch` |
 | Noise-only SC-datapath enabled cycles against a full decode | at most 50% | 41.8% at the top level (1,000 candidates), 39.4% in the model (5,000), over all ALs | `make energy` |
 | Escalation to L = 8 at the BLER 1e-3 SNR, A = 40 AL 1, A = 40 AL 4, A = 100 AL 8 | at most 10% | 0, 0 and 0 of 1,000 at the top level, 0, 5 and 34 of 20,000 in the model | `make energy` |
 | Scheduler records and path-memory ownership | proved | 7 of 7 proofs pass, core ownership unbounded, scheduler safety to depth 17 and 19, progress to depth 21 | `make formal` |
 | Line and branch coverage per unit | 90% each | at least 94.4% of lines and 95.6% of branches in every unit, 163 of 164 cover-point bins hit | `make coverage` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met, worst slack +202.2 ps (666,042 cells, 10 macros) on `5003826`, whose RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
-| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 10 of 10 pass with every net routed and no DRC violation. Worst WC setup +1.1 ps and BC hold +0.4 ps (`atl_sched`), `atl_sc` +14.8 and +10.1 ps, `atl_psum` with the reset below a fast node +7.9 and +11.3 ps | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
-| Gate level, full-size netlist | one slot equal to the model, control outputs known after reset from X | both pass on `5003826`: no X or Z in 529 samples after reset, and the AL 4 slot at N = 512, L = 8 gives the model's record (review row T17 gives the earlier X) | `make gate-synth gate-reset gate-test` |
+| Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met, worst slack +202.2 ps (666,042 cells, 10 macros) on `5003826`, the release 1.0 RTL, not made on this tree | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
+| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 10 of 10 passed on the release 1.0 tree with every net routed and no DRC violation. Worst WC setup +1.1 ps and BC hold +0.4 ps (`atl_sched`), `atl_sc` +14.8 and +10.1 ps, `atl_psum` with the reset below a fast node +7.9 and +11.3 ps. Of these only the `atl_llrbuf`, `atl_cons`, `atl_path` and `atl_psum` runs hold for this tree (`atl_llrbuf` made again: +129.2 ps setup at WC, +8.0 ps hold at BC) | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
+| Gate level, full-size netlist | one slot equal to the model, control outputs known after reset from X | both pass on `5003826`, the release 1.0 RTL: no X or Z in 529 samples after reset, and the AL 4 slot at N = 512, L = 8 gives the model's record (review row T17 gives the earlier X) | `make gate-synth gate-reset gate-test` |
 | CI | about 30 minutes on eight cores | 18 minutes (1,074 s) on eight cores beside a full-size synthesis and a layout run, 45 checks passed, 0 failed | `.ci/run` |
 
 The accuracy figures come from the bit-exact model on 4,000 codewords per point. The accuracy
@@ -137,14 +142,25 @@ run does not simulate the RTL, which matches the model on every vector tested.
 
 ## Release status
 
-This tree is release 1.0. Every run of the layout plan passes, the full-size synthesis meets
-575 MHz at the slow corner, both gate-level checks pass on the full-size netlist of this RTL,
-and `.ci/run` passes. The open escalation review rows E6, E7 and E8 are weaknesses of the
-escalation rule, listed below with their figures.
+This tree is release 1.0 with PBCH decoding added, and it is not release 1.1. PBCH decoding is
+complete in the RTL, the model and the tests, and `.ci/run` passes. What stands between this
+tree and release 1.1 is its sign-off: the layout runs of the units that PBCH decoding changed
+(`atl_sched`, `atl_rrec`, `atl_crc`, `atl_out`, `atl_regs`, and `atl_sc`, whose wrapper gained a
+port) and of `atl_cons` under the present report script, the full-size synthesis, and both
+gate-level checks with a PBCH job beside the DCI candidate. The layout, full-size synthesis,
+gate-level, energy and DCI accuracy figures above were measured on the release 1.0 tree
+(`6a1832c`), except where a row says otherwise. The open escalation review rows E6, E7 and E8
+are weaknesses of the escalation rule, listed below with their figures.
 
 ## Known issues
 
-- The `atl_llrbuf`, `atl_cons`, `atl_rrec` and `atl_crc` layout figures come from the earlier report script, which timed each corner alone, and their BC slacks can be up to a few picoseconds above the flow's (5.4 ps on the scheduler run).
+- The `atl_cons`, `atl_rrec` and `atl_crc` layout figures come from the earlier report script, which timed each corner alone, and their BC slacks can be up to a few picoseconds above the flow's (5.0 ps on the LLR store run).
+- The layout runs of `atl_sched`, `atl_rrec`, `atl_crc`, `atl_out`, `atl_regs` and `atl_sc` predate PBCH decoding and have not been made on this tree, and neither has the full-size synthesis or a gate-level run with a PBCH job. The new ports of those wrappers take the default half-period budget of a port with logic at both ends.
+- A PBCH job reads the LLR store's written map eight cycles after its slot starts (`PBCH_SETTLE`), because the store marks a CCE written only after its six word writes. The scheduler proofs run with a wait of one cycle, because their written map is a free input.
+- The `formal-sched-reach` proof takes about 13 minutes with PBCH jobs (10 before), against its 20-minute limit.
+- Only the model's own round trip checks the PBCH payload recovery at `L_max` 64 and with nonzero values of the three bits after the half-frame bit, because py3gpp's `nrBCH` leaves those bits at zero and its `nrBCHDecode` assumes `L_max` 8.
+- The CRC does not cover the `L_max` class, so a PBCH job programmed with the wrong class still reports `FOUND`, with a payload descrambled with the wrong M.
+- `atl_sched.sv` has grown to about 700 lines with the PBCH wiring, past the guide of about 600 for one module.
 - `atl_llrbuf` needs the hold-repair buffer limit of `syn/hold_repair.tcl`, because its 3,802 hold buffers pass the flow's 20% of the instances.
 - The 60 ps skew allowance of the port delays is a requirement on the assembled block's clock tree, which no run checks, because the block is laid out unit by unit.
 - ABC maps without a delay target, because the SDC gives the clock period through a Tcl variable, where the flow does not find it. A fix changes every netlist and layout run.
@@ -161,4 +177,4 @@ escalation rule, listed below with their figures.
 - The CRC compare reads the information bits of the window past the commit, which are not reset, and relies on the interleaver order to keep them from every compared remainder bit (`make test-model` checks that order).
 - `.ci/run` has not been timed on two cores. The 4,117 s of processor time of an earlier run on eight cores give at least 34 minutes on two.
 - The register test links the header's field names to the register map's words for them through a list in its table script, so a field added to the specification fails the test until it gets a name there.
-- Mutant row 12 is waived as an unobservable reset value, and rows 2, 21 and 30 are proved equivalent.
+- Mutant row 12 is waived as an unobservable reset value, and row 38 as a read past the end of N_ID^cell that no simulation can see and eqy cannot prove. Rows 2, 21 and 30 are proved equivalent.
