@@ -25,15 +25,17 @@ module atl_out_pbch
     return 32'(atl_tables_pkg::PBCH_G[entry]);
   endfunction
 
+  // One exit each, because Verilator counts no block whose only statement is a return
   function automatic bit excluded(int unsigned position, bit lmax_64);
-    if (position == pattern(SfnThirdLsb) || position == pattern(SfnSecondLsb)) return 1'b1;
-    if (position == pattern(HalfFrame)) return 1'b1;
+    bit result;
+    result = position == pattern(SfnThirdLsb) || position == pattern(SfnSecondLsb) ||
+        position == pattern(HalfFrame);
     if (lmax_64) begin
       for (logic [4:0] entry = BlockIndexFirst; entry <= BlockIndexLast; entry++) begin
-        if (position == pattern(entry)) return 1'b1;
+        if (position == pattern(entry)) result = 1'b1;
       end
     end
-    return 1'b0;
+    return result;
   endfunction
 
   // j + v'M of a scrambled position, j counting the scrambled positions below it
@@ -50,10 +52,12 @@ module atl_out_pbch
 
   // Entry of G that carries payload bit i
   function automatic logic [4:0] payload_entry(int unsigned bit_index);
-    if (bit_index >= 1 && bit_index <= 6) return 5'(bit_index - 1);
-    if (bit_index >= 24) return 5'(bit_index - 18);
-    if (bit_index == 0) return 5'd14;
-    return 5'(bit_index + 8);
+    logic [4:0] entry;
+    if (bit_index >= 1 && bit_index <= 6) entry = 5'(bit_index - 1);
+    else if (bit_index >= 24) entry = 5'(bit_index - 18);
+    else if (bit_index == 0) entry = 5'd14;
+    else entry = 5'(bit_index + 8);
+    return entry;
   endfunction
 
   // SCRAMBLING SEQUENCE
