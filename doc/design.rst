@@ -801,15 +801,17 @@ commit and the SDC hash of each run are given. The scheduler's core utilization 
 for that run alone, so the runs made before it keep the flow settings they were made with.
 Slacks are in picoseconds with extracted parasitics.
 
-The ``atl_sc``, ``atl_psum``, ``atl_sched``, ``atl_out``, ``atl_regs``, ``atl_path`` and
-``atl_llrbuf`` rows come from the present report script, which keeps the smallest of the three
-slack figures. The ``atl_cons``, ``atl_rrec`` and ``atl_crc`` rows come from the earlier script,
+The ``atl_sc``, ``atl_psum``, ``atl_sched``, ``atl_out``, ``atl_regs``, ``atl_path``,
+``atl_llrbuf`` and ``atl_cons`` rows come from the present report script, which keeps the
+smallest of the three slack figures. The ``atl_rrec`` and ``atl_crc`` rows come from the earlier
+script,
 which timed each corner alone. Its BC figures can be above the flow's. The scheduler run made
 again with the same SDC hash gave the same layout, and its BC hold slack reads +0.4 ps where
 the earlier script gave +5.8 ps. The result writer, register and path manager runs read 1.1,
-2.1 and 0.9 ps lower, and the LLR store run, made again on the release 1.0 tree with the same
-SDC hash, reads 8.0 ps where the earlier script gave 13.0 ps. The LLR store's RTL and wrapper
-are unchanged by PBCH decoding.
+2.1 and 0.9 ps lower, and the LLR store and construction runs, made again on the release 1.0 tree with the same SDC
+hashes, read 8.0 and 12.4 ps where the earlier script gave 13.0 and 15.8 ps. Their RTL and
+wrappers are unchanged by PBCH decoding. Both ran with two cores each beside other work, which
+accounts for their longer run times.
 
 PBCH decoding changed the RTL of the scheduler, rate recovery, CRC unit, result writer and
 register runs, and the wrappers of those units and of the SC controller gained ports. Their
@@ -868,10 +870,10 @@ again.
      - ``u_cons.age[0][0]$_SDFFCE_PN0P_/CLK``
      - 22,143, 22,249, 0
      - 16.8, 78.6
-     - 156.6, 15.8
+     - 156.6, 12.4
      - 3,422
-     - 0.57 h, 6.9 GB
-     - ``943ba32``, ``9d4e3339706b``
+     - 2.28 h, 6.5 GB
+     - ``6a1832c``, ``9d4e3339706b``
      - pass
    * - ``atl_rrec_syn`` ``N_MAX=128``
      - ``u_rrec.geometry[0]$_DFFE_PP_/CLK``

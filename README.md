@@ -133,7 +133,7 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Line and branch coverage per unit | 90% each | at least 94.4% of lines and 95.6% of branches in every unit, 163 of 164 cover-point bins hit | `make coverage` |
 | Mutants | 30 rows, each killed or proved equivalent, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met, worst slack +202.2 ps (666,042 cells, 10 macros) on `5003826`, the release 1.0 RTL, not made on this tree | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
-| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 10 of 10 passed on the release 1.0 tree with every net routed and no DRC violation. Worst WC setup +1.1 ps and BC hold +0.4 ps (`atl_sched`), `atl_sc` +14.8 and +10.1 ps, `atl_psum` with the reset below a fast node +7.9 and +11.3 ps. Of these only the `atl_llrbuf`, `atl_cons`, `atl_path` and `atl_psum` runs hold for this tree (`atl_llrbuf` made again: +129.2 ps setup at WC, +8.0 ps hold at BC) | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
+| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 10 of 10 passed on the release 1.0 tree with every net routed and no DRC violation. Worst WC setup +1.1 ps and BC hold +0.4 ps (`atl_sched`), `atl_sc` +14.8 and +10.1 ps, `atl_psum` with the reset below a fast node +7.9 and +11.3 ps. Of these only the `atl_llrbuf`, `atl_cons`, `atl_path` and `atl_psum` runs hold for this tree (`atl_llrbuf` and `atl_cons` made again under the present report script: BC hold +8.0 and +12.4 ps) | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
 | Gate level, full-size netlist | one slot equal to the model, control outputs known after reset from X | both pass on `5003826`, the release 1.0 RTL: no X or Z in 529 samples after reset, and the AL 4 slot at N = 512, L = 8 gives the model's record (review row T17 gives the earlier X) | `make gate-synth gate-reset gate-test` |
 | CI | about 30 minutes on eight cores | 18 minutes (1,074 s) on eight cores beside a full-size synthesis and a layout run, 45 checks passed, 0 failed | `.ci/run` |
 
@@ -146,7 +146,7 @@ This tree is release 1.0 with PBCH decoding added, and it is not release 1.1. PB
 complete in the RTL, the model and the tests, and `.ci/run` passes. What stands between this
 tree and release 1.1 is its sign-off: the layout runs of the units that PBCH decoding changed
 (`atl_sched`, `atl_rrec`, `atl_crc`, `atl_out`, `atl_regs`, and `atl_sc`, whose wrapper gained a
-port) and of `atl_cons` under the present report script, the full-size synthesis, and both
+port), the full-size synthesis, and both
 gate-level checks with a PBCH job beside the DCI candidate. The layout, full-size synthesis,
 gate-level, energy and DCI accuracy figures above were measured on the release 1.0 tree
 (`6a1832c`), except where a row says otherwise. The open escalation review rows E6, E7 and E8
@@ -154,7 +154,7 @@ are weaknesses of the escalation rule, listed below with their figures.
 
 ## Known issues
 
-- The `atl_cons`, `atl_rrec` and `atl_crc` layout figures come from the earlier report script, which timed each corner alone, and their BC slacks can be up to a few picoseconds above the flow's (5.0 ps on the LLR store run).
+- The `atl_rrec` and `atl_crc` layout figures come from the earlier report script, which timed each corner alone, and their BC slacks can be up to a few picoseconds above the flow's (5.0 ps on the LLR store run, 3.4 ps on the construction run).
 - The layout runs of `atl_sched`, `atl_rrec`, `atl_crc`, `atl_out`, `atl_regs` and `atl_sc` predate PBCH decoding and have not been made on this tree, and neither has the full-size synthesis or a gate-level run with a PBCH job. The new ports of those wrappers take the default half-period budget of a port with logic at both ends.
 - A PBCH job reads the LLR store's written map eight cycles after its slot starts (`PBCH_SETTLE`), because the store marks a CCE written only after its six word writes. The scheduler proofs run with a wait of one cycle, because their written map is a free input.
 - The `formal-sched-reach` proof takes about 13 minutes with PBCH jobs (10 before), against its 20-minute limit.
