@@ -129,13 +129,13 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Same, PBCH (A = 32, K = 56, E = 864) | at most 1.5e-2 | 1.21e-2 at -7.98 dB | `make accuracy-pbch` |
 | Noise-only SC-datapath enabled cycles against a full decode | at most 50% | 41.8% at the top level (1,000 candidates), 39.4% in the model (5,000), over all ALs | `make energy` |
 | Escalation to L = 8 at the BLER 1e-3 SNR, A = 40 AL 1, A = 40 AL 4, A = 100 AL 8 | at most 10% | 0, 0 and 0 of 1,000 at the top level, 0, 5 and 34 of 20,000 in the model | `make energy` |
-| Scheduler records and path-memory ownership | proved | 7 of 7 proofs pass, core ownership unbounded, scheduler safety to depth 17 and 19, progress to depth 21 | `make formal` |
-| Line and branch coverage per unit | 90% each | at least 94.4% of lines and 95.6% of branches in every unit, 163 of 164 cover-point bins hit | `make coverage` |
-| Mutants | 30 rows, each killed or proved equivalent, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
+| Scheduler records and path-memory ownership | proved | 7 of 7 proofs pass, core ownership unbounded, scheduler safety to depth 17 and 19 and progress to depth 21, with both PBCH jobs of a slot in the scheduler proofs | `make formal` |
+| Line and branch coverage per unit | 90% each | at least 94.7% of lines and 95.6% of branches in every unit, 188 of 189 cover-point bins hit (every PBCH bin) | `make coverage` |
+| Mutants | 30 rows and 6 on the PBCH lines, each killed or proved equivalent, at most two waived | 31 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met, worst slack +202.2 ps (666,042 cells, 10 macros) on `5003826`, the release 1.0 RTL, not made on this tree | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
 | Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 10 of 10 passed on the release 1.0 tree with every net routed and no DRC violation. Worst WC setup +1.1 ps and BC hold +0.4 ps (`atl_sched`), `atl_sc` +14.8 and +10.1 ps, `atl_psum` with the reset below a fast node +7.9 and +11.3 ps. Of these only the `atl_llrbuf`, `atl_cons`, `atl_path` and `atl_psum` runs hold for this tree (`atl_llrbuf` and `atl_cons` made again under the present report script: BC hold +8.0 and +12.4 ps) | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
 | Gate level, full-size netlist | one slot equal to the model, control outputs known after reset from X | both pass on `5003826`, the release 1.0 RTL: no X or Z in 529 samples after reset, and the AL 4 slot at N = 512, L = 8 gives the model's record (review row T17 gives the earlier X) | `make gate-synth gate-reset gate-test` |
-| CI | about 30 minutes on eight cores | 18 minutes (1,074 s) on eight cores beside a full-size synthesis and a layout run, 45 checks passed, 0 failed | `.ci/run` |
+| CI | about 30 minutes on eight cores | 30 minutes (1,805 s) on eight cores beside two layout runs, 49 checks passed, 0 failed, on `05e573b` (later commits change documents only) | `.ci/run` |
 
 The accuracy figures come from the bit-exact model on 4,000 codewords per point. The accuracy
 run does not simulate the RTL, which matches the model on every vector tested.
