@@ -810,13 +810,14 @@ again with the same SDC hash gave the same layout, and its BC hold slack reads +
 the earlier script gave +5.8 ps. The result writer, register and path manager runs read 1.1,
 2.1 and 0.9 ps lower, and the LLR store and construction runs, made again on the release 1.0 tree with the same SDC
 hashes, read 8.0 and 12.4 ps where the earlier script gave 13.0 and 15.8 ps. Their RTL and
-wrappers are unchanged by PBCH decoding. Both ran with two cores each beside other work, which
-accounts for their longer run times.
+wrappers are unchanged by PBCH decoding. These four runs used two cores each beside other
+work, which accounts for their longer run times.
 
 PBCH decoding changed the RTL of the scheduler, rate recovery, CRC unit, result writer and
-register runs, and the wrappers of those units and of the SC controller gained ports. Their
-rows below come from the release 1.0 tree and are not valid for this tree until they are made
-again.
+register runs, and the wrappers of those units and of the SC controller gained ports. The
+register and result writer runs were made again on this tree. The scheduler, rate recovery,
+CRC unit and SC controller rows come from the release 1.0 tree and are not valid for this tree
+until they are made again.
 
 .. list-table::
    :header-rows: 1
@@ -841,22 +842,26 @@ again.
      - pass (review row T11 gives the earlier miss)
    * - ``atl_regs_syn``
      - ``u_regs.apb.prdata[0]$_SDFFE_PN0P_/CLK``
-     - 13,665, 13,664, 0
-     - 13.1, 82.5
-     - 128.5, 13.5
-     - 94
-     - 0.37 h, 4.6 GB
-     - ``c6851f8``, ``8e855cdcb432``
-     - pass (review row T9 gives the earlier miss)
+     - 14,358, 14,347, 0
+     - 10.0, 82.6
+     - 117.8, 13.3
+     - 139
+     - 1.50 h, 4.4 GB
+     - ``709285a``, ``c8f0faa08aa4``
+     - pass, with the PBCH registers (review row T9 gives the earlier miss)
    * - ``atl_out_syn``
      - ``_16940_/CLK``
      - 16,821, 16,987, 0
-     - 15.0, 93.5
-     - 183.7, 12.8
-     - 22
-     - 0.37 h, 4.7 GB
-     - ``117f1c6``, ``c4ec3da2d5d9``
-     - pass (review row T9 gives the earlier miss)
+     - 19,106, 19,292, 0
+     - -1.6, 86.2
+     - 177.2, 17.6
+     - 1,547
+     - 1.66 h, 4.7 GB
+     - ``709285a``, ``2200ba5379fc``
+     - fail, first attempt with the PBCH payload recovery. The worst path runs from the write
+       queue (``u_out.u_w_queue.mem[1][175]``) through the beat select to ``m_axi_wdata[50]``,
+       a block output at the top share. The release 1.0 run passed at +15.0 ps on the same path
+       kind (``117f1c6``). The synthesized netlist of this tree equals that of ``709285a``
    * - ``atl_llrbuf_syn``
      - ``u_llrbuf.assembly[0]$_DFFE_PP_/CLK``
      - 11,258, 12,014, 0

@@ -133,7 +133,7 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Line and branch coverage per unit | 90% each | at least 94.7% of lines and 95.6% of branches in every unit, 188 of 189 cover-point bins hit (every PBCH bin) | `make coverage` |
 | Mutants | 30 rows and 6 on the PBCH lines, each killed or proved equivalent, at most two waived | 31 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met, worst slack +202.2 ps (666,042 cells, 10 macros) on `5003826`, the release 1.0 RTL, not made on this tree | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
-| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 10 of 10 passed on the release 1.0 tree with every net routed and no DRC violation. Worst WC setup +1.1 ps and BC hold +0.4 ps (`atl_sched`), `atl_sc` +14.8 and +10.1 ps, `atl_psum` with the reset below a fast node +7.9 and +11.3 ps. Of these only the `atl_llrbuf`, `atl_cons`, `atl_path` and `atl_psum` runs hold for this tree (`atl_llrbuf` and `atl_cons` made again under the present report script: BC hold +8.0 and +12.4 ps) | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
+| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 10 of 10 passed on the release 1.0 tree with every net routed and no DRC violation. Worst WC setup +1.1 ps and BC hold +0.4 ps (`atl_sched`), `atl_sc` +14.8 and +10.1 ps, `atl_psum` with the reset below a fast node +7.9 and +11.3 ps. Of these only the `atl_llrbuf`, `atl_cons`, `atl_path` and `atl_psum` runs hold for this tree (`atl_llrbuf` and `atl_cons` made again under the present report script: BC hold +8.0 and +12.4 ps). On this tree `atl_regs` passes and `atl_out` fails by 1.6 ps at WC setup | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
 | Gate level, full-size netlist | one slot equal to the model, control outputs known after reset from X | both pass on `5003826`, the release 1.0 RTL: no X or Z in 529 samples after reset, and the AL 4 slot at N = 512, L = 8 gives the model's record (review row T17 gives the earlier X) | `make gate-synth gate-reset gate-test` |
 | CI | about 30 minutes on eight cores | 30 minutes (1,805 s) on eight cores beside two layout runs, 49 checks passed, 0 failed, on `05e573b` (later commits change documents only) | `.ci/run` |
 
@@ -155,7 +155,8 @@ are weaknesses of the escalation rule, listed below with their figures.
 ## Known issues
 
 - The `atl_rrec` and `atl_crc` layout figures come from the earlier report script, which timed each corner alone, and their BC slacks can be up to a few picoseconds above the flow's (5.0 ps on the LLR store run, 3.4 ps on the construction run).
-- The layout runs of `atl_sched`, `atl_rrec`, `atl_crc`, `atl_out`, `atl_regs` and `atl_sc` predate PBCH decoding and have not been made on this tree, and neither has the full-size synthesis or a gate-level run with a PBCH job. The new ports of those wrappers take the default half-period budget of a port with logic at both ends.
+- The `atl_out` layout run of this tree fails at WC setup by 1.6 ps (first attempt), on the path from the write queue through the beat select to `m_axi_wdata`; the release 1.0 run passed at +15.0 ps. The `atl_regs` run of this tree passes (+10.0 ps WC setup, +13.3 ps BC hold).
+- The layout runs of `atl_sched`, `atl_rrec`, `atl_crc` and `atl_sc` predate PBCH decoding and have not been made on this tree, and neither has the full-size synthesis or a gate-level run with a PBCH job. The new ports of those wrappers take the default half-period budget of a port with logic at both ends.
 - A PBCH job reads the LLR store's written map eight cycles after its slot starts (`PBCH_SETTLE`), because the store marks a CCE written only after its six word writes. The scheduler proofs run with a wait of one cycle, because their written map is a free input.
 - The `formal-sched-reach` proof takes about 13 minutes with PBCH jobs (10 before), against its 20-minute limit.
 - Only the model's own round trip checks the PBCH payload recovery at `L_max` 64 and with nonzero values of the three bits after the half-frame bit, because py3gpp's `nrBCH` leaves those bits at zero and its `nrBCHDecode` assumes `L_max` 8.
