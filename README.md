@@ -145,8 +145,8 @@ run does not simulate the RTL, which matches the model on every vector tested.
 This tree is release 1.0 with PBCH decoding added, and it is not release 1.1. PBCH decoding is
 complete in the RTL, the model and the tests, and `.ci/run` passes. What stands between this
 tree and release 1.1 is its sign-off: the layout runs of the units that PBCH decoding changed
-(`atl_sched`, `atl_rrec`, `atl_crc`, `atl_out`, `atl_regs`, and `atl_sc`, whose wrapper gained a
-port), the full-size synthesis, and both
+(`atl_sched`, `atl_rrec`, `atl_crc`, and `atl_sc`, whose wrapper gained a port, are not made on
+this tree, and `atl_out` misses WC setup by 1.6 ps), the full-size synthesis, and both
 gate-level checks with a PBCH job beside the DCI candidate. The layout, full-size synthesis,
 gate-level, energy and DCI accuracy figures above were measured on the release 1.0 tree
 (`6a1832c`), except where a row says otherwise. The open escalation review rows E6, E7 and E8
