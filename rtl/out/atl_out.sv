@@ -126,15 +126,22 @@ module atl_out
   assign axi.awprot = '0;
 
   // WRITE DATA
+  // The head record leaves the queue as two beats, and each beat is registered before the
+  // port, so the data, valid and last outputs come from flops. A beat is loaded when the
+  // register is empty or its beat is taken in the same cycle, so the channel can move one beat
+  // per cycle.
   logic [RecordWidth-1:0] w_record;
-  logic w_valid;
+  logic w_head_valid;
   logic w_ready_unused;
   logic w_empty;
   logic [QueueLevelWidth-1:0] w_level_unused;
-  logic beat;  // second beat of the head record
-  logic w_fire;
+  logic beat;  // the next beat loaded is the second of the head record
+  logic w_load;
+  logic w_valid_q;
+  logic w_last_q;
+  logic [AxiDataWidth-1:0] w_data_q;
 
-  assign w_fire = axi.wvalid && axi.wready;
+  assign w_load = w_head_valid && active && (!w_valid_q || axi.wready);
 
   atl_fifo #(
       .DEPTH(QueueDepth),
@@ -145,8 +152,8 @@ module atl_out
       .in_valid(accept),
       .in_ready(w_ready_unused),
       .in_data(record),
-      .out_valid(w_valid),
-      .out_ready(w_fire && beat),
+      .out_valid(w_head_valid),
+      .out_ready(w_load && beat),
       .out_data(w_record),
       .full(w_full),
       .empty(w_empty),
@@ -154,14 +161,29 @@ module atl_out
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) beat <= 1'b0;
-    else if (w_fire) beat <= !beat;
+    if (!rst_n) begin
+      beat <= 1'b0;
+      w_valid_q <= 1'b0;
+      w_last_q <= 1'b0;
+    end else if (w_load) begin
+      beat <= !beat;
+      w_valid_q <= 1'b1;
+      w_last_q <= beat;
+    end else if (axi.wready) begin
+      w_valid_q <= 1'b0;
+    end
   end
 
-  assign axi.wvalid = w_valid && active;
-  assign axi.wdata  = beat ? w_record[RecordWidth-1-:AxiDataWidth] : w_record[AxiDataWidth-1:0];
+  always_ff @(posedge clk) begin
+    if (w_load) begin
+      w_data_q <= beat ? w_record[RecordWidth-1-:AxiDataWidth] : w_record[AxiDataWidth-1:0];
+    end
+  end
+
+  assign axi.wvalid = w_valid_q;
+  assign axi.wdata  = w_data_q;
   assign axi.wstrb  = '1;
-  assign axi.wlast  = beat;
+  assign axi.wlast  = w_last_q;
 
   // WRITE RESPONSE
   // Responses come back in AW order because every write uses ID 0.
@@ -257,7 +279,7 @@ module atl_out
 
   // ACTIVITY
   // Event pulses count as work because their flops must be clocked once more to fall.
-  assign res.idle = outstanding == '0 && aw_empty && w_empty;
+  assign res.idle = outstanding == '0 && aw_empty && w_empty && !w_valid_q;
   assign pwr.out_busy = res.valid || outstanding != '0 || result_err_q || dci_found_q
       || pbch_found_q || fifo_overflow_q;
 

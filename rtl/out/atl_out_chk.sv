@@ -76,14 +76,17 @@ module atl_out_chk
   a_w_strobes :
   assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wstrb == '1);
 
+  // Beats taken so far, counted from reset: every even beat is the first of a record and
+  // every odd beat its last. AXI defines wlast only while wvalid is high.
+  logic second_beat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) second_beat <= 1'b0;
+    else if (wvalid && wready) second_beat <= !second_beat;
+  end
+
   a_w_two_beats :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && $past(
-      wvalid && wready
-  ) |-> wlast != $past(
-      wlast
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wlast == second_beat);
 
   // WRITE RESPONSE AND OCCUPANCY
   a_b_expected :
