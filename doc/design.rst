@@ -35,7 +35,8 @@ stages, each holding at most one job:
 - Decode. ``atl_core`` decodes from the channel half and the cache entry. A job that fails at
   L = 2 and meets the escalation rule is decoded again at L = 8 from the same inputs.
 - Report. The scheduler walks the job's entries, one record per cycle, and ``atl_out`` writes
-  each record and pushes a status word on its write response.
+  each record and pushes a status word on its write response. A record leaves the write queue
+  as two beats, and each beat is registered with its valid and last before the port.
 
 The scheduler derives the channel-half owner and the cache locks from its stage
 registers, so a prepared job's entry is never replaced. A slot is released only when every

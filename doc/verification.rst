@@ -623,7 +623,9 @@ Mutants
 
 ``dv/mutants.tsv`` holds 30 one-line faults drawn with ``shuf`` over every unit, half on control
 lines, each with the test that must catch it, and six more drawn with ``scripts/mutants.py draw
---since`` on the lines that PBCH decoding added (rows 35 to 40, three on control lines). ``make mutants`` applies each row of the units
+--since`` on the lines that PBCH decoding added (rows 35 to 40, three on control lines). Rows
+41 and 42 were drawn the same way on the registered write data beats of the result writer,
+one on a control line. ``make mutants`` applies each row of the units
 listed in ``dv/mutant_units.txt`` (all eleven) to a copy of the tree and runs that test,
 ``JOBS`` rows at a time. A row that no longer elaborates in Verilator or slang, whose line is gone or whose test
 times out fails, because none of these is a kill. A survivor needs a new test or an equivalence proof.
