@@ -51,11 +51,10 @@ export HOLD_SLACK_MARGIN ?= 20
 export PRE_CTS_TCL = $(SYN_ROOT)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_ROOT)/syn/hold_repair.tcl
 
-# The scheduler wrapper has 2,810 port bits with PBCH decoding. At 40% its global route
-# overflowed at the pins of one corner (at 45% already with 2,649), so its die is larger.
-# The other runs keep 45%.
+# The scheduler wrapper has 2,649 port bits, and at 45% its global route overflowed by two
+# tracks at the pins of one edge, so its die is larger. The other runs keep 45%.
 ifeq ($(SYN_TOP),atl_sched_syn)
-  export CORE_UTILIZATION ?= 35
+  export CORE_UTILIZATION ?= 40
 endif
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
