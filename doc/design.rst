@@ -651,11 +651,11 @@ The report times data pins only, so the paths from ``rst_n`` into the units are 
 They are timed in the layouts, once the reset is buffered.
 
 At full size (``make gate-synth``, then ``make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"``
-on commit ``5003826``, whose RTL and SDC are those of this tree) the block maps to 666,042
-cells with 78,445 flops, 22 clock gates and 10 macros in 95,645 um2, in 46 minutes on two
-cores beside other runs. Every path meets 575 MHz at the slow corner before placement. The
-worst slack is +202.2 ps, from the scheduler's head register into the candidate macro, and
-the worst per unit are:
+on commit ``a0c7371``, whose RTL and SDC are those of this tree) the block maps to 679,689
+cells with 79,229 flops, 22 clock gates and 10 macros in 97,284 um2, in 29 minutes on two
+cores. Every path meets 575 MHz at the slow corner before placement. The worst slack is
++302.1 ps, from the scheduler's fetched entry register into the merge table's hit register,
+and the worst per unit are:
 
 .. list-table::
    :header-rows: 1
@@ -663,31 +663,33 @@ the worst per unit are:
    * - Endpoints in
      - Worst slack (ps)
    * - scheduler
-     - 202.2
-   * - rate recovery
-     - 330.8
+     - 302.1
    * - registers
-     - 333.6
-   * - SC controller
-     - 380.6
+     - 326.4
    * - result writer
-     - 405.9
+     - 371.2
+   * - rate recovery
+     - 383.1
    * - partial sums
-     - 424.4
+     - 388.5
+   * - SC controller
+     - 445.0
    * - CRC unit
-     - 508.6
+     - 498.3
    * - construction
-     - 569.6
-   * - block outputs
-     - 574.1
+     - 603.8
    * - path manager
-     - 658.2
+     - 605.2
    * - LLR store
      - 693.7
-   * - power unit
-     - 794.3
+   * - block outputs
+     - 707.6
    * - clock-gate enables
      - 715.1 or more
+   * - power unit
+     - 794.3
+
+The release 1.0 RTL (``5003826``) mapped to 666,042 cells with a worst slack of +202.2 ps.
 
 Port budgets
 ~~~~~~~~~~~~
@@ -818,7 +820,11 @@ PBCH decoding changed the RTL of the scheduler, rate recovery, CRC unit, result 
 register runs, and the wrappers of those units and of the SC controller gained ports. The
 register and result writer runs were made again on this tree. The scheduler, rate recovery,
 CRC unit and SC controller rows come from the release 1.0 tree and are not valid for this tree
-until they are made again.
+until they are made again. The scheduler run was made twice on this tree and stopped both
+times in global routing, with an overflow of 2,465 tracks at 40% core utilization and 5,749 at
+35%, at the same corner of the die where its port pins crowd. The result writer row predates
+the register on each write data beat, which takes the beat select off the path to
+``m_axi_wdata``.
 
 .. list-table::
    :header-rows: 1

@@ -824,9 +824,10 @@ The reduced netlist at L_MAX = 2 and N_MAX = 256 takes
 ``GATE_PARAMS="L_MAX=2 N_MAX=256" GATE_AL=1 GATE_LSIZE=2``, an AL 2 candidate at N = 256 and
 L = 2.
 
-On the full-size netlist of this tree's RTL (commit ``5003826``), ``gate-reset`` passes (529
-samples over 272 cycles with no X or Z) and ``gate-test`` passes in 256 s with the model's
-record. Before the partial sums below a fast node were cleared in reset, ``gate-test`` failed
+On the full-size netlist of this tree's RTL (commit ``a0c7371``), ``gate-reset`` passes (529
+samples over 272 cycles with no X or Z, 66 s) and ``gate-test`` passes in 470 s with the
+model's record of a DCI slot. No gate-level run has yet decoded a PBCH job. On the release 1.0
+RTL (``5003826``) both passed in the same way. Before the partial sums below a fast node were cleared in reset, ``gate-test`` failed
 on X from a never-written partial sum (design review row T17).
 
 Limits

@@ -131,11 +131,11 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Escalation to L = 8 at the BLER 1e-3 SNR, A = 40 AL 1, A = 40 AL 4, A = 100 AL 8 | at most 10% | 0, 0 and 0 of 1,000 at the top level, 0, 5 and 34 of 20,000 in the model | `make energy` |
 | Scheduler records and path-memory ownership | proved | 7 of 7 proofs pass, core ownership unbounded, scheduler safety to depth 17 and 19 and progress to depth 21, with both PBCH jobs of a slot in the scheduler proofs | `make formal` |
 | Line and branch coverage per unit | 90% each | at least 94.7% of lines and 95.6% of branches in every unit, 188 of 189 cover-point bins hit (every PBCH bin) | `make coverage` |
-| Mutants | 30 rows and 6 on the PBCH lines, each killed or proved equivalent, at most two waived | 31 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met, worst slack +202.2 ps (666,042 cells, 10 macros) on `5003826`, the release 1.0 RTL, not made on this tree | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
-| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 10 of 10 passed on the release 1.0 tree with every net routed and no DRC violation. Worst WC setup +1.1 ps and BC hold +0.4 ps (`atl_sched`), `atl_sc` +14.8 and +10.1 ps, `atl_psum` with the reset below a fast node +7.9 and +11.3 ps. Of these only the `atl_llrbuf`, `atl_cons`, `atl_path` and `atl_psum` runs hold for this tree (`atl_llrbuf` and `atl_cons` made again under the present report script: BC hold +8.0 and +12.4 ps). On this tree `atl_regs` passes and `atl_out` fails by 1.6 ps at WC setup | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
-| Gate level, full-size netlist | one slot equal to the model, control outputs known after reset from X | both pass on `5003826`, the release 1.0 RTL: no X or Z in 529 samples after reset, and the AL 4 slot at N = 512, L = 8 gives the model's record (review row T17 gives the earlier X) | `make gate-synth gate-reset gate-test` |
-| CI | about 30 minutes on eight cores | 30 minutes (1,805 s) on eight cores beside two layout runs, 49 checks passed, 0 failed, on `05e573b` (later commits change documents only) | `.ci/run` |
+| Mutants | 30 rows, 6 on the PBCH lines and 2 on the registered write data beats, each killed or proved equivalent, at most two waived | 33 killed, 3 proved equivalent, 2 waived | `make mutants` |
+| Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met, worst slack +302.1 ps (679,689 cells, 10 macros) on `a0c7371`, whose RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
+| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 10 of 10 passed on the release 1.0 tree with every net routed and no DRC violation. Worst WC setup +1.1 ps and BC hold +0.4 ps (`atl_sched`), `atl_sc` +14.8 and +10.1 ps, `atl_psum` with the reset below a fast node +7.9 and +11.3 ps. Of these only the `atl_llrbuf`, `atl_cons`, `atl_path` and `atl_psum` runs hold for this tree (`atl_llrbuf` and `atl_cons` made again under the present report script: BC hold +8.0 and +12.4 ps). On this tree `atl_regs` passes, the `atl_out` run (-1.6 ps WC setup) predates the registered write data beats and is not made again, and `atl_sched` fails global routing after two attempts (overflow of 2,465 tracks at 40% core utilization, 5,749 at 35%) | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
+| Gate level, full-size netlist | one slot equal to the model, control outputs known after reset from X | both pass on `a0c7371`, whose RTL is this tree's: no X or Z in 529 samples after reset, and the AL 4 slot at N = 512, L = 8 gives the model's record. No PBCH job has run at gate level | `make gate-synth gate-reset gate-test` |
+| CI | about 30 minutes on eight cores | 18 minutes (1,054 s) on eight cores beside the gate-level runs, 49 checks passed, 0 failed, on `1d25c94` (later commits change documents only) | `.ci/run` |
 
 The accuracy figures come from the bit-exact model on 4,000 codewords per point. The accuracy
 run does not simulate the RTL, which matches the model on every vector tested.
@@ -143,20 +143,22 @@ run does not simulate the RTL, which matches the model on every vector tested.
 ## Release status
 
 This tree is release 1.0 with PBCH decoding added, and it is not release 1.1. PBCH decoding is
-complete in the RTL, the model and the tests, and `.ci/run` passes. What stands between this
-tree and release 1.1 is its sign-off: the layout runs of the units that PBCH decoding changed
-(`atl_sched`, `atl_rrec`, `atl_crc`, and `atl_sc`, whose wrapper gained a port, are not made on
-this tree, and `atl_out` misses WC setup by 1.6 ps), the full-size synthesis, and both
-gate-level checks with a PBCH job beside the DCI candidate. The layout, full-size synthesis,
-gate-level, energy and DCI accuracy figures above were measured on the release 1.0 tree
-(`6a1832c`), except where a row says otherwise. The open escalation review rows E6, E7 and E8
+complete in the RTL, the model and the tests, and `.ci/run` passes. The full-size synthesis
+meets 575 MHz and both gate-level checks pass on this tree's RTL. What stands between this tree
+and release 1.1 is the rest of its sign-off: the `atl_sched` layout fails global routing after
+two attempts, the `atl_out` layout has not been made again since its write data beats were
+registered, the `atl_rrec`, `atl_crc` and `atl_sc` layouts are not made on this tree, and no
+gate-level run decodes a PBCH job beside the DCI candidate. The layout, energy and DCI accuracy
+figures above were measured on the release 1.0 tree (`6a1832c`), except where a row says
+otherwise. The open escalation review rows E6, E7 and E8
 are weaknesses of the escalation rule, listed below with their figures.
 
 ## Known issues
 
 - The `atl_rrec` and `atl_crc` layout figures come from the earlier report script, which timed each corner alone, and their BC slacks can be up to a few picoseconds above the flow's (5.0 ps on the LLR store run, 3.4 ps on the construction run).
-- The `atl_out` layout run of this tree fails at WC setup by 1.6 ps (first attempt), on the path from the write queue through the beat select to `m_axi_wdata`; the release 1.0 run passed at +15.0 ps. The `atl_regs` run of this tree passes (+10.0 ps WC setup, +13.3 ps BC hold).
-- The layout runs of `atl_sched`, `atl_rrec`, `atl_crc` and `atl_sc` predate PBCH decoding and have not been made on this tree, and neither has the full-size synthesis or a gate-level run with a PBCH job. The new ports of those wrappers take the default half-period budget of a port with logic at both ends.
+- The `atl_out` layout run failed at WC setup by 1.6 ps (first attempt) on the path from the write queue through the beat select to `m_axi_wdata`. Each write data beat is now registered before the port, and the run has not been made again. The `atl_regs` run of this tree passes (+10.0 ps WC setup, +13.3 ps BC hold).
+- The `atl_sched` layout (CAND_MAX = 16) fails global routing on this tree after two attempts: an overflow of 2,465 tracks at 40% core utilization and 5,749 at 35%, both at the corner of the die where its 2,810 port bits (2,649 before PBCH decoding) crowd. The fix is in the wrapper's pins or their placement, not in the utilization.
+- The layout runs of `atl_rrec`, `atl_crc` and `atl_sc` predate PBCH decoding and have not been made on this tree, and no gate-level run decodes a PBCH job. The new ports of those wrappers take the default half-period budget of a port with logic at both ends.
 - A PBCH job reads the LLR store's written map eight cycles after its slot starts (`PBCH_SETTLE`), because the store marks a CCE written only after its six word writes. The scheduler proofs run with a wait of one cycle, because their written map is a free input.
 - The `formal-sched-reach` proof takes about 13 minutes with PBCH jobs (10 before), against its 20-minute limit.
 - Only the model's own round trip checks the PBCH payload recovery at `L_max` 64 and with nonzero values of the three bits after the half-frame bit, because py3gpp's `nrBCH` leaves those bits at zero and its `nrBCHDecode` assumes `L_max` 8.
