@@ -491,18 +491,28 @@ module atl_regs
     count_event[CntPbchFound] = evt.pbch_found;
   end
 
-  // A clearing write wins over an increment in the same cycle.
+  // A clearing write wins over an increment in the same cycle. The next value is a kept net,
+  // so synthesis ends each counter's flop input in its reset gate. Folded into the increment,
+  // the reset read the counter's own bits in both polarities, and a gate-level simulation
+  // from X never left X.
+  (* keep *) logic [CounterNum-1:0][CounterWidth-1:0] counter_next;
+
+  always_comb begin
+    for (int i = 0; i < CounterNum; i++) begin
+      counter_next[i] = counter_q[i];
+      if (write && decode_q.kind == SEL_COUNTER && decode_q.cnt_idx == CntIdxWidth'(i)) begin
+        counter_next[i] = '0;
+      end else if (count_event[i] && counter_q[i] != '1) begin
+        counter_next[i] = counter_q[i] + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < CounterNum; i++) counter_q[i] <= '0;
     end else begin
-      for (int i = 0; i < CounterNum; i++) begin
-        if (write && decode_q.kind == SEL_COUNTER && decode_q.cnt_idx == CntIdxWidth'(i)) begin
-          counter_q[i] <= '0;
-        end else if (count_event[i] && counter_q[i] != '1) begin
-          counter_q[i] <= counter_q[i] + 1'b1;
-        end
-      end
+      for (int i = 0; i < CounterNum; i++) counter_q[i] <= counter_next[i];
     end
   end
 
