@@ -53,12 +53,18 @@ module atl_sched_table
   // one-port macro. Writes win the port, and dispatch waits for a free cycle.
   logic ram_cs;
   logic [IndexWidth:0] ram_addr;
+  cand_t ram_wdata;
   logic [$bits(cand_t)-1:0] ram_rdata;
 
   assign read_ready = !entry_valid;
   assign ram_cs = entry_valid || read_en;
   assign ram_addr = entry_valid ? {entry_ctx, index_t'(entry)} : {read_ctx, index_t'(read_entry)};
   assign read_data = cand_t'(ram_rdata);
+
+  // The write data is zero outside a write. The gate also lengthens the path from the entry
+  // flops, whose clock arrives after the macro's, which otherwise ends within a picosecond of
+  // the macro's BC hold limit after routing.
+  assign ram_wdata = entry_valid ? entry_data : '0;
 
   atl_ram_1p #(
       .DEPTH(WordNum),
@@ -70,7 +76,7 @@ module atl_sched_table
       .cs(ram_cs),
       .we(entry_valid),
       .addr(ram_addr),
-      .wdata(entry_data),
+      .wdata(ram_wdata),
       .rdata(ram_rdata)
   );
 
