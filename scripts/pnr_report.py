@@ -179,9 +179,12 @@ def main():
     # HOLD BUFFERS
     # The resizer names each hold buffer hold<N>. Its closing count gives only the last pass of
     # a repair, so the buffers are counted in the final netlist.
+    # The flow prints the run time of a command only when it took a few seconds, so a short
+    # repair ends with the resizer's own count instead.
     for name in ("4_1_cts.log", "5_1_grt.log"):
         text = read(os.path.join(logs, name))
         need(re.search(r"^Took \d+ seconds: repair_timing ", text, re.M)
+             or re.search(r"^\[INFO RSZ-0032\] Inserted \d+ hold buffers\.$", text, re.M)
              or "[INFO RSZ-0033] No hold violations found." in text,
              f"{name}: no result of the hold repair")
     netlist = read(os.path.join(results, "6_final.v"))
