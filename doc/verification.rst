@@ -680,8 +680,9 @@ scheduler's twins are in ``atl_sched_chk``. Those of the core are in ``atl_sc_ch
 (``a_llr_write_exclusive``, ``a_llr_read_owned``, ``a_node_owned`` and ``a_ps_write_stage``) and
 in ``atl_psum_chk`` (the other four, with ``a_ps_commit_apart`` named ``a_commit_not_in_map``).
 Those of the result writer are in ``atl_out_chk``, except ``a_queues_match`` and
-``a_track_held``. The twins use neither ``or``, ``within`` nor ``[->N]``, which Verilator
-accepts without checking. They differ from the proofs in these places:
+``a_track_held``, and the checker and the harness take the expected record and its byte mask
+from the same functions in ``atl_out_chk_pkg``. The twins use neither ``or``, ``within`` nor
+``[->N]``, which Verilator accepts without checking. They differ from the proofs in these places:
 
 - ``a_record_head_busy`` and ``a_release_in_order`` keep the slot order from the slot ports.
 - ``a_head_progress`` allows a gap of 16,384 cycles, over ten times the latency target of one

@@ -20,6 +20,7 @@ rtl/path/atl_path_chk.sv
 rtl/path/atl_path_bind.sv
 rtl/crc/atl_crc_chk.sv
 rtl/crc/atl_crc_bind.sv
+rtl/out/atl_out_chk_pkg.sv
 rtl/out/atl_out_chk.sv
 rtl/out/atl_out_bind.sv
 rtl/pwr/atl_pwr_chk.sv

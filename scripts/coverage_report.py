@@ -20,8 +20,9 @@ def fail(message):
 
 def in_scope(path):
     name = Path(path).name
-    return (path.startswith("rtl/") and path.endswith(".sv") and not name.endswith("_chk.sv")
-            and not name.endswith("_bind.sv") and path != "rtl/pkg/atl_tables_pkg.sv")
+    return (path.startswith("rtl/") and path.endswith(".sv")
+            and not name.endswith(("_chk.sv", "_chk_pkg.sv", "_bind.sv"))
+            and path != "rtl/pkg/atl_tables_pkg.sv")
 
 
 def line_set(text, first):

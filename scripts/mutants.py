@@ -56,7 +56,7 @@ def unit_files(unit):
     names = sorted(
         os.path.join(folder, name)
         for name in os.listdir(folder)
-        if name.endswith(".sv") and not name.endswith(("_chk.sv", "_bind.sv"))
+        if name.endswith(".sv") and not name.endswith(("_chk.sv", "_chk_pkg.sv", "_bind.sv"))
     )
     return names
 

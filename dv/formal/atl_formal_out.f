@@ -9,4 +9,5 @@ atl_pwr_if.sv
 atl_fifo.sv
 atl_out_pbch.sv
 atl_out.sv
+atl_out_chk_pkg.sv
 atl_formal_out.sv

@@ -1,6 +1,7 @@
 // Formal harness of the result writer with a free record source and AXI write subordinate.
 module atl_formal_out
   import atl_pkg::*;
+  import atl_out_chk_pkg::*;
 #(
     parameter bit Fair = 1'b0,  // bounded subordinate stalls, for the progress checks
     parameter int unsigned StallMax = 2,
@@ -29,7 +30,6 @@ module atl_formal_out
 
   localparam int unsigned Outstanding = 4;
   localparam int unsigned CountWidth = 4;
-  localparam int unsigned RecordWidth = RecordBytes * 8;
   localparam int unsigned LineWidth = AxiAddrWidth - 5;
   localparam int unsigned LevelWidth = 7;
   localparam int unsigned AgeWidth = 7;
@@ -69,36 +69,6 @@ module atl_formal_out
   assign res.cell_id = res_cell_id_free;
   assign res.lmax64 = res_lmax64_free;
   assign stat.pop = pop_free && !stat.empty;
-
-  // RECORD BITS
-  // Field positions from the record table of the specification. The low 32 payload bits of a
-  // found PBCH record are the recovered payload, which a_pbch_payload checks in simulation.
-  function automatic logic [RecordWidth-1:0] record_bits(payload_t payload, record_tail_t tail);
-    logic [RecordWidth-1:0] bits;
-    bits = '0;
-    bits[139:0] = payload;
-    bits[140] = tail.pbch;
-    bits[147:144] = tail.status;
-    bits[150:148] = tail.rnti_idx;
-    bits[151] = tail.escalated;
-    bits[153:152] = tail.lsize;
-    bits[159:154] = tail.entry;
-    bits[175:160] = tail.metric;
-    bits[191:176] = tail.cycles;
-    bits[199:192] = tail.a;
-    bits[215:208] = tail.seq;
-    bits[239:224] = tail.rnti;
-    bits[255:240] = tail.llr_sum;
-    if (tail.pbch && tail.status == ST_FOUND) bits[139:32] = '0;
-    return bits;
-  endfunction
-
-  function automatic logic [RecordWidth-1:0] record_mask(record_tail_t tail);
-    logic [RecordWidth-1:0] mask;
-    mask = '1;
-    if (tail.pbch && tail.status == ST_FOUND) mask[31:0] = '0;
-    return mask;
-  endfunction
 
   // HANDSHAKE COUNTS
   // Records taken, addresses taken, bursts whose second beat was taken and responses, each

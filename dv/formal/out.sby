@@ -37,4 +37,5 @@ atl_formal_out.f
 ../../rtl/lib/atl_fifo.sv
 ../../rtl/out/atl_out_pbch.sv
 ../../rtl/out/atl_out.sv
+../../rtl/out/atl_out_chk_pkg.sv
 atl_formal_out.sv

@@ -1,6 +1,7 @@
 // Assertions for the result writer.
 module atl_out_chk
   import atl_pkg::*;
+  import atl_out_chk_pkg::*;
 #(
     parameter int unsigned Outstanding   = 4,
     parameter int unsigned OutLevelWidth = 3
@@ -208,7 +209,6 @@ module atl_out_chk
   // here a ring of the records in flight holds every one of them.
   localparam int unsigned CountWidth = 4;
   localparam int unsigned RingSize = 1 << CountWidth;
-  localparam int unsigned RecordWidth = RecordBytes * 8;
   localparam int unsigned LineWidth = AxiAddrWidth - 5;
   localparam int unsigned LevelWidth = 7;
   localparam int unsigned WaitWidth = 16;
@@ -217,38 +217,6 @@ module atl_out_chk
   localparam int unsigned IntakeCyclesMax = 4096;
 
   typedef logic [CountWidth-1:0] count_t;
-
-  /* verilator lint_off UNUSEDSIGNAL */  // the reserved fields of the tail stay zero
-  // Field positions from the record table of the specification
-  function automatic logic [RecordWidth-1:0] record_bits(payload_t bits_payload,
-                                                         record_tail_t tail);
-    logic [RecordWidth-1:0] bits;
-    bits = '0;
-    bits[139:0] = bits_payload;
-    bits[140] = tail.pbch;
-    bits[147:144] = tail.status;
-    bits[150:148] = tail.rnti_idx;
-    bits[151] = tail.escalated;
-    bits[153:152] = tail.lsize;
-    bits[159:154] = tail.entry;
-    bits[175:160] = tail.metric;
-    bits[191:176] = tail.cycles;
-    bits[199:192] = tail.a;
-    bits[215:208] = tail.seq;
-    bits[239:224] = tail.rnti;
-    bits[255:240] = tail.llr_sum;
-    if (tail.pbch && tail.status == ST_FOUND) bits[139:32] = '0;
-    return bits;
-  endfunction
-
-  // The recovered payload of a found PBCH record is left to a_pbch_payload
-  function automatic logic [RecordWidth-1:0] record_mask(record_tail_t tail);
-    logic [RecordWidth-1:0] mask;
-    mask = '1;
-    if (tail.pbch && tail.status == ST_FOUND) mask[31:0] = '0;
-    return mask;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic take;
   logic b_take;

@@ -1,7 +1,8 @@
 UNIT_FILES_out := rtl/pkg/atl_pkg.sv rtl/if/atl_res_if.sv rtl/if/atl_axi_wr_if.sv \
 	rtl/if/atl_stat_if.sv rtl/if/atl_evt_if.sv rtl/if/atl_pwr_if.sv rtl/lib/atl_fifo.sv \
 	rtl/lib/atl_fifo_chk.sv rtl/lib/atl_fifo_bind.sv rtl/pkg/atl_tables_pkg.sv \
-	rtl/out/atl_out_pbch.sv rtl/out/atl_out.sv rtl/out/atl_out_chk.sv rtl/out/atl_out_bind.sv
+	rtl/out/atl_out_pbch.sv rtl/out/atl_out.sv rtl/out/atl_out_chk_pkg.sv rtl/out/atl_out_chk.sv \
+	rtl/out/atl_out_bind.sv
 
 .PHONY: test-out
 test-out:
