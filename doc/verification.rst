@@ -894,8 +894,14 @@ targets are run by hand, outside ``make test`` and CI.
 - ``gate-build`` compiles the testbench, the netlist and the models with ``iverilog -g2012``. It
   fails when the netlist, a cell model or a macro model is missing, when the netlist or a macro
   model holds an initial value, or when a port width of the testbench and the netlist differs.
-- ``gate-reset`` starts from X, holds ``rst_n`` low for eight cycles and releases it, reads
-  ``ID``, writes and reads back ``IRQ_ENABLE`` and waits 256 more cycles.
+- ``gate-reset`` starts from X, holds ``rst_n`` low for eight cycles and releases it. It then
+  reads every register of the register map once, the 14 counters included, and each read must
+  be free of X and Z and equal the reset value of the interface specification (the identifier
+  for ``ID``, 0x360 for ``NS_PBCH_FLOOR`` and zero for every other register). ``SLOT_START``
+  reads zero. ``STATUS_POP`` is read last, when the FIFO is empty, and ``STATUS`` is read once
+  more after it, because a pop of the empty FIFO must change nothing. The slot contexts have no
+  register of their own, so only the busy bits of ``STATUS`` show them. The test then writes and
+  reads back ``IRQ_ENABLE`` and waits 256 more cycles.
 - ``gate-test`` decodes one slot of a DCI candidate beside a PBCH job and compares both records
   and the counters with the model's.
 

@@ -14,6 +14,7 @@ module atl_gate_tb;
   localparam int ResetWatchCycles = 256;  // cycles of the X check after reset
 
   localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegStatus = 12'h008;
   localparam logic [11:0] RegSlotStart = 12'h00C;
   localparam logic [11:0] RegIrqEnable = 12'h014;
   localparam logic [11:0] RegResultAddrLo = 12'h10C;
@@ -512,11 +513,85 @@ module atl_gate_tb;
   end
 
   // TESTS
+  int reset_reads;
+
+  function automatic logic [31:0] unknown_bits(input logic [31:0] value);
+    logic [31:0] unknown;
+    for (int i = 0; i < 32; i++) unknown[i] = value[i] !== 1'b0 && value[i] !== 1'b1;
+    return unknown;
+  endfunction
+
+  function automatic string counter_name(input int index);
+    if (index == 0) return "CNT_STREAM_ERR";
+    if (index == 1) return "CNT_START_REFUSED";
+    if (index == 2) return "CNT_HALF_REFUSED";
+    if (index == 3) return "CNT_TABLE_OVERRUN";
+    if (index == 4) return "CNT_DESC_ERR";
+    if (index == 5) return "CNT_INVALID";
+    if (index == 6) return "CNT_LLR_MISSING";
+    if (index == 7) return "CNT_RESULT_ERR";
+    if (index == 8) return "CNT_FIFO_OVERFLOW";
+    if (index == 9) return "CNT_BUDGET";
+    if (index == 10) return "CNT_ESCALATED";
+    if (index == 11) return "CNT_DCI_FOUND";
+    if (index == 12) return "CNT_SLOTS_DONE";
+    return "CNT_PBCH_FOUND";
+  endfunction
+
+  task automatic check_reset_value(input string name, input logic [11:0] addr,
+                                   input logic [31:0] expected);
+    logic [31:0] value;
+    logic [31:0] unknown;
+    string detail;
+    reg_read(addr, value);
+    reset_reads++;
+    unknown = unknown_bits(value);
+    detail  = "";
+    if (unknown != '0) detail = $sformatf(", X or Z in bits %h", unknown);
+    note(unknown == '0 && value === expected, $sformatf(
+         "%s at 0x%h reads %h after reset, expected %h%s", name, addr, value, expected, detail));
+  endtask
+
   task automatic test_reset();
     logic [31:0] value;
     reset_block();
-    reg_read(RegId, value);
-    note(value === IdValue, $sformatf("ID reads %h after reset, expected %h", value, IdValue));
+
+    // Reset values of the register map
+    check_reset_value("ID", RegId, IdValue);
+    check_reset_value("CTRL", 12'h004, '0);
+    check_reset_value("STATUS", RegStatus, '0);
+    check_reset_value("SLOT_START", RegSlotStart, '0);  // write-only, reads return zero
+    check_reset_value("IRQ_STATUS", 12'h010, '0);
+    check_reset_value("IRQ_ENABLE", RegIrqEnable, '0);
+    check_reset_value("NS_TABLE_ADDR_LO", 12'h100, '0);
+    check_reset_value("NS_TABLE_ADDR_HI", 12'h104, '0);
+    check_reset_value("NS_TABLE_COUNT", 12'h108, '0);
+    check_reset_value("NS_RESULT_ADDR_LO", RegResultAddrLo, '0);
+    check_reset_value("NS_RESULT_ADDR_HI", RegResultAddrHi, '0);
+    check_reset_value("NS_SLOT_CFG", 12'h114, '0);
+    check_reset_value("NS_BUDGET", 12'h11C, '0);
+    check_reset_value("NS_SS_LSIZE", 12'h120, '0);
+    for (int a = 0; a < 5; a++)
+    check_reset_value($sformatf("NS_ESC_THRESHOLD[%0d]", a), 12'h124 + 12'(4 * a), '0);
+    for (int k = 0; k < 8; k++)
+    check_reset_value($sformatf("NS_RNTI[%0d]", k), 12'h140 + 12'(4 * k), '0);
+    for (int c = 0; c < 4; c++) begin
+      check_reset_value($sformatf("NS_CORESET_GEOM[%0d]", c), 12'h180 + 12'(8 * c), '0);
+      check_reset_value($sformatf("NS_CORESET_SHIFT[%0d]", c), 12'h184 + 12'(8 * c), '0);
+    end
+    for (int p = 0; p < 2; p++)
+    check_reset_value($sformatf("NS_PBCH_JOB[%0d]", p), RegPbchJob + 12'(4 * p), '0);
+    check_reset_value("NS_PBCH_FLOOR", 12'h1A8, 32'h0000_0360);
+    for (int i = 0; i < CounterCount; i++)
+    check_reset_value(counter_name(i), RegCounters + 12'(4 * i), '0);
+
+    // A pop of the empty FIFO reads zero and must leave STATUS as it was, so STATUS_POP is
+    // read last and STATUS once more after it.
+    check_reset_value("STATUS_POP", 12'h018, '0);
+    check_reset_value("STATUS after STATUS_POP", RegStatus, '0);
+    $display("%0d register reads after reset", reset_reads);
+
+    // Controls after reset
     reg_write(RegIrqEnable, 32'h0000_03FF);
     reg_read(RegIrqEnable, value);
     note(value === 32'h0000_03FF, $sformatf("IRQ_ENABLE reads %h, expected 3ff", value));
