@@ -302,6 +302,14 @@ module atl_gate_tb;
     return table_rows == 1 && pbch_rows == pbch_jobs;
   endfunction
 
+  function automatic bit array_full(input string token);
+    if (token == "pkt") return pkt_count == MaxPackets;
+    if (token == "mem") return mem_count == MaxMems;
+    if (token == "reg") return reg_count == MaxRegs;
+    if (token == "expect") return expect_count == MaxExpects;
+    return 0;
+  endfunction
+
   task automatic read_case_file(input string path, input int al_code, input int pbch_jobs,
                                 output bit found);
     int fd;
@@ -318,7 +326,11 @@ module atl_gate_tb;
     while (!found && $fscanf(
         fd, "%s", token
     ) == 1) begin
-      if (token.substr(0, 0) == "#") code = $fgets(rest, fd);
+      // A slot with more lines than the arrays hold is read to its end and never kept
+      if (array_full(token)) begin
+        slot_overflow = 1;
+        code = $fgets(rest, fd);
+      end else if (token.substr(0, 0) == "#") code = $fgets(rest, fd);
       else if (token == "slot") begin
         code = $fscanf(fd, "%s", slot_id);
         pkt_count = 0;
@@ -328,12 +340,6 @@ module atl_gate_tb;
         has_counts = 0;
         slot_overflow = 0;
       end else if (token == "pkt") begin
-        // A slot with more lines than the arrays hold is read to its end and never kept
-        if (pkt_count == MaxPackets) begin
-          slot_overflow = 1;
-          code = $fgets(rest, fd);
-          continue;
-        end
         code = $fscanf(fd, "%d %d", value, pkt_cce[pkt_count]);
         pkt_half[pkt_count] = value[0];
         for (int i = 0; i < LlrsPerCce; i++) begin
@@ -342,27 +348,12 @@ module atl_gate_tb;
         end
         pkt_count++;
       end else if (token == "mem") begin
-        if (mem_count == MaxMems) begin
-          slot_overflow = 1;
-          code = $fgets(rest, fd);
-          continue;
-        end
         code = $fscanf(fd, "%h %h", mem_addr[mem_count], mem_data[mem_count]);
         mem_count++;
       end else if (token == "reg") begin
-        if (reg_count == MaxRegs) begin
-          slot_overflow = 1;
-          code = $fgets(rest, fd);
-          continue;
-        end
         code = $fscanf(fd, "%h %h", reg_offset[reg_count], reg_value[reg_count]);
         reg_count++;
       end else if (token == "expect") begin
-        if (expect_count == MaxExpects) begin
-          slot_overflow = 1;
-          code = $fgets(rest, fd);
-          continue;
-        end
         code = $fscanf(fd, "%d %h %h", expect_entry[expect_count], expect_record[expect_count],
                        expect_mask[expect_count]);
         expect_count++;
