@@ -583,9 +583,9 @@ module atl_gate_tb;
     $display("%0d register reads after reset", reset_reads);
 
     // Controls after reset
-    reg_write(RegIrqEnable, 32'h0000_03FF);
+    reg_write(RegIrqEnable, 32'h0000_07FF);
     reg_read(RegIrqEnable, value);
-    note(value === 32'h0000_03FF, $sformatf("IRQ_ENABLE reads %h, expected 3ff", value));
+    note(value === 32'h0000_07FF, $sformatf("IRQ_ENABLE reads %h, expected 7ff", value));
     repeat (ResetWatchCycles) @(posedge clk);
     note(unknown_samples == 0, $sformatf(
          "control outputs unknown in %0d of %0d samples after reset", unknown_samples, samples));
