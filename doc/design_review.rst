@@ -653,8 +653,13 @@ of the SDC. The rows below are the faults they showed in the constraints.
        and its inverse. That is 0 in silicon but stays X in a simulation that starts from X,
        also after a clearing write. Both records and every other counter equal the model's.
      - medium
-     - None yet. The RTL resets every counter explicitly, so the fix is a form of the counter
-       logic whose netlist does not read the bit in reset, then the register layout, the
-       full-size synthesis and the gate-level runs again.
-     - ``make gate-test``, which fails on these three counters and is listed in the README's
-       known issues.
+     - Each counter takes its next value from a kept net (``counter_next``), so synthesis
+       keeps that net whole and ends the flop input in its reset gate. Folding the clearing
+       write into the synchronous reset instead was tried in a synthesis of the register file
+       alone, where a three-valued evaluation of the netlist through reset left three other
+       counter bits X. ``make gate-reset`` now reads every register of the map after reset and
+       requires its specified reset value with no X or Z. On the netlist with the fault it
+       fails on exactly these three counters. State that no register shows is still checked
+       only through the outputs and the records.
+     - ``make gate-reset`` and ``make gate-test`` on the full-size netlist with the fix, and
+       ``make gate-reset`` on the earlier netlist, where it fails. ``make test-regs``.

@@ -935,9 +935,9 @@ N = 256 and L = 2. A PBCH needs N = 512, so ``GATE_PBCH=0`` decodes a single-can
 ``--kind single`` instead, whose case file gives no counts, and then only ``CNT_SLOTS_DONE`` is
 read.
 
-We ran both tests on the full-size netlist of this tree's RTL (commit ``f62385f``, whose RTL
-is that of ``03aec23``). The times are those of the result lines, and the testbench build
-took 56 s more.
+We ran both tests on the full-size netlist of this tree's RTL (synthesized on ``191a547``,
+whose synthesized RTL is this tree's) with the testbench of this tree. The times are those of
+the result lines, and the testbench build took 54 s more.
 
 .. list-table::
    :header-rows: 1
@@ -946,24 +946,19 @@ took 56 s more.
      - Result
      - Time
    * - ``gate-reset``
-     - Pass, 529 samples over 272 cycles with no X or Z
-     - 46 s
+     - Pass, 56 checks: 54 register reads with their reset values, and 847 samples over
+       431 cycles with no X or Z
+     - 48 s
    * - ``gate-test``
-     - Fail, 22 checks pass and 3 fail
-     - 302 s
-   * - ``gate-test GATE_PBCH=0``
-     - Pass, the DCI record of an AL 4 slot at A = 140
-     - 215 s
+     - Pass, 25 checks: both records, both bursts and every counter equal the model's
+     - 288 s
 
 ``gate-test`` used slot 0, an AL 4 candidate at A = 73 beside PBCH job 1 (row 65) with v = 0
-and N_ID^cell = 600. Both records equal the model's, both bursts and addresses are right, the
-PBCH record was written first and ``CNT_SLOTS_DONE``, ``CNT_DCI_FOUND`` and
-``CNT_PBCH_FOUND`` read 1. The three failures are ``CNT_START_REFUSED``, ``CNT_HALF_REFUSED``
-and ``CNT_TABLE_OVERRUN``, which read X in bit 1. That bit of each stays X through reset and
-after a clearing write. In reset, the D input of its flop in the netlist is the AND of the bit
-and its inverse, which is 0 for either value of the bit but X when the bit starts at X. The
-counts are therefore not shown wrong, but they cannot be shown right from X until the reset
-logic of those bits no longer reads the bit itself.
+and N_ID^cell = 600. Both records equal the model's, both bursts and addresses are right, and
+every counter reads the model's count. On the netlist of ``f62385f``, before the counters took
+their next value from a kept net (design review row T19), ``gate-test`` failed on X in bit 1
+of ``CNT_START_REFUSED``, ``CNT_HALF_REFUSED`` and ``CNT_TABLE_OVERRUN``, and the present
+``gate-reset`` fails on that netlist on exactly those three reads (53 passed, 3 failed).
 
 The same DCI-only test passed on ``a0c7371`` (470 s) and on the release 1.0 RTL
 (``5003826``). Before the partial sums below a fast node were cleared in reset, ``gate-test``
