@@ -651,36 +651,36 @@ The report times data pins only, so the paths from ``rst_n`` into the units are 
 They are timed in the layouts, once the reset is buffered.
 
 At full size (``make gate-synth GATE_SYN_CORES=3``, then
-``make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"`` on commit ``f62385f``, whose RTL and SDC
-are those of this tree) the block maps to 679,689 cells with 79,229 flops, 22 clock gates and
-10 macros in 97,284 um2, in 29 minutes on three cores. The same RTL and SDC gave the same
-figures on ``a0c7371``. Every path meets 575 MHz at the slow corner before placement. The worst slack is
-+302.1 ps, from the scheduler's fetched entry register into the merge table's hit register,
-and the worst per unit are:
+``make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"`` on commit ``191a547``, whose synthesized
+RTL and SDC are those of this tree) the block maps to 679,898 cells with 79,229 flops, 22 clock
+gates and 10 macros in 97,236 um2, in 30 minutes on three cores beside one layout run. Every
+path meets 575 MHz at the slow corner before placement. The worst slack is +290.9 ps, from the
+SC controller's read chunk register into the channel data of the rate recovery, and the worst
+per unit are:
 
 .. list-table::
    :header-rows: 1
 
    * - Endpoints in
      - Worst slack (ps)
-   * - scheduler
-     - 302.1
-   * - registers
-     - 326.4
-   * - result writer
-     - 371.2
    * - rate recovery
-     - 383.1
-   * - partial sums
-     - 388.5
+     - 290.9
+   * - registers
+     - 327.9
    * - SC controller
-     - 445.0
+     - 358.3
+   * - scheduler
+     - 423.9
+   * - result writer
+     - 428.3
+   * - partial sums
+     - 428.6
    * - CRC unit
-     - 498.3
-   * - construction
-     - 603.8
+     - 502.3
    * - path manager
-     - 605.2
+     - 607.5
+   * - construction
+     - 673.7
    * - LLR store
      - 693.7
    * - block outputs
@@ -690,6 +690,10 @@ and the worst per unit are:
    * - power unit
      - 794.3
 
+The netlist of ``f62385f`` mapped to 679,689 cells with a worst slack of +302.1 ps in the
+scheduler. Between the two, only the register file and the scheduler's candidate table
+changed in the synthesized RTL, so the new worst path runs through logic that is unchanged
+and mapped differently. ABC maps without a delay target (see the README's known issues).
 The release 1.0 RTL (``5003826``) mapped to 666,042 cells with a worst slack of +202.2 ps.
 
 Port budgets
@@ -806,28 +810,35 @@ utilization of 40% and pin spacing are set for that run alone, so the other runs
 keep the settings they were made with. Slacks are in picoseconds with extracted parasitics.
 
 Every row comes from the present report script, which keeps the smallest of three slack
-figures. The ``atl_llrbuf`` and ``atl_cons`` runs were made again under it on the release 1.0
-tree with the same SDC hashes, and their RTL and wrappers are unchanged by PBCH decoding.
-The report now counts the hold buffers in the final netlist, because the resizer's closing
-count gives only its last pass. The ``atl_path``, ``atl_regs``, ``atl_llrbuf``, ``atl_cons``
-and ``atl_psum`` rows keep the earlier count, which can be far below the real one (the
-scheduler run of this tree has 13,033 hold buffers where that count gave 1,220).
+figures and counts the hold buffers in the final netlist, because the resizer's closing
+count gives only its last pass (the scheduler run has 13,297 hold buffers in its netlist).
 
 PBCH decoding changed the RTL of the scheduler, rate recovery, CRC unit, result writer and
-register runs, and the wrappers of those units and of the SC controller gained ports. The
-register, result writer, rate recovery, CRC unit and SC controller runs pass on this tree. The
-result writer run is the second attempt, after its write data beats were registered before the
-port. The scheduler run was made four times on this tree (review row T18). The first two
-stopped in global routing with an overflow of 2,465 tracks at 40% core utilization and 5,749 at
-35%, at the corner of the die where the pins crowded. With its pins three tracks apart the
-third routed clean and ended at -0.4 ps of BC hold. The fourth repaired hold to 35 ps and was
-stopped in detailed routing, because its hold buffers had taken the WC setup slack at global
-routing from +1.6 to -14.0 ps, and the flow repairs no timing after global routing. The
-settings are back at those of the third run, whose row stands for the scheduler. The CRC unit
-run passes on ``3c736c3``, whose RTL is this tree's and whose flow settings for that run are
-those of this tree. The SC controller run and the fourth scheduler run were held for eight and
-fifteen minutes before detailed routing, to keep memory for the detailed route of another run,
-so their run times include that wait.
+register runs, and the wrappers of those units and of the SC controller gained ports. Every
+run of the plan passes on this tree. The register run was made again after the counter fix
+of review row T19, and the path, LLR store, construction and partial-sum runs were made again
+so that every hold buffer count comes from the final netlist.
+
+The scheduler run took five attempts (review row T18). The first two stopped in global
+routing with an overflow of 2,465 tracks at 40% core utilization and 5,749 at 35%, at the
+corner of the die where the pins crowded. With its pins three tracks apart the third routed
+clean and ended at -0.4 ps of BC hold, from a fetched entry register into the candidate
+macro's write data. The fourth repaired hold to 35 ps and was stopped in detailed routing,
+because its hold buffers had taken the WC setup slack at global routing from +1.6 to
+-14.0 ps, and the flow repairs no timing after global routing. For the fifth, the macro's
+write data is gated by its write enable, which puts a cell of about 30 ps at BC on each of
+those paths. It passes, but its worst BC hold path is still a write data pin of the macro, at
++0.4 ps. The macro's clock pin sees the clock about 10 ps before the entry flops, and the
+macro's Liberty view asks for 50 ps of hold. Its detailed route was killed by the kernel for
+lack of memory while two other routes ran and was started again from the global route, so its
+run time counts only the second detailed route.
+
+The CRC unit run passes on ``3c736c3``, whose RTL is this tree's and whose flow settings for
+that run are those of this tree. The SC controller run was held for eight minutes before
+detailed routing, to keep memory for the detailed route of another run, so its run time
+includes that wait. The ``atl_psum`` report was printed by the report script of ``191a547``
+from the results of its run on ``f87fad9``, because the earlier script refused a hold repair
+too short to print its run time.
 
 .. list-table::
    :header-rows: 1
@@ -847,18 +858,19 @@ so their run times include that wait.
      - 140.9, 90.1
      - 487.1, 17.5
      - 1,010
-     - 0.79 h, 5.4 GB
-     - ``c6851f8``, ``8480256f77cf``
+     - 0.50 h, 5.6 GB
+     - ``f87fad9``, ``8480256f77cf``
      - pass (review row T11 gives the earlier miss)
    * - ``atl_regs_syn``
      - ``u_regs.apb.prdata[0]$_SDFFE_PN0P_/CLK``
-     - 14,358, 14,347, 0
-     - 10.0, 82.6
-     - 117.8, 13.3
-     - 139
-     - 1.50 h, 4.4 GB
-     - ``709285a``, ``c8f0faa08aa4``
-     - pass, with the PBCH registers (review row T9 gives the earlier miss)
+     - 14,442, 14,435, 0
+     - 10.2, 81.7
+     - 113.8, 17.1
+     - 2,664
+     - 0.45 h, 5.2 GB
+     - ``05b02ad``, ``c8f0faa08aa4``
+     - pass, with each counter's next value on a kept net (review row T19, and row T9 for the
+       earlier miss)
    * - ``atl_out_syn``
      - ``_20050_/CLK``
      - 19,386, 19,576, 0
@@ -876,17 +888,17 @@ so their run times include that wait.
      - 129.2, 79.5
      - 418.1, 8.0
      - 3,802
-     - 1.70 h, 6.9 GB
-     - ``6a1832c``, ``2d417e07b451``
+     - 0.49 h, 7.2 GB
+     - ``05b02ad``, ``2d417e07b451``
      - pass, with the hold buffer limit of ``syn/hold_repair.tcl``
    * - ``atl_cons_syn``
      - ``u_cons.age[0][0]$_SDFFCE_PN0P_/CLK``
-     - 22,143, 22,249, 0
-     - 16.8, 78.6
-     - 156.6, 12.4
-     - 3,422
-     - 2.28 h, 6.5 GB
-     - ``6a1832c``, ``9d4e3339706b``
+     - 22,160, 22,272, 0
+     - 15.3, 88.8
+     - 176.2, 14.5
+     - 3,918
+     - 0.53 h, 7.3 GB
+     - ``f87fad9``, ``b352a9eb8dbe``
      - pass
    * - ``atl_rrec_syn`` ``N_MAX=128``
      - ``u_rrec.geometry[0]$_SDFFCE_PP0P_/CLK``
@@ -898,16 +910,15 @@ so their run times include that wait.
      - ``f62385f``, ``e098dbbea8cc``
      - pass, with the PBCH gather and descrambling
    * - ``atl_sched_syn`` ``CAND_MAX=16``
-     - ``_48110_/CLK``
-     - 42,642, 44,290, 0
-     - 8.7, 79.0
-     - 153.6, -0.4
-     - 13,033
-     - 0.94 h, 11.4 GB
-     - ``f62385f``, ``3205bd04810f``
-     - fail, third attempt on this tree, with the pins three tracks apart: BC hold from
-       ``u_sched.u_fetch.entry_data[18]`` to the candidate macro's write data
-       (review row T18)
+     - ``_47704_/CLK``
+     - 42,773, 44,417, 0
+     - 11.3, 86.1
+     - 149.6, 0.4
+     - 13,297
+     - 0.86 h, 11.9 GB
+     - ``191a547``, ``46a8889e6299``
+     - pass, fifth attempt on this tree, with the pins three tracks apart and the candidate
+       macro's write data gated by its write enable (review row T18)
    * - ``atl_crc_syn`` ``L_MAX=2``
      - ``u_crc.check_metric_q[0]$_SDFFE_PP0P_/CLK``
      - 27,396, 27,626, 0
@@ -922,9 +933,9 @@ so their run times include that wait.
      - 12,085, 12,117, 0
      - 7.9, 90.3
      - 184.9, 11.3
-     - 776
-     - 0.78 h, 3.9 GB
-     - ``5003826``, ``55c9f16673fc``
+     - 1,569
+     - 0.37 h, 4.7 GB
+     - ``f87fad9``, ``55c9f16673fc``
      - pass, with ``ps_commit`` at 57% of the period outside the partial sums (review row T16) and the stages below a fast node cleared in reset (review row T17)
    * - ``atl_sc_syn`` ``L_MAX=2 N_MAX=128``
      - ``u_sc.abort_q$_SDFF_PN0_/CLK``

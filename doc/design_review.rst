@@ -639,12 +639,16 @@ of the SDC. The rows below are the faults they showed in the constraints.
        from that path.
      - high
      - The scheduler run places its pins three tracks apart, which fills 2,810 of the 2,908
-       places on the four edges, and its global route has no overflow. The hold miss is open.
-       Repairing hold to 35 ps took the WC setup slack at global routing from +1.6 to
-       -14.0 ps, because the new hold buffers sat on setup paths, so that setting was taken
-       out again. The SDC is unchanged.
-     - The third and fourth ``atl_sched`` runs of this tree in the layout table of the design
-       notes. The miss is listed in the README's known issues.
+       places on the four edges, and its global route has no overflow. Repairing hold to
+       35 ps took the WC setup slack at global routing from +1.6 to -14.0 ps, because the new
+       hold buffers sat on setup paths, so that setting was taken out again. The candidate
+       macro's write data is now zero outside a write, and that gate adds about 30 ps at BC to
+       each path from the entry flops. The run then passes at +0.4 ps of BC hold, still on a
+       write data pin of the macro, whose clock arrives about 10 ps before the entry flops'
+       and whose Liberty view asks for 50 ps of hold. The SDC is unchanged.
+     - The five ``atl_sched`` runs of this tree, the last of which is the row in the layout
+       table of the design notes. ``make test-sched`` and the full-size gate-level runs with
+       the gate in place.
    * - T19
      - The gate-level simulation of the full-size netlist from X (``make gate-test`` with a
        DCI candidate and a PBCH job) reads X in bit 1 of ``CNT_START_REFUSED``,

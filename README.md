@@ -118,7 +118,7 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Bit-exact PBCH against the model | at least 500 codewords | 514 PBCH jobs in 309 slots (every v, both L_max classes, N_ID^cell 0 to 1007 and 1023), every record, status word and counter equal, 40 codewords per CI run | `make test-top-pbch TB_PBCH_COUNT=500` |
 | PBCH directed cases | review rows PB1 to PB5, budget, Q-channel, reset, INVALID, LLR_MISSING, table count 0 | 3,344 checks against the model | `make test-top-pbchcases` |
 | Merges at full descriptor rate | | jobs of 3 to 12 back-to-back entries, every record equal to the model | `make test-top-mergerate`, `make test-sched` |
-| Early termination never changes a successful result | invariant | no difference in 1,012 candidate pairs (1,000 DCI pairs, noise-only, BLER 1e-2 and 1e-3, and 12 PBCH pairs) on `f62385f`, whose RTL is this tree's, 36 DCI and 12 PBCH pairs per CI run | `make test-top-etinv TB_ETINV_COUNT=1000` |
+| Early termination never changes a successful result | invariant | no difference in 1,012 candidate pairs (1,000 DCI pairs, noise-only, BLER 1e-2 and 1e-3, and 12 PBCH pairs, 31,018 checks) on `4819651`, whose RTL is this tree's, 36 DCI and 12 PBCH pairs per CI run | `make test-top-etinv TB_ETINV_COUNT=1000` |
 | Requests that meet on one address or resource | outcome given for each | 12,025 checks against the specification or the model | `make test-top-meet` |
 | Escalated job stopped by the budget | record fields specified | stops at 2%, 50% and 95% of the second decode and 33 budgets across the first, every record equal to the model | `make test-top-budget` |
 | Reset in mid-decode | each reset alone, in mid-traffic, access in the first cycle after it | resets in an L = 8 tree walk, an escalated decode and a Q-channel drain, each slot equal to the model | `make test-top-midreset`, `make test-top-reset` |
@@ -132,9 +132,9 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Scheduler records, path-memory ownership and result writer AXI writes | proved | 11 of 11 proofs pass: core ownership and the four result writer proofs unbounded, scheduler safety to depth 17 and 19 and progress to depth 21, with both PBCH jobs of a slot in the scheduler proofs | `make formal` |
 | Line and branch coverage per unit | 90% each | at least 94.7% of lines and 95.6% of branches in every unit, 188 of 189 cover-point bins hit (every PBCH bin) | `make coverage` |
 | Mutants | 30 rows, 6 on the PBCH lines and 2 on the registered write data beats, each killed or proved equivalent, at most two waived | 33 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met, worst slack +302.1 ps (679,689 cells, 10 macros) on `f62385f`, whose RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
-| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 9 of 10 pass on this tree's RTL with every net routed and no DRC violation: `atl_rrec` (WC setup +24.8 ps, BC hold +13.4 ps), `atl_crc` (+8.1, +12.4), `atl_sc` (+13.7, +13.6), `atl_out` (+4.2, +18.3) and `atl_regs` (+10.0, +13.3) made on it, and `atl_path`, `atl_psum`, `atl_llrbuf` and `atl_cons`, whose RTL and wrappers PBCH decoding left unchanged. `atl_sched` routes clean with its pins spread and fails BC hold by 0.4 ps (WC setup +8.7 ps) after four attempts | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
-| Gate level, full-size netlist | one slot with a DCI candidate and a PBCH job equal to the model, control outputs known after reset from X | on `f62385f`, whose RTL is this tree's: `gate-reset` passes (no X or Z in 529 samples). `gate-test` fails, 22 checks passed and 3 failed: both records (AL 4 at N = 512, L = 8, and the PBCH job) equal the model's, and three counters read X in one bit (review row T19). The DCI-only slot (`GATE_PBCH=0`) passes | `make gate-synth gate-reset gate-test` |
+| Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met, worst slack +290.9 ps (679,898 cells, 10 macros) on `191a547`, whose synthesized RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
+| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 10 of 10 pass on this tree's RTL, each with every net routed and no DRC violation, WC setup and BC hold in ps: `atl_path` (+140.9, +17.5), `atl_regs` (+10.2, +17.1), `atl_out` (+4.2, +18.3), `atl_llrbuf` (+129.2, +8.0), `atl_cons` (+15.3, +14.5), `atl_rrec` (+24.8, +13.4), `atl_sched` (+11.3, +0.4), `atl_crc` (+8.1, +12.4), `atl_psum` (+7.9, +11.3), `atl_sc` (+13.7, +13.6). Commits and SDC hashes are in the design notes | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
+| Gate level, full-size netlist | one slot with a DCI candidate and a PBCH job equal to the model, reset from X | on the netlist of `191a547`, whose synthesized RTL is this tree's, with this tree's testbench: `gate-reset` passes (every register reads its specified reset value with no X or Z, and no X or Z in 847 samples of the control outputs). `gate-test` passes, 25 checks: both records (AL 4 at N = 512, L = 8, and the PBCH job), both bursts and every counter equal the model's | `make gate-synth gate-reset gate-test` |
 | CI | about 30 minutes on eight cores | 20 minutes (1,218 s) on eight cores beside two layout runs, 49 checks passed, 0 failed, on `a1cc4f4` (later commits change documents and layout settings only) | `.ci/run` |
 
 The accuracy figures come from the bit-exact model on 4,000 codewords per point. The accuracy
@@ -142,27 +142,22 @@ run does not simulate the RTL, which matches the model on every vector tested.
 
 ## Release status
 
-This tree is release 1.0 with PBCH decoding added, and it is not release 1.1. PBCH decoding is
-complete in the RTL, the model and the tests, and `.ci/run` passes. The full-size synthesis
-meets 575 MHz on this tree's RTL, and the layouts of the register file, result writer, rate
-recovery, CRC unit and SC controller pass on it. What stands between this tree and release 1.1:
+This tree is release 1.1: release 1.0 with PBCH decoding. PBCH decoding is complete in the
+RTL, the model and the tests, and `.ci/run` passes. Every run of the layout plan passes on
+this tree's RTL, the full-size synthesis meets 575 MHz before placement, and on the full-size
+netlist `gate-reset` passes from X and `gate-test` decodes a DCI candidate beside a PBCH job
+with both records equal to the model's. The figures are in the table above, and the layout
+runs with their commits and SDC hashes in the design notes.
 
-- The `atl_sched` layout, whose third run on this tree (pins three tracks apart) routes every
-  net with no DRC violation and misses BC hold by 0.4 ps. That run stands for the scheduler.
-  A combined layout of the register file and the scheduler is not needed, because the spread
-  pins removed the global-route overflow.
-- `make gate-test`, whose DCI and PBCH records equal the model's but whose three counters read
-  X in one bit in the netlist from X (review row T19).
-
-The energy, accuracy and early-termination figures above were measured on `f62385f`, whose
-RTL is this tree's. The open escalation review rows E6, E7 and E8 are weaknesses of the
-escalation rule, listed below with their figures.
+The energy and early-termination figures above were measured on `4819651`, whose RTL is this
+tree's. The accuracy figures come from the bit-exact model, whose decoder is unchanged since
+they were measured on `f62385f`. The open escalation review rows E6, E7 and E8 are weaknesses
+of the escalation rule, listed below with their figures.
 
 ## Known issues
 
-- The `atl_sched` layout (CAND_MAX = 16) misses BC hold by 0.4 ps after four attempts on this tree, from the fetched entry register `entry_data[18]` into the candidate macro's write data. Its pins now sit three tracks apart, and its global route has no overflow. Hold repair meets its 20 ps margin at global routing, and detailed routing takes 20.5 ps from that path. A 35 ps margin took the WC setup slack at global routing to -14.0 ps and was taken out again (review row T18).
-- `make gate-test` fails on the full-size netlist: `CNT_START_REFUSED`, `CNT_HALF_REFUSED` and `CNT_TABLE_OVERRUN` read X in bit 1. In reset, the D input of those flops is the AND of the bit and its inverse, which is 0 in silicon but stays X from an X start, also after a clearing write. The DCI and PBCH records and every other counter equal the model's (review row T19).
-- The hold buffer counts of the `atl_path`, `atl_regs`, `atl_llrbuf`, `atl_cons` and `atl_psum` layout rows come from the resizer's closing count, which gives only its last pass, so they can be far below the real counts. The other rows count the buffers in the final netlist.
+- The `atl_sched` layout (CAND_MAX = 16) passes BC hold by only 0.4 ps, on a write data pin of the candidate macro. The macro's clock arrives about 10 ps before the entry flops', its Liberty view asks for 50 ps of hold, and detailed routing took about 20 ps from these paths after hold repair had met its 20 ps margin at global routing. The write data is gated by the write enable, which added about 30 ps to each path (review row T18). The assembled block's clock tree decides this margin, and no run checks it.
+- Synthesis may fold a synchronous reset into next-state logic that reads the flop's own output in both polarities, which a gate-level simulation from X never resolves (review row T19). The counters now take their next value from a kept net, and `gate-reset` reads every register after reset, but state that no register, output or record shows is not checked from X on the netlist.
 - A PBCH job carries the CCE window of the table job before it (X after reset) in the scheduler's preparation and decode registers. Every user of that window masks it with the PBCH flag, so no outcome changes, but a gate-level PBCH run from reset reads an X window there.
 - Each gate-level run decodes one DCI candidate and at most one PBCH job, so no multi-candidate slot, error, Q-channel handshake or reset under traffic has run on a netlist.
 - A PBCH job reads the LLR store's written map eight cycles after its slot starts (`PBCH_SETTLE`), because the store marks a CCE written only after its six word writes. The scheduler proofs run with a wait of one cycle, because their written map is a free input.
