@@ -5,7 +5,7 @@ package atl_out_chk_pkg;
   localparam int unsigned RecordWidth = RecordBytes * 8;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the reserved fields of the tail stay zero
-  // Field positions from the record table of the specification
+  // Record fields by bit position
   function automatic logic [RecordWidth-1:0] record_bits(payload_t payload, record_tail_t tail);
     logic [RecordWidth-1:0] bits;
     bits = '0;
