@@ -156,7 +156,7 @@ of the escalation rule, listed below with their figures.
 
 ## Known issues
 
-- The `atl_sched` layout (CAND_MAX = 16) passes BC hold by only 0.4 ps, on a write data pin of the candidate macro. The macro's clock arrives about 10 ps before the entry flops', its Liberty view asks for 50 ps of hold, and detailed routing took about 20 ps from these paths after hold repair had met its 20 ps margin at global routing. The write data is gated by the write enable, which added about 30 ps to each path (review row T18). The assembled block's clock tree decides this margin, and no run checks it.
+- The `atl_sched` layout (CAND_MAX = 16) passes BC hold by only 0.4 ps, on a write data pin of the candidate macro. The macro's clock arrives about 10 ps before the entry flops', and its Liberty view asks for 50 ps of hold. In the run before, detailed routing took 20.5 ps from such a path after hold repair had met its 20 ps margin at global routing. The write data is gated by the write enable, which added about 30 ps to each path (review row T18). The assembled block's clock tree decides this margin, and no run checks it.
 - Synthesis may fold a synchronous reset into next-state logic that reads the flop's own output in both polarities, which a gate-level simulation from X never resolves (review row T19). The counters now take their next value from a kept net, and `gate-reset` reads every register after reset, but state that no register, output or record shows is not checked from X on the netlist.
 - A PBCH job carries the CCE window of the table job before it (X after reset) in the scheduler's preparation and decode registers. Every user of that window masks it with the PBCH flag, so no outcome changes, but a gate-level PBCH run from reset reads an X window there.
 - Each gate-level run decodes one DCI candidate and at most one PBCH job, so no multi-candidate slot, error, Q-channel handshake or reset under traffic has run on a netlist.
