@@ -135,7 +135,7 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met, worst slack +290.9 ps (679,898 cells, 10 macros) on `191a547`, whose synthesized RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
 | Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 10 of 10 pass on this tree's RTL, each with every net routed and no DRC violation, WC setup and BC hold in ps: `atl_path` (+140.9, +17.5), `atl_regs` (+10.2, +17.1), `atl_out` (+4.2, +18.3), `atl_llrbuf` (+129.2, +8.0), `atl_cons` (+15.3, +14.5), `atl_rrec` (+24.8, +13.4), `atl_sched` (+11.3, +0.4), `atl_crc` (+8.1, +12.4), `atl_psum` (+7.9, +11.3), `atl_sc` (+13.7, +13.6). Commits and SDC hashes are in the design notes | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
 | Gate level, full-size netlist | one slot with a DCI candidate and a PBCH job equal to the model, reset from X | on the netlist of `191a547`, whose synthesized RTL is this tree's, with this tree's testbench: `gate-reset` passes (every register reads its specified reset value with no X or Z, and no X or Z in 847 samples of the control outputs). `gate-test` passes, 25 checks: both records (AL 4 at N = 512, L = 8, and the PBCH job), both bursts and every counter equal the model's | `make gate-synth gate-reset gate-test` |
-| CI | about 30 minutes on eight cores | 20 minutes (1,218 s) on eight cores beside two layout runs, 49 checks passed, 0 failed, on `a1cc4f4` (later commits change documents and layout settings only) | `.ci/run` |
+| CI | about 30 minutes on eight cores | 14 minutes (847 s) on eight cores, 49 checks passed, 0 failed, on `353ede2`. On two cores 42 minutes (2,545 s), 49 passed, 0 failed, on `c284db1`, whose code is that of `353ede2` but for one comment (later commits change documents only) | `.ci/run` |
 
 The accuracy figures come from the bit-exact model on 4,000 codewords per point. The accuracy
 run does not simulate the RTL, which matches the model on every vector tested.
@@ -178,6 +178,5 @@ of the escalation rule, listed below with their figures.
 - Of the planted-fault twins, `a_map_gap` fires first only on a fault outside the path manager and `a_record_head_busy` only at the top level.
 - The node cover bin `spc_2` is never hit, because single-parity-check nodes start at four leaves.
 - The CRC compare reads the information bits of the window past the commit, which are not reset, and relies on the interleaver order to keep them from every compared remainder bit (`make test-model` checks that order).
-- `.ci/run` has not been timed on two cores. The 4,117 s of processor time of an earlier run on eight cores give at least 34 minutes on two.
 - The register test links the header's field names to the register map's words for them through a list in its table script, so a field added to the specification fails the test until it gets a name there.
 - Mutant row 12 is waived as an unobservable reset value, and row 38 as a read past the end of N_ID^cell that no simulation can see and eqy cannot prove. Rows 2, 21 and 30 are proved equivalent.
