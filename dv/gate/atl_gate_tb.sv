@@ -663,8 +663,8 @@ module atl_gate_tb;
       for (int i = 0; i < CounterCount; i++) begin
         reg_read(RegCounters + 12'(4 * i), value);
         note(value === 32'(expect_counts[i]), $sformatf(
-             "counter at %h reads %0d, the model expects %0d", RegCounters + 12'(4 * i), value,
-             expect_counts[i]));
+             "%s at %h reads %0d, the model expects %0d", counter_name(i),
+             RegCounters + 12'(4 * i), value, expect_counts[i]));
       end
     end else note(pbch_jobs == 0, "the case file gives no counter values for the slot");
 
