@@ -7,7 +7,8 @@ slot's CCEs over an AXI4-Stream port, programs the slot through APB registers, p
 table of candidate descriptors in memory and writes ``SLOT_START``. The block fetches the
 descriptors, decodes every candidate and writes the records back over AXI. A slot can also
 carry up to two PBCH jobs, programmed in registers, which decode the PBCH of an SS/PBCH block
-from the same LLR store (see PBCH jobs).
+from the same LLR store (see PBCH jobs), and up to sixteen UCI jobs from a UCI table in
+memory, which decode uplink control information (see UCI jobs).
 
 This document gives everything that is seen at the ports. A testbench and a reference
 model can be written from it alone.
@@ -199,7 +200,8 @@ The store CCE of CORESET CCE ``j`` is the CORESET's store base plus ``j``.
 For example, a one-symbol CORESET of 48 REGs with ``B = 2``, ``R = 2`` and shift 0 has
 ``f(0) = 0``, ``f(1) = 12`` and ``f(2) = 1``. CCE 0 is sent as REGs 0, 1, 24, 25, 2 and 3.
 
-A PBCH uses eight consecutive store CCEs of a half. Its 864 LLRs are in the bit order of
+A PBCH uses eight consecutive store CCEs of a half, and a UCI job ``ceil(E / 108)`` of them
+(see UCI jobs). Its 864 LLRs are in the bit order of
 3GPP TS 38.211 section 7.4.3.1.3 (the 432 QPSK symbols on the data resource elements of the
 SS/PBCH block's symbols 1 to 3, subcarrier first, two LLRs per symbol). LLR ``108m + t`` is
 sent at position ``t`` of packet ``m``, to store CCE ``first + m``, where position ``t`` is LLR
@@ -249,11 +251,12 @@ registers. A table count over 64 is accepted as 64,
 The block fetches the slot's descriptors from the table address, 16 bytes each, in ``INCR``
 bursts of at most 16 beats that never cross a 4 KB boundary, with at most two bursts
 outstanding. Slots are processed in the order they were started. The slot ends when every
-entry and every enabled PBCH job has its record written and its write response received, and no preparation for the
+entry, every enabled PBCH job and every UCI job of the slot's count has its record written and
+its write response received, and no preparation for the
 slot is still reading its LLR half. Then the context and the half are released, the half's
 written map is cleared and ``SLOT_DONE`` is raised. A slot with a table count of 0 fetches no descriptor. With
-no PBCH job enabled it ends without any AXI traffic, and with PBCH jobs it writes their
-records alone.
+no PBCH job enabled and a UCI count of 0 it ends without any AXI traffic, and otherwise it
+writes the PBCH and UCI records alone.
 
 Descriptors
 -----------
@@ -366,6 +369,89 @@ Payload bit ``i`` is therefore the ``i``-th bit of the 32-bit payload of section
 24-bit BCCH-BCH message in bits 0 to 23, the four LSBs of the SFN (fourth LSB first) in bits
 24 to 27, the half-frame bit in bit 28, and bits 29 to 31.
 
+UCI jobs
+--------
+
+A UCI job decodes uplink control information coded with the polar code of 3GPP TS 38.212
+sections 6.3.1.2 to 6.3.1.4, from the LLRs of one PUCCH or PUSCH occasion. Software writes one
+descriptor per job into a UCI table in memory and programs its address and count in
+``NS_UCI_ADDR_LO``, ``NS_UCI_ADDR_HI`` and ``NS_UCI_COUNT``, which ``SLOT_START`` copies into the
+slot context with the other next-slot registers. A count above 16 is taken as 16,
+``CNT_TABLE_OVERRUN`` counts the start and ``TABLE_OVERRUN`` is raised. A start whose table
+count and UCI count are both truncated is counted once. The record of UCI job ``u`` (0 to 15) is
+written at result address ``+ 32 x (66 + u)``. UCI jobs use no table entry, so the candidate
+table and its descriptor format are unchanged.
+
+The UCI table is read like the candidate table, 16 bytes per descriptor at UCI table address
+``+ 16u``, in ``INCR`` bursts of at most 16 beats that never cross a 4 KB boundary, and it is
+read before the candidate table of the same slot. The low four bits of the UCI table address
+are taken as zero. A slot with a UCI count of 0 reads no UCI descriptor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 6:0
+     - ``first_cce``
+     - First store CCE of the job in the slot's half
+   * - 21:8
+     - ``e``
+     - Number of LLRs ``E``
+   * - 31:24
+     - ``a``
+     - Payload size ``A``
+   * - 33:32
+     - ``lsize``
+     - List size, 1, 2, 3 for L = 2, 4, 8; 0 means 8
+   * - others
+     - reserved
+     - Ignored
+
+The code of a job follows from ``A`` and ``E``:
+
+- The CRC has ``L_CRC = 6`` bits for ``A`` up to 19 and ``L_CRC = 11`` bits from 20
+  (3GPP TS 38.212 section 5.1, polynomials ``D^6 + D^5 + 1`` and
+  ``D^11 + D^10 + D^9 + D^5 + 1``), and ``K = A + L_CRC``, 18 to 151.
+- ``n_PC = 3`` parity-check (PC) bits for ``K`` up to 25 and none above (``K`` from 26 to 30
+  cannot occur). With ``n_PC = 3``, ``n_wm = 1`` when ``E - K + 3 > 192`` and 0 otherwise.
+- ``N = 2^n`` and the rate-matching mode follow the rule of Rate recovery with ``n_max = 10``.
+
+A job is ``INVALID`` and is not decoded when any of the following holds: ``a`` outside 12 to
+140, ``e`` above 8,192, ``e`` below ``K + n_PC``, ``N = 1024``, or
+``first_cce + ceil(E / 108)`` above 128. ``N = 1024`` occurs exactly for ``K`` above 64 with
+``E`` above 576, and such a code is outside the decoder's range. Below ``K + n_PC`` no
+construction exists. A job is ``LLR_MISSING`` and is not decoded when any of its store CCEs
+``first_cce`` to ``first_cce + ceil(E / 108) - 1`` is not written in the slot's half. A
+descriptor beat returned with an error response makes its job ``DESC_ERROR``. These outcomes
+and ``BUDGET`` are decided in the order ``DESC_ERROR``, ``INVALID``, ``LLR_MISSING``,
+``BUDGET``, as for a table entry.
+
+The LLRs of a UCI job arrive in the order of the channel interleaver's output and already
+descrambled. LLR ``108m + t`` of the job, for ``108m + t < E``, is sent at position ``t`` of
+packet ``m``, to store CCE ``first_cce + m``, where position ``t`` is LLR ``t mod 18`` of word
+``floor(t / 18)``. The rest of the last packet is ignored. The job's LLRs go through the
+steps of the next section with these changes:
+
+- Gather. ``r(i)`` for ``i = 108m + t`` is LLR ``t`` of store CCE ``first_cce + m``, for ``i``
+  from 0 to ``E - 1``.
+- No descrambling. ``s'(i) = r(i)``.
+- Channel deinterleaving (3GPP TS 38.212 section 5.4.1.3). ``T`` is the smallest integer with
+  ``T(T + 1)/2 >= E`` (128 at ``E = 8,192``). The cells of the triangle are ``(i, j)`` with
+  ``0 <= i < T`` and ``0 <= j < T - i``, and cell ``(i, j)`` holds position
+  ``q = iT - i(i - 1)/2 + j`` of the rate-matched sequence when ``q < E`` and is empty
+  otherwise. Taking the cells column by column (``j`` from 0, and ``i`` from 0 within a
+  column) and skipping the empty ones, ``r(k)`` belongs to the ``k``-th cell, and the
+  deinterleaved sequence is ``s(q) = r(k)``.
+- Magnitude sum. The job's LLR magnitude sum is the sum of ``|r(i)|`` over its ``E`` LLRs,
+  from 0 to 253,952.
+- Rate recovery with ``n_max = 10``, code construction with PC bits, decoding with PC leaves
+  and CRC checks by the UCI rule (see the sections below).
+
+A UCI job decodes at the list size of its descriptor and never escalates.
+
+
 Candidate processing
 --------------------
 
@@ -396,24 +482,26 @@ Rate recovery
 ~~~~~~~~~~~~~
 
 ``K = A + 24``, ``E = 108 x AL`` and the mother code size ``N = 2^n`` follow 3GPP TS 38.212
-section 5.3.1 with ``n_max = 9``::
+section 5.3.1 with ``n_max = 9`` (``n_max = 10`` for a UCI job)::
 
     n1 = ceil(log2 E) - 1   if 8E <= 9 x 2^(ceil(log2 E) - 1) and 16K < 9E
     n1 = ceil(log2 E)       otherwise
     n2 = ceil(log2 8K)
-    n  = max(min(n1, n2, 9), 5)
+    n  = max(min(n1, n2, n_max), 5)
 
 The mode is repetition when ``E >= N``, puncturing when ``E < N`` and ``16K <= 7E``, and
 shortening otherwise. A vector ``y(0)`` to ``y(N-1)`` of 8-bit values is built:
 
-- Repetition: ``y`` starts at zero and ``s(i)`` is added to ``y(i mod N)`` with saturation to
-  +-127 (at AL 16 no sum exceeds 124, so the order does not matter).
+- Repetition: ``y(n)`` is the exact sum of ``s(i)`` over every ``i`` with ``i mod N = n``,
+  clamped to +-127 once the sum is complete. A UCI position gets up to 32 terms (``N = 256``,
+  ``E = 8,192``). A DCI or PBCH sum never passes 124, so only UCI sums are clamped.
 - Puncturing: ``y(n) = 0`` for ``n < N - E`` and ``y(i + N - E) = s(i)``.
 - Shortening: ``y(i) = s(i)`` for ``i < E`` and ``y(n) = +127`` for ``n >= E``.
 
 Sub-block deinterleaving of 3GPP TS 38.212 section 5.4.1.1 then gives the channel LLRs
 ``d(J(n)) = y(n)`` with ``J(n) = P(floor(32n / N)) x N/32 + (n mod N/32)``. There is no
-coded-bit interleaver in the downlink.
+coded-bit interleaver in the downlink, and the channel interleaver of a UCI job is undone
+before this step (see UCI jobs).
 
 Code construction
 ~~~~~~~~~~~~~~~~~
@@ -425,8 +513,16 @@ pre-frozen set is empty for repetition. For puncturing it holds ``J(n)`` for ``n
 and the indices below ``T``, with ``T = 3N/4 - floor(E/2)`` when ``E >= 3N/4`` and
 ``T = 9N/16 - floor(E/4)`` otherwise. For shortening it holds ``J(n)`` for ``n >= E``.
 
-The CRC-coded block ``c(0)`` to ``c(K-1)`` is the payload ``a(0)`` to ``a(A-1)`` followed by the
-24 CRC bits. The CRC is CRC24C over 24 ones followed by the payload, with the ones then
+For a UCI job the first ``K + n_PC`` indices outside the pre-frozen set, in the same scan,
+are kept. The ``n_PC - n_wm`` least reliable of them are PC positions. When ``n_wm = 1``, the
+position with the fewest ones in its binary index among the ``K`` most reliable of them is a
+PC position too, the most reliable one on a tie. The other ``K`` are the information
+positions, and the ``j``-th information position in increasing index order carries
+``c(j)``, because there is no CRC interleaver in the uplink. ``c`` is the payload followed by
+the ``L_CRC`` CRC bits, computed from zero over the payload with no mask.
+
+The CRC-coded block ``c(0)`` to ``c(K-1)`` of a DCI is the payload ``a(0)`` to ``a(A-1)``
+followed by the 24 CRC bits. The CRC is CRC24C over 24 ones followed by the payload, with the ones then
 removed, and its last 16 bits are XORed with the RNTI, MSB first (3GPP TS 38.212 section
 7.3.2). The downlink CRC interleaver ``Pi`` is taken from the 164-entry pattern of section
 5.3.1.1 by keeping, in order, the entries not below ``164 - K`` and subtracting ``164 - K``.
@@ -477,6 +573,14 @@ A path's absolute metric is ``min(offset + pm, 65535)``.
 A frozen leaf with LLR ``lambda`` is a metric step with ``d = |lambda|`` when ``lambda < 0``
 and 0 otherwise, and decides bit 0. An information leaf is a fork step with ``d = |lambda|``
 and ``b = 1`` when ``lambda < 0``, else 0.
+
+In a UCI job with PC bits each path also holds a five-bit parity register ``R``, zero at the
+start, and a clone starts from a copy of its parent's register. An information leaf at index
+``n`` whose path decides bit 1 inverts ``R((n + 1) mod 5)``, also when the leaf is part of a
+fast node. A PC leaf at index ``n`` decides, for each path, the value
+``v = R((n + 1) mod 5)``. It is a metric step with ``d = |lambda|`` when ``v`` differs from
+the hard decision of ``lambda`` (1 when ``lambda < 0``) and 0 otherwise. This is the parity
+rule of 3GPP TS 38.212 section 5.3.1.2 with the register held in place instead of shifted.
 
 Fast nodes
 ~~~~~~~~~~
@@ -533,6 +637,7 @@ The node's leaf bits are ``u = beta x G_Nv``, which is the same transform as the
 ``u`` to ``beta`` (for ``Nv = 2``, ``u(0) = beta(0) XOR beta(1)`` and ``u(1) = beta(1)``).
 Rate-0, repetition and SPC nodes give 0 on their frozen leaves by construction.
 
+A node that holds a PC leaf is never classified, so PC leaves are always decoded one by one.
 Node sizes are at most 16 because every classified node then fits one read of the path
 memories. A single leaf that is no part of a classified node is decoded as above.
 
@@ -558,6 +663,14 @@ A PBCH job uses the PBCH rule. Its remainder starts at zero, because the PBCH CR
 leading ones, and every CRC bit ``r`` from 0 to 23 is compared with remainder bit ``r``. A
 mismatch clears the flag, the RNTI mask plays no part, and a path passes while its flag is 1.
 Everything else in this section applies to it unchanged, and its winner reports RNTI index 0.
+
+A UCI job uses the UCI rule. Its remainder of ``L_CRC`` bits starts at zero, each payload bit
+``a(i) = 1`` adds the remainder of ``x^(A + L_CRC - 1 - i)`` modulo the job's CRC polynomial,
+and every CRC bit ``r`` from 0 to ``L_CRC - 1`` (``c(A + r)``) is compared with remainder bit
+``r``, the coefficient of ``x^(L_CRC - 1 - r)``. A mismatch clears the flag, the RNTI mask
+plays no part, a path passes while its flag is 1 and the winner reports RNTI index 0. Because
+the information bits are in payload order, the checks fall in the last ``L_CRC`` information
+bits.
 
 After each leaf or node with a CRC bit, the best path is the live path with the smallest
 ``pm``, ties to the lower slot. While some live path passes, the check metric is set
@@ -595,7 +708,7 @@ shows list size 8 and the escalated flag.
 A PBCH job starts at the list size in its ``NS_PBCH_JOB`` register and is treated as a job at
 AL 8 whose only entry has that list size. It escalates when it is not found, escalation is
 enabled in the slot, its list size is 2 and its escalation metric is below the L = 2 field of
-``NS_ESC_THRESHOLD[3]``. A PBCH job that starts at L = 4 or 8 never escalates.
+``NS_ESC_THRESHOLD[3]``. A PBCH job that starts at L = 4 or 8 never escalates. A UCI job never escalates.
 
 The escalation metric is the growth of the best metric from the last passing CRC check to the
 first failing one. It is small when the paths left after the failing check fit the LLRs about
@@ -620,9 +733,14 @@ read of a set of copies fails, the other copies form the job without that entry'
 and search space.
 
 The enabled PBCH jobs of a slot are decoded first, PBCH 0 before PBCH 1, and they do not wait
-for the descriptors. A slot's first table job is decoded only after its last descriptor beat
-has arrived and after the slot's PBCH jobs. Table jobs are decoded in descending AL, and in
-table order of their first entry within an AL.
+for the descriptors. The UCI jobs follow in UCI table order, each once its own descriptor has
+arrived. A slot's first table job is decoded only after its last descriptor beat has arrived
+and after the slot's PBCH and UCI jobs. Table jobs are decoded in descending AL, and in table
+order of their first entry within an AL.
+
+UCI jobs never merge, never mark or read the found map, count toward no RNTI's expected DCI
+count and are never ``SKIPPED``. A UCI job on store CCEs that a PBCH job or a CORESET also
+uses decodes from the same stored LLRs.
 
 PBCH jobs never merge with a table job or with each other, never mark or read the found map,
 and count toward no RNTI's expected DCI count. They are never ``SKIPPED``. Two PBCH jobs on the
@@ -637,8 +755,8 @@ nonzero expected count and every such RNTI has reached it, the slot stops, and t
 not yet decoded report ``SKIPPED``.
 
 When the budget is nonzero and that many cycles have passed since the slot's start was
-accepted, the job in the decoder is aborted and it and every entry and PBCH job not yet
-decoded report ``BUDGET``. ``CNT_BUDGET`` counts the slot and ``BUDGET`` is raised. Cycles spent stopped by
+accepted, the job in the decoder is aborted and it and every entry, PBCH job and UCI job not
+yet decoded report ``BUDGET``. ``CNT_BUDGET`` counts the slot and ``BUDGET`` is raised. Cycles spent stopped by
 the Q-channel count too, so a budget can run out while the block is stopped. Its records are
 then written after the return to run. A budget that runs out before the slot ends counts the
 slot and raises ``BUDGET`` even when every job has already been decoded or skipped, and then
@@ -648,10 +766,11 @@ Results
 -------
 
 Every table entry gets exactly one record of 32 bytes at result address ``+ 32 x entry``,
-and every enabled PBCH job ``p`` one at result address ``+ 32 x (64 + p)``, each written as one
-burst of two beats. The low five bits of the result address are taken as
+every enabled PBCH job ``p`` one at result address ``+ 32 x (64 + p)`` and every UCI job ``u``
+of the slot's count one at result address ``+ 32 x (66 + u)``, each written as one burst of two
+beats. The low five bits of the result address are taken as
 zero. Records may be written in any order. A ``DESC_ERROR`` record carries zero in every field but
-``status``, ``entry`` and ``seq``. Entries found ``INVALID``, ``LLR_MISSING`` or ``DESC_ERROR``
+``status``, ``entry``, ``seq`` and, for a UCI job, ``uci``. Entries found ``INVALID``, ``LLR_MISSING`` or ``DESC_ERROR``
 keep that status when the budget runs out.
 
 A ``BUDGET`` record carries zero ``payload``, ``rnti_idx``, ``metric`` and ``rnti``. The
@@ -672,7 +791,10 @@ list size, flag and cycles.
    * - 140
      - ``pbch``
      - The record of a PBCH job
-   * - 143:141
+   * - 141
+     - ``uci``
+     - The record of a UCI job
+   * - 143:142
      - reserved
      - Zero
    * - 147:144
@@ -706,12 +828,16 @@ list size, flag and cycles.
    * - 215:208
      - ``seq``
      - Slot sequence number
+   * - 217:216
+     - ``llr_sum_hi``
+     - Bits 17:16 of the LLR magnitude sum of a UCI job, as for ``llr_sum``
    * - 239:224
      - ``rnti``
      - Winning RNTI value when found, else zero
    * - 255:240
      - ``llr_sum``
-     - LLR magnitude sum of a PBCH job reporting ``FOUND`` or ``NOT_FOUND``, else zero
+     - LLR magnitude sum (bits 15:0) of a PBCH or UCI job reporting ``FOUND`` or
+       ``NOT_FOUND``, else zero
    * - others
      - reserved
      - Zero
@@ -749,11 +875,20 @@ A PBCH record has ``pbch`` set, ``entry`` = ``p``, ``a`` = 32, and zero ``rnti_i
 139:32 are zero. Its other fields follow the rules above, so a job below the floor reports
 ``NOT_FOUND`` with its ``llr_sum`` and zero ``lsize``, ``escalated``, ``metric`` and ``cycles``.
 
-``DCI_FOUND`` and ``CNT_DCI_FOUND`` follow the write response of a ``FOUND`` DCI record, and
-``PBCH_FOUND`` and ``CNT_PBCH_FOUND`` that of a ``FOUND`` PBCH record, whether
-that response is an error or not. After a record's write response, a status word is pushed into the 64-entry status FIFO:
-``[5:0]`` entry, ``[9:6]`` status, ``[12:10]`` RNTI index, ``[13]`` PBCH, ``[23:16]`` slot
-sequence and ``[31]`` valid. A word that finds the FIFO full is dropped, ``CNT_FIFO_OVERFLOW`` counts it and
+A UCI record has ``uci`` set, ``entry`` = ``u``, ``a`` = ``A`` and zero ``pbch``, ``rnti_idx``,
+``rnti`` and ``escalated``. It reports ``FOUND`` when every CRC bit of the winner matches and
+``NOT_FOUND`` otherwise, with ``payload`` bits ``A - 1`` to 0 when found, the metric as for a
+DCI (the winner's absolute metric when found, else the escalation metric), and the LLR
+magnitude sum in ``llr_sum_hi`` and ``llr_sum``, so software can take its own DTX decision.
+A UCI job with a descriptor error carries zero ``a``, as every ``DESC_ERROR`` record.
+
+``DCI_FOUND`` and ``CNT_DCI_FOUND`` follow the write response of a ``FOUND`` DCI record,
+``PBCH_FOUND`` and ``CNT_PBCH_FOUND`` that of a ``FOUND`` PBCH record, and ``UCI_FOUND`` and
+``CNT_UCI_FOUND`` that of a ``FOUND`` UCI record, whether that response is an error or not.
+After a record's write response, a status word is pushed into the 128-entry status FIFO:
+``[5:0]`` entry, ``[9:6]`` status, ``[12:10]`` RNTI index, ``[13]`` PBCH, ``[14]`` UCI,
+``[23:16]`` slot sequence and ``[31]`` valid. A slot of 64 entries, two PBCH jobs and 16 UCI
+jobs pushes 82 words, so software that drains the FIFO once per slot never loses one. A word that finds the FIFO full is dropped, ``CNT_FIFO_OVERFLOW`` counts it and
 ``FIFO_OVERFLOW`` is raised. The record is written regardless. A record whose write returns
 an error response is not retried. ``CNT_RESULT_ERR`` counts it, ``RESULT_ERR`` is raised and
 its status word is still pushed.
@@ -794,8 +929,8 @@ to a counter clears it, whatever ``pstrb`` holds.
      - ``STATUS``
      - RO
      - 0
-     - ``[1:0]`` context busy, ``[3:2]`` half sealed, ``[4]`` decoder busy, ``[14:8]`` status
-       FIFO level, ``[23:16]`` sequence of the last accepted start
+     - ``[1:0]`` context busy, ``[3:2]`` half sealed, ``[4]`` decoder busy, ``[15:8]`` status
+       FIFO level (0 to 128), ``[23:16]`` sequence of the last accepted start
    * - 0x00C
      - ``SLOT_START``
      - WO
@@ -891,7 +1026,22 @@ to a counter clears it, whatever ``pstrb`` holds.
      - RW
      - 0x360
      - ``[15:0]`` smallest LLR magnitude sum of a PBCH job that is decoded
-   * - 0x200 to 0x234
+   * - 0x1AC
+     - ``NS_UCI_ADDR_LO``
+     - RW
+     - 0
+     - UCI table address ``[31:0]``
+   * - 0x1B0
+     - ``NS_UCI_ADDR_HI``
+     - RW
+     - 0
+     - UCI table address ``[39:32]`` in ``[7:0]``
+   * - 0x1B4
+     - ``NS_UCI_COUNT``
+     - RW
+     - 0
+     - ``[7:0]`` number of UCI jobs
+   * - 0x200 to 0x238
      - Counters
      - RW
      - 0
@@ -900,10 +1050,10 @@ to a counter clears it, whatever ``pstrb`` holds.
 The counters are, in address order from 0x200: ``CNT_STREAM_ERR``, ``CNT_START_REFUSED``,
 ``CNT_HALF_REFUSED``, ``CNT_TABLE_OVERRUN``, ``CNT_DESC_ERR``, ``CNT_INVALID``,
 ``CNT_LLR_MISSING``, ``CNT_RESULT_ERR``, ``CNT_FIFO_OVERFLOW``, ``CNT_BUDGET``,
-``CNT_ESCALATED``, ``CNT_DCI_FOUND`` (one per ``FOUND`` DCI record), ``CNT_SLOTS_DONE`` and
-``CNT_PBCH_FOUND`` (one per ``FOUND`` PBCH record).
-``CNT_DESC_ERR`` counts descriptor beats with an error response, ``CNT_INVALID`` and
-``CNT_LLR_MISSING`` count entries and PBCH jobs, ``CNT_ESCALATED`` counts jobs that escalated to L = 8 (one
+``CNT_ESCALATED``, ``CNT_DCI_FOUND`` (one per ``FOUND`` DCI record), ``CNT_SLOTS_DONE``,
+``CNT_PBCH_FOUND`` (one per ``FOUND`` PBCH record) and ``CNT_UCI_FOUND`` (one per ``FOUND``
+UCI record). ``CNT_DESC_ERR`` counts descriptor beats with an error response, of either
+table, ``CNT_INVALID`` and ``CNT_LLR_MISSING`` count entries, PBCH jobs and UCI jobs, ``CNT_ESCALATED`` counts jobs that escalated to L = 8 (one
 per merged job, whatever its number of entries, and also when the budget stopped the second
 decode) and ``CNT_BUDGET`` counts slots whose budget
 ran out.
@@ -936,7 +1086,7 @@ cycle, the bit stays set.
      - A malformed packet was dropped
    * - 4
      - ``TABLE_OVERRUN``
-     - A start was refused with both contexts busy, or a count was truncated
+     - A start was refused with both contexts busy, or a table or UCI count was truncated
    * - 5
      - ``HALF_REFUSED``
      - A start named a sealed half
@@ -955,6 +1105,9 @@ cycle, the bit stays set.
    * - 10
      - ``PBCH_FOUND``
      - A ``FOUND`` PBCH record was written
+   * - 11
+     - ``UCI_FOUND``
+     - A ``FOUND`` UCI record was written
 
 Requests that meet
 ------------------
@@ -998,6 +1151,15 @@ cycle. The outcome of every other meeting is below.
 - A PBCH job whose store CCEs overlap a CORESET's CCEs: both decode from the same stored
   LLRs, and neither changes the other's record.
 - Both PBCH jobs on the same store CCEs: each is decoded and gets its own record.
+- A UCI count above 16 and a descriptor error among the first 16 UCI descriptors: the count is
+  clamped at the start, the job with the error reports ``DESC_ERROR`` and no descriptor past
+  the sixteenth is read.
+- A UCI job that is ``INVALID`` and has unwritten CCEs reports ``INVALID``. One that is
+  ``LLR_MISSING`` when the budget runs out reports ``LLR_MISSING``.
+- A UCI job whose store CCEs overlap those of a PBCH job, a CORESET or another UCI job: each
+  decodes from the same stored LLRs.
+- The UCI table and the candidate table at overlapping addresses: each descriptor is read
+  for its own table and interpreted in that table's format.
 - Reset and anything else: reset wins (see Reset).
 
 Q-channel

@@ -258,7 +258,7 @@ module atl_cons
       size_n <= limit_t'(1) << key_rm.n_log2;
       punct_limit <= (limit_t'(1) << key_rm.n_log2) - limit_t'(key_e);
       short_limit <= limit_t'(key_e);
-      if ({key_e, 2'b00} >= 13'(3) << key_rm.n_log2) begin
+      if ({key_e, 2'b00} >= 16'(3) << key_rm.n_log2) begin
         low_limit <= limit_t'((13'(3) << key_rm.n_log2) >> 2) - limit_t'(key_e >> 1);
       end else begin
         low_limit <= limit_t'((13'(9) << key_rm.n_log2) >> 4) - limit_t'(key_e >> 2);

@@ -195,6 +195,7 @@ module atl_cons_store
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rd.frozen_data <= '0;
+      rd.pc_data <= '0;
       rd.node_data <= '0;
       rd.pi_data <= '0;
     end else begin

@@ -15,6 +15,7 @@ interface atl_dec_if;
   rnti_mask_t rnti_mask;
   logic et_enable;
   logic pbch;  // PBCH CRC rule
+  logic uci;  // UCI CRC rule and PC bits
 
   // Stop at the next operation boundary; done still follows, with result.aborted set
   logic abort;
@@ -25,13 +26,13 @@ interface atl_dec_if;
 
   modport sched(
       output start, n_log2, a, k, lsize, chan_half, cons_entry, rnti, rnti_mask, et_enable, pbch,
-      output abort,
+      output uci, abort,
       input ready, done, result
   );
 
   modport core(
       input start, n_log2, a, k, lsize, chan_half, cons_entry, rnti, rnti_mask, et_enable, pbch,
-      input abort,
+      input uci, abort,
       output ready, done, result
   );
 endinterface

@@ -11,14 +11,15 @@ interface atl_evt_if;
   logic escalated;  // job decoded again at L = 8
   logic dci_found;  // DCI record with status FOUND written
   logic pbch_found;  // PBCH record with status FOUND written
+  logic uci_found;  // UCI record with status FOUND written
   logic result_err;  // record write with an error response
   logic fifo_overflow;  // status word dropped
 
   modport llrbuf(output stream_err);
   modport sched(output desc_err, invalid, llr_missing, budget, slot_done, escalated);
-  modport out(output dci_found, pbch_found, result_err, fifo_overflow);
+  modport out(output dci_found, pbch_found, uci_found, result_err, fifo_overflow);
   modport regs(
       input stream_err, desc_err, invalid, llr_missing, budget, slot_done,
-      input escalated, dci_found, pbch_found, result_err, fifo_overflow
+      input escalated, dci_found, pbch_found, uci_found, result_err, fifo_overflow
   );
 endinterface

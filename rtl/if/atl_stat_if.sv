@@ -5,7 +5,7 @@ interface atl_stat_if;
   logic pop;  // one cycle, only when not empty
   status_word_t data;  // head of the FIFO
   logic empty;
-  logic [6:0] level;
+  logic [StatusLevelWidth-1:0] level;
 
   modport regs(output pop, input data, empty, level);
   modport out(input pop, output data, empty, level);

@@ -274,6 +274,7 @@ module atl_out
 
   assign evt.result_err = result_err_q;
   assign evt.dci_found = dci_found_q;
+  assign evt.uci_found = 1'b0;
   assign evt.pbch_found = pbch_found_q;
   assign evt.fifo_overflow = fifo_overflow_q;
 

@@ -40,7 +40,7 @@ module atl_out_chk
 
     input logic pop,
     input logic empty,
-    input logic [6:0] level,
+    input logic [StatusLevelWidth-1:0] level,
     input logic [OutLevelWidth-1:0] outstanding,
 
     input logic evt_dci_found,
@@ -210,7 +210,7 @@ module atl_out_chk
   localparam int unsigned CountWidth = 4;
   localparam int unsigned RingSize = 1 << CountWidth;
   localparam int unsigned LineWidth = AxiAddrWidth - 5;
-  localparam int unsigned LevelWidth = 7;
+  localparam int unsigned LevelWidth = StatusLevelWidth;
   localparam int unsigned WaitWidth = 16;
   // The testbench subordinates stall far longer than the proof's, so these bounds are loose
   localparam int unsigned ResponseCyclesMax = 4096;

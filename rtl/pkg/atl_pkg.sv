@@ -58,8 +58,8 @@ package atl_pkg;
   localparam int unsigned KMax = AMax + CrcWidth;  // 164
   localparam int unsigned AWidth = 8;
   localparam int unsigned KWidth = 8;
-  localparam int unsigned EMax = 1728;
-  localparam int unsigned EWidth = 11;
+  localparam int unsigned EMax = 1728;  // downlink, AL 16
+  localparam int unsigned EWidth = 14;  // up to UciEMax
   localparam int unsigned NLog2Width = 4;
 
   typedef logic [AWidth-1:0] a_t;
@@ -135,11 +135,13 @@ package atl_pkg;
   localparam int unsigned PbchRecordBase = 64;  // record row of PBCH job 0
   localparam int unsigned PbchScrambleBits = 116;  // c(0) to c(115) of the payload scrambling
   localparam int unsigned CellIdWidth = 10;
-  localparam int unsigned LlrSumWidth = 16;  // 864 x 31 at most
+  localparam int unsigned LlrSumWidth = 18;  // 8,192 x 31 at most
+  localparam int unsigned PbchFloorWidth = 16;
   localparam int unsigned PbchFloorReset = 864;
 
   typedef logic [CellIdWidth-1:0] cell_id_t;
   typedef logic [LlrSumWidth-1:0] llr_sum_t;
+  typedef logic [PbchFloorWidth-1:0] pbch_floor_t;
 
   // One PBCH job register of a slot
   typedef struct packed {
@@ -150,6 +152,28 @@ package atl_pkg;
     lsize_e lsize;
     logic enable;
   } pbch_cfg_t;
+
+  // UCI JOBS
+  localparam int unsigned UciNum = 16;  // UCI jobs per slot, larger counts are clamped
+  localparam int unsigned UciIdxWidth = 4;
+  localparam int unsigned UciCountWidth = 5;  // 0 to 16 in the slot context
+  localparam int unsigned UciRecordBase = 66;  // record row of UCI job 0
+  localparam int unsigned UciEMax = 8192;
+  localparam int unsigned UciNMaxLog2 = 10;  // n_max of the uplink rule, N = 1024 is INVALID
+  localparam int unsigned UciCrcShortAMax = 19;  // CRC6 up to A = 19, CRC11 above
+  localparam int unsigned UciCrcShort = 6;
+  localparam int unsigned UciCrcLong = 11;
+  localparam int unsigned UciKMax = AMax + UciCrcLong;  // 151
+  localparam int unsigned UciPcKMax = 25;  // three PC bits up to K = 25, none above 30
+  localparam int unsigned UciPcNum = 3;
+  localparam int unsigned UciWmGap = 192;  // weight-bit PC when E - K + 3 exceeds this
+  localparam int unsigned PcRegWidth = 5;  // parity register of 3GPP TS 38.212 section 5.3.1.2
+  localparam int unsigned UciCceMax = (UciEMax + LlrsPerCce - 1) / LlrsPerCce;  // 76
+  localparam int unsigned TriangleMax = 128;  // rows T of the channel interleaver at E = 8,192
+  localparam int unsigned ChSumWidth = 11;  // repetition sum of 32 terms of 31
+
+  typedef logic [UciIdxWidth-1:0] uci_idx_t;
+  typedef logic [PcRegWidth-1:0] pc_reg_t;
 
   // CONSTRUCTION CACHE
   localparam int unsigned CacheEntries = 4;
@@ -170,7 +194,8 @@ package atl_pkg;
   // Records, descriptors and status words
   localparam int unsigned DescBytes = 16;
   localparam int unsigned RecordBytes = 32;
-  localparam int unsigned StatusFifoDepth = 64;
+  localparam int unsigned StatusFifoDepth = 128;
+  localparam int unsigned StatusLevelWidth = 8;  // 0 to 128
 
   // ENTRY OUTCOMES
   typedef enum logic [3:0] {
@@ -221,7 +246,9 @@ package atl_pkg;
     logic et_enable;
     logic [BudgetWidth-1:0] budget;  // 0 disables the budget
     pbch_cfg_t [PbchNum-1:0] pbch;
-    llr_sum_t pbch_floor;  // smallest LLR magnitude sum decoded
+    pbch_floor_t pbch_floor;  // smallest LLR magnitude sum decoded
+    logic [AxiAddrWidth-1:0] uci_addr;
+    logic [UciCountWidth-1:0] uci_count;  // 0 to 16 after clamping
     logic half;
     logic [SeqWidth-1:0] seq;
   } slot_ctx_t;
@@ -243,8 +270,20 @@ package atl_pkg;
     logic [CoresetWidth-1:0] coreset;
   } desc_t;
 
+  // UCI DESCRIPTOR (16 bytes, one AXI beat)
+  typedef struct packed {
+    logic [93:0] reserved_hi;
+    lsize_e lsize;
+    a_t a;
+    logic [1:0] reserved_e;
+    e_t e;
+    logic reserved_cce;
+    cce_t first_cce;  // store CCE of the slot's half
+  } uci_desc_t;
+
   // JOB, one unique candidate passed down the pipeline
   typedef struct packed {
+    logic uci;  // UCI job, entry holds its index
     logic pbch;  // PBCH job, entry holds its index
     logic [2:0] pbch_phase;  // v of a PBCH job
     entry_t entry;  // first table entry of the job, or the PBCH index
@@ -258,8 +297,8 @@ package atl_pkg;
     k_t k;
     e_t e;
     rm_param_t rm;
-    cinit_t c_init;  // N_ID^cell for a PBCH job
-    rnti_mask_t rnti_mask;  // zero for a PBCH job
+    cinit_t c_init;  // N_ID^cell for a PBCH job, zero for a UCI job
+    rnti_mask_t rnti_mask;  // zero for a PBCH or UCI job
     lsize_e lsize;
   } job_t;
 
@@ -277,9 +316,10 @@ package atl_pkg;
 
   // Result record fields beyond the payload (second beat, bits 127:12)
   typedef struct packed {
-    llr_sum_t llr_sum;  // PBCH FOUND and NOT_FOUND records, else zero
+    logic [15:0] llr_sum;  // PBCH and UCI FOUND and NOT_FOUND records, else zero
     rnti_t rnti;
-    logic [7:0] reserved_seq;
+    logic [5:0] reserved_seq;
+    logic [1:0] llr_sum_hi;  // bits 17:16 of a UCI job's sum
     logic [SeqWidth-1:0] seq;
     logic [7:0] reserved_a;
     a_t a;
@@ -290,7 +330,8 @@ package atl_pkg;
     logic escalated;
     rnti_idx_t rnti_idx;
     status_e status;
-    logic [2:0] reserved_lo;
+    logic [1:0] reserved_lo;
+    logic uci;
     logic pbch;
   } record_tail_t;
 
@@ -299,7 +340,8 @@ package atl_pkg;
     logic valid;  // reads as 0 when the FIFO is empty
     logic [6:0] reserved_hi;
     logic [SeqWidth-1:0] seq;
-    logic [1:0] reserved_lo;
+    logic reserved_lo;
+    logic uci;
     logic pbch;
     rnti_idx_t rnti_idx;
     status_e status;
@@ -307,7 +349,7 @@ package atl_pkg;
   } status_word_t;
 
   // INTERRUPT CAUSES
-  localparam int unsigned CauseNum = 11;
+  localparam int unsigned CauseNum = 12;
   localparam int unsigned CAUSE_SLOT_DONE = 0;
   localparam int unsigned CAUSE_DCI_FOUND = 1;
   localparam int unsigned CAUSE_STATUS_AVAIL = 2;
@@ -319,6 +361,7 @@ package atl_pkg;
   localparam int unsigned CAUSE_FIFO_OVERFLOW = 8;
   localparam int unsigned CAUSE_BUDGET = 9;
   localparam int unsigned CAUSE_PBCH_FOUND = 10;
+  localparam int unsigned CAUSE_UCI_FOUND = 11;
 
   // FUNCTIONS
   function automatic int unsigned al_cces(al_e al);
@@ -341,45 +384,74 @@ package atl_pkg;
     endcase
   endfunction
 
-  // ceil(log2(x)) for 1 <= x <= 2048
+  // ceil(log2(x)) for 1 <= x <= 16,384
   function automatic logic [NLog2Width-1:0] ceil_log2_e(e_t x);
     logic [NLog2Width-1:0] result;
     result = '0;
     for (int unsigned m = EWidth + 1; m > 0; m--) begin
-      if ({1'b0, x} <= (12'd1 << (m - 1))) result = NLog2Width'(m - 1);
+      if ({1'b0, x} <= ((EWidth + 1)'(1) << (m - 1))) result = NLog2Width'(m - 1);
     end
     return result;
   endfunction
 
-  // Mother code size and rate-matching mode (3GPP TS 38.212 sections 5.3.1 and 5.4.1.1)
-  function automatic rm_param_t rm_params(k_t k, e_t e);
+  // Mother code size and rate-matching mode (3GPP TS 38.212 sections 5.3.1 and 5.4.1.1) with
+  // n_max of 9 for the downlink and 10 for UCI. An uplink result of n = 10 is outside the
+  // decoder's range and makes the job INVALID.
+  function automatic rm_param_t rm_params_nmax(k_t k, e_t e, logic uplink);
     logic [NLog2Width-1:0] log2_e;
     logic [NLog2Width-1:0] n1;
     logic [NLog2Width-1:0] n2;
     logic [NLog2Width-1:0] n;
-    logic [14:0] e8;
-    logic [14:0] e_half9;
-    e_t k8;
+    logic [NLog2Width-1:0] n_max;
+    logic [19:0] e8;
+    logic [19:0] e_half9;
+    logic [19:0] k16;
+    logic [19:0] k16_limit;
+    logic [KWidth+2:0] k8;
     rm_param_t result;
 
     log2_e = ceil_log2_e(e);
-    e8 = {1'b0, e, 3'b000};
-    e_half9 = 15'(9) * (15'(1) << (log2_e - 1));
-    if (e8 <= e_half9 && {3'b000, k, 4'b0000} < 15'(9) * 15'(e)) n1 = log2_e - 1;
+    e8 = 20'(e) << 3;
+    e_half9 = 20'(9) * (20'(1) << (log2_e - 1));
+    k16 = 20'(k) << 4;
+    if (e8 <= e_half9 && k16 < 20'(9) * 20'(e)) n1 = log2_e - 1;
     else n1 = log2_e;
 
-    k8 = {k, 3'b000};
-    n2 = ceil_log2_e(k8);
+    k8 = (KWidth + 3)'(k) << 3;
+    n2 = ceil_log2_e(e_t'(k8));
 
+    n_max = uplink ? NLog2Width'(UciNMaxLog2) : NLog2Width'(NMaxLog2);
     n = n1 < n2 ? n1 : n2;
-    if (n > NLog2Width'(NMaxLog2)) n = NLog2Width'(NMaxLog2);
+    if (n > n_max) n = n_max;
     if (n < NLog2Width'(NMinLog2)) n = NLog2Width'(NMinLog2);
 
+    k16_limit = 20'(7) * 20'(e);
     result.n_log2 = n;
-    if ({4'b0, e} >= (15'd1 << n)) result.mode = RM_REPEAT;
-    else if ({3'b000, k, 4'b0000} <= 15'(7) * 15'(e)) result.mode = RM_PUNCTURE;
+    if (20'(e) >= (20'd1 << n)) result.mode = RM_REPEAT;
+    else if (k16 <= k16_limit) result.mode = RM_PUNCTURE;
     else result.mode = RM_SHORTEN;
     return result;
+  endfunction
+
+  function automatic rm_param_t rm_params(k_t k, e_t e);
+    return rm_params_nmax(k, e, 1'b0);
+  endfunction
+
+  // UCI code parameters of 3GPP TS 38.212 sections 5.1 and 6.3.1.2
+  function automatic int unsigned uci_crc_width(a_t a);
+    return a <= a_t'(UciCrcShortAMax) ? UciCrcShort : UciCrcLong;
+  endfunction
+
+  function automatic k_t uci_k(a_t a);
+    return a + k_t'(uci_crc_width(a));
+  endfunction
+
+  function automatic logic [1:0] uci_pc_count(k_t k);
+    return k <= k_t'(UciPcKMax) ? 2'(UciPcNum) : 2'd0;
+  endfunction
+
+  function automatic logic uci_pc_weight(k_t k, e_t e);
+    return k <= k_t'(UciPcKMax) && 15'(e) + 15'd3 > 15'(k) + 15'(UciWmGap);
   endfunction
 
 endpackage

@@ -187,7 +187,7 @@ module atl_regs
   logic [CtxNum-1:0] start_shown;
   logic start_older_q;  // context of the first of two waiting starts
   logic [SeqWidth-1:0] seq_q;
-  logic [6:0] level_q;
+  logic [StatusLevelWidth-1:0] level_q;
   logic pop_q;
 
   // APB ADDRESS PHASE
@@ -215,7 +215,7 @@ module atl_regs
     status_reg[1:0] = slot.ctx_busy;
     status_reg[3:2] = slot.half_sealed;
     status_reg[4] = core_busy;
-    status_reg[14:8] = stat.level;
+    status_reg[15:8] = stat.level;
     status_reg[23:16] = seq_q;
   end
 
@@ -363,7 +363,9 @@ module atl_regs
       ctx_next.pbch[p].first_cce = ns_q[NsPbchJob+p][PbchCceLsb+:CceWidth];
       ctx_next.pbch[p].cell_id = ns_q[NsPbchJob+p][PbchCellLsb+:CellIdWidth];
     end
-    ctx_next.pbch_floor = ns_q[NsPbchFloor][LlrSumWidth-1:0];
+    ctx_next.pbch_floor = ns_q[NsPbchFloor][PbchFloorWidth-1:0];
+    ctx_next.uci_addr = '0;
+    ctx_next.uci_count = '0;
     ctx_next.half = start_half;
     ctx_next.seq = seq_q + 1'b1;
   end
@@ -425,7 +427,7 @@ module atl_regs
   logic status_pushed;
 
   // The FIFO level gives the pushes of the last cycle once our own pop is taken out.
-  assign status_pushed = stat.level != level_q - 7'(pop_q);
+  assign status_pushed = stat.level != level_q - StatusLevelWidth'(pop_q);
 
   always_comb begin
     cause_set = '0;

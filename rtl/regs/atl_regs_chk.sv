@@ -113,13 +113,13 @@ module atl_regs_chk
   logic copy_due;
   logic copy_ctx;
   logic [PbchNum-1:0][31:0] copy_job;
-  llr_sum_t copy_floor;
+  pbch_floor_t copy_floor;
 
   always_ff @(posedge clk) begin
     copy_due   <= start_accept && rst_n;
     copy_ctx   <= start_new_ctx;
     copy_job   <= pbch_job;
-    copy_floor <= pbch_floor[LlrSumWidth-1:0];
+    copy_floor <= pbch_floor[PbchFloorWidth-1:0];
   end
 
   for (genvar p = 0; p < PbchNum; p++) begin : g_pbch_copy

@@ -98,7 +98,7 @@ module atl_rrec
       job_c_init <= job.job.c_init;
       job_pbch <= job.job.pbch;
       job_phase <= job.job.pbch_phase;
-      job_floor <= slot.ctx[job.job.ctx].pbch_floor;
+      job_floor <= llr_sum_t'(slot.ctx[job.job.ctx].pbch_floor);
       if (job.job.pbch) begin
         job_first_cce <= '0;
         job_al <= AL_8;

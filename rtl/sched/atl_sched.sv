@@ -383,6 +383,7 @@ module atl_sched
 
   // Job fields from the first entry and the job summary
   always_comb begin
+    cand_job.uci = 1'b0;
     cand_job.pbch = 1'b0;
     cand_job.pbch_phase = '0;
     cand_job.entry = cand_entry_q;

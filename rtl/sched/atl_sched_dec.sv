@@ -224,6 +224,7 @@ module atl_sched_dec
   assign dec.rnti_mask = dec_job_q.rnti_mask;
   assign dec.et_enable = et_enable;
   assign dec.pbch = dec_job_q.pbch;
+  assign dec.uci = dec_job_q.uci;
   assign dec.abort = dec_valid_q && dec_state_q == DEC_RUN && expired;
 
   // Starting list size for the prepared job, escalation inputs for the decoding job

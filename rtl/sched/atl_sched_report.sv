@@ -136,7 +136,7 @@ module atl_sched_report
       record_tail.rnti = rnti[walk_rnti_idx_q];
     end
     if (walk_pbch_q && (record_tail.status == ST_FOUND || record_tail.status == ST_NOT_FOUND)) begin
-      record_tail.llr_sum = walk_llr_sum_q;
+      {record_tail.llr_sum_hi, record_tail.llr_sum} = walk_llr_sum_q;
     end
   end
 
