@@ -15,7 +15,7 @@ def ceil_log2(value):
     return int(value - 1).bit_length()
 
 
-def rm_params(k, e):
+def rm_params(k, e, n_max=tables.N_MAX_LOG2):
     """Mother code log2 size and rate-matching mode, 3GPP TS 38.212 section 5.3.1."""
     log2_e = ceil_log2(e)
     if 8 * e <= 9 * (1 << (log2_e - 1)) and 16 * k < 9 * e:
@@ -23,7 +23,7 @@ def rm_params(k, e):
     else:
         n1 = log2_e
     n2 = ceil_log2(8 * k)
-    n = max(min(n1, n2, tables.N_MAX_LOG2), 5)
+    n = max(min(n1, n2, n_max), 5)
     size = 1 << n
     if e >= size:
         mode = REPEAT

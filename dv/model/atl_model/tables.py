@@ -73,6 +73,37 @@ def crc_generator(a):
     return matrix, constant_bits, rows, constant
 
 
+UCI_CRC_NAMES = {6: "6", 11: "11"}
+
+
+@lru_cache(maxsize=None)
+def uci_monomial_remainders(width):
+    """x^e mod g(x) of the CRC6 or CRC11 polynomial for e = 0 .. A_MAX + width - 1, as ints
+    with x^(width - 1) in the top bit."""
+    table = np.zeros(A_MAX + width, dtype=np.int64)
+    for exponent in range(A_MAX + width):
+        if exponent < width:
+            table[exponent] = 1 << exponent
+            continue
+        block = np.zeros(exponent - width + 1, dtype=np.int64)
+        block[0] = 1
+        coded = py3gpp.nrCRCEncode(block, UCI_CRC_NAMES[width]).reshape(-1)
+        value = 0
+        for bit in coded[-width:]:
+            value = (value << 1) | int(bit)
+        table[exponent] = value
+    return table
+
+
+@lru_cache(maxsize=None)
+def uci_crc_generator(a, width):
+    """GF(2) matrix (A x width) of the UCI CRC from zero, CRC bit r in column r."""
+    table = uci_monomial_remainders(width)
+    rows = np.array([table[a + width - 1 - i] for i in range(a)], dtype=np.int64)
+    shifts = width - 1 - np.arange(width)
+    return ((rows[:, None] >> shifts[None, :]) & 1).astype(np.uint8)
+
+
 def rnti_bits(rnti):
     return ((int(rnti) >> (15 - np.arange(RNTI_WIDTH))) & 1).astype(np.uint8)
 
