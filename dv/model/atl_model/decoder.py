@@ -80,6 +80,7 @@ def leaf_codes(codes):
     return table
 
 
+PC_REG_WIDTH = 5
 METRIC_STEP = 0
 FORK_STEP = 1
 FAR = 1 << 30
@@ -95,7 +96,8 @@ class ListDecoder:
     node_end_crc = True  # False updates the CRC state bit by bit in decoding order
 
     def __init__(self, channel, frozen, coded_index, a, lsize, rnti, rnti_mask, trace=False,
-                 early_termination=None, fast_nodes=None, node_end_crc=None, pbch=None):
+                 early_termination=None, fast_nodes=None, node_end_crc=None, pbch=None,
+                 uci_crc=None, pc=None):
         if fast_nodes is not None:
             self.fast_nodes = fast_nodes
         if node_end_crc is not None:
@@ -117,10 +119,24 @@ class ListDecoder:
         if pbch is None:
             pbch = np.zeros(self.batch, dtype=bool)
         self.pbch = np.broadcast_to(np.asarray(pbch, dtype=bool), (self.batch,))
+
+        # UCI rows: CRC6 or CRC11 from zero, and PC leaves, which are also in the frozen map
+        if uci_crc is None:
+            uci_crc = np.zeros(self.batch, dtype=np.int64)
+        self.uci_crc = np.broadcast_to(np.asarray(uci_crc, dtype=np.int64), (self.batch,))
+        self.uci = self.uci_crc > 0
+        self.crc_width = np.where(self.uci, self.uci_crc, tables.CRC_WIDTH)
+        if pc is None:
+            pc = np.zeros(self.frozen.shape, dtype=bool)
+        self.pc = np.asarray(pc, dtype=bool)
+        self.has_pc = bool(self.pc.any())
+
         self.classes = {}
         if self.fast_nodes:
             for level in range(1, min(fastnode.NODE_MAX_LOG2, self.n_log2) + 1):
-                self.classes[level] = fastnode.node_classes(self.frozen, level)
+                classes = fastnode.node_classes(self.frozen, level)
+                holds_pc = self.pc.reshape(self.batch, -1, 1 << level).any(axis=2)
+                self.classes[level] = np.where(holds_pc, fastnode.SPLIT, classes)
 
     # PATH STATE
 
@@ -138,10 +154,11 @@ class ListDecoder:
         self.offset = np.zeros(batch, dtype=np.int64)
         self.remainder = np.zeros((batch, SLOTS), dtype=np.int64)
         for a in np.unique(self.a):
-            self.remainder[(self.a == a) & ~self.pbch] = tables.crc_generator(int(a))[3]
+            self.remainder[(self.a == a) & ~self.pbch & ~self.uci] = tables.crc_generator(int(a))[3]
         self.flag = np.ones((batch, SLOTS), dtype=bool)
-        # A PBCH row has no RNTI, so its mask holds RNTI index 0 alone and never changes
-        mask = np.where(self.pbch, 1, self.rnti_mask)
+        self.register = np.zeros((batch, SLOTS), dtype=np.int64)  # PC register, bit i = R(i)
+        # A PBCH or UCI row has no RNTI, so its mask holds RNTI index 0 alone and never changes
+        mask = np.where(self.pbch | self.uci, 1, self.rnti_mask)
         self.mask = np.broadcast_to(mask[:, None], (batch, SLOTS)).copy()
         self.payload = np.zeros((batch, SLOTS, tables.A_MAX), dtype=np.uint8)
         self.esc_valid = np.zeros(batch, dtype=bool)
@@ -196,6 +213,7 @@ class ListDecoder:
             else:
                 self.llr[above] = copy_rows(self.llr[above])
         self.remainder = copy_rows(self.remainder)
+        self.register = copy_rows(self.register)
         self.flag = copy_rows(self.flag)
         self.mask = copy_rows(self.mask)
         self.payload = copy_rows(self.payload)
@@ -283,6 +301,12 @@ class ListDecoder:
         info = rows[:, None] & ~frozen
         if not info.any():
             return
+
+        # PC register, R((n + 1) mod 5) toggled by every information bit 1
+        if self.has_pc:
+            for offset, leaf in enumerate(leaves):
+                toggle = info[:, offset, None] & (u[:, :, offset] != 0)
+                self.register ^= toggle.astype(np.int64) << ((leaf + 1) % PC_REG_WIDTH)
         if self.node_end_crc:
             for offset, _ in enumerate(leaves):
                 self._payload_bit(info[:, offset], coded[:, offset], u[:, :, offset])
@@ -324,6 +348,11 @@ class ListDecoder:
             return
         remainders = tables.monomial_remainders()
         contribution = remainders[self.a[rows] + 23 - coded[rows]]
+        for width in np.unique(self.uci_crc[rows]):
+            if width:
+                group = self.uci_crc[rows] == width
+                table = tables.uci_monomial_remainders(int(width))
+                contribution[group] = table[self.a[rows[group]] + width - 1 - coded[rows[group]]]
         self.remainder[rows] ^= np.where(bits[rows] != 0, contribution[:, None], 0)
         self.payload[rows, :, coded[rows]] = bits[rows]
 
@@ -333,8 +362,9 @@ class ListDecoder:
             return
         crc_bit = coded[rows] - self.a[rows]
         decided = bits[rows].astype(np.int64)
-        expected = (self.remainder[rows] >> (23 - crc_bit)[:, None]) & 1
-        low = (crc_bit < 8) | self.pbch[rows]
+        shift = self.crc_width[rows] - 1 - crc_bit
+        expected = (self.remainder[rows] >> shift[:, None]) & 1
+        low = (crc_bit < 8) | self.pbch[rows] | self.uci[rows]
         self.flag[rows] &= np.where(low[:, None], decided == expected, True)
         rnti_position = np.clip(crc_bit - 8, 0, 15)
         rnti_bit = self.rnti_bits[rows, :, rnti_position]  # rows x 8 RNTIs
@@ -346,7 +376,8 @@ class ListDecoder:
 
     def _leaf(self, leaf, rows):
         lam = self.llr[0][:, :, 0].astype(np.int64)
-        frozen = rows & self.frozen[:, leaf]
+        pc = rows & self.pc[:, leaf]
+        frozen = rows & self.frozen[:, leaf] & ~pc
         info = rows & ~self.frozen[:, leaf]
         identity = np.broadcast_to(SLOT_INDEX, self.live.shape)
         zero = np.zeros((self.batch, SLOTS), dtype=np.uint8)
@@ -354,8 +385,14 @@ class ListDecoder:
             self._metric_step(frozen, np.where(lam < 0, -lam, 0))
             self._record(frozen, METRIC_STEP, 0, leaf, identity, zero, True)
         bits = zero
+        if pc.any():
+            value = (self.register >> ((leaf + 1) % PC_REG_WIDTH)) & 1
+            self._metric_step(pc, np.where(value != (lam < 0), np.abs(lam), 0))
+            self._record(pc, METRIC_STEP, 0, leaf, identity, zero, True)
+            bits = np.where(pc[:, None], value, 0).astype(np.uint8)
         if info.any():
-            parent, bits, _, _ = self._fork_step(info, np.abs(lam), lam < 0, 0, leaf)
+            parent, forked, _, _ = self._fork_step(info, np.abs(lam), lam < 0, 0, leaf)
+            bits = np.where(info[:, None], forked, bits).astype(np.uint8)
             self._commit(info, leaf, bits[:, :, None])
             self._record(info, FORK_STEP, 0, leaf, parent, bits, True)
         self.sums[0] = bits[:, :, None]

@@ -1,3 +1,6 @@
+import numpy as np
+import py3gpp
+
 from atl_model import polar, tables
 
 PM_MAX = 4095
@@ -52,21 +55,25 @@ def node_class(frozen):
     return None
 
 
-def walk(frozen, first, size, fast):
-    """Leaves and classified nodes in decoding order, the largest node first."""
-    if size == 1 or (fast and size <= 16):
+def walk(frozen, first, size, fast, pc=frozenset()):
+    """Leaves and classified nodes in decoding order, the largest node first. A node that
+    holds a PC leaf is split down to its leaves."""
+    if size == 1 and first in pc:
+        return [(first, 1, "pc")]
+    holds_pc = any(first <= leaf < first + size for leaf in pc)
+    if size == 1 or (fast and size <= 16 and not holds_pc):
         kind = node_class(frozen[first : first + size])
         if kind is not None:
             return [(first, size, kind)]
     half = size // 2
-    return walk(frozen, first, half, fast) + walk(frozen, first + half, half, fast)
+    return walk(frozen, first, half, fast, pc) + walk(frozen, first + half, half, fast, pc)
 
 
 class ScalarDecoder:
     """One codeword, one path at a time, following the decoding rules literally."""
 
     def __init__(self, chan, code, lsize, rntis, rnti_mask, et=False, fast=True,
-                 node_end_crc=True):
+                 node_end_crc=True, uci_width=0, pc=()):
         self.chan = [int(value) for value in chan]
         self.frozen = [bool(value) for value in code.frozen]
         self.a = code.a
@@ -75,13 +82,18 @@ class ScalarDecoder:
         self.et = et
         self.fast = fast
         self.node_end_crc = node_end_crc
+        self.uci_width = uci_width
+        self.pc = frozenset(int(leaf) for leaf in pc)
+        if uci_width:
+            rnti_mask = 1
         self.coded = {int(position): int(code.pi[j]) for j, position in enumerate(code.info)}
         self.remainders = [int(value) for value in tables.monomial_remainders()]
         start = 0
         for exponent in range(code.a + 24, code.a + 48):
             start ^= self.remainders[exponent]
+        # reg is the shifting register y0 .. y4 of TS 38.212 section 5.3.1.2
         self.paths = {0: dict(u=[], pm=0, rem=start, flag=True, mask=rnti_mask,
-                              payload=[0] * 140)}
+                              payload=[0] * 140, reg=[0] * 5)}
         self.offset = 0
         self.trace = []
         self.esc = None
@@ -119,7 +131,8 @@ class ScalarDecoder:
         rebuilt = {}
         for slot, (parent_slot, kid) in placed.items():
             source = self.paths[parent_slot]
-            path = dict(source, u=list(source["u"]), payload=list(source["payload"]))
+            path = dict(source, u=list(source["u"]), payload=list(source["payload"]),
+                        reg=list(source["reg"]))
             if "beta" in source:
                 path["beta"] = list(source["beta"])
             path["pm"] = kid[0] - smallest
@@ -149,6 +162,11 @@ class ScalarDecoder:
 
     def crc_bit(self, path, index, bit):
         r = index - self.a
+        if self.uci_width:
+            block = np.array(path["payload"][: self.a], dtype=np.int64)
+            coded = py3gpp.nrCRCEncode(block, str(self.uci_width)).reshape(-1)
+            path["flag"] = path["flag"] and bit == int(coded[index])
+            return
         expected = (path["rem"] >> (23 - r)) & 1
         if r < 8:
             path["flag"] = path["flag"] and bit == expected
@@ -163,6 +181,13 @@ class ScalarDecoder:
         leaves = [leaf for leaf in range(first, first + size) if not self.frozen[leaf]]
         for path in self.paths.values():
             path["u"] += transform(path.pop("beta")) if "beta" in path else [0] * size
+            for leaf in range(first, first + size):
+                register = path["reg"]
+                register[:] = register[1:] + register[:1]
+                if leaf in self.pc:
+                    assert path["u"][leaf] == register[0]
+                elif not self.frozen[leaf]:
+                    register[0] ^= path["u"][leaf]
             decided = {leaf: path["u"][leaf] for leaf in leaves}
             if self.node_end_crc:
                 for leaf in leaves:
@@ -202,6 +227,17 @@ class ScalarDecoder:
             order = sorted(range(size), key=lambda i: (magnitudes[i], i))
             view[slot] = dict(h=[1 if value < 0 else 0 for value in alpha], mag=magnitudes,
                               order=order)
+
+        if kind == "pc":
+            values = {slot: path["reg"][1] for slot, path in self.paths.items()}
+            penalties = {slot: view[slot]["mag"][0] if values[slot] != view[slot]["h"][0] else 0
+                         for slot in view}
+            parents, bits = self.metric(penalties)
+            for slot, path in self.paths.items():
+                path["beta"] = [values[slot]]
+            stop = self.commit(first, size)
+            self.record("metric", first, size, parents, bits)
+            return stop
 
         if kind in ("frozen", "rate0"):
             penalties = {slot: sum(v["mag"][i] for i in range(size) if v["h"][i])
@@ -282,7 +318,7 @@ class ScalarDecoder:
         return stop
 
     def run(self):
-        for first, size, kind in walk(self.frozen, 0, len(self.frozen), self.fast):
+        for first, size, kind in walk(self.frozen, 0, len(self.frozen), self.fast, self.pc):
             if self.node(first, size, kind):
                 break
         passing = [(path["pm"], slot) for slot, path in self.paths.items()
@@ -298,5 +334,7 @@ class ScalarDecoder:
                     trace=self.trace)
 
 
-def decode_scalar(chan, code, lsize, rntis, rnti_mask, et=False, fast=True, node_end_crc=True):
-    return ScalarDecoder(chan, code, lsize, rntis, rnti_mask, et, fast, node_end_crc).run()
+def decode_scalar(chan, code, lsize, rntis, rnti_mask, et=False, fast=True, node_end_crc=True,
+                  uci_width=0, pc=()):
+    return ScalarDecoder(chan, code, lsize, rntis, rnti_mask, et, fast, node_end_crc, uci_width,
+                         pc).run()
