@@ -125,6 +125,7 @@ class ListDecoder:
             uci_crc = np.zeros(self.batch, dtype=np.int64)
         self.uci_crc = np.broadcast_to(np.asarray(uci_crc, dtype=np.int64), (self.batch,))
         self.uci = self.uci_crc > 0
+        self.has_uci = bool(self.uci.any())
         self.crc_width = np.where(self.uci, self.uci_crc, tables.CRC_WIDTH)
         if pc is None:
             pc = np.zeros(self.frozen.shape, dtype=bool)
@@ -348,7 +349,7 @@ class ListDecoder:
             return
         remainders = tables.monomial_remainders()
         contribution = remainders[self.a[rows] + 23 - coded[rows]]
-        for width in np.unique(self.uci_crc[rows]):
+        for width in np.unique(self.uci_crc[rows]) if self.has_uci else ():
             if width:
                 group = self.uci_crc[rows] == width
                 table = tables.uci_monomial_remainders(int(width))

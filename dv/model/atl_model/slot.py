@@ -4,7 +4,7 @@ import numpy as np
 
 from . import bch
 from . import coreset as coreset_module
-from . import decoder, polar, receiver, tables
+from . import decoder, polar, receiver, tables, uci
 
 NOT_FOUND = 0
 FOUND = 1
@@ -28,6 +28,11 @@ PBCH_AL = 3  # scheduled and escalated as an AL 8 job
 PBCH_CCES = 1 << PBCH_AL
 PBCH_FIRST_MAX = coreset_module.STORE_CCES - PBCH_CCES
 PBCH_FLOOR_RESET = 864
+
+# UCI jobs
+UCI_NUM = 16
+UCI_ROW_BASE = 66  # record row of UCI job 0
+UCI_COUNT_MASK = 0xFF
 
 
 def job_key(descriptor):
@@ -86,12 +91,36 @@ class PbchJob:
         )
 
 
+@dataclass
+class UciDescriptor:
+    first_cce: int
+    e: int
+    a: int
+    lsize: int = 0  # code, 0 means L = 8
+
+    def pack(self):
+        return (
+            (self.first_cce & 0x7F)
+            | (self.e & 0x3FFF) << 8
+            | (self.a & 0xFF) << 24
+            | (self.lsize & 0x3) << 32
+        )
+
+
 def pbch_row(index):
     return PBCH_ROW_BASE + index
 
 
 def is_pbch_row(row):
-    return row >= PBCH_ROW_BASE
+    return PBCH_ROW_BASE <= row < UCI_ROW_BASE
+
+
+def uci_row(index):
+    return UCI_ROW_BASE + index
+
+
+def is_uci_row(row):
+    return row >= UCI_ROW_BASE
 
 
 @dataclass
@@ -111,9 +140,33 @@ class SlotConfig:
     seq: int = 1
     pbch: list = field(default_factory=lambda: [PbchJob() for _ in range(PBCH_NUM)])
     pbch_floor: int = PBCH_FLOOR_RESET
+    uci_addr: int = 0x4000
+    uci_count: int = 0  # NS_UCI_COUNT as written
+    uci: list = field(default_factory=list)  # UCI table, descriptor u at uci_addr + 16u
+    uci_desc_error: set = field(default_factory=set)  # UCI jobs whose descriptor read fails
 
     def pbch_rows(self):
         return [pbch_row(index) for index, job in enumerate(self.pbch) if job.enable & 1]
+
+    def uci_jobs(self):
+        """UCI count of the slot context, clamped to 16."""
+        return min(self.uci_count & UCI_COUNT_MASK, UCI_NUM)
+
+    def uci_rows(self):
+        return [uci_row(index) for index in range(self.uci_jobs())]
+
+    def table_overrun(self):
+        """TABLE_OVERRUN raised and CNT_TABLE_OVERRUN counted once by the start."""
+        return ((self.table_count & 0xFF) > TABLE_MAX
+                or (self.uci_count & UCI_COUNT_MASK) > UCI_NUM)
+
+    def descriptor_addresses(self):
+        """Beat addresses of the slot's descriptor reads, the UCI table first."""
+        uci_base = self.uci_addr & ~0xF
+        table_base = self.table_addr & ~0xF
+        return ([uci_base + 16 * index for index in range(self.uci_jobs())]
+                + [table_base + 16 * entry for entry in range(min(self.table_count & 0xFF,
+                                                                    TABLE_MAX))])
 
     def ss_lsize_register(self):
         value = 0
@@ -135,7 +188,12 @@ class Record:
     metric: int = 0
     rnti: int = 0
     pbch: int = 0
-    llr_sum: int = 0
+    llr_sum: int = 0  # up to 18 bits, bits 17:16 go to llr_sum_hi
+    uci: int = 0
+
+    @property
+    def llr_sum_hi(self):
+        return (self.llr_sum >> 16) & 0x3
 
     def pack(self):
         value = 0
@@ -143,6 +201,7 @@ class Record:
             for index in np.flatnonzero(self.payload):
                 value |= 1 << int(index)
         value |= (self.pbch & 1) << 140
+        value |= (self.uci & 1) << 141
         value |= (self.status & 0xF) << 144
         value |= (self.rnti_idx & 0x7) << 148
         value |= (self.escalated & 1) << 151
@@ -151,6 +210,7 @@ class Record:
         value |= (self.metric & 0xFFFF) << 160
         value |= (self.a & 0xFF) << 192
         value |= (self.seq & 0xFF) << 208
+        value |= self.llr_sum_hi << 216
         value |= (self.rnti & 0xFFFF) << 224
         value |= (self.llr_sum & 0xFFFF) << 240
         return value
@@ -162,6 +222,7 @@ class Record:
             | (self.status & 0xF) << 6
             | (self.rnti_idx & 0x7) << 10
             | (self.pbch & 1) << 13
+            | (self.uci & 1) << 14
             | (self.seq & 0xFF) << 16
             | 1 << 31
         )
@@ -206,6 +267,7 @@ class Job:
     lmax64: int = 0
     llr_sum: int = 0
     below_floor: bool = False
+    uci: int = None  # UCI job index, None for other jobs
 
 
 # ENTRY CHECKS AND MERGING
@@ -260,11 +322,47 @@ def build_pbch_jobs(config, store):
     return statuses, jobs
 
 
+def uci_status(config, index, store):
+    """Outcome known before decoding, in the order DESC_ERROR, INVALID, LLR_MISSING."""
+    if index in config.uci_desc_error:
+        return DESC_ERROR
+    descriptor = config.uci[index]
+    code = uci.code_params(descriptor.a & 0xFF, descriptor.e & 0x3FFF)
+    first = descriptor.first_cce & 0x7F
+    if code.invalid or first + code.cces > coreset_module.STORE_CCES:
+        return INVALID
+    if not store.written[config.half, first : first + code.cces].all():
+        return LLR_MISSING
+    return None
+
+
+def build_uci_jobs(config, store):
+    """Statuses of the UCI jobs that are not decoded, and the others as jobs."""
+    statuses = {}
+    jobs = []
+    for index in range(config.uci_jobs()):
+        row = uci_row(index)
+        status = uci_status(config, index, store)
+        if status is not None:
+            statuses[row] = status
+            continue
+        descriptor = config.uci[index]
+        first = descriptor.first_cce & 0x7F
+        code = uci.code_params(descriptor.a & 0xFF, descriptor.e & 0x3FFF)
+        stored = receiver.pbch_gather(store.values[config.half], first, code.cces)[: code.e]
+        chan, llr_sum = uci.recover(stored, code)
+        jobs.append(Job([row], first, 0, code.a, 0, 1, lsize_from_code(descriptor.lsize),
+                        False, code, chan[0], llr_sum=int(llr_sum[0]), uci=index))
+    return statuses, jobs
+
+
 def build_jobs(config, descriptors, store):
-    """Entry and PBCH statuses known before decoding, and the slot's jobs, PBCH jobs first
-    and then table jobs in table order."""
+    """Entry, PBCH and UCI statuses known before decoding, and the slot's jobs: PBCH jobs,
+    UCI jobs, then table jobs in table order."""
     count = min(config.table_count, TABLE_MAX)
     statuses, pbch_jobs = build_pbch_jobs(config, store)
+    uci_statuses, uci_jobs = build_uci_jobs(config, store)
+    statuses.update(uci_statuses)
     jobs = {}
     for entry in range(count):
         descriptor = descriptors[entry]
@@ -289,13 +387,19 @@ def build_jobs(config, descriptors, store):
         job.mask |= descriptor.rnti_mask
         job.lsize = max(job.lsize, lsize)
         job.escalate |= lsize == 2
-    return statuses, pbch_jobs + list(jobs.values())
+    return statuses, pbch_jobs + uci_jobs + list(jobs.values())
 
 
 def decode_order(jobs):
-    """PBCH 0 and PBCH 1 first, then table jobs by descending AL and first entry."""
-    return sorted(jobs, key=lambda job: (0, job.pbch) if job.pbch is not None
-                  else (1, -job.al, job.entries[0]))
+    """PBCH 0 and PBCH 1 first, the UCI jobs in UCI table order, then table jobs by
+    descending AL and first entry."""
+    def key(job):
+        if job.pbch is not None:
+            return (0, job.pbch)
+        if job.uci is not None:
+            return (1, job.uci)
+        return (2, -job.al, job.entries[0])
+    return sorted(jobs, key=key)
 
 
 # SLOT PROCESSING
@@ -312,10 +416,42 @@ def decode_requests(config, jobs):
     return requests
 
 
+def run_uci_requests(items):
+    """UCI items decoded per mother code size, in item order."""
+    outcomes = [None] * len(items)
+    sizes = [job.code.size for _, job, _ in items]
+    for size in sorted(set(sizes)):
+        members = [index for index, value in enumerate(sizes) if value == size]
+        result = uci.decode_channels(
+            np.stack([items[index][1].chan for index in members]),
+            [items[index][1].code for index in members],
+            [items[index][2] for index in members],
+            [bool(items[index][0].et) for index in members])
+        for column, index in enumerate(members):
+            outcomes[index] = dict(
+                found=bool(result.found[column]),
+                rnti_idx=int(result.rnti_idx[column]),
+                payload=result.payload[column].copy(),
+                metric=int(result.metric[column]),
+                esc_valid=bool(result.esc_valid[column]),
+                esc_metric=int(result.esc_metric[column]),
+            )
+    return outcomes
+
+
 def run_requests(items):
     """Decode (config, job, lsize) items in batches; results keyed by position."""
     if not items:
         return []
+    uci_items = [index for index, (_, job, _) in enumerate(items) if job.uci is not None]
+    if uci_items:
+        others = [index for index in range(len(items)) if items[index][1].uci is None]
+        outcomes = [None] * len(items)
+        for index, outcome in zip(uci_items, run_uci_requests([items[i] for i in uci_items])):
+            outcomes[index] = outcome
+        for index, outcome in zip(others, run_requests([items[i] for i in others])):
+            outcomes[index] = outcome
+        return outcomes
     channels = [job.chan for _, job, _ in items]
     codes = [job.code for _, job, _ in items]
     lsizes = np.array([lsize for _, _, lsize in items])
@@ -349,6 +485,8 @@ def budget_job_records(config, job, stop, outcome):
     decode or before it (stop 2), or before it reached the decoder (stop 0)."""
     if stop and job.below_floor:
         raise ValueError("a budget stop in the decode of a PBCH job below the floor")
+    if stop == 2 and job.uci is not None:
+        raise ValueError("a budget stop in a second decode of a UCI job, which never escalates")
     if stop == 2 and not escalates(config, job, outcome):
         raise ValueError("a budget stop in the second decode of a job that does not escalate")
     lsize = {0: 0, 1: LSIZE_CODES[job.lsize], 2: LSIZE_CODES[8]}[stop]
@@ -357,7 +495,9 @@ def budget_job_records(config, job, stop, outcome):
 
 
 def job_record(config, job, row, status, **fields):
-    """Record of one row of a job. A PBCH row reports its job index as entry."""
+    """Record of one row of a job. A PBCH or UCI row reports its job index as entry."""
+    if job.uci is not None:
+        return Record(job.uci, status, job.a, config.seq, uci=1, **fields)
     if job.pbch is None:
         return Record(row, status, job.a, config.seq, **fields)
     return Record(job.pbch, status, PBCH_A, config.seq, pbch=1, **fields)
@@ -365,6 +505,10 @@ def job_record(config, job, row, status, **fields):
 
 def status_record(config, descriptors, row, status):
     """Record of a row that is not decoded for a reason known before decoding."""
+    if is_uci_row(row):
+        index = row - UCI_ROW_BASE
+        a = 0 if status == DESC_ERROR else config.uci[index].a & 0xFF
+        return Record(index, status, a, config.seq, uci=1)
     if is_pbch_row(row):
         return Record(row - PBCH_ROW_BASE, status, PBCH_A, config.seq, pbch=1)
     return Record(row, status, descriptors[row].a, config.seq)
@@ -391,11 +535,24 @@ def pbch_records(config, job, results):
     return {row: record}
 
 
+def uci_records(config, job, results):
+    """Record of a UCI job that reached its turn, keyed by its row. It never escalates."""
+    row = job.entries[0]
+    outcome = results[(id(job), job.lsize)]
+    found = outcome["found"]
+    record = job_record(config, job, row, FOUND if found else NOT_FOUND,
+                        payload=outcome["payload"][: job.a] if found else None,
+                        lsize=LSIZE_CODES[job.lsize], metric=outcome["metric"],
+                        llr_sum=job.llr_sum)
+    return {row: record}
+
+
 def finish_slot(config, descriptors, statuses, jobs, results, budget_stop=None):
-    """Records of every entry and enabled PBCH job keyed by row, given decode results keyed
-    by (id(job), lsize). A budget stop (position in decode order, decode 0, 1 or 2) cuts the
-    slot at that job. Positions count the PBCH jobs that are neither INVALID nor LLR_MISSING
-    first, below the floor or not, then the table jobs."""
+    """Records of every entry, enabled PBCH job and UCI job keyed by row, given decode results
+    keyed by (id(job), lsize). A budget stop (position in decode order, decode 0, 1 or 2) cuts
+    the slot at that job. Positions count the PBCH jobs that are neither INVALID nor
+    LLR_MISSING first, below the floor or not, then the UCI jobs that are decoded, then the
+    table jobs."""
     count = min(config.table_count, TABLE_MAX)
     records = {}
     for row, status in statuses.items():
@@ -414,6 +571,9 @@ def finish_slot(config, descriptors, statuses, jobs, results, budget_stop=None):
             continue
         if job.pbch is not None:
             records.update(pbch_records(config, job, results))
+            continue
+        if job.uci is not None:
+            records.update(uci_records(config, job, results))
             continue
         if stopped or found_map[list(cces)].any():
             for entry in job.entries:
@@ -452,7 +612,7 @@ def finish_slot(config, descriptors, statuses, jobs, results, budget_stop=None):
             if watched and all(found_count[k] >= config.expected[k] for k in watched):
                 stopped = True
 
-    assert sorted(records) == list(range(count)) + config.pbch_rows()
+    assert sorted(records) == list(range(count)) + config.pbch_rows() + config.uci_rows()
     return records
 
 
