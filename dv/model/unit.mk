@@ -1,7 +1,7 @@
 MODEL_BUILD := $(BUILD)/model
 MODEL_RUN := PYTHONPATH=$(ROOT)/dv/model PYTHONDONTWRITEBYTECODE=1
 
-.PHONY: test-model test-model-slow accuracy accuracy-pbch
+.PHONY: test-model test-model-slow accuracy accuracy-pbch accuracy-uci
 
 # pytest returns 5 when it collects nothing, which must fail the target
 test-model:
@@ -26,5 +26,11 @@ accuracy-pbch:
 	@mkdir -p $(MODEL_BUILD)
 	cd $(MODEL_BUILD) && $(MODEL_RUN) $(PYTHON) -m atl_model.accuracy --only pbch \
 	  --out $(MODEL_BUILD)/accuracy_pbch.txt
+
+# the three UCI points, not part of make accuracy
+accuracy-uci:
+	@mkdir -p $(MODEL_BUILD)
+	cd $(MODEL_BUILD) && $(MODEL_RUN) $(PYTHON) -m atl_model.accuracy --only uci \
+	  --out $(MODEL_BUILD)/accuracy_uci.txt
 
 TESTS += test-model

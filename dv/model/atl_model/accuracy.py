@@ -3,9 +3,10 @@ import time
 
 import numpy as np
 
-from . import bch, channel, decoder, peer, polar, receiver, stimulus, tables
+from . import bch, channel, decoder, peer, polar, receiver, stimulus, tables, uci
 
 POINTS = ((40, 1), (40, 4), (100, 8))
+UCI_POINTS = ((16, 432), (40, 2000), (100, 480))  # (A, E)
 PBCH_CELL_IDS = 1008
 PBCH_FIRST_MAX = 120
 PBCH_FLOOR = 864  # reset value of the slot's floor
@@ -118,6 +119,29 @@ def pbch_block_errors(code, count, snr_db, seed, lsize=8):
     return errors
 
 
+# UCI POINTS
+
+def uci_block_errors(code, count, snr_db, seed, lsize=8):
+    """Both decoders on the same UCI codewords, sent in channel-interleaver order."""
+    rng = np.random.default_rng(seed)
+    errors = {"fixed": 0, "float": 0}
+    for start in range(0, count, CHUNK):
+        part = min(CHUNK, count - start)
+        payloads = rng.integers(0, 2, (part, code.a)).astype(np.uint8)
+        received, sigma = channel.qpsk_awgn(uci.encode(payloads, code.e), snr_db, rng)
+
+        # Bit-exact path, through the 6-bit store
+        result = uci.decode(channel.quantize(received), code.a, code.e, lsize)
+        good = result.found & (result.payload[:, : code.a] == payloads).all(axis=1)
+        errors["fixed"] += int((~good).sum())
+
+        exact = uci.float_recover(channel.exact_llr(received, sigma), code)
+        found, payload = peer.decode_float_uci(exact, [code] * part, np.full(part, lsize))
+        good = found & (payload[:, : code.a] == payloads).all(axis=1)
+        errors["float"] += int((~good).sum())
+    return errors
+
+
 def interpolate(snr_low, value_low, snr_high, value_high, snr):
     """Log-linear interpolation of a BLER curve."""
     floor = 1e-5
@@ -160,14 +184,16 @@ def measure(code, count, seed, step=0.25, log=print, counter=block_errors):
 
 
 def run(count=4000, seed=2024, out=None, log=print, only=None):
-    """Every point, or only the DCI points or the PBCH point."""
+    """The DCI and PBCH points, or only the DCI points, the PBCH point or the UCI points."""
     lines = []
     passed = failed = 0
-    points = [(f"A={a:3d} AL={al:2d}", polar.construct(a, 108 * al), block_errors)
+    points = [("dci", f"A={a:3d} AL={al:2d}", polar.construct(a, 108 * al), block_errors)
               for a, al in POINTS]
-    points.append(("PBCH A= 32", bch.pbch_code(), pbch_block_errors))
-    for name, code, counter in points:
-        if only is not None and (counter is pbch_block_errors) != (only == "pbch"):
+    points.append(("pbch", "PBCH A= 32", bch.pbch_code(), pbch_block_errors))
+    points += [("uci", f"UCI A={a:3d} E={e:4d}", uci.code_params(a, e), uci_block_errors)
+               for a, e in UCI_POINTS]
+    for group, name, code, counter in points:
+        if group != (only or group) or (only is None and group == "uci"):
             continue
         started = time.monotonic()
         target, fixed = measure(code, count, seed, log=log, counter=counter)
@@ -189,7 +215,7 @@ def run(count=4000, seed=2024, out=None, log=print, only=None):
 
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="atl_model.accuracy")
-    parser.add_argument("--only", choices=("dci", "pbch"))
+    parser.add_argument("--only", choices=("dci", "pbch", "uci"))
     parser.add_argument("--out")
     parser.add_argument("--count", type=int, default=4000)
     parser.add_argument("--seed", type=int, default=2024)

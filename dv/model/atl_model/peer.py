@@ -1,6 +1,6 @@
 import numpy as np
 
-from . import decoder, polar, tables
+from . import decoder, polar, tables, uci
 
 
 def boxplus(left, right):
@@ -34,10 +34,15 @@ class FloatListDecoder(decoder.ListDecoder):
         frozen = self.frozen[:, leaf]
         magnitude = np.abs(lam)
         hard = (lam < 0).astype(np.uint8)
-        pm_frozen = np.where(live, self.pm + np.logaddexp(0.0, -lam), 0.0)
+
+        # A PC leaf is frozen to the path's parity value instead of 0
+        tap = (leaf + 1) % uci.PC_REG_WIDTH
+        value = np.where(self.pc[:, leaf, None], (self.register >> tap) & 1, 0).astype(np.uint8)
+        signed = np.where(value != 0, -lam, lam)
+        pm_frozen = np.where(live, self.pm + np.logaddexp(0.0, -signed), 0.0)
         if frozen.all():
             self.pm = pm_frozen
-            self.sums[0] = np.zeros_like(hard)[:, :, None]
+            self.sums[0] = value[:, :, None]
             return
 
         # Fork
@@ -59,6 +64,8 @@ class FloatListDecoder(decoder.ListDecoder):
         parent = np.where(frozen_column, decoder.SLOT_INDEX, parent)
         bits = np.where(frozen_column, 0, bits).astype(np.uint8)
         self._permute(parent, 0, leaf)
+        self.register ^= (bits.astype(np.int64) & ~frozen_column) << tap
+        bits = np.where(frozen_column, value, bits).astype(np.uint8)
         rows = np.flatnonzero(~frozen)
         self.payload[rows, :, self.coded_index[rows, leaf]] = bits[rows]
         self.sums[0] = bits[:, :, None]
@@ -69,8 +76,14 @@ class FloatListDecoder(decoder.ListDecoder):
 
         # CRC-aided choice among the final list
         passing = np.zeros((self.batch, decoder.SLOTS), dtype=bool)
-        for a in np.unique(self.a):
-            rows = np.flatnonzero(self.a == a)
+        for a in np.unique(self.a[self.uci]):
+            rows = np.flatnonzero((self.a == a) & self.uci)
+            k = a + uci.crc_width(a)
+            blocks = self.payload[rows, :, :k].reshape(-1, k)
+            match = (uci.attach_crc(blocks[:, :a]) == blocks).all(axis=1)
+            passing[rows] = match.reshape(rows.size, decoder.SLOTS) & self.live[rows]
+        for a in np.unique(self.a[~self.uci]):
+            rows = np.flatnonzero((self.a == a) & ~self.uci)
             blocks = self.payload[rows, :, : a + tables.CRC_WIDTH].reshape(-1, a + tables.CRC_WIDTH)
             rntis = np.repeat(self.rnti[rows, 0], decoder.SLOTS)
             if self.plain_crc:
@@ -83,6 +96,22 @@ class FloatListDecoder(decoder.ListDecoder):
         winner = np.where(passing, self.pm, np.inf).argmin(axis=1)
         payload = self.payload[np.arange(self.batch), winner, : tables.A_MAX]
         return found, np.where(found[:, None], payload, 0)
+
+
+def decode_float_uci(channel, codes, lsize):
+    """Float CA-SCL with PC leaves over a batch of UCI codes with one mother code size."""
+    constructions = [uci.construction(code) for code in codes]
+    frozen = np.stack([cons.frozen for cons in constructions])
+    coded = np.full(frozen.shape, -1, dtype=np.int64)
+    for row, cons in enumerate(constructions):
+        coded[row, cons.info] = np.arange(cons.info.size)
+    count = len(codes)
+    peer = FloatListDecoder(channel, frozen, coded, np.array([code.a for code in codes]), lsize,
+                            np.zeros((count, decoder.SLOTS), dtype=np.int64),
+                            np.ones(count, dtype=np.int64),
+                            uci_crc=[code.crc_width for code in codes],
+                            pc=np.stack([cons.pc for cons in constructions]))
+    return peer.run()
 
 
 def plain_crc_attach(payloads):

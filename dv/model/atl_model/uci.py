@@ -245,6 +245,29 @@ def recover(llrs, code):
     return d, np.abs(r).sum(axis=1)
 
 
+def float_recover(llrs, code, shortened=1e3):
+    """Floating-point rate recovery for the peer, with no saturation."""
+    r = np.atleast_2d(np.asarray(llrs, dtype=np.float64))
+    batch, e = r.shape
+    size = code.size
+    s = np.empty_like(r)
+    s[:, channel_order(e)] = r
+    if e >= size:
+        rounds = -(-e // size)
+        padded = np.zeros((batch, rounds * size))
+        padded[:, :e] = s
+        y = padded.reshape(batch, rounds, size).sum(axis=1)
+    elif code.mode == polar.PUNCTURE:
+        y = np.zeros((batch, size))
+        y[:, size - e :] = s
+    else:
+        y = np.full((batch, size), shortened)
+        y[:, :e] = s
+    d = np.zeros_like(y)
+    d[:, tables.subblock_pattern(size)] = y
+    return d
+
+
 # DECODER
 
 def decode_channels(channels, codes, lsize, early_termination=False, trace=False):
