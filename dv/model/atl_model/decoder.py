@@ -155,7 +155,8 @@ class ListDecoder:
         self.offset = np.zeros(batch, dtype=np.int64)
         self.remainder = np.zeros((batch, SLOTS), dtype=np.int64)
         for a in np.unique(self.a):
-            self.remainder[(self.a == a) & ~self.pbch & ~self.uci] = tables.crc_generator(int(a))[3]
+            leading = (self.a == a) & ~self.pbch & ~self.uci
+            self.remainder[leading] = tables.crc_generator(int(a))[3]
         self.flag = np.ones((batch, SLOTS), dtype=bool)
         self.register = np.zeros((batch, SLOTS), dtype=np.int64)  # PC register, bit i = R(i)
         # A PBCH or UCI row has no RNTI, so its mask holds RNTI index 0 alone and never changes

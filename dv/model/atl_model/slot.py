@@ -228,6 +228,28 @@ class Record:
         )
 
 
+FOUND_CAUSE_BITS = {"DCI_FOUND": 1, "PBCH_FOUND": 10, "UCI_FOUND": 11}
+
+
+def found_cause(record):
+    """Cause and counter raised by the write response of a record, None unless FOUND."""
+    if record.status != FOUND:
+        return None
+    if record.uci:
+        return "UCI_FOUND"
+    return "PBCH_FOUND" if record.pbch else "DCI_FOUND"
+
+
+def found_counts(records):
+    """CNT_DCI_FOUND, CNT_PBCH_FOUND and CNT_UCI_FOUND increments of a slot's records."""
+    counts = dict.fromkeys(FOUND_CAUSE_BITS, 0)
+    for record in records.values():
+        cause = found_cause(record)
+        if cause is not None:
+            counts[cause] += 1
+    return counts
+
+
 CYCLES_FIELD = ((1 << 16) - 1) << 176
 RECORD_COMPARE_MASK = ((1 << 256) - 1) ^ CYCLES_FIELD
 

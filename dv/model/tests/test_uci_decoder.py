@@ -5,7 +5,7 @@ import pytest
 from scalar_reference import decode_scalar
 from test_decoder import batched_steps
 
-from atl_model import channel, decoder, fastnode, polar, uci
+from atl_model import channel, decoder, fastnode, polar, receiver, uci
 
 NOISELESS_CASES = [
     (12, 33), (20, 70), (29, 140), (12, 21), (19, 214), (19, 215), (29, 91), (29, 92),
@@ -60,6 +60,36 @@ def test_corrupted_crc_is_not_found():
         result = uci.decode(np.where(bits != 0, -8, 8), a, e, 8)
         assert not result.found.any()
         assert not result.payload.any()
+
+
+def test_uci_rows_beside_dci_rows():
+    # Rows of one batch keep their own CRC rule, PC map and register
+    rng = np.random.default_rng(74)
+    dci = polar.construct(40, 216)
+    payload = rng.integers(0, 2, 40).astype(np.uint8)
+    stream = np.where(polar.encode(dci, polar.crc_attach(payload, 0x1234)) != 0, -8, 8)
+    dci_chan = receiver.rate_recover(dci, stream)
+    code = uci.code_params(16, 432)
+    uci_payload, llrs = transmit(rng, 16, 432, 2, snr_db=-6.0)
+    uci_chan, _ = uci.recover(llrs, code)
+    assert code.size == dci.size == 256
+    cons = uci.construction(code)
+    frozen = np.stack([dci.frozen.astype(bool), cons.frozen, cons.frozen])
+    pc = np.stack([np.zeros(256, dtype=bool), cons.pc, cons.pc])
+    coded = np.full((3, 256), -1)
+    coded[0, dci.info] = dci.pi
+    coded[1:, cons.info] = np.arange(code.k)
+    rnti = np.zeros((3, 8), dtype=np.int64)
+    rnti[0, 2] = 0x1234
+    mixed = decoder.ListDecoder(np.concatenate([dci_chan[None], uci_chan]), frozen, coded,
+                                [40, 16, 16], [8, 4, 8], rnti, [0x04, 1, 1],
+                                uci_crc=[0, 6, 6], pc=pc).run()
+    alone = uci.decode_channels(uci_chan, [code] * 2, [4, 8])
+    assert mixed.found[0] and mixed.rnti_idx[0] == 2
+    assert np.array_equal(mixed.payload[0, :40], payload)
+    for field in ("found", "metric", "payload", "esc_metric"):
+        assert np.array_equal(getattr(mixed, field)[1:], getattr(alone, field)), field
+    assert alone.found.all() and np.array_equal(alone.payload[:, :16], uci_payload)
 
 
 # PC RULE BY HAND

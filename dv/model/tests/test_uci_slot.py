@@ -223,8 +223,9 @@ def test_uci_decoded_after_pbch_and_before_table_jobs():
     # A UCI job on the DCI's CCEs is decoded from the same LLRs and is never skipped
     assert records[67].status == slot.NOT_FOUND and records[67].lsize == 1
     assert records[68].status == slot.INVALID
-    counts = [record.uci for record in records.values() if record.status == slot.FOUND]
-    assert counts.count(1) == 1
+    assert slot.found_counts(records) == {"DCI_FOUND": 1, "PBCH_FOUND": 2, "UCI_FOUND": 1}
+    assert slot.found_cause(records[66]) == "UCI_FOUND"
+    assert slot.found_cause(records[67]) is None
 
 
 def test_budget_stop_positions_with_uci():
