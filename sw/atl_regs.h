@@ -24,6 +24,9 @@
 #define ATL_NS_CORESET_SHIFT(c)   (0x184u + 8u * (unsigned)(c))
 #define ATL_NS_PBCH_JOB(p)        (0x1A0u + 4u * (unsigned)(p))
 #define ATL_NS_PBCH_FLOOR         0x1A8u
+#define ATL_NS_UCI_ADDR_LO        0x1ACu
+#define ATL_NS_UCI_ADDR_HI        0x1B0u
+#define ATL_NS_UCI_COUNT          0x1B4u
 
 #define ATL_CNT_STREAM_ERR        0x200u
 #define ATL_CNT_START_REFUSED     0x204u
@@ -39,6 +42,7 @@
 #define ATL_CNT_DCI_FOUND         0x22Cu
 #define ATL_CNT_SLOTS_DONE        0x230u
 #define ATL_CNT_PBCH_FOUND        0x234u
+#define ATL_CNT_UCI_FOUND         0x238u
 #define ATL_CNT_MASK              0xFFFFu
 
 /* LIMITS */
@@ -48,9 +52,11 @@
 #define ATL_AL_NUM                5u
 #define ATL_SS_NUM                16u
 #define ATL_TABLE_MAX             64u
-#define ATL_STATUS_FIFO_DEPTH     64u
+#define ATL_STATUS_FIFO_DEPTH     128u
 #define ATL_PBCH_NUM              2u
 #define ATL_PBCH_RECORD_BASE      64u  /* record row of PBCH job 0 */
+#define ATL_UCI_MAX               16u  /* larger UCI counts are taken as 16 */
+#define ATL_UCI_RECORD_BASE       66u  /* record row of UCI job 0 */
 
 /* CTRL AND STATUS */
 #define ATL_CTRL_POLICY_DENY      0x00000001u
@@ -61,7 +67,7 @@
 #define ATL_STATUS_HALF_SEALED_MASK   0x0000000Cu
 #define ATL_STATUS_DEC_BUSY           0x00000010u
 #define ATL_STATUS_FIFO_LEVEL_SHIFT   8u
-#define ATL_STATUS_FIFO_LEVEL_MASK    0x00007F00u
+#define ATL_STATUS_FIFO_LEVEL_MASK    0x0000FF00u
 #define ATL_STATUS_SEQ_SHIFT          16u
 #define ATL_STATUS_SEQ_MASK           0x00FF0000u
 
@@ -114,6 +120,7 @@
 #define ATL_PBCH_CELL_ID_SHIFT        16u
 #define ATL_PBCH_CELL_ID_MASK         0x03FF0000u
 #define ATL_NS_PBCH_FLOOR_MASK        0x0000FFFFu
+#define ATL_NS_UCI_COUNT_MASK         0x000000FFu
 
 /* INTERRUPT CAUSES */
 #define ATL_IRQ_SLOT_DONE         (1u << 0)
@@ -127,7 +134,8 @@
 #define ATL_IRQ_FIFO_OVERFLOW     (1u << 8)
 #define ATL_IRQ_BUDGET            (1u << 9)
 #define ATL_IRQ_PBCH_FOUND        (1u << 10)
-#define ATL_IRQ_ALL               0x000007FFu
+#define ATL_IRQ_UCI_FOUND         (1u << 11)
+#define ATL_IRQ_ALL               0x00000FFFu
 
 /* ENTRY STATUS CODES */
 #define ATL_ST_NOT_FOUND          0u
@@ -146,6 +154,7 @@
 #define ATL_SW_RNTI_IDX_SHIFT     10u
 #define ATL_SW_RNTI_IDX_MASK      0x00001C00u
 #define ATL_SW_PBCH               0x00002000u
+#define ATL_SW_UCI                0x00004000u
 #define ATL_SW_SEQ_SHIFT          16u
 #define ATL_SW_SEQ_MASK           0x00FF0000u
 #define ATL_SW_VALID              0x80000000u
@@ -167,12 +176,25 @@
 #define ATL_DESC_SS_LSB           72u
 #define ATL_DESC_SS_BITS          4u
 
+/* UCI DESCRIPTOR, BIT POSITIONS IN THE 16-BYTE ENTRY */
+#define ATL_UCI_DESC_BYTES          16u
+#define ATL_UCI_DESC_FIRST_CCE_LSB  0u
+#define ATL_UCI_DESC_FIRST_CCE_BITS 7u
+#define ATL_UCI_DESC_E_LSB          8u
+#define ATL_UCI_DESC_E_BITS         14u
+#define ATL_UCI_DESC_A_LSB          24u
+#define ATL_UCI_DESC_A_BITS         8u
+#define ATL_UCI_DESC_LSIZE_LSB      32u
+#define ATL_UCI_DESC_LSIZE_BITS     2u  /* ATL_LSIZE_* codes */
+
 /* RESULT RECORD, BIT POSITIONS IN THE 32-BYTE RECORD */
 #define ATL_RECORD_BYTES          32u
 #define ATL_REC_PAYLOAD_LSB       0u
 #define ATL_REC_PAYLOAD_BITS      140u
 #define ATL_REC_PBCH_LSB          140u
 #define ATL_REC_PBCH_BITS         1u
+#define ATL_REC_UCI_LSB           141u
+#define ATL_REC_UCI_BITS          1u
 #define ATL_REC_STATUS_LSB        144u
 #define ATL_REC_STATUS_BITS       4u
 #define ATL_REC_RNTI_IDX_LSB      148u
@@ -192,6 +214,8 @@
 #define ATL_REC_A_BITS            8u
 #define ATL_REC_SEQ_LSB           208u
 #define ATL_REC_SEQ_BITS          8u
+#define ATL_REC_LLR_SUM_HI_LSB    216u  /* bits 17:16 of a UCI job's sum */
+#define ATL_REC_LLR_SUM_HI_BITS   2u
 #define ATL_REC_RNTI_LSB          224u
 #define ATL_REC_RNTI_BITS         16u
 #define ATL_REC_LLR_SUM_LSB       240u

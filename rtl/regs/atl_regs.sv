@@ -32,11 +32,11 @@ module atl_regs
   localparam logic [ApbAddrWidth-1:0] AddrRntiBase = 12'h140;  // 0x140 to 0x15C
   localparam logic [ApbAddrWidth-1:0] AddrCoresetBase = 12'h180;  // 0x180 to 0x19C
   localparam logic [ApbAddrWidth-1:0] AddrPbchFirst = 12'h1A0;
-  localparam logic [ApbAddrWidth-1:0] AddrPbchLast = 12'h1A8;  // NS_PBCH_FLOOR
+  localparam logic [ApbAddrWidth-1:0] AddrUciLast = 12'h1B4;  // NS_UCI_COUNT
   localparam logic [ApbAddrWidth-1:0] AddrCounterFirst = 12'h200;
-  localparam logic [ApbAddrWidth-1:0] AddrCounterLast = 12'h234;
+  localparam logic [ApbAddrWidth-1:0] AddrCounterLast = 12'h238;
 
-  // Next-slot words in address order, then the RNTI, CORESET and PBCH words
+  // Next-slot words in address order, then the RNTI, CORESET, PBCH and UCI words
   localparam int unsigned NsTableLo = 0;
   localparam int unsigned NsTableHi = 1;
   localparam int unsigned NsTableCount = 2;
@@ -51,10 +51,13 @@ module atl_regs
   localparam int unsigned NsCoreset = NsRnti + RntiNum;
   localparam int unsigned NsPbchJob = NsCoreset + 2 * CoresetNum;  // one word per PBCH job
   localparam int unsigned NsPbchFloor = NsPbchJob + PbchNum;
-  localparam int unsigned NsWords = NsPbchFloor + 1;
+  localparam int unsigned NsUciAddrLo = NsPbchFloor + 1;
+  localparam int unsigned NsUciAddrHi = NsUciAddrLo + 1;
+  localparam int unsigned NsUciCount = NsUciAddrHi + 1;
+  localparam int unsigned NsWords = NsUciCount + 1;
   localparam int unsigned NsIdxWidth = $clog2(NsWords);
 
-  localparam int unsigned CounterNum = 14;
+  localparam int unsigned CounterNum = 15;
   localparam int unsigned CounterWidth = 16;
   localparam int unsigned CntIdxWidth = 4;
   localparam int unsigned CntStreamErr = 0;
@@ -71,8 +74,10 @@ module atl_regs
   localparam int unsigned CntDciFound = 11;
   localparam int unsigned CntSlotsDone = 12;
   localparam int unsigned CntPbchFound = 13;
+  localparam int unsigned CntUciFound = 14;
 
   localparam logic [7:0] TableCountMax = 8'(CandMax);
+  localparam logic [7:0] UciCountMax = 8'(UciNum);
 
   // PBCH job word fields
   localparam int unsigned PbchEnableBit = 0;
@@ -111,6 +116,8 @@ module atl_regs
     // One return at the end, because Verilator does not count a branch that only returns
     if (idx == NsTableLo || idx == NsResultLo || idx == NsSsLsize) mask = 32'hFFFF_FFFF;
     else if (idx == NsTableHi || idx == NsResultHi || idx == NsTableCount) mask = 32'h0000_00FF;
+    else if (idx == NsUciAddrLo) mask = 32'hFFFF_FFFF;
+    else if (idx == NsUciAddrHi || idx == NsUciCount) mask = 32'h0000_00FF;
     else if (idx == NsSlotCfg) mask = 32'h0000_0007;
     else if (idx == NsGap) mask = 32'h0000_0000;
     else if (idx == NsBudget) mask = 32'h00FF_FFFF;
@@ -158,9 +165,10 @@ module atl_regs
       result.kind   = SEL_NS;
       result.ns_idx = NsIdxWidth'(NsCoreset) + NsIdxWidth'(addr[4:2]);
     end
-    if (addr >= AddrPbchFirst && addr <= AddrPbchLast) begin
+    // The PBCH and UCI words run on from a 32-byte boundary, so the word index is addr[4:2].
+    if (addr >= AddrPbchFirst && addr <= AddrUciLast) begin
       result.kind   = SEL_NS;
-      result.ns_idx = NsIdxWidth'(NsPbchJob) + NsIdxWidth'(addr[3:2]);
+      result.ns_idx = NsIdxWidth'(NsPbchJob) + NsIdxWidth'(addr[4:2]);
     end
     if (addr >= AddrCounterFirst && addr <= AddrCounterLast) begin
       result.kind = SEL_COUNTER;
@@ -203,6 +211,7 @@ module atl_regs
     if (!stat.empty) begin
       pop_word[31] = 1'b1;
       pop_word[23:16] = stat.data.seq;
+      pop_word[14] = stat.data.uci;
       pop_word[13] = stat.data.pbch;
       pop_word[12:10] = stat.data.rnti_idx;
       pop_word[9:6] = stat.data.status;
@@ -295,11 +304,13 @@ module atl_regs
   logic start_ctx;
   logic count_truncated;
   logic [7:0] table_count;
+  logic [7:0] uci_count;
   slot_ctx_t ctx_next;
 
   assign start_request = write && decode_q.kind == SEL_SLOT_START && apb.pstrb[0] && apb.pwdata[0];
   assign start_half = ns_q[NsSlotCfg][0];
   assign table_count = ns_q[NsTableCount][7:0];
+  assign uci_count = ns_q[NsUciCount][7:0];
 
   // A release in this cycle frees its context and half for the start. A start still waiting
   // for the scheduler holds its context and half.
@@ -326,7 +337,9 @@ module atl_regs
   assign ctx_refused = start_request && !half_taken[start_half] && (&ctx_taken);
   assign start_accept = start_request && !half_taken[start_half] && !(&ctx_taken);
   assign start_ctx = ctx_taken[0];
-  assign count_truncated = start_accept && table_count > TableCountMax;
+
+  // One overrun per start, also when both counts are truncated
+  assign count_truncated = start_accept && (table_count > TableCountMax || uci_count > UciCountMax);
 
   always_comb begin
     ctx_next.table_addr  = {ns_q[NsTableHi][7:0], ns_q[NsTableLo][31:4], 4'b0000};
@@ -364,8 +377,9 @@ module atl_regs
       ctx_next.pbch[p].cell_id = ns_q[NsPbchJob+p][PbchCellLsb+:CellIdWidth];
     end
     ctx_next.pbch_floor = ns_q[NsPbchFloor][PbchFloorWidth-1:0];
-    ctx_next.uci_addr = '0;
-    ctx_next.uci_count = '0;
+    ctx_next.uci_addr = {ns_q[NsUciAddrHi][7:0], ns_q[NsUciAddrLo][31:4], 4'b0000};
+    ctx_next.uci_count = (uci_count > UciCountMax) ? UciCountWidth'(UciNum) :
+        uci_count[UciCountWidth-1:0];
     ctx_next.half = start_half;
     ctx_next.seq = seq_q + 1'b1;
   end
@@ -442,6 +456,7 @@ module atl_regs
     cause_set[CAUSE_FIFO_OVERFLOW] = evt.fifo_overflow;
     cause_set[CAUSE_BUDGET] = evt.budget;
     cause_set[CAUSE_PBCH_FOUND] = evt.pbch_found;
+    cause_set[CAUSE_UCI_FOUND] = evt.uci_found;
   end
 
   assign irq_clear = (write && decode_q.kind == SEL_IRQ_STATUS) ?
@@ -491,6 +506,7 @@ module atl_regs
     count_event[CntDciFound] = evt.dci_found;
     count_event[CntSlotsDone] = evt.slot_done;
     count_event[CntPbchFound] = evt.pbch_found;
+    count_event[CntUciFound] = evt.uci_found;
   end
 
   // A clearing write wins over an increment in the same cycle. The next value is a kept net,

@@ -1,8 +1,10 @@
 // Checker binding for the register file.
 bind atl_regs atl_regs_chk #(
-    .CounterNum  (CounterNum),
-    .CounterWidth(CounterWidth),
-    .CntPbchFound(CntPbchFound)
+    .CounterNum     (CounterNum),
+    .CounterWidth   (CounterWidth),
+    .CntTableOverrun(CntTableOverrun),
+    .CntPbchFound   (CntPbchFound),
+    .CntUciFound    (CntUciFound)
 ) u_atl_regs_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -22,12 +24,17 @@ bind atl_regs atl_regs_chk #(
     .start_new_ctx(start_ctx),
     .pbch_job({ns_q[NsPbchJob+1], ns_q[NsPbchJob]}),
     .pbch_floor(ns_q[NsPbchFloor]),
+    .table_count(table_count),
+    .uci_addr_lo(ns_q[NsUciAddrLo][31:4]),
+    .uci_addr_hi(ns_q[NsUciAddrHi]),
+    .uci_count(ns_q[NsUciCount]),
     .pop(stat.pop),
     .empty(stat.empty),
     .irq_status(irq_status_q),
     .irq_enable(irq_enable_q),
     .irq(irq),
     .pbch_found(evt.pbch_found),
+    .uci_found(evt.uci_found),
     .counter_write(write && decode_q.kind == SEL_COUNTER),
     .counter_idx(decode_q.cnt_idx),
     .counter(counter_q)

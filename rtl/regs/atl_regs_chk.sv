@@ -2,9 +2,11 @@
 module atl_regs_chk
   import atl_pkg::*;
 #(
-    parameter int unsigned CounterNum   = 14,
-    parameter int unsigned CounterWidth = 16,
-    parameter int unsigned CntPbchFound = 13
+    parameter int unsigned CounterNum      = 15,
+    parameter int unsigned CounterWidth    = 16,
+    parameter int unsigned CntTableOverrun = 3,
+    parameter int unsigned CntPbchFound    = 13,
+    parameter int unsigned CntUciFound     = 14
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,6 +29,10 @@ module atl_regs_chk
     input logic start_new_ctx,
     input logic [PbchNum-1:0][31:0] pbch_job,
     input logic [31:0] pbch_floor,
+    input logic [7:0] table_count,  // NS_TABLE_COUNT as written
+    input logic [31:4] uci_addr_lo,  // the context clears the low bits
+    input logic [31:0] uci_addr_hi,
+    input logic [31:0] uci_count,
 
     input logic pop,
     input logic empty,
@@ -35,6 +41,7 @@ module atl_regs_chk
     input logic [CauseNum-1:0] irq_enable,
     input logic irq,
     input logic pbch_found,
+    input logic uci_found,
     input logic counter_write,
     input logic [3:0] counter_idx,
     input logic [CounterWidth-1:0] counter[CounterNum]
@@ -83,6 +90,10 @@ module atl_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       start |-> ctx[start_ctx].table_count <= 7'(CandMax));
 
+  a_start_uci_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> ctx[start_ctx].uci_count <= UciCountWidth'(UciNum));
+
   for (genvar c = 0; c < CtxNum; c++) begin : g_ctx
     a_context_stable :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -114,12 +125,18 @@ module atl_regs_chk
   logic copy_ctx;
   logic [PbchNum-1:0][31:0] copy_job;
   pbch_floor_t copy_floor;
+  logic [7:0] copy_table_count;
+  logic [AxiAddrWidth-1:0] copy_uci_addr;
+  logic [7:0] copy_uci_count;
 
   always_ff @(posedge clk) begin
-    copy_due   <= start_accept && rst_n;
-    copy_ctx   <= start_new_ctx;
-    copy_job   <= pbch_job;
+    copy_due <= start_accept && rst_n;
+    copy_ctx <= start_new_ctx;
+    copy_job <= pbch_job;
     copy_floor <= pbch_floor[PbchFloorWidth-1:0];
+    copy_table_count <= table_count;
+    copy_uci_addr <= {uci_addr_hi[7:0], uci_addr_lo[31:4], 4'b0000};
+    copy_uci_count <= uci_count[7:0];
   end
 
   for (genvar p = 0; p < PbchNum; p++) begin : g_pbch_copy
@@ -137,6 +154,21 @@ module atl_regs_chk
   a_pbch_floor_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
       copy_due |-> ctx[copy_ctx].pbch_floor == copy_floor);
+
+  // UCI REGISTERS
+  localparam logic [31:0] UciByteReserved = 32'hFFFF_FF00;
+
+  a_uci_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (uci_addr_hi & UciByteReserved) == 0 && (uci_count & UciByteReserved) == 0);
+
+  a_uci_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_due |-> ctx[copy_ctx].uci_addr == copy_uci_addr && ctx[copy_ctx].uci_count ==
+          (copy_uci_count > 8'(UciNum) ? UciCountWidth'(UciNum) : UciCountWidth'(copy_uci_count)));
+
+  a_uci_found_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) uci_found |=> irq_status[CAUSE_UCI_FOUND]);
 
   a_pbch_found_cause :
   assert property (@(posedge clk) disable iff (!rst_n) pbch_found |=> irq_status[CAUSE_PBCH_FOUND]);
@@ -166,10 +198,14 @@ module atl_regs_chk
 
   logic pbch_count_due;
   logic pbch_clear_due;
+  logic uci_count_due;
+  logic uci_clear_due;
 
   always_ff @(posedge clk) begin
     pbch_count_due <= rst_n && pbch_found && counter[CntPbchFound] != CounterMax;
     pbch_clear_due <= rst_n && counter_write && counter_idx == 4'(CntPbchFound);
+    uci_count_due  <= rst_n && uci_found && counter[CntUciFound] != CounterMax;
+    uci_clear_due  <= rst_n && counter_write && counter_idx == 4'(CntUciFound);
   end
 
   a_pbch_found_counted :
@@ -180,5 +216,35 @@ module atl_regs_chk
   a_pbch_counter_cleared :
   assert property (@(posedge clk) disable iff (!rst_n)
       pbch_clear_due |-> counter[CntPbchFound] == 0);
+
+  a_uci_found_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uci_count_due && !uci_clear_due |->
+          counter[CntUciFound] == counter_prev[CntUciFound] + 1'b1);
+
+  a_uci_counter_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) uci_clear_due |-> counter[CntUciFound] == 0);
+
+  // A start whose table count, UCI count or both are truncated counts one overrun, and
+  // nothing else moves the counter but a clearing write.
+  logic overrun_due;
+  logic overrun_clear_due;
+  logic [CounterWidth-1:0] overrun_step;
+
+  assign overrun_due  = copy_due && (copy_table_count > 8'(CandMax) || copy_uci_count > 8'(UciNum));
+  assign overrun_step = counter_prev[CntTableOverrun] == CounterMax ? '0 : CounterWidth'(1);
+
+  always_ff @(posedge clk) begin
+    overrun_clear_due <= rst_n && counter_write && counter_idx == 4'(CntTableOverrun);
+  end
+
+  a_overrun_counted_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      counter_prev_valid && !overrun_clear_due |-> counter[CntTableOverrun] ==
+          counter_prev[CntTableOverrun] + (overrun_due ? overrun_step : '0));
+
+  a_overrun_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      overrun_due |-> irq_status[CAUSE_TABLE_OVERRUN]);
 
 endmodule

@@ -18,6 +18,7 @@ FIELD_NAMES = {
     ("STATUS_POP", "status"): ("STATUS", "SW_STATUS"),
     ("STATUS_POP", "RNTI index"): ("RNTI_IDX", "SW_RNTI_IDX"),
     ("STATUS_POP", "PBCH"): ("PBCH", "SW_PBCH"),
+    ("STATUS_POP", "UCI"): ("UCI", "SW_UCI"),
     ("STATUS_POP", "slot sequence"): ("SEQ", "SW_SEQ"),
     ("STATUS_POP", "valid"): ("VALID", "SW_VALID"),
     ("NS_TABLE_ADDR_HI", "address"): ("ADDR", "NS_ADDR_HI"),
@@ -47,11 +48,13 @@ FIELD_NAMES = {
     ("NS_PBCH_JOB", "N_ID^cell"): ("CELL_ID", "PBCH_CELL_ID"),
     ("NS_PBCH_FLOOR", "smallest LLR magnitude sum of a PBCH job that is decoded"):
         ("FLOOR", "NS_PBCH_FLOOR"),
+    ("NS_UCI_ADDR_HI", "address"): ("ADDR", "NS_ADDR_HI"),
+    ("NS_UCI_COUNT", "number of UCI jobs"): ("COUNT", "NS_UCI_COUNT"),
 }
 
 ACCESS = ("RO", "RW", "WO", "W1C")
 POSITION = re.compile(r"``\[(\d+)(?::(\d+))?\](?: = \d+)?``")
-ADDRESS = re.compile(r"\w+ address ``\[(\d+):(\d+)\]``(?: in ``\[(\d+):(\d+)\]``)?")
+ADDRESS = re.compile(r"(?:\w+ )+address ``\[(\d+):(\d+)\]``(?: in ``\[(\d+):(\d+)\]``)?")
 LSIZE = re.compile(r"per search space ``([a-z])`` in ``\[(\d+)\1\+(\d+):\2\1\]``")
 LSIZE_CODES = re.compile(r"(\d+), (\d+), (\d+) for L = (\d+), (\d+), (\d+); (\d+) means (\d+)")
 
@@ -309,6 +312,14 @@ def register_map(spec):
     limits["PBCH_RECORD_BASE"] = int(sentence(
         section(spec, "Results"), r"every enabled PBCH job ``p`` one at result address "
         r"``\+ 32 x \((\d+) \+ p\)``", "Results"))
+    uci_max, uci_kept = sentence(section(spec, "UCI jobs"),
+                                 r"A count above (\d+) is taken as (\d+)", "UCI jobs")
+    if uci_max != uci_kept:
+        fail("UCI jobs: UCI count limit not understood")
+    limits["UCI_MAX"] = int(uci_max)
+    limits["UCI_RECORD_BASE"] = int(sentence(
+        section(spec, "Results"), r"every UCI job ``u`` of the slot's count one at result address "
+        r"``\+ 32 x \((\d+) \+ u\)``", "Results"))
     missing = [name for name, value in limits.items() if value is None]
     if missing:
         fail(f"{where}: no register gives {', '.join(missing)}")
@@ -335,6 +346,8 @@ def layout(spec, title, prefix, size_name, size_pattern):
 def spec_values(spec):
     values = layout(spec, "Descriptors", "DESC", "DESC_BYTES", r"A descriptor is (\d+) bytes")
     values.update(layout(spec, "Results", "REC", "RECORD_BYTES", r"one record of (\d+) bytes"))
+    values.update(layout(spec, "UCI jobs", "UCI_DESC", "UCI_DESC_BYTES",
+                         r"(\d+) bytes per descriptor"))
     for code, status, _ in list_table(section(spec, "Results"), ["Code", "Status", "Meaning"],
                                       "Results"):
         name = re.fullmatch(r"``(\w+)``", status)

@@ -101,7 +101,7 @@ module tb_atl_regs;
     ACC_COUNTER
   } access_e;
 
-  localparam int CounterNum = 14;
+  localparam int CounterNum = 15;
   string counter_name[CounterNum] = '{
       "CNT_STREAM_ERR",
       "CNT_START_REFUSED",
@@ -116,7 +116,8 @@ module tb_atl_regs;
       "CNT_ESCALATED",
       "CNT_DCI_FOUND",
       "CNT_SLOTS_DONE",
-      "CNT_PBCH_FOUND"
+      "CNT_PBCH_FOUND",
+      "CNT_UCI_FOUND"
   };
 
   access_e map_access[string];
@@ -202,9 +203,10 @@ module tb_atl_regs;
     EV_DCI_FOUND,
     EV_RESULT_ERR,
     EV_FIFO_OVERFLOW,
-    EV_PBCH_FOUND
+    EV_PBCH_FOUND,
+    EV_UCI_FOUND
   } event_e;
-  localparam int EventNum = 11;
+  localparam int EventNum = 12;
 
   function automatic string event_counter(int ev);
     case (ev)
@@ -219,6 +221,7 @@ module tb_atl_regs;
       EV_DCI_FOUND: return "CNT_DCI_FOUND";
       EV_SLOT_DONE: return "CNT_SLOTS_DONE";
       EV_PBCH_FOUND: return "CNT_PBCH_FOUND";
+      EV_UCI_FOUND: return "CNT_UCI_FOUND";
       default: return "";
     endcase
   endfunction
@@ -233,6 +236,7 @@ module tb_atl_regs;
       EV_FIFO_OVERFLOW: return "FIFO_OVERFLOW";
       EV_BUDGET: return "BUDGET";
       EV_PBCH_FOUND: return "PBCH_FOUND";
+      EV_UCI_FOUND: return "UCI_FOUND";
       default: return "";
     endcase
   endfunction
@@ -325,11 +329,14 @@ module tb_atl_regs;
   end
 
   // STATUS FIFO MODEL
+  localparam int FifoDepth = 128;
+
   typedef struct {
     logic [5:0] entry;
     logic [3:0] status;
     logic [2:0] rnti_idx;
     logic pbch;
+    logic uci;
     logic [7:0] seq;
   } word_t;
 
@@ -347,10 +354,10 @@ module tb_atl_regs;
         else void'(fifo.pop_front());
         pops_seen++;
       end
-      if (push_request && fifo.size() < 64) fifo.push_back(push_word);
+      if (push_request && fifo.size() < FifoDepth) fifo.push_back(push_word);
     end
     stat.empty <= fifo.size() == 0;
-    stat.level <= 7'(fifo.size());
+    stat.level <= 8'(fifo.size());
     stat.data  <= '0;
     if (fifo.size() != 0) begin
       stat.data.valid <= 1'b1;
@@ -358,6 +365,7 @@ module tb_atl_regs;
       stat.data.status <= status_e'(fifo[0].status);
       stat.data.rnti_idx <= fifo[0].rnti_idx;
       stat.data.pbch <= fifo[0].pbch;
+      stat.data.uci <= fifo[0].uci;
       stat.data.seq <= fifo[0].seq;
     end
   end
@@ -369,6 +377,7 @@ module tb_atl_regs;
     word |= field_put("STATUS_POP", "SEQ", 32'(w.seq));
     word |= field_put("STATUS_POP", "RNTI_IDX", 32'(w.rnti_idx));
     word |= field_put("STATUS_POP", "PBCH", 32'(w.pbch));
+    word |= field_put("STATUS_POP", "UCI", 32'(w.uci));
     word |= field_put("STATUS_POP", "STATUS", 32'(w.status));
     word |= field_put("STATUS_POP", "ENTRY", 32'(w.entry));
     return word;
@@ -388,6 +397,7 @@ module tb_atl_regs;
   assign evt.result_err = event_drive[EV_RESULT_ERR];
   assign evt.fifo_overflow = event_drive[EV_FIFO_OVERFLOW];
   assign evt.pbch_found = event_drive[EV_PBCH_FOUND];
+  assign evt.uci_found = event_drive[EV_UCI_FOUND];
 
   task automatic pulse_event(int ev, int count = 1);
     repeat (count) begin
@@ -502,6 +512,7 @@ module tb_atl_regs;
     slot_ctx_t ctx;
     logic [31:0] table_lo;
     logic [31:0] result_lo;
+    logic [31:0] uci_lo;
     logic [7:0] count;
     table_lo = shadow[reg_addr("NS_TABLE_ADDR_LO")];
     result_lo = shadow[reg_addr("NS_RESULT_ADDR_LO")];
@@ -541,6 +552,10 @@ module tb_atl_regs;
       ctx.pbch[p].cell_id = 10'(ns_field("NS_PBCH_JOB", "CELL_ID", p));
     end
     ctx.pbch_floor = 16'(ns_field("NS_PBCH_FLOOR", "FLOOR"));
+    uci_lo = shadow[reg_addr("NS_UCI_ADDR_LO")];
+    ctx.uci_addr = {8'(ns_field("NS_UCI_ADDR_HI", "ADDR")), uci_lo[31:4], 4'h0};
+    count = 8'(ns_field("NS_UCI_COUNT", "COUNT"));
+    ctx.uci_count = count > 16 ? 5'd16 : count[4:0];
     ctx.half = 1'(ns_field("NS_SLOT_CFG", "HALF"));
     ctx.seq = seq;
     return ctx;
@@ -633,8 +648,10 @@ module tb_atl_regs;
   task automatic slot_start(string expect_outcome);
     int starts_before;
     logic [7:0] count;
+    logic [7:0] uci_count;
     starts_before = starts_seen;
     count = 8'(ns_field("NS_TABLE_COUNT", "COUNT"));
+    uci_count = 8'(ns_field("NS_UCI_COUNT", "COUNT"));
     apb_write(reg_addr("SLOT_START"), field_bits("SLOT_START", "GO"));
     repeat (2) @(posedge clk);
     if (expect_outcome == "accept") begin
@@ -642,7 +659,7 @@ module tb_atl_regs;
       check(starts_seen == starts_before + 1, "accepted start gives one start pulse");
       check(last_start_half == 1'(ns_field("NS_SLOT_CFG", "HALF")), "start half");
       check(last_ctx == expected_ctx(expected_seq), "slot context copied from next-slot registers");
-      if (count > 64) begin
+      if (count > 64 || uci_count > 16) begin
         expected_counter["CNT_TABLE_OVERRUN"]++;
         expected_irq |= cause_bit("TABLE_OVERRUN");
       end
@@ -855,14 +872,216 @@ module tb_atl_regs;
     // Status word PBCH bit
     @(negedge clk);
     push_request = 1'b1;
-    push_word = '{entry: 6'd1, status: 4'd1, rnti_idx: 3'd0, pbch: 1'b1, seq: 8'd42};
+    push_word = '{entry: 6'd1, status: 4'd1, rnti_idx: 3'd0, pbch: 1'b1, uci: 1'b0, seq: 8'd42};
     @(negedge clk);
-    push_word = '{entry: 6'd1, status: 4'd1, rnti_idx: 3'd0, pbch: 1'b0, seq: 8'd42};
+    push_word = '{entry: 6'd1, status: 4'd1, rnti_idx: 3'd0, pbch: 1'b0, uci: 1'b0, seq: 8'd42};
     @(negedge clk);
     push_request = 1'b0;
     read_expect(reg_addr("STATUS_POP"), 32'h802A_2041, "status word of a found PBCH");
     read_expect(reg_addr("STATUS_POP"), 32'h802A_0041, "status word of a DCI for RNTI 0");
     read_expect(reg_addr("STATUS_POP"), 0, "status FIFO empty after the PBCH words");
+  endtask
+
+  // UCI REGISTERS
+  // Addresses, writable bits and expected words are written out from the register map
+  typedef struct {
+    logic [7:0] table_count;
+    logic [7:0] uci_count;
+  } count_pair_t;
+
+  task automatic uci_registers();
+    count_pair_t pairs[$];
+    slot_ctx_t started;
+    logic started_ctx;
+    int overruns;
+    logic [31:0] status_word_read;
+
+    do_reset();
+    sched_stall = 1'b0;
+
+    // Reset values, reserved bits and strobes
+    read_expect(12'h1AC, 32'h0, "NS_UCI_ADDR_LO reset");
+    read_expect(12'h1B0, 32'h0, "NS_UCI_ADDR_HI reset");
+    read_expect(12'h1B4, 32'h0, "NS_UCI_COUNT reset");
+    apb_write(12'h1AC, 32'hFFFF_FFFF);
+    read_expect(12'h1AC, 32'hFFFF_FFFF, "NS_UCI_ADDR_LO keeps every bit");
+    apb_write(12'h1B0, 32'hFFFF_FFFF);
+    read_expect(12'h1B0, 32'h0000_00FF, "NS_UCI_ADDR_HI reserved bits read zero");
+    apb_write(12'h1B4, 32'hFFFF_FFFF);
+    read_expect(12'h1B4, 32'h0000_00FF, "NS_UCI_COUNT reserved bits read zero");
+    apb_write(12'h1AC, 32'h0, 4'h6);
+    read_expect(12'h1AC, 32'hFF00_00FF, "NS_UCI_ADDR_LO middle bytes cleared alone");
+    apb_write(12'h1B4, 32'h0, 4'hE);
+    read_expect(12'h1B4, 32'h0000_00FF, "NS_UCI_COUNT kept without its byte strobe");
+    read_expect(12'h1A8, 32'h0000_0360, "PBCH floor untouched by the UCI writes");
+
+    // A start from reset values copies a UCI count of zero
+    do_reset();
+    slot_start("accept");
+    check(last_ctx.uci_addr == '0 && last_ctx.uci_count == '0,
+          "start after reset copies no UCI table");
+    release_slot(last_start_ctx);
+    @(negedge clk);
+
+    // The context clears the low four address bits and keeps the upper byte
+    write_shadow(reg_addr("NS_UCI_ADDR_LO"), 32'hDEAD_BEEF);
+    write_shadow(reg_addr("NS_UCI_ADDR_HI"), 32'h0000_00A5);
+    write_shadow(reg_addr("NS_UCI_COUNT"), 32'd9);
+    write_shadow(reg_addr("NS_SLOT_CFG"), slot_cfg(1'b0));
+    slot_start("accept");
+    started = last_ctx;
+    started_ctx = last_start_ctx;
+    check(started.uci_addr == 40'hA5_DEAD_BEE0 && started.uci_count == 5'd9,
+          "UCI table address and count in the context");
+
+    // Rewritten after the start, the pending slot keeps its copy and the next takes the new one
+    write_shadow(reg_addr("NS_UCI_ADDR_LO"), 32'h0000_100F);
+    write_shadow(reg_addr("NS_UCI_ADDR_HI"), 32'h0000_0001);
+    write_shadow(reg_addr("NS_UCI_COUNT"), 32'd16);
+    write_shadow(reg_addr("NS_SLOT_CFG"), slot_cfg(1'b1));
+    slot_start("accept");
+    check(last_ctx.uci_addr == 40'h01_0000_1000 && last_ctx.uci_count == 5'd16,
+          "next slot takes the UCI registers written after the first start");
+    check(slot.ctx[started_ctx] == started, "pending slot keeps its UCI copy");
+    release_slot(started_ctx);
+    release_slot(last_start_ctx);
+    @(negedge clk);
+
+    // Clamp at 16, one overrun per start whichever counts are truncated
+    pairs = '{
+        '{table_count: 8'd3, uci_count: 8'd0},
+        '{table_count: 8'd3, uci_count: 8'd15},
+        '{table_count: 8'd3, uci_count: 8'd16},
+        '{table_count: 8'd3, uci_count: 8'd17},
+        '{table_count: 8'd0, uci_count: 8'd255},
+        '{table_count: 8'd64, uci_count: 8'd16},
+        '{table_count: 8'd65, uci_count: 8'd16},
+        '{table_count: 8'd65, uci_count: 8'd17},
+        '{table_count: 8'd255, uci_count: 8'd255},
+        '{table_count: 8'd64, uci_count: 8'd128}
+    };
+    clear_all();
+    overruns = 0;
+    foreach (pairs[i]) begin
+      logic truncated;
+      logic [4:0] kept;
+      truncated = pairs[i].table_count > 8'd64 || pairs[i].uci_count > 8'd16;
+      kept = pairs[i].uci_count > 8'd16 ? 5'd16 : pairs[i].uci_count[4:0];
+      write_shadow(reg_addr("NS_TABLE_COUNT"), 32'(pairs[i].table_count));
+      write_shadow(reg_addr("NS_UCI_COUNT"), 32'(pairs[i].uci_count));
+      apb_write(12'h010, 32'h0000_0010);
+      expected_irq &= ~32'h0000_0010;
+      slot_start("accept");
+      overruns += int'(truncated);
+      check(last_ctx.uci_count == kept, $sformatf(
+            "UCI count %0d kept as %0d, expected %0d", pairs[i].uci_count, last_ctx.uci_count,
+            kept));
+      read_expect(12'h20C, 32'(overruns), $sformatf(
+                  "CNT_TABLE_OVERRUN after table count %0d and UCI count %0d",
+                  pairs[i].table_count, pairs[i].uci_count));
+      read_expect(12'h010, truncated ? 32'h0000_0010 : 32'h0, $sformatf(
+                  "TABLE_OVERRUN after table count %0d and UCI count %0d",
+                  pairs[i].table_count, pairs[i].uci_count));
+      release_slot(last_start_ctx);
+      @(negedge clk);
+    end
+    check(overruns == 6, "six of the ten starts truncate a count");
+    check_counters("after the UCI count clamps");
+
+    // UCI_FOUND has its own cause and counter
+    clear_all();
+    apb_write(12'h014, 32'hFFFF_FFFF);
+    read_expect(12'h014, 32'h0000_0FFF, "IRQ_ENABLE holds twelve causes");
+    apb_write(12'h014, 32'h0000_0800);
+    pulse_event(EV_UCI_FOUND, 3);
+    expected_counter["CNT_UCI_FOUND"] += 3;
+    expected_irq |= cause_bit("UCI_FOUND");
+    check_counters("UCI found");
+    read_expect(12'h238, 32'd3, "CNT_UCI_FOUND at 0x238");
+    read_expect(12'h234, 32'd0, "CNT_PBCH_FOUND does not count UCI records");
+    read_expect(12'h22C, 32'd0, "CNT_DCI_FOUND does not count UCI records");
+    read_expect(12'h010, 32'h0000_0800, "UCI_FOUND at bit 11 alone");
+    @(negedge clk);
+    check(irq == 1'b1, "UCI_FOUND enabled raises irq");
+    apb_write(12'h014, 32'h0000_07FF);
+    @(negedge clk);
+    check(irq == 1'b0, "UCI_FOUND needs its own enable");
+    apb_write(12'h014, 32'h0000_0800);
+    apb_write(12'h010, 32'h0000_0800);
+    expected_irq &= ~cause_bit("UCI_FOUND");
+    @(negedge clk);
+    check(irq == 1'b0, "clearing UCI_FOUND drops irq");
+
+    fork
+      apb_write(12'h010, 32'h0000_0800);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        event_drive[EV_UCI_FOUND] = 1'b1;
+        @(negedge clk);
+        event_drive[EV_UCI_FOUND] = 1'b0;
+      end
+    join
+    expected_counter["CNT_UCI_FOUND"]++;
+    expected_irq |= cause_bit("UCI_FOUND");
+    check_counters("UCI_FOUND set wins over W1C");
+
+    fork
+      apb_write(12'h238, 32'h0, 4'h0);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        event_drive[EV_UCI_FOUND] = 1'b1;
+        @(negedge clk);
+        event_drive[EV_UCI_FOUND] = 1'b0;
+      end
+    join
+    expected_counter["CNT_UCI_FOUND"] = 0;
+    check_counters("UCI increment meets clear");
+
+    @(negedge clk);
+    event_drive[EV_UCI_FOUND] = 1'b1;
+    repeat (65_537) @(negedge clk);
+    event_drive[EV_UCI_FOUND] = 1'b0;
+    read_expect(12'h238, 32'h0000_FFFF, "CNT_UCI_FOUND saturates");
+    apb_write(12'h238, 32'h0);
+    read_expect(12'h238, 32'h0, "CNT_UCI_FOUND cleared");
+
+    // Status word UCI bit, and the FIFO level field at 128. The FIFO model drops the 129th word.
+    do_reset();
+    @(negedge clk);
+    push_request = 1'b1;
+    push_word = '{entry: 6'd5, status: 4'd1, rnti_idx: 3'd0, pbch: 1'b0, uci: 1'b1, seq: 8'd42};
+    @(negedge clk);
+    push_request = 1'b0;
+    read_expect(12'h018, 32'h802A_4045, "status word of a found UCI job");
+    for (int i = 0; i < FifoDepth + 1; i++) begin
+      @(negedge clk);
+      push_request = 1'b1;
+      push_word = '{
+          entry: 6'(i),
+          status: 4'(i % 7),
+          rnti_idx: 3'(i),
+          pbch: 1'(i % 3 == 1),
+          uci: 1'(i % 3 == 2),
+          seq: 8'(i)
+      };
+      @(negedge clk);
+      push_request = 1'b0;
+    end
+    read_expect(12'h008, 32'h0000_8000, "STATUS level 128");
+    apb_read(12'h018, status_word_read);
+    check(status_word_read == 32'h8000_0000, $sformatf(
+          "oldest word of the full FIFO 0x%08h, expected 0x80000000", status_word_read));
+    read_expect(12'h008, 32'h0000_7F00, "STATUS level 127 after one pop");
+    for (int i = 1; i < FifoDepth; i++) begin
+      logic [31:0] expected;
+      expected = 32'h8000_0000 | (32'(i & 8'hFF) << 16) | (32'(i % 3 == 2) << 14) |
+          (32'(i % 3 == 1) << 13) | (32'(i & 7) << 10) | (32'(i % 7) << 6) | 32'(i & 63);
+      read_expect(12'h018, expected, $sformatf("status word %0d of a full FIFO", i));
+    end
+    read_expect(12'h018, 32'h0, "empty FIFO reads zero after 128 pops");
+    read_expect(12'h008, 32'h0, "STATUS level 0 after draining");
   endtask
 
   // HEADER CHECKS
@@ -968,7 +1187,9 @@ module tb_atl_regs;
     check(atl_hdr_const("PBCH_NUM") == longint'(map_count["NS_PBCH_JOB"]) &&
           map_count["NS_PBCH_JOB"] == PbchNum, "header PBCH job count");
     check(atl_hdr_const("TABLE_MAX") == 64, "header table maximum");
-    check(atl_hdr_const("STATUS_FIFO_DEPTH") == 64, "header status FIFO depth");
+    check(atl_hdr_const("STATUS_FIFO_DEPTH") == 128, "header status FIFO depth");
+    check(atl_hdr_const("UCI_MAX") == 16, "header UCI job maximum");
+    check(atl_hdr_const("UCI_RECORD_BASE") == 66, "header record row of UCI job 0");
     all_causes = '0;
     for (int row = 0; row < field_num; row++) begin
       if (atl_hdr_field_reg(row) == "IRQ_STATUS") all_causes |= 32'(atl_hdr_field_mask(row));
@@ -1128,10 +1349,10 @@ module tb_atl_regs;
           12'h13C,
           12'h160,
           12'h17C,
-          12'h1AC,
-          12'h1B0,
+          12'h1B8,
+          12'h1BC,
           12'h1FC,
-          12'h238,
+          12'h23C,
           12'h800,
           12'hFFC,
           12'h001,
@@ -1361,6 +1582,7 @@ module tb_atl_regs;
           status: 4'($urandom_range(0, 6)),
           rnti_idx: 3'($urandom),
           pbch: 1'($urandom),
+          uci: 1'($urandom),
           seq: 8'($urandom)
       };
       @(negedge clk);
@@ -1383,20 +1605,20 @@ module tb_atl_regs;
     // Push and pop in one cycle
     @(negedge clk);
     push_request = 1'b1;
-    push_word = '{entry: 6'd9, status: 4'd1, rnti_idx: 3'd2, pbch: 1'b0, seq: 8'd7};
+    push_word = '{entry: 6'd9, status: 4'd1, rnti_idx: 3'd2, pbch: 1'b0, uci: 1'b0, seq: 8'd7};
     @(negedge clk);
     push_request = 1'b0;
     apb_write(reg_addr("IRQ_STATUS"), cause_bit("STATUS_AVAIL"));
     expected_irq &= ~cause_bit("STATUS_AVAIL");
     fork
       read_expect(reg_addr("STATUS_POP"), word_value(
-                  '{entry: 6'd9, status: 4'd1, rnti_idx: 3'd2, pbch: 1'b0, seq: 8'd7}),
+                  '{entry: 6'd9, status: 4'd1, rnti_idx: 3'd2, pbch: 1'b0, uci: 1'b0, seq: 8'd7}),
                   "pop meeting a push");
       begin
         @(negedge clk);
         @(negedge clk);
         push_request = 1'b1;
-        push_word = '{entry: 6'd10, status: 4'd0, rnti_idx: 3'd0, pbch: 1'b1, seq: 8'd7};
+        push_word = '{entry: 6'd10, status: 4'd0, rnti_idx: 3'd0, pbch: 1'b1, uci: 1'b0, seq: 8'd7};
         @(negedge clk);
         push_request = 1'b0;
       end
@@ -1404,7 +1626,7 @@ module tb_atl_regs;
     expected_irq |= cause_bit("STATUS_AVAIL");
     read_expect(reg_addr("IRQ_STATUS"), expected_irq, "STATUS_AVAIL when push meets pop");
     read_expect(reg_addr("STATUS_POP"), word_value(
-                '{entry: 6'd10, status: 4'd0, rnti_idx: 3'd0, pbch: 1'b1, seq: 8'd7}),
+                '{entry: 6'd10, status: 4'd0, rnti_idx: 3'd0, pbch: 1'b1, uci: 1'b0, seq: 8'd7}),
                 "word pushed during a pop");
     read_expect(reg_addr("STATUS_POP"), 0, "empty again");
 
@@ -1521,6 +1743,7 @@ module tb_atl_regs;
 
     two_waiting_starts();
     pbch_registers();
+    uci_registers();
 
     repeat (4) @(negedge clk);
     $display("%0d passed, %0d failed", passed, failed);
