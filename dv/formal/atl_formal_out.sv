@@ -31,7 +31,7 @@ module atl_formal_out
   localparam int unsigned Outstanding = 4;
   localparam int unsigned CountWidth = 4;
   localparam int unsigned LineWidth = AxiAddrWidth - 5;
-  localparam int unsigned LevelWidth = 7;
+  localparam int unsigned LevelWidth = StatusLevelWidth;
   localparam int unsigned AgeWidth = 7;
 
   typedef logic [CountWidth-1:0] count_t;
@@ -165,6 +165,7 @@ module atl_formal_out
   logic [RecordWidth-1:0] track_mask_q;
   logic track_dci_q;
   logic track_pbch_q;
+  logic track_uci_q;
   logic track_aw_q;
   logic track_w_q;
   logic track_b_q;
@@ -202,8 +203,9 @@ module atl_formal_out
       track_line_q <= res.addr[AxiAddrWidth-1:5];
       track_bits_q <= record_bits(res.payload, res.tail);
       track_mask_q <= record_mask(res.tail);
-      track_dci_q <= res.tail.status == ST_FOUND && !res.tail.pbch;
+      track_dci_q <= res.tail.status == ST_FOUND && !res.tail.pbch && !res.tail.uci;
       track_pbch_q <= res.tail.status == ST_FOUND && res.tail.pbch;
+      track_uci_q <= res.tail.status == ST_FOUND && res.tail.uci;
     end
   end
 
@@ -274,7 +276,9 @@ module atl_formal_out
       a_response_events :
       assert (evt.fifo_overflow == overflow_q && evt.result_err == result_err_q);
       if (track_events_q) begin
-        a_found_events : assert (evt.dci_found == track_dci_q && evt.pbch_found == track_pbch_q);
+        a_found_events :
+        assert (evt.dci_found == track_dci_q && evt.pbch_found == track_pbch_q &&
+                evt.uci_found == track_uci_q);
       end
     end
   end
@@ -282,13 +286,15 @@ module atl_formal_out
   // QUEUE CONTENTS
   // Induction needs the writer's queues tied to the counts: each queue holds the records that
   // the counts leave owed, in order from its read pointer, and the tracked record's address,
-  // beats and response fields sit at its place. The info word keeps the status in bits 9:6 and
-  // the PBCH flag in bit 21.
+  // beats and response fields sit at its place. The info word keeps the status in bits 9:6, the
+  // PBCH flag in bit 21 and the UCI flag in bit 22.
+  localparam int unsigned InfoWidth = 23;
   localparam int unsigned InfoPbch = 21;
+  localparam int unsigned InfoUci = 22;
 
   logic [LineWidth-1:0] aw_mem[2];
   logic [RecordWidth-1:0] w_mem[2];
-  logic [21:0] info_mem[4];
+  logic [InfoWidth-1:0] info_mem[4];
   logic [1:0] aw_level;
   logic [1:0] w_level;
   logic [2:0] info_level;
@@ -306,7 +312,7 @@ module atl_formal_out
   count_t track_aw_rank;
   count_t track_w_rank;
   logic [RecordWidth-1:0] track_w_mem;
-  logic [21:0] track_info;
+  logic [InfoWidth-1:0] track_info;
   logic queues_match;
   logic track_match;
 
@@ -355,8 +361,10 @@ module atl_formal_out
   always_comb begin
     track_match = 1'b1;
     if (tracked_q && !track_b_q) begin
-      track_match &= track_dci_q == (track_info[9:6] == ST_FOUND && !track_info[InfoPbch]);
+      track_match &= track_dci_q ==
+          (track_info[9:6] == ST_FOUND && !track_info[InfoPbch] && !track_info[InfoUci]);
       track_match &= track_pbch_q == (track_info[9:6] == ST_FOUND && track_info[InfoPbch]);
+      track_match &= track_uci_q == (track_info[9:6] == ST_FOUND && track_info[InfoUci]);
     end
     if (tracked_q && !track_aw_q) track_match &= aw_mem[aw_read^track_aw_rank[0]] == track_line_q;
     if (tracked_q && !track_w_q && w_valid && w_q == track_index_q) begin
@@ -387,6 +395,7 @@ module atl_formal_out
       c_four_in_flight : cover (b_owed == count_t'(Outstanding) && res.valid);
       c_w_ahead : cover (w_q - aw_q == count_t'(2));
       c_tracked_answered : cover (track_events_q && track_pbch_q);
+      c_tracked_uci : cover (track_events_q && track_uci_q);
       c_wrap : cover (b_take && b_q == '1 && track_b_now);
       c_after_reset : cover (abandoned_q && track_events_q);
     end

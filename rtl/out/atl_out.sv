@@ -24,7 +24,10 @@ module atl_out
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [3:0] CacheAttr = 4'b0011;
 
+  // The UCI flag goes on top, because the formal harness reads the status and the PBCH flag
+  // at fixed bits of this word.
   typedef struct packed {
+    logic uci;
     logic pbch;
     logic [SeqWidth-1:0] seq;
     rnti_idx_t rnti_idx;
@@ -75,6 +78,7 @@ module atl_out
   assign payload = pbch_found ? payload_t'(pbch_payload) : res.payload;
   assign record = {tail, payload};
   assign info_in = '{
+          uci: res.tail.uci,
           pbch: res.tail.pbch,
           seq: res.tail.seq,
           rnti_idx: res.tail.rnti_idx,
@@ -244,6 +248,7 @@ module atl_out
     stat.data = '0;
     if (status_valid) begin
       stat.data.valid = 1'b1;
+      stat.data.uci = status_head.uci;
       stat.data.pbch = status_head.pbch;
       stat.data.seq = status_head.seq;
       stat.data.rnti_idx = status_head.rnti_idx;
@@ -256,25 +261,31 @@ module atl_out
   logic result_err_q;
   logic dci_found_q;
   logic pbch_found_q;
+  logic uci_found_q;
   logic fifo_overflow_q;
+  logic head_found;
+
+  assign head_found = b_fire && info_head.status == ST_FOUND;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       result_err_q <= 1'b0;
       dci_found_q <= 1'b0;
       pbch_found_q <= 1'b0;
+      uci_found_q <= 1'b0;
       fifo_overflow_q <= 1'b0;
     end else begin
       result_err_q <= b_fire && axi.bresp[1];  // SLVERR or DECERR
-      dci_found_q <= b_fire && info_head.status == ST_FOUND && !info_head.pbch;
-      pbch_found_q <= b_fire && info_head.status == ST_FOUND && info_head.pbch;
+      dci_found_q <= head_found && !info_head.pbch && !info_head.uci;
+      pbch_found_q <= head_found && info_head.pbch;
+      uci_found_q <= head_found && info_head.uci;
       fifo_overflow_q <= b_fire && !status_in_ready;
     end
   end
 
   assign evt.result_err = result_err_q;
   assign evt.dci_found = dci_found_q;
-  assign evt.uci_found = 1'b0;
+  assign evt.uci_found = uci_found_q;
   assign evt.pbch_found = pbch_found_q;
   assign evt.fifo_overflow = fifo_overflow_q;
 
@@ -282,6 +293,6 @@ module atl_out
   // Event pulses count as work because their flops must be clocked once more to fall.
   assign res.idle = outstanding == '0 && aw_empty && w_empty && !w_valid_q;
   assign pwr.out_busy = res.valid || outstanding != '0 || result_err_q || dci_found_q
-      || pbch_found_q || fifo_overflow_q;
+      || pbch_found_q || uci_found_q || fifo_overflow_q;
 
 endmodule

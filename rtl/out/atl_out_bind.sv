@@ -38,6 +38,7 @@ bind atl_out atl_out_chk #(
     .outstanding(outstanding),
     .evt_dci_found(evt.dci_found),
     .evt_pbch_found(evt.pbch_found),
+    .evt_uci_found(evt.uci_found),
     .evt_result_err(evt.result_err),
     .evt_fifo_overflow(evt.fifo_overflow)
 );

@@ -45,6 +45,7 @@ module atl_out_chk
 
     input logic evt_dci_found,
     input logic evt_pbch_found,
+    input logic evt_uci_found,
     input logic evt_result_err,
     input logic evt_fifo_overflow
 );
@@ -201,7 +202,14 @@ module atl_out_chk
       res_valid && !pbch_found |-> payload == res_payload);
 
   a_found_events_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(evt_dci_found && evt_pbch_found));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {evt_dci_found, evt_pbch_found, evt_uci_found}
+  ));
+
+  // A UCI record is never a PBCH record, so its payload is written as handed over
+  a_uci_not_pbch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_tail.uci |-> !res_tail.pbch);
 
   // RECORD ORDER AND COUNTS
   // The counts of the formal harness: records taken, addresses taken, bursts whose second beat
@@ -255,6 +263,7 @@ module atl_out_chk
   logic [RecordWidth-1:0] ring_mask[RingSize];
   logic [RingSize-1:0] ring_dci;
   logic [RingSize-1:0] ring_pbch;
+  logic [RingSize-1:0] ring_uci;
   logic [WaitWidth-1:0] ring_time[RingSize];
   logic [WaitWidth-1:0] cycle;
   logic [RecordWidth-1:0] w_bits;
@@ -269,8 +278,9 @@ module atl_out_chk
       ring_line[taken_q] <= res_line;
       ring_bits[taken_q] <= record_bits(res_payload, res_tail);
       ring_mask[taken_q] <= record_mask(res_tail);
-      ring_dci[taken_q] <= res_tail.status == ST_FOUND && !res_tail.pbch;
+      ring_dci[taken_q]  <= res_tail.status == ST_FOUND && !res_tail.pbch && !res_tail.uci;
       ring_pbch[taken_q] <= res_tail.status == ST_FOUND && res_tail.pbch;
+      ring_uci[taken_q]  <= res_tail.status == ST_FOUND && res_tail.uci;
       ring_time[taken_q] <= cycle;
     end
   end
@@ -311,6 +321,7 @@ module atl_out_chk
   logic events_q;
   logic dci_q;
   logic pbch_q;
+  logic uci_q;
 
   assign status_push = b_take && (status_level_q != LevelWidth'(StatusFifoDepth) || pop);
 
@@ -328,6 +339,7 @@ module atl_out_chk
     end
     dci_q  <= ring_dci[b_q];
     pbch_q <= ring_pbch[b_q];
+    uci_q  <= ring_uci[b_q];
   end
 
   a_status_counted :
@@ -339,7 +351,11 @@ module atl_out_chk
 
   a_found_events :
   assert property (@(posedge clk) disable iff (!rst_n)
-      events_q |-> evt_dci_found == dci_q && evt_pbch_found == pbch_q);
+      events_q |-> evt_dci_found == dci_q && evt_pbch_found == pbch_q && evt_uci_found == uci_q);
+
+  a_found_events_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !events_q |-> !evt_dci_found && !evt_pbch_found && !evt_uci_found);
 
   // PROGRESS
   // The oldest record in flight bounds the others, because responses come in order.

@@ -2,7 +2,7 @@ module tb_atl_out;
   import atl_pkg::*;
 
   localparam int unsigned WatchdogCycles = 200_000;
-  localparam int FifoDepth = 64;
+  localparam int FifoDepth = 128;
 
   // CLOCK AND DUT
   logic clk = 1'b0;
@@ -34,6 +34,7 @@ module tb_atl_out;
     logic [139:0] payload;  // driven
     logic [139:0] written;  // expected in the record
     logic pbch;
+    logic uci;
     logic [9:0] cell_id;
     logic lmax64;
     logic [3:0] status;
@@ -47,6 +48,7 @@ module tb_atl_out;
     logic [7:0] seq;
     logic [15:0] rnti;
     logic [15:0] llr_sum;
+    logic [1:0] llr_sum_hi;
     logic [115:0] junk;  // driven into the reserved tail fields
   } rec_t;
 
@@ -61,6 +63,7 @@ module tb_atl_out;
   pbch_vec_t pbch_vectors[$];
   int pbch_next;  // next vector for a found PBCH record
   int pbch_percent;  // share of PBCH records
+  int uci_percent;  // share of UCI records
 
   // Record bytes from the result table of the specification
   function automatic logic [255:0] pack_record(rec_t r);
@@ -68,6 +71,7 @@ module tb_atl_out;
     bits = '0;
     bits[139:0] = r.written;
     bits[140] = r.pbch;
+    bits[141] = r.uci;
     bits[147:144] = r.status;
     bits[150:148] = r.rnti_idx;
     bits[151] = r.escalated;
@@ -77,13 +81,14 @@ module tb_atl_out;
     bits[191:176] = r.cycles;
     bits[199:192] = r.a;
     bits[215:208] = r.seq;
+    bits[217:216] = r.llr_sum_hi;
     bits[239:224] = r.rnti;
     bits[255:240] = r.llr_sum;
     return bits;
   endfunction
 
   function automatic logic [31:0] status_word(rec_t r);
-    return {1'b1, 7'd0, r.seq, 2'd0, r.pbch, r.rnti_idx, r.status, r.entry};
+    return {1'b1, 7'd0, r.seq, 1'b0, r.uci, r.pbch, r.rnti_idx, r.status, r.entry};
   endfunction
 
   function automatic rec_t random_record();
@@ -101,10 +106,12 @@ module tb_atl_out;
     r.seq = 8'($urandom);
     r.rnti = 16'($urandom);
     r.llr_sum = 16'($urandom);
+    r.llr_sum_hi = 2'($urandom);
     r.junk = {20'($urandom), $urandom, $urandom, $urandom};
     r.cell_id = 10'($urandom);
     r.lmax64 = 1'($urandom);
     r.pbch = $urandom_range(99) < pbch_percent;
+    r.uci = !r.pbch && $urandom_range(99) < uci_percent;
     r.written = r.payload;
     if (r.pbch) begin
       // A PBCH record is FOUND, NOT_FOUND, BUDGET, INVALID or LLR_MISSING
@@ -112,7 +119,20 @@ module tb_atl_out;
       if (r.status == 4'd2) r.status = 4'd1;
       if (r.status == 4'd1) pbch_found_record(r, pbch_vectors[pbch_next%pbch_vectors.size()]);
     end
+    if (r.uci) uci_record(r);
     return r;
+  endfunction
+
+  // A UCI record is never SKIPPED and has zero RNTI fields and escalated flag. Its payload is
+  // written as driven, also when the PBCH fields would recover one.
+  function automatic void uci_record(ref rec_t r);
+    r.pbch = 1'b0;
+    r.uci = 1'b1;
+    if (r.status == 4'd2) r.status = 4'd1;
+    r.rnti_idx = '0;
+    r.rnti = '0;
+    r.escalated = 1'b0;
+    r.written = r.payload;
   endfunction
 
   // Found PBCH: the word d in bits 31:0 and junk above, which the record must not show
@@ -147,13 +167,17 @@ module tb_atl_out;
   logic expect_result_err;
   logic expect_dci_found;
   logic expect_pbch_found;
+  logic expect_uci_found;
   logic expect_overflow;
   int pop_percent;
   int overflow_count;
   int result_err_count;
   int dci_found_count;
   int pbch_found_count;
+  int uci_found_count;
   int pbch_words;  // status words popped with the PBCH bit
+  int uci_words;  // status words popped with the UCI bit
+  int uci_checked;  // UCI records whose data was compared
   int pop_count;
   int max_outstanding;
   int pbch_checked;  // found PBCH records whose data was compared
@@ -178,6 +202,7 @@ module tb_atl_out;
       expect_result_err = 1'b0;
       expect_dci_found  = 1'b0;
       expect_pbch_found = 1'b0;
+      expect_uci_found  = 1'b0;
       expect_overflow   = 1'b0;
     end else begin
       check_outputs();
@@ -192,19 +217,22 @@ module tb_atl_out;
     check(evt.result_err == expect_result_err, "result_err pulse");
     check(evt.dci_found == expect_dci_found, "dci_found pulse");
     check(evt.pbch_found == expect_pbch_found, "pbch_found pulse");
+    check(evt.uci_found == expect_uci_found, "uci_found pulse");
     check(evt.fifo_overflow == expect_overflow, "fifo_overflow pulse");
     result_err_count += int'(evt.result_err);
     dci_found_count += int'(evt.dci_found);
     pbch_found_count += int'(evt.pbch_found);
+    uci_found_count += int'(evt.uci_found);
     overflow_count += int'(evt.fifo_overflow);
 
     check(stat.empty == (expect_fifo.size() == 0), "status FIFO empty flag");
-    check(stat.level == 7'(expect_fifo.size()), $sformatf(
+    check(stat.level == 8'(expect_fifo.size()), $sformatf(
           "status FIFO level %0d, expected %0d", stat.level, expect_fifo.size()));
     check(res.idle == (sent.size() == 0), "idle when nothing is in flight");
     check(
         !pwr.out_busy == (sent.size() == 0 && !res.valid && !evt.result_err &&
-                            !evt.dci_found && !evt.pbch_found && !evt.fifo_overflow),
+                            !evt.dci_found && !evt.pbch_found && !evt.uci_found &&
+                            !evt.fifo_overflow),
         "out_busy");
     if (sent.size() > max_outstanding) max_outstanding = sent.size();
   endtask
@@ -218,7 +246,8 @@ module tb_atl_out;
         stat.data.valid,
         7'd0,
         stat.data.seq,
-        2'd0,
+        1'b0,
+        stat.data.uci,
         stat.data.pbch,
         stat.data.rnti_idx,
         stat.data.status,
@@ -232,11 +261,13 @@ module tb_atl_out;
       end
       pop_count++;
       pbch_words += int'(stat.data.pbch);
+      uci_words += int'(stat.data.uci);
     end
 
     expect_result_err = 1'b0;
     expect_dci_found  = 1'b0;
     expect_pbch_found = 1'b0;
+    expect_uci_found  = 1'b0;
     expect_overflow   = 1'b0;
     if (axi.bvalid && axi.bready) begin
       rec_t r;
@@ -244,8 +275,9 @@ module tb_atl_out;
       r = sent[0];
       response_count++;
       expect_result_err = axi.bresp[1];
-      expect_dci_found  = r.status == 4'd1 && !r.pbch;
+      expect_dci_found  = r.status == 4'd1 && !r.pbch && !r.uci;
       expect_pbch_found = r.status == 4'd1 && r.pbch;
+      expect_uci_found  = r.status == 4'd1 && r.uci;
       if (expect_fifo.size() < FifoDepth) expect_fifo.push_back(status_word(r));
       else expect_overflow = 1'b1;
     end
@@ -282,6 +314,7 @@ module tb_atl_out;
               r.pbch && r.status == 4'd1 ? " of a found PBCH" : ""
               ));
         if (w_beat && r.pbch && r.status == 4'd1) pbch_checked++;
+        if (w_beat && r.uci) uci_checked++;
       end
       check(axi.wlast == w_beat, "wlast on the second beat only");
       check(axi.wstrb == '1, "wstrb all ones");
@@ -325,6 +358,8 @@ module tb_atl_out;
       res.payload <= r.payload;
       res.tail <= r.junk;
       res.tail.pbch <= r.pbch;
+      res.tail.uci <= r.uci;
+      res.tail.llr_sum_hi <= r.llr_sum_hi;
       res.tail.llr_sum <= r.llr_sum;
       res.cell_id <= r.cell_id;
       res.lmax64 <= r.lmax64;
@@ -388,7 +423,7 @@ module tb_atl_out;
   endtask
 
   // Every vector as a found PBCH record, and its word again in a PBCH record of every other
-  // status and in a found DCI record, which keep the payload as driven
+  // status, in a found DCI record and in a found UCI record, which keep the payload as driven
   task automatic send_pbch_sweep();
     foreach (pbch_vectors[n]) begin
       rec_t r;
@@ -405,6 +440,10 @@ module tb_atl_out;
       other = r;
       other.pbch = 1'b0;
       other.written = other.payload;
+      to_send.push_back(other);
+      other = r;
+      other.status = 4'd1;
+      uci_record(other);
       to_send.push_back(other);
     end
   endtask
@@ -449,8 +488,10 @@ module tb_atl_out;
     int before_resp;
     int before_overflow;
     int before_dci;
+    int before_uci;
     read_pbch_vectors();
     pbch_percent = 0;
+    uci_percent = 0;
     rst_n = 1'b0;
     res.valid = 1'b0;
     stat.pop = 1'b0;
@@ -466,9 +507,10 @@ module tb_atl_out;
     check(pop_count == 1, "status word popped");
 
     // PBCH records of every vector, then random traffic with back-pressure, B latency and
-    // errors, a quarter of it PBCH records
+    // errors, a quarter of it PBCH records and a fifth UCI records
     set_traffic(0, 100, 100, 2, 0, 100);
     before_dci = dci_found_count;
+    before_uci = uci_found_count;
     send_pbch_sweep();
     wait_drained();
     check(pbch_checked == pbch_vectors.size(), $sformatf(
@@ -477,8 +519,11 @@ module tb_atl_out;
           "pbch_found pulses %0d, expected %0d", pbch_found_count, pbch_vectors.size()));
     check(dci_found_count - before_dci == pbch_vectors.size(), $sformatf(
           "dci_found pulses %0d, expected %0d", dci_found_count - before_dci, pbch_vectors.size()));
+    check(uci_found_count - before_uci == pbch_vectors.size(), $sformatf(
+          "uci_found pulses %0d, expected %0d", uci_found_count - before_uci, pbch_vectors.size()));
     before_resp  = response_count;
     pbch_percent = 25;
+    uci_percent  = 25;
     set_traffic(30, 60, 60, 12, 10, 40);
     send(400);
     wait_drained();
@@ -520,10 +565,29 @@ module tb_atl_out;
     check(response_count - before_resp == FifoDepth + 9, "records written while the FIFO is full");
     check(overflow_count - before_overflow == 9, $sformatf(
           "overflow events %0d, expected 9", overflow_count - before_overflow));
-    check(stat.level == 7'(FifoDepth), "FIFO full");
+    check(stat.level == 8'(FifoDepth), "FIFO full");
     pop_percent = 50;
-    repeat (400) @(posedge clk);
+    repeat (800) @(posedge clk);
     check(expect_fifo.size() == 0, "FIFO drained after overflow");
+
+    // Filled to exactly 128 words, then the 129th response is dropped and counted once
+    pop_percent = 0;
+    before_resp = response_count;
+    before_overflow = overflow_count;
+    set_traffic(0, 100, 100, 0, 0, 0);
+    send(FifoDepth);
+    wait_drained();
+    check(stat.level == 8'd128 && !stat.empty && overflow_count == before_overflow, $sformatf(
+          "128 words held with no overflow, level %0d", stat.level));
+    send(1);
+    wait_drained();
+    check(response_count - before_resp == 129, "the 129th record is written");
+    check(overflow_count - before_overflow == 1, $sformatf(
+          "one overflow for the 129th word, %0d seen", overflow_count - before_overflow));
+    check(stat.level == 8'd128, "level stays at 128 after the dropped word");
+    pop_percent = 100;
+    repeat (200) @(posedge clk);
+    check(expect_fifo.size() == 0 && stat.level == 8'd0, "FIFO drained in order after the drop");
 
     // Pops meeting pushes while nearly full
     pop_percent = 0;
@@ -536,7 +600,7 @@ module tb_atl_out;
     pop_percent = 100;
     repeat (200) @(posedge clk);
 
-    // Full FIFO with slow pops, so that pushes meet pops at level 64
+    // Full FIFO with slow pops, so that pushes meet pops at level 128
     pop_percent = 0;
     set_traffic(0, 100, 100, 0, 0, 0);
     send(FifoDepth);
@@ -596,10 +660,15 @@ module tb_atl_out;
 
     check(pbch_words > 0, "status words with the PBCH bit popped");
     check(pbch_checked > pbch_vectors.size(), "found PBCH records in random traffic");
+    check(uci_words > 0, "status words with the UCI bit popped");
+    check(uci_checked > pbch_vectors.size(), "UCI records in random traffic");
+    check(uci_found_count > pbch_vectors.size(), "found UCI records in random traffic");
     $display("records %0d, errors %0d, found %0d DCI and %0d PBCH (%0d compared), overflows %0d",
              response_count, result_err_count, dci_found_count, pbch_found_count, pbch_checked,
              overflow_count);
-    $display("pops %0d, %0d with the PBCH bit", pop_count, pbch_words);
+    $display("UCI records %0d compared, %0d found", uci_checked, uci_found_count);
+    $display("pops %0d, %0d with the PBCH bit, %0d with the UCI bit", pop_count, pbch_words,
+             uci_words);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "atl_out unit test failed");
     $finish;
