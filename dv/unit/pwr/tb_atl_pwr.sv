@@ -209,8 +209,9 @@ module tb_atl_pwr;
   int   work;
   int   add_percent;
   logic rand_activity;  // random busy and request inputs
+  logic rrec_in_drained;  // drained also waits for rate recovery, as at the top level
 
-  assign pwr.drained = work == 0;
+  assign pwr.drained = work == 0 && !(rrec_in_drained && pwr.rrec_busy);
 
   always @(posedge clk) begin
     if (pwr.hold) begin
@@ -455,6 +456,42 @@ module tb_atl_pwr;
     handshake(1'b0, 1'b0, 3);
   endtask
 
+  // A UCI job's rate recovery can stay busy for thousands of cycles with nothing else in
+  // flight. A request in that time waits for it, with the store and rate recovery clocked.
+  task automatic long_preparation(int cycles);
+    int waited;
+    int invalidates_before;
+    rand_activity = 1'b0;
+    @(negedge clk);
+    clear_activity();
+    add_percent = 0;
+    work = 0;
+    rrec_in_drained = 1'b1;
+    pwr.policy_deny = 1'b0;
+    pwr.slot_pending = 1'b1;
+    pwr.rrec_busy = 1'b1;
+    invalidates_before = invalidates;
+    drive_qreq(1'b0);
+    wait_for("hold", 6, waited);
+    repeat (cycles) begin
+      @(posedge clk);
+      #1 check(qaccept_n && !qdeny && pwr.hold, "no acceptance while rate recovery is busy");
+      check(pwr.rrec_en && pwr.llrbuf_en && pwr.sched_en,
+            "rate recovery, store and scheduler clocked through a long preparation");
+    end
+    @(negedge clk);
+    pwr.rrec_busy = 1'b0;
+    wait_for("response", 8, waited);
+    check(!qaccept_n && !qdeny, "request accepted once the preparation ends");
+    @(posedge clk);
+    #1 check(invalidates == invalidates_before + 1, "one cache invalidate after the preparation");
+    drive_qreq(1'b1);
+    wait_for("accept_rise", 6, waited);
+    @(negedge clk);
+    pwr.slot_pending = 1'b0;
+    rrec_in_drained = 1'b0;
+  endtask
+
   // Waiting start as the only activity
   task automatic waiting_start(int cycles);
     @(negedge clk);
@@ -489,6 +526,7 @@ module tb_atl_pwr;
     work = 0;
     add_percent = 0;
     rand_activity = 1'b0;
+    rrec_in_drained = 1'b0;
     clear_activity();
     pwr.slot_pending = 1'b0;
     pwr.policy_deny = 1'b0;
@@ -599,6 +637,7 @@ module tb_atl_pwr;
     handshake(1'b0, 1'b1, 3);
 
     withdrawn_request();
+    long_preparation(9000);
 
     repeat (5) @(posedge clk);
     $display("%0d passed, %0d failed", passed, failed);
