@@ -20,8 +20,8 @@ module tb_atl_fifo;
   logic [Width-1:0] in_data[2];
   logic [Width-1:0] out_data[2];
   logic [2:0] level_small;
-  logic [6:0] level_large;
-  int depth[2] = '{5, 64};
+  logic [7:0] level_large;
+  int depth[2] = '{5, 128};
 
   atl_fifo #(
       .DEPTH(5),
@@ -41,7 +41,7 @@ module tb_atl_fifo;
   );
 
   atl_fifo #(
-      .DEPTH(64),
+      .DEPTH(128),
       .WIDTH(Width)
   ) u_large (
       .clk(clk),
