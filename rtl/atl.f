@@ -39,6 +39,7 @@ rtl/sched/atl_sched_pbch.sv
 rtl/sched/atl_sched_dec.sv
 rtl/sched/atl_sched.sv
 rtl/rrec/atl_rrec_fill.sv
+rtl/rrec/atl_rrec_tile.sv
 rtl/rrec/atl_rrec.sv
 rtl/cons/atl_cons_node.sv
 rtl/cons/atl_cons_store.sv

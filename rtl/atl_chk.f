@@ -10,6 +10,8 @@ rtl/sched/atl_sched_chk.sv
 rtl/sched/atl_sched_bind.sv
 rtl/rrec/atl_rrec_chk.sv
 rtl/rrec/atl_rrec_bind.sv
+rtl/rrec/atl_rrec_tile_chk.sv
+rtl/rrec/atl_rrec_tile_bind.sv
 rtl/cons/atl_cons_chk.sv
 rtl/cons/atl_cons_bind.sv
 rtl/sc/atl_sc_chk.sv

@@ -26,6 +26,7 @@ module atl_rrec
     ST_SETUP,
     ST_RANK,
     ST_READ,
+    ST_TILE,
     ST_DRAIN
   } state_e;
 
@@ -41,6 +42,9 @@ module atl_rrec
   rm_param_t job_rm;
   cinit_t job_c_init;
   logic job_pbch;
+  logic job_uci;
+  e_t job_e;
+  logic [StoreCces-1:0] job_uci_cces;  // bit m set for 108m < E
   logic [2:0] job_phase;
   llr_sum_t job_floor;
 
@@ -78,8 +82,14 @@ module atl_rrec
   assign job.rrec_busy = state != ST_IDLE;
 
   // A PBCH job is gathered as AL 8 in a one-symbol non-interleaved CORESET based at its first
-  // store CCE, and the slot's CORESET registers play no part.
+  // store CCE, and the slot's CORESET registers play no part. A UCI job takes the same base.
   coreset_t pbch_geometry;
+  logic [StoreCces-1:0] uci_cces;
+
+  always_comb begin
+    for (int m = 0; m < StoreCces; m++)
+    uci_cces[m] = (EWidth + 1)'(m * LlrsPerCce) < (EWidth + 1)'(job.job.e);
+  end
 
   always_comb begin
     pbch_geometry = '0;
@@ -97,9 +107,12 @@ module atl_rrec
       job_rm <= job.job.rm;
       job_c_init <= job.job.c_init;
       job_pbch <= job.job.pbch;
+      job_uci <= job.job.uci;
+      job_e <= job.job.e;
+      job_uci_cces <= uci_cces;
       job_phase <= job.job.pbch_phase;
       job_floor <= llr_sum_t'(slot.ctx[job.job.ctx].pbch_floor);
-      if (job.job.pbch) begin
+      if (job.job.pbch || job.job.uci) begin
         job_first_cce <= '0;
         job_al <= AL_8;
         geometry <= pbch_geometry;
@@ -155,7 +168,10 @@ module atl_rrec
   logic [StoreCces-1:0] candidate_mask;
   logic missing;
 
-  assign candidate_mask = StoreCces'((StoreCces'(1) << al_cces(job_al)) - 1'b1) << start_cce;
+  assign candidate_mask = job_uci ? job_uci_cces << start_cce
+      : StoreCces'((StoreCces'(1) << al_cces(
+      job_al
+  )) - 1'b1) << start_cce;
   assign missing = |(candidate_mask & ~llr.written[job_half]);
 
   // INTERLEAVER SETUP
@@ -326,17 +342,30 @@ module atl_rrec
     end
   end
 
+  // Tile rows of a UCI job
+  localparam int unsigned RowCountWidth = 5;
+
+  logic tile_req;
+  store_addr_t tile_addr;
+  logic row_valid;
+  ch_llr_t [LlrsPerReg-1:0] row_llr;
+  e_t row_pos;
+  logic [RowCountWidth-1:0] row_count;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       llr.req <= 1'b0;
     end else begin
-      llr.req <= (state == ST_READ) && !job.cancel;
+      llr.req <= ((state == ST_READ) || tile_req) && !job.cancel;
     end
   end
 
   always_ff @(posedge clk) begin
     if (state == ST_READ) begin
       llr.addr <= read_addr;
+      llr.half <= job_half;
+    end else if (tile_req) begin
+      llr.addr <= tile_addr;
       llr.half <= job_half;
     end
   end
@@ -364,21 +393,37 @@ module atl_rrec
   llr_sum_t llr_sum;
   logic below_floor;
 
+  // A UCI job sums the rows of its tiles, which hold each LLR once, and not the store words,
+  // which the tiles read partly twice.
+  logic sum_valid;
+  reg_word_t sum_word;
+
+  assign sum_valid = word_valid || row_valid;
+
   always_ff @(posedge clk) begin
     if (!rst_n || job.cancel) begin
       mag_valid <= 1'b0;
       word_sum_valid <= 1'b0;
     end else begin
-      mag_valid <= word_valid;
+      mag_valid <= sum_valid;
       word_sum_valid <= mag_valid;
     end
   end
 
+  always_comb begin
+    sum_word = llr.rdata;
+    if (job_uci) begin
+      for (int j = 0; j < LlrsPerReg; j++) begin
+        sum_word[j*ChLlrWidth+:ChLlrWidth] = (5'(j) < row_count) ? row_llr[j] : '0;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (word_valid) begin
+    if (sum_valid) begin
       for (int j = 0; j < LlrsPerReg; j++) begin
         ch_llr_t value;
-        value = llr.rdata[j*ChLlrWidth+:ChLlrWidth];
+        value = sum_word[j*ChLlrWidth+:ChLlrWidth];
         magnitude[j] <= value[ChLlrWidth-1] ? MagWidth'(-value) : MagWidth'(value);
       end
     end
@@ -418,11 +463,15 @@ module atl_rrec
   // CONTROL
   logic fill_busy;
   logic fill_init;
+  logic tile_start;
+  logic tile_busy;
+  logic tile_done;
 
-  assign fill_init = (state == ST_SETUP) && (setup_step == '0);
-  assign word_valid = llr.rvalid && ((state == ST_READ) || (state == ST_DRAIN));
+  assign tile_start = (state == ST_CHECK) && job_uci && !missing;
+  assign fill_init = ((state == ST_SETUP) && (setup_step == '0)) || tile_start;
+  assign word_valid = llr.rvalid && !job_uci && ((state == ST_READ) || (state == ST_DRAIN));
   assign finish = (state == ST_DRAIN) && (outstanding == '0) && !llr.req && !fill_busy
-      && !word_valid;
+      && !word_valid && !tile_busy && !mag_valid && !word_sum_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -445,6 +494,8 @@ module atl_rrec
             state <= ST_IDLE;
             job.rrec_done <= 1'b1;
             job.rrec_llr_missing <= 1'b1;
+          end else if (job_uci) begin
+            state <= ST_TILE;
           end else begin
             state <= ST_SETUP;
           end
@@ -459,6 +510,9 @@ module atl_rrec
         end
         ST_READ: begin
           if (last_read) state <= ST_DRAIN;
+        end
+        ST_TILE: begin
+          if (tile_done) state <= ST_DRAIN;
         end
         ST_DRAIN: begin
           if (finish) begin
@@ -480,6 +534,26 @@ module atl_rrec
     end
   end
 
+  // CHANNEL DEINTERLEAVER
+  atl_rrec_tile u_tile (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(tile_start),
+      .flush(job.cancel),
+      .e(job_e),
+      .word_base(word_base),
+      .read_req(tile_req),
+      .read_addr(tile_addr),
+      .read_valid(llr.rvalid && (state == ST_TILE)),
+      .read_data(llr.rdata),
+      .row_valid(row_valid),
+      .row_llr(row_llr),
+      .row_pos(row_pos),
+      .row_count(row_count),
+      .busy(tile_busy),
+      .done(tile_done)
+  );
+
   // CHANNEL FILL
   atl_rrec_fill #(
       .N_MAX(N_MAX)
@@ -493,8 +567,11 @@ module atl_rrec
       .c_init(job_c_init),
       .pbch(job_pbch),
       .phase(job_phase),
-      .word_valid(word_valid),
-      .word(llr.rdata),
+      .uci(job_uci),
+      .word_valid(word_valid || row_valid),
+      .word(job_uci ? row_llr : llr.rdata),
+      .row_pos(row_pos[NMaxLog2-1:0]),
+      .row_count(row_count),
       .flush(job.cancel),
       .busy(fill_busy),
       .chan_en(chan.en),

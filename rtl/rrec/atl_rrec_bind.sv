@@ -26,5 +26,8 @@ bind atl_rrec atl_rrec_chk #(
     .llr_sum(job.rrec_llr_sum),
     .sum_busy(mag_valid || word_sum_valid),
     .below_floor(job.rrec_below_floor),
-    .pbch_floor(job_floor)
+    .pbch_floor(job_floor),
+    .row_valid(row_valid),
+    .row_pos(row_pos),
+    .row_count(row_count)
 );

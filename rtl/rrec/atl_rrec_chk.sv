@@ -33,7 +33,11 @@ module atl_rrec_chk
     input llr_sum_t llr_sum,
     input logic sum_busy,
     input logic below_floor,
-    input llr_sum_t pbch_floor
+    input llr_sum_t pbch_floor,
+
+    input logic row_valid,
+    input e_t row_pos,
+    input logic [4:0] row_count
 );
 
   logic accept;
@@ -59,10 +63,10 @@ module atl_rrec_chk
   a_missing_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) rrec_llr_missing |-> rrec_done);
 
-  // Repetition needs E >= N, which only AL 8 and 16 reach, both at N = 512.
+  // Downlink repetition needs E >= N, which only AL 8 and 16 reach, both at N = 512.
   a_repetition_at_512 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept && (job.rm.mode == RM_REPEAT) |-> job.rm.n_log2 == NLog2Width'(NMaxLog2));
+      accept && !job.uci && (job.rm.mode == RM_REPEAT) |-> job.rm.n_log2 == NLog2Width'(NMaxLog2));
 
   // A reduced build takes no code longer than N_MAX
   a_code_fits_build :
@@ -149,5 +153,52 @@ module atl_rrec_chk
 
   a_no_sum_when_missing :
   assert property (@(posedge clk) disable iff (!rst_n) rrec_llr_missing |-> llr_sum == '0);
+
+  // UCI JOBS
+  logic uci_q;
+  e_t uci_e;
+  store_addr_t uci_base;
+  int unsigned row_total;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      uci_q <= 1'b0;
+      uci_e <= '0;
+      uci_base <= '0;
+      row_total <= 0;
+    end else if (accept) begin
+      uci_q <= job.uci;
+      uci_e <= job.e;
+      uci_base <= store_addr_t'(job.first_cce) * store_addr_t'(RegsPerCce);
+      row_total <= 0;
+    end else if (row_valid) begin
+      row_total <= row_total + int'(row_count);
+    end
+  end
+
+  a_uci_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && job.uci |-> !job.pbch && (job.e <= e_t'(UciEMax)) && (job.e >= e_t'(LlrsPerReg))
+      && (int'(job.first_cce) * LlrsPerCce + int'(job.e) <= StoreCces * LlrsPerCce));
+
+  a_uci_reads_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_req && uci_q |-> (llr_addr >= uci_base)
+      && ((int'(llr_addr) - int'(uci_base)) * LlrsPerReg < int'(uci_e)));
+
+  a_rows_uci_only :
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> uci_q);
+
+  a_uci_rows_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid |-> int'(row_pos) + int'(row_count) <= int'(uci_e));
+
+  a_uci_every_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrec_done && uci_q && !rrec_llr_missing |-> row_total == int'(uci_e));
+
+  a_uci_sum_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrec_done && uci_q |-> int'(llr_sum) <= int'(uci_e) * ChLlrMax);
 
 endmodule

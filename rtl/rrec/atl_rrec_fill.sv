@@ -15,10 +15,13 @@ module atl_rrec_fill
     input cinit_t c_init,
     input logic pbch,
     input logic [2:0] phase,  // v of a PBCH job
+    input logic uci,  // rows placed by position, no descrambling
 
-    // REG words in gather order
+    // REG words in gather order, or tile rows of a UCI job
     input logic word_valid,
     input reg_word_t word,
+    input logic [NMaxLog2-1:0] row_pos,  // position in e of lane 0, modulo 512
+    input logic [4:0] row_count,  // lanes in use from lane 0
     input logic flush,
     output logic busy,
 
@@ -39,6 +42,9 @@ module atl_rrec_fill
   localparam int unsigned GoldWidth = 31;
   localparam int unsigned NOptions = NMaxLog2 - NMinLog2 + 1;
   localparam int unsigned PosWidth = NMaxLog2;
+  localparam int unsigned CountWidth = 5;
+
+  typedef logic signed [ChSumWidth-1:0] ch_sum_t;
 
   // SUB-BLOCK PERMUTATION CONSTANTS
   function automatic int unsigned perm_inverse(int unsigned p);
@@ -53,11 +59,6 @@ module atl_rrec_fill
     int unsigned sub_size;
     sub_size = 1 << (log2n - 5);
     return perm_inverse(k / sub_size) * sub_size + k % sub_size;
-  endfunction
-
-  // Channel entry J(n) for the largest N
-  function automatic int unsigned entry_largest(int unsigned n);
-    return int'(atl_tables_pkg::SUBBLOCK_PERM[n/(N_MAX/32)]) * (N_MAX / 32) + n % (N_MAX / 32);
   endfunction
 
   // GOLD SEQUENCE
@@ -106,7 +107,10 @@ module atl_rrec_fill
   logic [PosWidth-1:0] n_start;
   logic [PosWidth:0] n_step;
   logic repeat_mode;
+  logic placed;  // UCI rows
   logic [NLog2Width-1:0] n_log2;
+  logic [PosWidth-1:0] size_mask;
+  logic [PosWidth-1:0] row_n;
 
   assign n_step = {1'b0, n_pos} + (PosWidth + 1)'(Lanes);
 
@@ -121,6 +125,7 @@ module atl_rrec_fill
       n_pos <= n_start;
       repeat_mode <= rm.mode == RM_REPEAT;
       n_log2 <= rm.n_log2;
+      placed <= uci;
     end else if (word_valid) begin
       x1 <= x1_next;
       x2 <= x2_next;
@@ -132,10 +137,16 @@ module atl_rrec_fill
     end
   end
 
+  // A row at position q lands on y position q mod N in repetition and q + N - E in puncturing,
+  // both taken modulo N, since N is at most 512.
+  assign size_mask = PosWidth'(((PosWidth + 1)'(1) << n_log2) - 1'b1);
+  assign row_n = (row_pos + n_start) & size_mask;
+
   // STAGE 1, DESCRAMBLE AND WIDEN
   logic s1_valid;
   llr_t [Lanes-1:0] s1_lane;
   logic [PosWidth-1:0] s1_pos;
+  logic [CountWidth-1:0] s1_count;
   ch_llr_t [Lanes-1:0] lane_llr;
 
   assign lane_llr = word;
@@ -147,9 +158,10 @@ module atl_rrec_fill
 
   always_ff @(posedge clk) begin
     if (word_valid) begin
-      s1_pos <= n_pos;
+      s1_pos   <= placed ? row_n : n_pos;
+      s1_count <= placed ? row_count : CountWidth'(Lanes);
       for (int j = 0; j < Lanes; j++) begin
-        s1_lane[j] <= gold[j] ? -llr_t'(lane_llr[j]) : llr_t'(lane_llr[j]);
+        s1_lane[j] <= (gold[j] && !placed) ? -llr_t'(lane_llr[j]) : llr_t'(lane_llr[j]);
       end
     end
   end
@@ -160,8 +172,6 @@ module atl_rrec_fill
   llr_t [SlotNum-1:0] s2_value;
   logic [SlotNum-1:0] s2_used;
   logic [SlotNum-1:0] s2_in_a;
-  logic [BlockWidth-1:0] s2_block_a;
-  logic [BlockWidth-1:0] s2_block_b;
   logic [BlockNum-1:0] s2_hot_a;
   logic [BlockNum-1:0] s2_hot_b;
 
@@ -188,29 +198,30 @@ module atl_rrec_fill
   always_ff @(posedge clk) begin
     if (s1_valid) begin
       for (int w = 0; w < SlotNum; w++) begin
-        s2_used[w]  <= slot_lane[w] < SlotWidth'(Lanes);
+        s2_used[w]  <= slot_lane[w] < SlotWidth'(s1_count);
         s2_value[w] <= (slot_lane[w] < SlotWidth'(Lanes)) ? s1_lane[slot_lane[w]] : '0;
         s2_in_a[w]  <= SlotWidth'(w) >= first_slot;
       end
-      s2_block_a <= block_a;
-      s2_block_b <= block_b;
-      s2_hot_a   <= BlockNum'(1) << block_a;
-      s2_hot_b   <= BlockNum'(1) << block_b;
+      s2_hot_a <= BlockNum'(1) << block_a;
+      s2_hot_b <= BlockNum'(1) << block_b;
     end
   end
 
   // STAGE 3, COMBINE AND WRITE
-  llr_t [1:0][N_MAX-1:0] mem;  // channel halves
-  llr_t [SlotNum-1:0] slot_result;
+  // The channel entries hold exact repetition sums of up to 32 terms and saturate only on the
+  // decoder's read, because UCI tiles deliver the repeats of a position out of e order.
+  localparam int unsigned Groups = N_MAX / PeNum;
+
+  ch_sum_t [Groups-1:0][1:0][PeNum-1:0] stored;
   logic [NOptions-1:0] size_hot;  // one-hot N = 32 to 512
   logic fill_half_q;
   logic init_q;
-  llr_t init_value;
+  ch_sum_t init_value;
 
   always_ff @(posedge clk) begin
     if (init) begin
       fill_half_q <= fill_half;
-      init_value <= (rm.mode == RM_SHORTEN) ? llr_t'(LlrMax) : '0;
+      init_value <= (rm.mode == RM_SHORTEN) ? ch_sum_t'(LlrMax) : '0;
       size_hot <= NOptions'(1) << (rm.n_log2 - NLog2Width'(NMinLog2));
     end
   end
@@ -220,38 +231,15 @@ module atl_rrec_fill
     else init_q <= init;
   end
 
-  // Repetition only occurs at N = 512 (E >= N needs AL 8 or 16), so the old values are read
-  // through the mapping of the largest N alone.
-  for (genvar w = 0; w < SlotNum; w++) begin : g_slot
-    llr_t [BlockNum-1:0] candidates;
-    llr_t old_value;
-    logic [BlockWidth-1:0] block;
-    logic signed [LlrWidth:0] sum;
-
-    for (genvar c = 0; c < BlockNum; c++) begin : g_block
-      localparam int unsigned Entry = entry_largest(c * SlotNum + w);
-      assign candidates[c] = fill_half_q ? mem[1][Entry] : mem[0][Entry];
-    end
-
-    assign block = s2_in_a[w] ? s2_block_a : s2_block_b;
-    assign old_value = candidates[block];
-    assign sum = (LlrWidth + 1)'(old_value) + (LlrWidth + 1)'(s2_value[w]);
-
-    always_comb begin
-      if (!repeat_mode) slot_result[w] = s2_value[w];
-      else if (sum > (LlrWidth + 1)'(LlrMax)) slot_result[w] = llr_t'(LlrMax);
-      else if (sum < -(LlrWidth + 1)'(LlrMax)) slot_result[w] = -llr_t'(LlrMax);
-      else slot_result[w] = llr_t'(sum);
-    end
-  end
-
   // Each entry takes the window slot of its own y position for the current N.
   logic [N_MAX-1:0] entry_write;
-  llr_t [N_MAX-1:0] entry_value;
+  ch_sum_t [N_MAX-1:0] entry_next;
 
   for (genvar k = 0; k < N_MAX; k++) begin : g_entry
     logic [NOptions-1:0] hit;
     llr_t [NOptions-1:0] pick;
+    llr_t value;
+    ch_sum_t old_value;
 
     for (genvar o = 0; o < NOptions; o++) begin : g_size
       localparam bit InCode = k < (1 << (NMinLog2 + o)) && (1 << (NMinLog2 + o)) <= N_MAX;
@@ -261,47 +249,60 @@ module atl_rrec_fill
 
       assign hit[o] = InCode && size_hot[o] && s2_used[Slot]
           && (s2_in_a[Slot] ? s2_hot_a[Block] : s2_hot_b[Block]);
-      assign pick[o] = (InCode && size_hot[o]) ? slot_result[Slot] : '0;
+      assign pick[o] = (InCode && size_hot[o]) ? s2_value[Slot] : '0;
     end
 
+    assign value = pick[0] | pick[1] | pick[2] | pick[3] | pick[4];
+    assign old_value = stored[k/PeNum][fill_half_q][k%PeNum];
     assign entry_write[k] = s2_valid && (hit != '0);
-    assign entry_value[k] = pick[0] | pick[1] | pick[2] | pick[3] | pick[4];
+    assign entry_next[k] = repeat_mode ? old_value + ch_sum_t'(value) : ch_sum_t'(value);
   end
 
-  always_ff @(posedge clk) begin
-    for (int h = 0; h < 2; h++) begin
-      for (int k = 0; k < N_MAX; k++) begin
-        if (fill_half_q == 1'(h)) begin
-          if (init_q) mem[h][k] <= init_value;
-          else if (entry_write[k]) mem[h][k] <= entry_value[k];
+  // Channel halves, split by decoder group to keep each array small
+  for (genvar g = 0; g < Groups; g++) begin : g_group
+    ch_sum_t [1:0][PeNum-1:0] bank;
+
+    always_ff @(posedge clk) begin
+      for (int h = 0; h < 2; h++) begin
+        for (int i = 0; i < PeNum; i++) begin
+          if (fill_half_q == 1'(h)) begin
+            if (init_q) bank[h][i] <= init_value;
+            else if (entry_write[g*PeNum+i]) bank[h][i] <= entry_next[g*PeNum+i];
+          end
         end
       end
     end
+
+    assign stored[g] = bank;
   end
 
   assign busy = s1_valid || s2_valid;
 
   // DECODER READ PORT
-  localparam int unsigned Groups = N_MAX / PeNum;
+  function automatic llr_t saturate(ch_sum_t value);
+    if (value > ch_sum_t'(LlrMax)) return llr_t'(LlrMax);
+    if (value < -ch_sum_t'(LlrMax)) return -llr_t'(LlrMax);
+    return llr_t'(value);
+  endfunction
 
-  llr_t [PeNum-1:0] group_a;
-  llr_t [PeNum-1:0] group_b;
+  ch_sum_t [PeNum-1:0] group_a;
+  ch_sum_t [PeNum-1:0] group_b;
 
   always_comb begin
     group_a = '0;
     group_b = '0;
     for (int g = 0; g < Groups; g++) begin
-      if (chan_addr_a == 5'(g))
-        group_a = chan_half ? mem[1][g*PeNum+:PeNum] : mem[0][g*PeNum+:PeNum];
-      if (chan_addr_b == 5'(g))
-        group_b = chan_half ? mem[1][g*PeNum+:PeNum] : mem[0][g*PeNum+:PeNum];
+      if (chan_addr_a == 5'(g)) group_a = stored[g][chan_half];
+      if (chan_addr_b == 5'(g)) group_b = stored[g][chan_half];
     end
   end
 
   always_ff @(posedge clk) begin
     if (chan_en) begin
-      chan_data_a <= group_a;
-      chan_data_b <= group_b;
+      for (int i = 0; i < PeNum; i++) begin
+        chan_data_a[i] <= saturate(group_a[i]);
+        chan_data_b[i] <= saturate(group_b[i]);
+      end
     end
   end
 

@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""Rate-recovery cases for the atl_rrec testbench, with expected channel memory contents."""
+"""Rate-recovery cases for the atl_rrec testbench, with expected channel memory contents.
+
+The UCI cases take their expected channel LLRs and magnitude sums from the reference model's
+uci.recover(), after checking its channel_order() and recover() against the functions below.
+"""
 
 import argparse
 import sys
@@ -13,6 +17,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 from atl_model import coreset, polar, receiver, tables  # noqa: E402
 
 REPEAT, PUNCTURE, SHORTEN = 0, 1, 2
+MODE_NAMES = {REPEAT: "repetition", PUNCTURE: "puncturing", SHORTEN: "shortening"}
 CH_LLR_MAX = 31
 LLR_MAX = 127
 STORE_CCES = 128
@@ -23,6 +28,11 @@ PBCH_CCES = 8
 PBCH_FLOOR_RESET = 864
 CELL_ID_MAX = 1023
 AL_CODES = {1: 0, 2: 1, 4: 2, 8: 3, 16: 4}
+LLRS_PER_CCE = 108
+UCI_A_MIN, UCI_A_MAX = 12, 140
+UCI_E_MAX = 8192
+UCI_N_MAX_LOG2 = 9  # the block's largest code, N = 1024 is INVALID
+PREP_CYCLES_TARGET = 1100  # acceptance to rrec_done at E = 8,192
 SUBBLOCK_PERM = [int(p) for p in subblock_interleaving(np.arange(32))]
 
 
@@ -30,14 +40,14 @@ def ceil_log2(value):
     return int(value - 1).bit_length()
 
 
-def rm_params(k, e):
+def rm_params(k, e, n_max=9):
     log2_e = ceil_log2(e)
     if 8 * e <= 9 * (1 << (log2_e - 1)) and 16 * k < 9 * e:
         n1 = log2_e - 1
     else:
         n1 = log2_e
     n2 = ceil_log2(8 * k)
-    n = max(min(n1, n2, 9), 5)
+    n = max(min(n1, n2, n_max), 5)
     if e >= (1 << n):
         return n, REPEAT
     if 16 * k <= 7 * e:
@@ -383,6 +393,222 @@ def build_cases(rng, count):
     return cases
 
 
+# UCI JOBS
+def uci_k(a):
+    return a + (6 if a <= 19 else 11)
+
+
+def uci_pc(k):
+    return 3 if k <= 25 else 0
+
+
+def uci_valid(a, e):
+    k = uci_k(a)
+    return UCI_A_MIN <= a <= UCI_A_MAX and k + uci_pc(k) <= e <= UCI_E_MAX \
+        and rm_params(k, e, 10)[0] <= UCI_N_MAX_LOG2
+
+
+def triangle_side(e):
+    side = 0
+    while side * (side + 1) // 2 < e:
+        side += 1
+    return side
+
+
+def channel_order(e):
+    """Position q in e of the k-th stream LLR, by the cells of the triangle column by column."""
+    side = triangle_side(e)
+    order = []
+    for j in range(side):
+        for i in range(side - j):
+            q = i * side - i * (i - 1) // 2 + j
+            if q < e:
+                order.append(q)
+    return np.array(order, dtype=np.int64)
+
+
+def uci_recover(r, k):
+    """Channel deinterleaving, exact repetition sums clamped once, sub-block deinterleaving."""
+    e = len(r)
+    n_log2, mode = rm_params(k, e, 10)
+    size = 1 << n_log2
+    s = np.zeros(e, dtype=np.int64)
+    s[channel_order(e)] = r
+    y = np.zeros(size, dtype=np.int64)
+    if mode == REPEAT:
+        np.add.at(y, np.arange(e) % size, s)
+        y = np.clip(y, -LLR_MAX, LLR_MAX)
+    elif mode == PUNCTURE:
+        y[size - e:] = s
+    else:
+        y[:e] = s
+        y[e:] = LLR_MAX
+    d = np.zeros(size, dtype=np.int64)
+    sub = size // 32
+    for n in range(size):
+        d[SUBBLOCK_PERM[32 * n // size] * sub + n % sub] = y[n]
+    return n_log2, mode, s, d
+
+
+def model_mode(value):
+    """The model's mode as one of ours, whether it is kept as a number or a name."""
+    if isinstance(value, str):
+        for mode, name in MODE_NAMES.items():
+            if value.lower().startswith(name[:5]):
+                return mode
+        raise ValueError(f"unknown rate-matching mode {value!r}")
+    return int(value)
+
+
+def uci_model_expect(case):
+    """Expected channel LLRs and sum from the model, after the cross-checks against ours."""
+    from atl_model import uci  # noqa: PLC0415
+
+    code = uci.code_params(case["a"], case["e"])
+    if code.invalid or code.k != case["k"] or code.n_log2 != case["n_log2"] \
+            or model_mode(code.mode) != case["mode"]:
+        return f"code parameters {code}"
+    if not np.array_equal(np.asarray(uci.channel_order(case["e"])), channel_order(case["e"])):
+        return "channel_order"
+    d, llr_sum = uci.recover(case["r"][None, :], code)
+    d = np.asarray(d, dtype=np.int64)[0]
+    llr_sum = int(np.asarray(llr_sum)[0])
+    if not np.array_equal(d, case["d"]):
+        return "recover() channel LLRs"
+    if llr_sum != int(np.abs(case["r"]).sum()):
+        return "recover() magnitude sum"
+    case["d"] = d
+    case["model_sum"] = llr_sum
+    return ""
+
+
+def make_uci_case(rng, a, e, llrs="random", missing=False, cancel=0, first_cce=None,
+                  limit=0, name=""):
+    """UCI job on ceil(E/108) store CCEs from first_cce, LLR 108m + t in packet m at t.
+
+    llrs is "random", "saturated" (both signs), "positive" or "negative".
+    """
+    k = uci_k(a)
+    cces = -(-e // LLRS_PER_CCE)
+    if first_cce is None:
+        first_cce = int(rng.integers(0, STORE_CCES - cces + 1))
+    if llrs == "saturated":
+        r = rng.choice([-CH_LLR_MAX, CH_LLR_MAX], size=e)
+    elif llrs == "positive":
+        r = np.full(e, CH_LLR_MAX, dtype=np.int64)
+    elif llrs == "negative":
+        r = np.full(e, -CH_LLR_MAX, dtype=np.int64)
+    else:
+        r = rng.integers(-CH_LLR_MAX, CH_LLR_MAX + 1, size=e)
+    r = np.asarray(r, dtype=np.int64)
+
+    # The tail of the last packet holds random values that the job must ignore
+    packed = rng.integers(-CH_LLR_MAX, CH_LLR_MAX + 1, size=cces * LLRS_PER_CCE)
+    packed[:e] = r
+    words = packed.reshape(-1, 18)
+    addresses = [first_cce * 6 + w for w in range(len(words))]
+    n_log2, mode, s, d = uci_recover(r, k)
+    return {
+        "name": name or f"uci-a{a}-e{e}",
+        "pbch": False,
+        "uci": True,
+        "phase": 0,
+        "floor": int(rng.integers(0, LLR_SUM_MAX + 1)),
+        "llr_sum": 0 if missing else int(np.abs(r).sum()),
+        "below": False,
+        "limit": limit,
+        "geo": random_geometry(rng),  # the slot's CORESET, which the job must not use
+        "half": int(rng.integers(0, 2)),
+        "first_cce": first_cce,
+        "al": int(rng.choice([1, 2, 4, 8, 16])),
+        "a": a,
+        "k": k,
+        "e": e,
+        "n_log2": n_log2,
+        "mode": mode,
+        "c_init": int(rng.integers(0, 1 << 31)),  # zero from the scheduler, ignored
+        "missing": missing,
+        "cancel": cancel,
+        "addresses": addresses,
+        "words": words,
+        "r": r,
+        "s": s,
+        "d": d,
+    }
+
+
+def uci_pairs():
+    """Every valid (A, E) by (n, mode), and the largest E of each n."""
+    by_code = {}
+    largest = {}
+    for a in range(UCI_A_MIN, UCI_A_MAX + 1):
+        k = uci_k(a)
+        for e in range(k + uci_pc(k), UCI_E_MAX + 1):
+            n_log2, mode = rm_params(k, e, 10)
+            if n_log2 > UCI_N_MAX_LOG2:
+                continue
+            by_code.setdefault((n_log2, mode), []).append((a, e))
+            if e >= largest.get(n_log2, (0, 0))[1]:
+                largest[n_log2] = (a, e)
+    return by_code, largest
+
+
+def build_uci_cases(rng):
+    cases = []
+    by_code, largest = uci_pairs()
+
+    # Every mode that occurs at every N, two pairs each, and the largest E of each N
+    for (n_log2, mode), pairs in sorted(by_code.items()):
+        for index in rng.choice(len(pairs), size=min(2, len(pairs)), replace=False):
+            a, e = pairs[int(index)]
+            cases.append(make_uci_case(rng, a, e, name=f"uci-n{1 << n_log2}-{MODE_NAMES[mode]}"))
+    for n_log2, (a, e) in sorted(largest.items()):
+        cases.append(make_uci_case(rng, a, e, name=f"uci-n{1 << n_log2}-largest-e{e}"))
+
+    # Repetition at N = 32, 64 and 128
+    for a, e in [(12, 33), (20, 70), (29, 140)]:
+        cases.append(make_uci_case(rng, a, e, name=f"uci-small-repetition-a{a}-e{e}"))
+
+    # Saturated LLRs with at least six terms per position, where the order of the sum matters
+    for a, e in [(16, 5 * 256 + 1), (20, 8192), (12, 8192), (40, 5 * 512 + 1), (60, 8192)]:
+        for llrs in ["saturated", "positive", "negative"]:
+            cases.append(make_uci_case(rng, a, e, llrs=llrs, name=f"uci-{llrs}-a{a}-e{e}"))
+
+    # Preparation time of the largest job, at N = 256 and 512, at both ends of the store
+    for a, first in [(20, 0), (40, 128 - 76), (64, 17), (13, 31)]:
+        cases.append(make_uci_case(rng, a, UCI_E_MAX, first_cce=first, limit=PREP_CYCLES_TARGET,
+                                   name=f"uci-prep-a{a}-e8192"))
+
+    # E around multiples of 108 and of a triangle row, the smallest E of a few A
+    for a, e in [(12, 21), (12, 108), (12, 109), (19, 216), (20, 215), (140, 144), (64, 8191),
+                 (25, 28), (26, 37), (100, 576), (140, 576)]:
+        if uci_valid(a, e):
+            cases.append(make_uci_case(rng, a, e, name=f"uci-edge-a{a}-e{e}"))
+
+    # Unwritten CCE, abandoned preparation and reset mid-job
+    for a, e in [(12, 40), (40, 8192), (100, 300)]:
+        cases.append(make_uci_case(rng, a, e, missing=True, name="uci-missing"))
+    for cancel in [3, 40, 400, -30]:
+        cases.append(make_uci_case(rng, 30, 6000, cancel=cancel,
+                                   name="uci-cancel" if cancel > 0 else "uci-reset"))
+
+    # Random valid jobs, with DCI jobs between them
+    mixed = []
+    for index, case in enumerate(cases):
+        mixed.append(case)
+        if index % 6 == 5:
+            al = int(rng.choice([1, 8, 16]))
+            dci = make_case(rng, fit_geometry(rng, al), al, random_a(rng, al))
+            add_sums(rng, [dci])
+            mixed.append(dci)
+    while len(mixed) < len(cases) + 60:
+        a = int(rng.integers(UCI_A_MIN, UCI_A_MAX + 1))
+        e = int(rng.integers(uci_k(a) + uci_pc(uci_k(a)), UCI_E_MAX + 1))
+        if uci_valid(a, e):
+            mixed.append(make_uci_case(rng, a, e, name="uci-random"))
+    return mixed
+
+
 def write_cases(cases, path):
     with open(path, "w") as out:
         out.write(f"# {len(cases)} cases\n")
@@ -402,6 +628,7 @@ def write_cases(cases, path):
                 f"pbch {int(case['pbch'])} {case['phase']} {case['floor']} {case['llr_sum']} "
                 f"{int(case['below'])}\n"
             )
+            out.write(f"uci {int(case.get('uci', False))} {case.get('limit', 0)}\n")
             out.write(f"words {len(case['addresses'])}\n")
             for address, word in zip(case["addresses"], case["words"]):
                 out.write(f"{address} " + " ".join(str(int(v)) for v in word) + "\n")
@@ -424,25 +651,38 @@ def main():
     pbch_rng = np.random.default_rng(args.seed + 1)
     add_sums(pbch_rng, cases)
     cases += mixed_cases(pbch_rng, build_pbch_cases(pbch_rng))
+
+    # A third generator for the UCI jobs and the DCI jobs between them
+    uci_rng = np.random.default_rng(args.seed + 2)
+    cases += build_uci_cases(uci_rng)
     cases = [c for c in cases if (1 << c["n_log2"]) <= args.n_max]
 
-    mismatches = sum(not model_check(case) for case in cases)
+    downlink = [case for case in cases if not case.get("uci")]
+    mismatches = sum(not model_check(case) for case in downlink)
     if mismatches:
         print(f"gen_cases: {mismatches} cases differ from the reference model", file=sys.stderr)
         return 1
+    for case in cases:
+        if case.get("uci"):
+            problem = uci_model_expect(case)
+            if problem:
+                print(f"gen_cases: {case['name']} (A {case['a']}, E {case['e']}) differs from the "
+                      f"reference model in {problem}", file=sys.stderr)
+                return 1
 
     # The named DCI cases, and only they, hold geometries that the model rejects
-    misplaced = [index for index, case in enumerate(cases) if not case["pbch"]
+    misplaced = [index for index, case in enumerate(downlink) if not case["pbch"]
                  and model_coreset(case["geo"]).valid_geometry() == bool(case["name"])]
     if misplaced:
         print(f"gen_cases: cases {misplaced} have the wrong geometry validity", file=sys.stderr)
         return 1
 
     write_cases(cases, args.out)
-    outside = sum(bool(case["name"]) and not case["pbch"] for case in cases)
+    outside = sum(bool(case["name"]) and not case["pbch"] for case in downlink)
     pbch = sum(case["pbch"] for case in cases)
-    print(f"gen_cases: {len(cases)} cases, {pbch} PBCH, {outside} outside the specification, "
-          "all agreeing with the reference model")
+    uci_count = len(cases) - len(downlink)
+    print(f"gen_cases: {len(cases)} cases, {pbch} PBCH, {uci_count} UCI, {outside} outside the "
+          "specification, all agreeing with the reference model")
     return 0
 
 

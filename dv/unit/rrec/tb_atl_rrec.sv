@@ -125,9 +125,11 @@ module tb_atl_rrec
     int floor;
     int llr_sum;
     bit below;
+    bit uci;
+    int limit;  // preparation cycles, 0 for none
     int word_count;
-    int address[MaxRegs];
-    int llrs[MaxRegs][LlrsPerReg];
+    int address[StoreWords];
+    int llrs[StoreWords][LlrsPerReg];
     int n;
     int d[NMax];
   } case_t;
@@ -177,6 +179,9 @@ module tb_atl_rrec
     c.llr_sum = read_int();
     c.below = 1'(read_int());
     void'($fscanf(fd, "%s", token));
+    c.uci   = 1'(read_int());
+    c.limit = read_int();
+    void'($fscanf(fd, "%s", token));
     c.word_count = read_int();
     for (int w = 0; w < c.word_count; w++) begin
       c.address[w] = read_int();
@@ -189,12 +194,13 @@ module tb_atl_rrec
   endfunction
 
   // ONE JOB
-  // A PBCH job names its first store CCE and always takes eight.
+  // A PBCH job names its first store CCE and always takes eight, a UCI job takes ceil(E/108).
   function automatic int first_store_cce(ref case_t c);
-    return c.pbch ? c.first_cce : int'(c.geo.store_base) + c.first_cce;
+    return (c.pbch || c.uci) ? c.first_cce : int'(c.geo.store_base) + c.first_cce;
   endfunction
 
   function automatic int cce_count(ref case_t c);
+    if (c.uci) return (c.e + LlrsPerCce - 1) / LlrsPerCce;
     return c.pbch ? PbchCces : 1 << c.al_code;
   endfunction
 
@@ -229,8 +235,8 @@ module tb_atl_rrec
       end
     end
     slot.ctx[ctx].coreset[coreset] = c.geo;
-    slot.ctx[ctx].pbch_floor = llr_sum_t'(c.floor);
-    slot.ctx[1-ctx].pbch_floor = llr_sum_t'($urandom());
+    slot.ctx[ctx].pbch_floor = pbch_floor_t'(c.floor);
+    slot.ctx[1-ctx].pbch_floor = pbch_floor_t'($urandom());
 
     j = job_t'({$urandom(), $urandom(), $urandom(), $urandom()});
     j.ctx = 1'(ctx);
@@ -246,6 +252,7 @@ module tb_atl_rrec
     j.rm.mode = rm_mode_e'(c.mode);
     j.c_init = cinit_t'(c.c_init);
     j.pbch = c.pbch;
+    j.uci = c.uci;
 
     // The phase of a DCI job and the CORESET and AL of a PBCH job stay random, unused.
     if (c.pbch) begin
@@ -266,6 +273,15 @@ module tb_atl_rrec
     @(negedge clk);
     job.rrec_valid = 1'b0;
   endtask
+
+  // Preparation cycles, from the edge that accepts the job to the one that samples rrec_done
+  int unsigned accept_cycle = 0;
+  int unsigned done_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && job.rrec_valid && job.rrec_ready) accept_cycle = cycle;
+    if (rst_n && job.rrec_done) done_cycle = cycle;
+  end
 
   task automatic wait_done(output bit done, output bit missing, output int llr_sum,
                            output bit below, output int cycles);
@@ -321,7 +337,7 @@ module tb_atl_rrec
     label = (c.name == "") ? $sformatf("%0d", c.index) : $sformatf("%0d %s", c.index, c.name);
 
     // The package function that gives job.rm, checked on its own
-    rm = rm_params(k_t'(c.k), e_t'(c.e));
+    rm = rm_params_nmax(k_t'(c.k), e_t'(c.e), c.uci);
     if ((int'(rm.n_log2) != c.n_log2) || (int'(rm.mode) != c.mode)) begin
       $display(
           "FAIL case %0d rm_params: K %0d E %0d gives n %0d mode %0d, the model n %0d mode %0d",
@@ -394,13 +410,19 @@ module tb_atl_rrec
         ok = 0;
       end
     end else begin
-      if (reads - reads_before != c.word_count) begin
+      if (!c.uci && (reads - reads_before != c.word_count)) begin
         $display("  case %0d: %0d reads, expected %0d", c.index, reads - reads_before,
                  c.word_count);
         ok = 0;
       end
       for (int i = 0; i < NMax; i++) expected_chan[chan_half][i] = (i < c.n) ? c.d[i] : -1000;
       read_back(c, chan_half);
+    end
+
+    if (c.uci && !c.missing && (c.limit != 0) && (done_cycle - accept_cycle > c.limit)) begin
+      $display("  case %0d: %0d preparation cycles, above the target of %0d", c.index,
+               done_cycle - accept_cycle, c.limit);
+      ok = 0;
     end
 
     if (bad_reads != 0) ok = 0;
@@ -412,17 +434,23 @@ module tb_atl_rrec
     if (ok) passed++;
     else begin
       failed++;
-      if (c.pbch) begin
+      if (c.uci) begin
+        $display("FAIL case %s: UCI A %0d E %0d first CCE %0d N %0d mode %0d", label, c.a, c.e,
+                 c.first_cce, 1 << c.n_log2, c.mode);
+      end else if (c.pbch) begin
         $display("FAIL case %s: PBCH v %0d N_ID %0d first CCE %0d floor %0d", label, c.phase,
                  c.c_init, c.first_cce, c.floor);
       end else begin
-        $display("FAIL case %s: AL %0d A %0d D %0d CCEs %0d B %0d int %0d R %0d shift %0d",
-                 label, 1 << c.al_code, c.a, c.geo.duration, c.geo.cce_count, c.geo.bundle,
+        $display("FAIL case %s: AL %0d A %0d D %0d CCEs %0d B %0d int %0d R %0d shift %0d", label,
+                 1 << c.al_code, c.a, c.geo.duration, c.geo.cce_count, c.geo.bundle,
                  c.geo.interleaved, c.geo.r, c.geo.shift);
         $display("  N %0d mode %0d", 1 << c.n_log2, c.mode);
       end
     end
-    if (!c.missing && c.pbch) begin
+    if (!c.missing && c.uci) begin
+      $display("case %s: UCI A %0d E %0d N %0d mode %0d sum %0d, %0d reads, %0d cycles", label,
+               c.a, c.e, c.n, c.mode, c.llr_sum, reads - reads_before, done_cycle - accept_cycle);
+    end else if (!c.missing && c.pbch) begin
       $display("case %s: PBCH v %0d sum %0d, %0d cycles", label, c.phase, c.llr_sum, cycles);
     end else if (!c.missing) begin
       $display("case %s: AL %0d N %0d mode %0d, %0d cycles", label, 1 << c.al_code, c.n, c.mode,
