@@ -42,6 +42,8 @@ rtl/rrec/atl_rrec_fill.sv
 rtl/rrec/atl_rrec.sv
 rtl/cons/atl_cons_node.sv
 rtl/cons/atl_cons_store.sv
+rtl/cons/atl_cons_pc.sv
+rtl/cons/atl_cons_pi.sv
 rtl/cons/atl_cons.sv
 rtl/sc/atl_sc_pe.sv
 rtl/sc/atl_sc_mem.sv

@@ -452,6 +452,7 @@ module atl_cons_syn
     input logic rd_frozen_en,
     input logic [NMaxLog2-PeNumLog2-1:0] rd_frozen_addr,
     output logic [PeNum-1:0] rd_frozen_data,
+    output logic [PeNum-1:0] rd_pc_data,
     output node_word_t rd_node_data,
     input logic rd_pi_en,
     input k_t rd_pi_addr,
@@ -476,6 +477,7 @@ module atl_cons_syn
   assign rd.frozen_en = rd_frozen_en;
   assign rd.frozen_addr = rd_frozen_addr;
   assign rd_frozen_data = rd.frozen_data;
+  assign rd_pc_data = rd.pc_data;
   assign rd_node_data = rd.node_data;
   assign rd.pi_en = rd_pi_en;
   assign rd.pi_addr = rd_pi_addr;

@@ -1,4 +1,4 @@
-// Polar code construction with a four-entry cache keyed by (K, E).
+// Polar code construction with a four-entry cache keyed by (link, K, E).
 module atl_cons
   import atl_pkg::*;
   import atl_tables_pkg::*;
@@ -22,11 +22,11 @@ module atl_cons
   localparam int unsigned GroupLanes = 8;
   localparam int unsigned GroupNum = ChunkLanes / GroupLanes;
   localparam int unsigned PiLanes = 8;
-  localparam int unsigned PiLaneWidth = 3;
   localparam int unsigned PiGroups = (KMax + PiLanes - 1) / PiLanes;
   localparam int unsigned PiGroupWidth = $clog2(PiGroups);
 
   typedef logic [PosWidth-1:0] pos_t;
+  typedef logic [PosWidth-1:0] rank_t;  // 511 for the most reliable position
   typedef logic [LimitWidth-1:0] limit_t;
   typedef logic [CacheIdxWidth-1:0] entry_idx_t;
 
@@ -66,6 +66,17 @@ module atl_cons
     return 4'(low) + 4'(high);
   endfunction
 
+  // A node over a PC leaf is never a fast node
+  function automatic node_word_t split_pc(node_word_t node, logic [NodeMax-1:0] pc);
+    node_word_t result;
+    result = node;
+    for (int unsigned j = 0; j < 8; j++) if (|pc[2*j+:2]) result.stage1[j] = NODE_SPLIT;
+    for (int unsigned j = 0; j < 4; j++) if (|pc[4*j+:4]) result.stage2[j] = NODE_SPLIT;
+    for (int unsigned j = 0; j < 2; j++) if (|pc[8*j+:8]) result.stage3[j] = NODE_SPLIT;
+    if (|pc) result.stage4 = NODE_SPLIT;
+    return result;
+  endfunction
+
   logic [SubblockWidth-1:0] subblock_inv[SubblockNum];
 
   for (genvar b = 0; b < SubblockNum; b++) begin : g_subblock_inv
@@ -75,11 +86,13 @@ module atl_cons
   // CONTROL AND CACHE TAGS
 
   state_e state;
+  logic key_uci;
   k_t key_k;
   e_t key_e;
   rm_param_t key_rm;
 
   logic [CacheEntries-1:0] tag_valid;
+  logic [CacheEntries-1:0] tag_uci;
   k_t tag_k[CacheEntries];
   e_t tag_e[CacheEntries];
   logic [CacheIdxWidth-1:0] age[CacheEntries];  // 0 for the most recently used
@@ -117,7 +130,7 @@ module atl_cons
     match = '0;
     hit_entry = '0;
     for (int unsigned i = 0; i < CacheEntries; i++) begin
-      match[i] = tag_live[i] && tag_k[i] == key_k && tag_e[i] == key_e;
+      match[i] = tag_live[i] && tag_uci[i] == key_uci && tag_k[i] == key_k && tag_e[i] == key_e;
       if (match[i]) hit_entry = entry_idx_t'(i);
     end
     hit = |match;
@@ -157,6 +170,7 @@ module atl_cons
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= ST_IDLE;
+      key_uci <= 1'b0;
       key_k <= '0;
       key_e <= '0;
       key_rm <= '0;
@@ -166,6 +180,7 @@ module atl_cons
     end else begin
       done_q <= 1'b0;
       if (accept) begin
+        key_uci <= job.job.uci;
         key_k  <= job.job.k;
         key_e  <= job.job.e;
         key_rm <= job.job.rm;
@@ -203,6 +218,7 @@ module atl_cons
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tag_valid <= '0;
+      tag_uci <= '0;
       for (int unsigned i = 0; i < CacheEntries; i++) begin
         tag_k[i] <= '0;
         tag_e[i] <= '0;
@@ -213,6 +229,7 @@ module atl_cons
         if (build_start && victim == entry_idx_t'(i)) tag_valid[i] <= 1'b0;
         if (build_finish && build_entry == entry_idx_t'(i)) begin
           tag_valid[i] <= 1'b1;
+          tag_uci[i] <= key_uci;
           tag_k[i] <= key_k;
           tag_e[i] <= key_e;
         end
@@ -241,7 +258,8 @@ module atl_cons
   logic punct;
   logic short_mode;
   logic [2:0] sub_shift;  // log2(N / 32)
-  k_t pi_base;  // 164 - K
+  logic parity;  // UCI with PC bits
+  logic weight_bit;  // one of them on the lightest row
 
   // Registered during the lookup cycle, so they are stable for the whole build
   always_ff @(posedge clk) begin
@@ -253,7 +271,8 @@ module atl_cons
       punct <= 1'b0;
       short_mode <= 1'b0;
       sub_shift <= '0;
-      pi_base <= '0;
+      parity <= 1'b0;
+      weight_bit <= 1'b0;
     end else if (state == ST_LOOKUP) begin
       size_n <= limit_t'(1) << key_rm.n_log2;
       punct_limit <= (limit_t'(1) << key_rm.n_log2) - limit_t'(key_e);
@@ -266,7 +285,8 @@ module atl_cons
       punct <= key_rm.mode == RM_PUNCTURE;
       short_mode <= key_rm.mode == RM_SHORTEN;
       sub_shift <= 3'(key_rm.n_log2 - NLog2Width'(NMinLog2));
-      pi_base <= k_t'(KMax) - key_k;
+      parity <= key_uci && uci_pc_count(key_k) != '0;
+      weight_bit <= key_uci && uci_pc_weight(key_k, key_e);
     end
   end
 
@@ -319,6 +339,14 @@ module atl_cons
   logic [ChunkLanes-1:0] cross_onehot;
   pos_t threshold;
   logic frozen_done;
+
+  // PC ranks from the scan, and those marked in the map pass
+  logic [UciPcNum-1:0] pc_slot_found;
+  rank_t pc_slot_rank[UciPcNum];
+  logic pc_weight_found;
+  rank_t pc_weight_rank;
+  logic [UciPcNum-1:0] pc_valid;
+  rank_t pc_rank[UciPcNum];
 
   assign scan_last = s3_valid && s3_chunk == ChunkWidth'(ChunkNum - 1);
   assign select_start = scan_last;
@@ -404,21 +432,45 @@ module atl_cons
   end
 
   logic [ChunkLanes-1:0] s1_pre_frozen;
+  rank_t s1_rank[ChunkLanes];
   logic [ChunkLanes-1:0] s1_reliable;
+  logic [ChunkLanes-1:0] s1_pc_hit[UciPcNum];
+  logic [ChunkLanes-1:0] s1_pc;
+  logic [ChunkLaneWidth-1:0] s1_pc_lane[UciPcNum];
 
   always_comb begin
+    s1_pc = '0;
     for (int unsigned lane = 0; lane < ChunkLanes; lane++) begin
       s1_pre_frozen[lane] =
           (punct && (limit_t'(s1_inverse[lane]) < punct_limit || s1_below_low[lane])) ||
           (short_mode && limit_t'(s1_inverse[lane]) >= short_limit);
-      s1_reliable[lane] = REL_RANK[{s1_chunk, ChunkLaneWidth'(lane)}] >= threshold;
+      s1_rank[lane] = REL_RANK[{s1_chunk, ChunkLaneWidth'(lane)}];
+      s1_reliable[lane] = s1_rank[lane] >= threshold;
+    end
+
+    for (int unsigned i = 0; i < UciPcNum; i++) begin
+      s1_pc_lane[i] = '0;
+      for (int unsigned lane = 0; lane < ChunkLanes; lane++) begin
+        s1_pc_hit[i][lane] = pc_valid[i] && s1_rank[lane] == pc_rank[i];
+        if (s1_pc_hit[i][lane]) s1_pc_lane[i] = s1_pc_lane[i] | ChunkLaneWidth'(lane);
+      end
+      s1_pc = s1_pc | s1_pc_hit[i];
     end
   end
+
+  logic [ChunkLanes-1:0] s2_pc;
+  logic [UciPcNum-1:0] s2_pc_found;
+  logic [ChunkLaneWidth-1:0] s2_pc_lane[UciPcNum];
 
   always_ff @(posedge clk) begin
     s2_pass  <= s1_pass;
     s2_chunk <= s1_chunk;
-    s2_bits  <= s1_in_range & ~s1_pre_frozen & (s1_pass ? s1_reliable : '1);
+    s2_bits  <= s1_in_range & ~s1_pre_frozen & (s1_pass ? s1_reliable & ~s1_pc : '1);
+    s2_pc    <= s1_pass ? s1_pc : '0;
+    for (int unsigned i = 0; i < UciPcNum; i++) begin
+      s2_pc_found[i] <= s1_pass && |s1_pc_hit[i];
+      s2_pc_lane[i]  <= s1_pc_lane[i];
+    end
   end
 
   // Stage 3
@@ -507,7 +559,43 @@ module atl_cons
     if (!rst_n || build_start) begin
       threshold <= '0;
     end else if (select_valid[2]) begin
-      threshold <= crossed ? ~{cross_chunk, cross_lane} : '0;
+      if (parity) threshold <= pc_slot_found[UciPcNum-1] ? pc_slot_rank[UciPcNum-1] : '0;
+      else threshold <= crossed ? ~{cross_chunk, cross_lane} : '0;
+    end
+  end
+
+  // PARITY-CHECK POSITIONS
+  // The usable positions K + 1 to K + 3 of the scan are kept, so the threshold of a build with
+  // PC bits is the rank of position K + 3. The last two are PC, and so is either position K + 1
+  // or, with the weight bit, the lightest row among the K most reliable.
+  atl_cons_pc #(
+      .ChunkLanes(ChunkLanes)
+  ) u_pc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (build_start),
+      .cancel      (cancel_active),
+      .k           (key_k),
+      .scan_valid  (s2_valid && !s2_pass),
+      .scan_chunk  (s2_chunk),
+      .scan_usable (s2_bits),
+      .slot_found  (pc_slot_found),
+      .slot_rank   (pc_slot_rank),
+      .weight_found(pc_weight_found),
+      .weight_rank (pc_weight_rank)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || build_start) begin
+      pc_valid <= '0;
+      for (int unsigned i = 0; i < UciPcNum; i++) pc_rank[i] <= '0;
+    end else if (select_valid[2] && parity) begin
+      pc_valid[0] <= pc_slot_found[1];
+      pc_valid[1] <= pc_slot_found[2];
+      pc_valid[2] <= weight_bit ? pc_weight_found : pc_slot_found[0];
+      pc_rank[0] <= pc_slot_rank[1];
+      pc_rank[1] <= pc_slot_rank[2];
+      pc_rank[2] <= weight_bit ? pc_weight_rank : pc_slot_rank[0];
     end
   end
 
@@ -523,13 +611,29 @@ module atl_cons
   // Node classes of both groups of the chunk, written with the map
   localparam int unsigned GroupsPerChunk = ChunkLanes / NodeMax;
 
+  node_word_t [GroupsPerChunk-1:0] node_class;
   node_word_t [GroupsPerChunk-1:0] node_wdata;
 
   for (genvar g = 0; g < GroupsPerChunk; g++) begin : g_node
     atl_cons_node u_node (
         .frozen(frozen_wdata[g*NodeMax+:NodeMax]),
-        .node  (node_wdata[g])
+        .node  (node_class[g])
     );
+
+    assign node_wdata[g] = split_pc(node_class[g], s2_pc[g*NodeMax+:NodeMax]);
+  end
+
+  // PC positions of the entry, listed for the read port
+  pos_t pc_position[UciPcNum];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < UciPcNum; i++) pc_position[i] <= '0;
+    end else if (frozen_we) begin
+      for (int unsigned i = 0; i < UciPcNum; i++) begin
+        if (s2_pc_found[i]) pc_position[i] <= {s2_chunk, s2_pc_lane[i]};
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -541,164 +645,25 @@ module atl_cons
   end
 
   // INTERLEAVER SEQUENCE
-
-  logic pi_issue;
-  logic [PiGroupWidth-1:0] pi_group;
-
-  logic g0_valid;
-  logic g0_last;
-  logic [PiLanes-1:0] g0_lane_valid;
-  k_t [PiLanes-1:0] g0_value;
-
-  logic g1_valid;
-  logic g1_last;
-  logic [PiLanes-1:0] g1_keep;
-  k_t [PiLanes-1:0] g1_value;
-
-  logic g2_valid;
-  logic g2_last;
-  k_t [PiLanes-1:0] g2_lanes;
-  logic [PiLaneWidth:0] g2_count;
-
-  k_t [2*PiLanes-1:0] pack_buffer;
-  logic [PiLaneWidth-1:0] pack_fill;
-  logic pack_flush;
-  logic pi_done;
-
   logic pi_we;
   logic [PiGroupWidth-1:0] pi_waddr;
   k_t [PiLanes-1:0] pi_wdata;
+  logic pi_done;
 
-  // Issue
-  always_ff @(posedge clk) begin
-    if (!rst_n || cancel_active) begin
-      pi_issue <= 1'b0;
-      pi_group <= '0;
-    end else if (build_start) begin
-      pi_issue <= 1'b1;
-      pi_group <= '0;
-    end else if (pi_issue) begin
-      pi_group <= pi_group + 1'b1;
-      if (pi_group == PiGroupWidth'(PiGroups - 1)) pi_issue <= 1'b0;
-    end
-  end
-
-  // Pattern read
-  always_ff @(posedge clk) begin
-    if (!rst_n || cancel_active) begin
-      g0_valid <= 1'b0;
-    end else begin
-      g0_valid <= pi_issue;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    g0_last <= pi_group == PiGroupWidth'(PiGroups - 1);
-    for (int unsigned lane = 0; lane < PiLanes; lane++) begin
-      g0_lane_valid[lane] <= 32'({pi_group, PiLaneWidth'(lane)}) < KMax;
-      g0_value[lane] <= 32'({pi_group, PiLaneWidth'(lane)}) < KMax ?
-          CRC_IL_PATTERN[{pi_group, PiLaneWidth'(lane)}] : '0;
-    end
-  end
-
-  // Keep entries not below 164 - K
-  always_ff @(posedge clk) begin
-    if (!rst_n || cancel_active) begin
-      g1_valid <= 1'b0;
-    end else begin
-      g1_valid <= g0_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    g1_last <= g0_last;
-    for (int unsigned lane = 0; lane < PiLanes; lane++) begin
-      g1_keep[lane]  <= g0_lane_valid[lane] && g0_value[lane] >= pi_base;
-      g1_value[lane] <= g0_value[lane] - pi_base;
-    end
-  end
-
-  // Compact the kept lanes to the bottom
-  always_ff @(posedge clk) begin
-    if (!rst_n || cancel_active) begin
-      g2_valid <= 1'b0;
-    end else begin
-      g2_valid <= g1_valid;
-    end
-  end
-
-  k_t [PiLanes-1:0] g1_compact;
-
-  always_comb begin
-    g1_compact = '0;
-    for (int unsigned out = 0; out < PiLanes; out++) begin
-      for (int unsigned lane = 0; lane < PiLanes; lane++) begin
-        if (g1_keep[lane] && popcount8(g1_keep & ((8'(1) << lane) - 1'b1)) == 4'(out)) begin
-          g1_compact[out] = g1_compact[out] | g1_value[lane];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    g2_last  <= g1_last;
-    g2_count <= popcount8(g1_keep);
-    g2_lanes <= g1_compact;
-  end
-
-  // Pack into whole words, one write per cycle, and flush the partial word after the last group
-  k_t   [  2*PiLanes-1:0] pack_merged;
-  logic [PiLaneWidth+1:0] pack_level;
-
-  always_comb begin
-    pack_level = (PiLaneWidth + 2)'(pack_fill) + (PiLaneWidth + 2)'(g2_count);
-    for (int unsigned lane = 0; lane < 2 * PiLanes; lane++) begin
-      if (lane < 32'(pack_fill)) begin
-        pack_merged[lane] = pack_buffer[lane];
-      end else if (lane < 32'(pack_level)) begin
-        pack_merged[lane] = g2_lanes[PiLaneWidth'(lane-32'(pack_fill))];
-      end else begin
-        pack_merged[lane] = '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || build_start || cancel_active) begin
-      pack_buffer <= '0;
-      pack_fill <= '0;
-      pack_flush <= 1'b0;
-      pi_we <= 1'b0;
-      pi_waddr <= '0;
-      pi_wdata <= '0;
-      pi_done <= 1'b0;
-    end else begin
-      pi_we <= 1'b0;
-      pack_flush <= 1'b0;
-      if (pi_we) pi_waddr <= pi_waddr + 1'b1;
-
-      if (g2_valid) begin
-        if (pack_level >= (PiLaneWidth + 2)'(PiLanes)) begin
-          pi_we <= 1'b1;
-          pi_wdata <= pack_merged[PiLanes-1:0];
-          pack_buffer <= {{PiLanes{k_t'(0)}}, pack_merged[2*PiLanes-1:PiLanes]};
-          pack_fill <= PiLaneWidth'(pack_level - (PiLaneWidth + 2)'(PiLanes));
-        end else begin
-          pack_buffer <= pack_merged;
-          pack_fill   <= PiLaneWidth'(pack_level);
-        end
-        pack_flush <= g2_last;
-      end
-
-      if (pack_flush) begin
-        if (pack_fill != '0) begin
-          pi_we <= 1'b1;
-          pi_wdata <= pack_buffer[PiLanes-1:0];
-        end
-        pi_done <= 1'b1;
-      end
-    end
-  end
+  atl_cons_pi #(
+      .PiLanes(PiLanes)
+  ) u_pi (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (build_start),
+      .cancel  (cancel_active),
+      .uci     (key_uci),
+      .k       (key_k),
+      .pi_we   (pi_we),
+      .pi_waddr(pi_waddr),
+      .pi_wdata(pi_wdata),
+      .pi_done (pi_done)
+  );
 
   assign build_finish = state == ST_BUILD && !job.cancel && frozen_done && pi_done;
 
@@ -717,6 +682,9 @@ module atl_cons
       .pi_we       (pi_we),
       .pi_waddr    (pi_waddr),
       .pi_wdata    (pi_wdata),
+      .pc_we       (build_finish),
+      .pc_valid    (parity),
+      .pc_position (pc_position),
       .rd          (rd)
   );
 

@@ -22,10 +22,13 @@ module atl_cons_chk
 
     // CACHE STATE
     input logic [CacheEntries-1:0] tag_valid,
+    input logic [CacheEntries-1:0] tag_uci,
     input k_t tag_k[CacheEntries],
     input e_t tag_e[CacheEntries],
+    input logic key_uci,
     input k_t key_k,
     input e_t key_e,
+    input logic [NLog2Width-1:0] job_n_log2,
     input logic building,
     input logic build_finish,
     input logic [CacheIdxWidth-1:0] build_entry,
@@ -33,6 +36,8 @@ module atl_cons_chk
     // ENTRY WRITES
     input logic frozen_we,
     input logic [ChunkLanes-1:0] frozen_wdata,
+    input logic [ChunkLanes-1:0] pc_wdata,
+    input logic parity,
     input logic pi_we,
 
     // READ PORT
@@ -42,6 +47,7 @@ module atl_cons_chk
     input k_t rd_pi_addr,
     input logic [CacheIdxWidth-1:0] rd_entry,
     input logic [PeNum-1:0] rd_frozen_data,
+    input logic [PeNum-1:0] rd_pc_data,
     input node_word_t rd_node_data,
 
     // MACRO PORTS
@@ -58,6 +64,7 @@ module atl_cons_chk
   logic accept;
   logic pending;  // accepted, neither done nor cancelled
   logic [NMaxLog2:0] info_count;
+  logic [NMaxLog2:0] pc_count;
   logic [NMaxLog2:0] chunk_count;
   logic [7:0] wait_cycles;
 
@@ -89,9 +96,11 @@ module atl_cons_chk
   always_ff @(posedge clk) begin
     if (!rst_n || !building) begin
       info_count  <= '0;
+      pc_count    <= '0;
       chunk_count <= '0;
     end else if (frozen_we) begin
       info_count  <= info_count + ($bits(info_count))'($countones(~frozen_wdata));
+      pc_count    <= pc_count + ($bits(pc_count))'($countones(pc_wdata));
       chunk_count <= chunk_count + 1'b1;
     end
   end
@@ -113,14 +122,20 @@ module atl_cons_chk
   assert property (@(posedge clk) disable iff (!rst_n) build_finish |=> cons_done)
   else fail("a_done_after_build");
 
+  // The scheduler never dispatches an uplink code of N = 1024
+  a_n_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cons_valid |-> job_n_log2 <= NLog2Width'(NMaxLog2) && job_n_log2 >= NLog2Width'(NMinLog2))
+  else fail("a_n_in_range");
+
   a_bounded_wait :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_cycles) <= BuildCycleLimit)
   else fail("a_bounded_wait");
 
   a_done_entry_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cons_done |-> tag_valid[cons_entry] && tag_k[cons_entry] == key_k &&
-          tag_e[cons_entry] == key_e)
+      cons_done |-> tag_valid[cons_entry] && tag_uci[cons_entry] == key_uci &&
+          tag_k[cons_entry] == key_k && tag_e[cons_entry] == key_e)
   else fail("a_done_entry_matches");
 
   // LOCKS
@@ -147,7 +162,8 @@ module atl_cons_chk
     for (genvar j = i + 1; j < CacheEntries; j++) begin : g_other
       a_unique_key :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(tag_valid[i] && tag_valid[j] && tag_k[i] == tag_k[j] && tag_e[i] == tag_e[j]))
+          !(tag_valid[i] && tag_valid[j] && tag_uci[i] == tag_uci[j] && tag_k[i] == tag_k[j] &&
+            tag_e[i] == tag_e[j]))
       else fail("a_unique_key");
     end
   end
@@ -160,6 +176,21 @@ module atl_cons_chk
       chunk_count
   ))'(ChunkNum))
   else fail("a_k_unfrozen");
+
+  // Three PC leaves in a UCI entry with PC bits and none elsewhere, every one frozen
+  a_pc_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build_finish |-> pc_count == ($bits(pc_count))'(parity ? UciPcNum : 0))
+  else fail("a_pc_count");
+
+  a_pc_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frozen_we |-> (pc_wdata & ~frozen_wdata) == '0)
+  else fail("a_pc_frozen");
+
+  a_pc_only_uci :
+  assert property (@(posedge clk) disable iff (!rst_n) building && !key_uci |-> !parity)
+  else fail("a_pc_only_uci");
 
   a_no_read_while_built :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -218,18 +249,25 @@ module atl_cons_chk
   else fail("a_pi_no_collision");
 
   // NODE CLASSES
-  // Every node of a word read is classified again, by counting, from the map bits read with it.
-  function automatic node_e expected_class(logic [PeNum-1:0] frozen, int unsigned stage,
-                                           int unsigned index);
+  // Every node of a word read is classified again, by counting, from the map and PC bits read
+  // with it.
+  function automatic node_e expected_class(logic [PeNum-1:0] frozen, logic [PeNum-1:0] pc,
+                                           int unsigned stage, int unsigned index);
     int unsigned size;
     int unsigned frozen_count;
+    int unsigned pc_leaves;
     logic first;
     logic last;
     size = 1 << stage;
     frozen_count = 0;
-    for (int unsigned i = 0; i < size; i++) frozen_count += int'(frozen[index*size+i]);
+    pc_leaves = 0;
+    for (int unsigned i = 0; i < size; i++) begin
+      frozen_count += int'(frozen[index*size+i]);
+      pc_leaves += int'(pc[index*size+i]);
+    end
     first = frozen[index*size];
     last  = frozen[index*size+size-1];
+    if (pc_leaves != 0) return NODE_SPLIT;
     if (frozen_count == size) return NODE_RATE0;
     if (frozen_count == 0) return NODE_RATE1;
     if (frozen_count == size - 1 && !last) return NODE_REP;
@@ -248,19 +286,24 @@ module atl_cons_chk
   always_comb begin
     node_ok = 1'b1;
     for (int unsigned j = 0; j < 8; j++) begin
-      if (rd_node_data.stage1[j] != expected_class(rd_frozen_data, 1, j)) node_ok = 1'b0;
+      if (rd_node_data.stage1[j] != expected_class(rd_frozen_data, rd_pc_data, 1, j)) node_ok = 1'b0;
     end
     for (int unsigned j = 0; j < 4; j++) begin
-      if (rd_node_data.stage2[j] != expected_class(rd_frozen_data, 2, j)) node_ok = 1'b0;
+      if (rd_node_data.stage2[j] != expected_class(rd_frozen_data, rd_pc_data, 2, j)) node_ok = 1'b0;
     end
     for (int unsigned j = 0; j < 2; j++) begin
-      if (rd_node_data.stage3[j] != expected_class(rd_frozen_data, 3, j)) node_ok = 1'b0;
+      if (rd_node_data.stage3[j] != expected_class(rd_frozen_data, rd_pc_data, 3, j)) node_ok = 1'b0;
     end
-    if (rd_node_data.stage4 != expected_class(rd_frozen_data, 4, 0)) node_ok = 1'b0;
+    if (rd_node_data.stage4 != expected_class(rd_frozen_data, rd_pc_data, 4, 0)) node_ok = 1'b0;
   end
 
   a_node_classes :
   assert property (@(posedge clk) disable iff (!rst_n) rd_frozen_en_q |-> node_ok)
   else fail("a_node_classes");
+
+  a_pc_read_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_frozen_en_q |-> (rd_pc_data & ~rd_frozen_data) == '0)
+  else fail("a_pc_read_frozen");
 
 endmodule

@@ -22,6 +22,9 @@ module atl_cons_store
     input logic pi_we,
     input logic [PiWordWidth-1:0] pi_waddr,
     input k_t [PiLanes-1:0] pi_wdata,
+    input logic pc_we,
+    input logic pc_valid,  // the entry has PC bits
+    input logic [NMaxLog2-1:0] pc_position[UciPcNum],
 
     // DECODER READS
     atl_cons_rd_if.cons rd
@@ -191,6 +194,34 @@ module atl_cons_store
   assign pi_re = pi_fetch;
   assign pi_raddr = {pi_fetch_entry, pi_fetch_word};
 
+  // PC POSITIONS
+  // At most three per entry, so they are listed in flops and decoded on the read
+  logic [CacheEntries-1:0] pc_entry_valid;
+  logic [NMaxLog2-1:0] pc_entry_position[CacheEntries][UciPcNum];
+  logic [PeNum-1:0] pc_read;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pc_entry_valid <= '0;
+    end else if (pc_we) begin
+      pc_entry_valid[build_entry] <= pc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pc_we) pc_entry_position[build_entry] <= pc_position;
+  end
+
+  always_comb begin
+    pc_read = '0;
+    for (int unsigned i = 0; i < UciPcNum; i++) begin
+      if (pc_entry_valid[rd.entry] &&
+          pc_entry_position[rd.entry][i][NMaxLog2-1:PeNumLog2] == rd.frozen_addr) begin
+        pc_read[pc_entry_position[rd.entry][i][PeNumLog2-1:0]] = 1'b1;
+      end
+    end
+  end
+
   // READ DATA
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -201,6 +232,7 @@ module atl_cons_store
     end else begin
       if (rd.frozen_en) begin
         rd.frozen_data <= read_group == '0 ? chunk_enter[0].frozen : chunk_q[read_group].frozen;
+        rd.pc_data     <= pc_read;
         rd.node_data   <= read_group == '0 ? chunk_enter[0].node : chunk_q[read_group].node;
       end
       if (rd.pi_en) rd.pi_data <= pi_source[read_lane];

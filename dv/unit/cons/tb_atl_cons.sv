@@ -2,7 +2,7 @@
 module tb_atl_cons;
   import atl_pkg::*;
 
-  localparam int unsigned CaseMax = 600;
+  localparam int unsigned CaseMax = 4096;
   localparam int unsigned FrozenWords = NMax / PeNum;
   localparam int unsigned WatchdogCycles = 3_000_000;
   localparam int unsigned DoneTimeout = 400;
@@ -43,6 +43,10 @@ module tb_atl_cons;
 
   // REFERENCE VECTORS
   int case_count;
+  int dci_count;
+  bit case_uci[CaseMax];
+  int case_n_pc[CaseMax];
+  int case_n_wm[CaseMax];
   int case_a[CaseMax];
   int case_al[CaseMax];
   int case_k[CaseMax];
@@ -50,6 +54,7 @@ module tb_atl_cons;
   int case_n_log2[CaseMax];
   int case_mode[CaseMax];
   logic [PeNum-1:0] case_frozen[CaseMax][FrozenWords];
+  logic [PeNum-1:0] case_pc[CaseMax][FrozenWords];
   node_word_t case_node[CaseMax][FrozenWords];  // from the model, the first N/16 words
   int case_pi[CaseMax][KMax];
 
@@ -79,18 +84,74 @@ module tb_atl_cons;
       for (int j = 0; j < KMax; j++) got = $fscanf(fd, "%d", case_pi[c][j]);
     end
     $fclose(fd);
-    $display("loaded %0d construction cases", case_count);
+    dci_count = case_count;
+    for (int c = 0; c < dci_count; c++) begin
+      case_uci[c]  = 1'b0;
+      case_n_pc[c] = 0;
+      case_n_wm[c] = 0;
+      for (int w = 0; w < FrozenWords; w++) case_pc[c][w] = '0;
+    end
+    load_uci_vectors();
+    $display("loaded %0d DCI and %0d UCI construction cases", dci_count, case_count - dci_count);
+  endtask
+
+  // UCI lines: A K E n mode n_PC n_wm, frozen words, PC words, node words, sequence
+  task automatic load_uci_vectors();
+    string path;
+    int fd;
+    int got;
+    int count;
+    if (!$value$plusargs("uci_vectors=%s", path)) $fatal(1, "missing +uci_vectors=<file>");
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    got = $fscanf(fd, "%d", count);
+    if (got != 1 || case_count + count > CaseMax) $fatal(1, "bad vector header in %s", path);
+    for (int c = case_count; c < case_count + count; c++) begin
+      got = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d",
+          case_a[c],
+          case_k[c],
+          case_e[c],
+          case_n_log2[c],
+          case_mode[c],
+          case_n_pc[c],
+          case_n_wm[c]
+      );
+      if (got != 7) $fatal(1, "bad UCI vector line %0d", c - case_count);
+      case_uci[c] = 1'b1;
+      case_al[c]  = 0;
+      for (int w = 0; w < FrozenWords; w++) got = $fscanf(fd, "%h", case_frozen[c][w]);
+      for (int w = 0; w < FrozenWords; w++) got = $fscanf(fd, "%h", case_pc[c][w]);
+      for (int w = 0; w < FrozenWords; w++) got = $fscanf(fd, "%h", case_node[c][w]);
+      for (int j = 0; j < KMax; j++) got = $fscanf(fd, "%d", case_pi[c][j]);
+      if (got != 1) $fatal(1, "short UCI vector line %0d", c - case_count);
+    end
+    $fclose(fd);
+    case_count += count;
   endtask
 
   function automatic int find_case(int a, int al);
-    for (int c = 0; c < case_count; c++) begin
+    for (int c = 0; c < dci_count; c++) begin
       if (case_a[c] == a && case_al[c] == al) return c;
     end
     $fatal(1, "no case for A = %0d, AL code %0d", a, al);
     return 0;
   endfunction
 
+  function automatic int find_uci(int a, int e);
+    for (int c = dci_count; c < case_count; c++) begin
+      if (case_a[c] == a && case_e[c] == e) return c;
+    end
+    $fatal(1, "no UCI case for A = %0d, E = %0d", a, e);
+    return 0;
+  endfunction
+
   function automatic string case_name(int c);
+    if (case_uci[c]) begin
+      return $sformatf("UCI A %0d E %0d (K %0d, n_PC %0d, n_wm %0d)", case_a[c], case_e[c],
+                       case_k[c], case_n_pc[c], case_n_wm[c]);
+    end
     return
         $sformatf("A %0d AL %0d (K %0d, E %0d)", case_a[c], 1 << case_al[c], case_k[c], case_e[c]);
   endfunction
@@ -116,7 +177,10 @@ module tb_atl_cons;
   function automatic int model_hit(int c);
     for (int i = 0; i < CacheEntries; i++) begin
       if (!model_valid[i]) continue;
-      if (case_k[model_case[i]] == case_k[c] && case_e[model_case[i]] == case_e[c]) return i;
+      if (case_uci[model_case[i]] == case_uci[c] && case_k[model_case[i]] == case_k[c] &&
+          case_e[model_case[i]] == case_e[c]) begin
+        return i;
+      end
     end
     return -1;
   endfunction
@@ -149,6 +213,10 @@ module tb_atl_cons;
   int unsigned build_max = 0;
   longint unsigned build_sum = 0;
   int unsigned build_count = 0;
+  int unsigned uci_build_min = '1;
+  int unsigned uci_build_max = 0;
+  int unsigned pc_build_max = 0;
+  int unsigned uci_build_count = 0;
 
   task automatic reset_dut();
     rst_n = 1'b0;
@@ -178,6 +246,7 @@ module tb_atl_cons;
   task automatic offer(int c, output int unsigned accept_cycle);
     job_t value;
     value = '0;
+    value.uci = case_uci[c];
     value.a = a_t'(case_a[c]);
     value.al = al_e'(case_al[c]);
     value.k = k_t'(case_k[c]);
@@ -235,6 +304,12 @@ module tb_atl_cons;
       build_max = cycles > build_max ? cycles : build_max;
       build_sum += 64'(cycles);
       build_count++;
+      if (case_uci[c]) begin
+        uci_build_min = cycles < uci_build_min ? cycles : uci_build_min;
+        uci_build_max = cycles > uci_build_max ? cycles : uci_build_max;
+        uci_build_count++;
+        if (case_n_pc[c] != 0) pc_build_max = cycles > pc_build_max ? cycles : pc_build_max;
+      end
     end
     model_touch(entry, c);
   endtask
@@ -255,7 +330,8 @@ module tb_atl_cons;
       rd.frozen_addr = 5'(w);
       @(negedge clk);
       rd.frozen_en = 1'b0;
-      if (w < words && rd.frozen_data !== case_frozen[c][w]) begin
+      if (w < words && (rd.frozen_data !== case_frozen[c][w] || rd.pc_data !== case_pc[c][w]))
+      begin
         errors++;
         if (first_bad < 0) first_bad = w;
       end
@@ -302,7 +378,8 @@ module tb_atl_cons;
       read_frozen(c, words, max_gap, errors, first_bad, node_errors, node_first_bad);
       read_pi(c, entries, max_gap, pi_errors, pi_first_bad);
     join
-    check(errors == 0, $sformatf("%s: %0d map words wrong, first %0d", name, errors, first_bad));
+    check(errors == 0, $sformatf(
+          "%s: %0d map or PC words wrong, first %0d", name, errors, first_bad));
     check(node_errors == 0, $sformatf(
           "%s: %0d node words wrong, first %0d", name, node_errors, node_first_bad));
     check(pi_errors == 0, $sformatf(
@@ -334,7 +411,7 @@ module tb_atl_cons;
   task automatic test_sweep();
     int entry;
     int unsigned cycles;
-    $display("sweep: every valid (A, AL), miss then hit");
+    $display("sweep: every valid DCI (A, AL) and every UCI (A, E) case, miss then hit");
     for (int c = 0; c < case_count; c++) begin
       request(c, entry, cycles);
       if (entry < 0) continue;
@@ -368,6 +445,62 @@ module tb_atl_cons;
       $display("  %s N %0d mode %0d: built in %0d cycles", case_name(picks[i]),
                1 << case_n_log2[picks[i]], case_mode[picks[i]], cycles);
       check_entry(picks[i], entry);
+    end
+  endtask
+
+  // UCI edges, then DCI and UCI jobs of equal K and E, which must use separate entries
+  task automatic test_uci();
+    int entry;
+    int unsigned cycles;
+    int picks[14];
+    int pairs[2][2];
+    int pair_entry[2];
+    picks = '{
+        find_uci(12, 207),
+        find_uci(12, 208),
+        find_uci(19, 214),
+        find_uci(19, 215),
+        find_uci(15, 47),
+        find_uci(15, 48),
+        find_uci(12, 21),
+        find_uci(20, 31),
+        find_uci(20, 8192),
+        find_uci(140, 151),
+        find_uci(140, 576),
+        find_uci(64, 512),
+        find_uci(64, 511),
+        find_uci(30, 864)
+    };
+    pairs = '{'{find_case(127, 2), find_uci(140, 432)}, '{find_case(12, 0), find_uci(25, 108)}};
+    $display("uci: weight-bit and mode edges, link direction in the key");
+    reset_dut();
+    foreach (picks[i]) begin
+      request(picks[i], entry, cycles);
+      if (entry < 0) continue;
+      $display("  %s N %0d mode %0d: built in %0d cycles", case_name(picks[i]),
+               1 << case_n_log2[picks[i]], case_mode[picks[i]], cycles);
+      check_entry(picks[i], entry);
+    end
+
+    foreach (pairs[p]) begin
+      check(case_k[pairs[p][0]] == case_k[pairs[p][1]] && case_e[pairs[p][0]] == case_e[pairs[p][1]],
+            $sformatf("pair %0d: K and E differ", p));
+      model_invalidate();
+      invalidate = 1'b1;
+      @(negedge clk);
+      invalidate = 1'b0;
+      for (int side = 0; side < 2; side++) begin
+        request(pairs[p][side], entry, cycles);
+        check(cycles > HitCycles, $sformatf("%s: hit on the other link", case_name(pairs[p][side])));
+        pair_entry[side] = entry;
+      end
+      check(pair_entry[0] != pair_entry[1], $sformatf("pair %0d shares entry %0d", p, pair_entry[0]));
+      for (int side = 1; side >= 0; side--) begin
+        request(pairs[p][side], entry, cycles);
+        check(entry == pair_entry[side], $sformatf(
+              "%s: hit in %0d, built in %0d", case_name(pairs[p][side]), entry, pair_entry[side]));
+        if (entry >= 0) check_entry(pairs[p][side], entry);
+      end
     end
   endtask
 
@@ -611,6 +744,7 @@ module tb_atl_cons;
     reset_dut();
     test_sweep();
     test_boundaries();
+    test_uci();
     test_locks();
     test_invalidate();
     test_cancel();
@@ -619,6 +753,10 @@ module tb_atl_cons;
     if (build_count != 0) begin
       $display("build cycles from accept to done: min %0d, mean %0d, max %0d over %0d builds",
                build_min, int'(build_sum / 64'(build_count)), build_max, build_count);
+    end
+    if (uci_build_count != 0) begin
+      $display("UCI builds: min %0d, max %0d over %0d builds, max %0d with PC bits", uci_build_min,
+               uci_build_max, uci_build_count, pc_build_max);
     end
     summary();
   end
