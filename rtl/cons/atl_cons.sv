@@ -181,9 +181,9 @@ module atl_cons
       done_q <= 1'b0;
       if (accept) begin
         key_uci <= job.job.uci;
-        key_k  <= job.job.k;
-        key_e  <= job.job.e;
-        key_rm <= job.job.rm;
+        key_k   <= job.job.k;
+        key_e   <= job.job.e;
+        key_rm  <= job.job.rm;
       end
 
       if (cancel_active) begin
@@ -218,7 +218,7 @@ module atl_cons
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tag_valid <= '0;
-      tag_uci <= '0;
+      tag_uci   <= '0;
       for (int unsigned i = 0; i < CacheEntries; i++) begin
         tag_k[i] <= '0;
         tag_e[i] <= '0;
@@ -593,9 +593,9 @@ module atl_cons
       pc_valid[0] <= pc_slot_found[1];
       pc_valid[1] <= pc_slot_found[2];
       pc_valid[2] <= weight_bit ? pc_weight_found : pc_slot_found[0];
-      pc_rank[0] <= pc_slot_rank[1];
-      pc_rank[1] <= pc_slot_rank[2];
-      pc_rank[2] <= weight_bit ? pc_weight_rank : pc_slot_rank[0];
+      pc_rank[0]  <= pc_slot_rank[1];
+      pc_rank[1]  <= pc_slot_rank[2];
+      pc_rank[2]  <= weight_bit ? pc_weight_rank : pc_slot_rank[0];
     end
   end
 

@@ -179,8 +179,9 @@ module atl_cons_chk
 
   // Three PC leaves in a UCI entry with PC bits and none elsewhere, every one frozen
   a_pc_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      build_finish |-> pc_count == ($bits(pc_count))'(parity ? UciPcNum : 0))
+  assert property (@(posedge clk) disable iff (!rst_n) build_finish |-> pc_count == ($bits(
+      pc_count
+  ))'(parity ? UciPcNum : 0))
   else fail("a_pc_count");
 
   a_pc_frozen :
@@ -286,13 +287,16 @@ module atl_cons_chk
   always_comb begin
     node_ok = 1'b1;
     for (int unsigned j = 0; j < 8; j++) begin
-      if (rd_node_data.stage1[j] != expected_class(rd_frozen_data, rd_pc_data, 1, j)) node_ok = 1'b0;
+      if (rd_node_data.stage1[j] != expected_class(rd_frozen_data, rd_pc_data, 1, j))
+        node_ok = 1'b0;
     end
     for (int unsigned j = 0; j < 4; j++) begin
-      if (rd_node_data.stage2[j] != expected_class(rd_frozen_data, rd_pc_data, 2, j)) node_ok = 1'b0;
+      if (rd_node_data.stage2[j] != expected_class(rd_frozen_data, rd_pc_data, 2, j))
+        node_ok = 1'b0;
     end
     for (int unsigned j = 0; j < 2; j++) begin
-      if (rd_node_data.stage3[j] != expected_class(rd_frozen_data, rd_pc_data, 3, j)) node_ok = 1'b0;
+      if (rd_node_data.stage3[j] != expected_class(rd_frozen_data, rd_pc_data, 3, j))
+        node_ok = 1'b0;
     end
     if (rd_node_data.stage4 != expected_class(rd_frozen_data, rd_pc_data, 4, 0)) node_ok = 1'b0;
   end

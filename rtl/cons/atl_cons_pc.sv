@@ -3,15 +3,15 @@ module atl_cons_pc
   import atl_pkg::*;
   import atl_tables_pkg::*;
 #(
-    parameter int unsigned ChunkLanes = 32,
-    localparam int unsigned ChunkNum = NMax / ChunkLanes,
+    parameter  int unsigned ChunkLanes = 32,
+    localparam int unsigned ChunkNum   = NMax / ChunkLanes,
     localparam int unsigned ChunkWidth = $clog2(ChunkNum)
 ) (
     input logic clk,
     input logic rst_n,
     input logic start,
     input logic cancel,
-    input k_t k,
+    input k_t   k,
 
     // RELIABILITY SCAN, MOST RELIABLE CHUNK FIRST
     input logic scan_valid,
@@ -189,9 +189,9 @@ module atl_cons_pc
 
   always_comb begin
     for (int unsigned lane = 0; lane < ChunkLanes; lane++) begin
-      lane_pick[lane].found = b_candidate[lane];
+      lane_pick[lane].found  = b_candidate[lane];
       lane_pick[lane].weight = b_weight[lane];
-      lane_pick[lane].lane = LaneWidth'(lane);
+      lane_pick[lane].lane   = LaneWidth'(lane);
     end
     for (int unsigned i = 0; i < ChunkLanes / 2; i++) begin
       pair_pick[i] = lighter(lane_pick[2*i], lane_pick[2*i+1]);
@@ -222,23 +222,24 @@ module atl_cons_pc
     c_group_pick <= group_pick;
   end
 
-  pick_t chunk_pick;
+  pick_t   chunk_pick;
   weight_t best_weight;
 
-  assign chunk_pick = lighter(lighter(c_group_pick[0], c_group_pick[1]),
-                              lighter(c_group_pick[2], c_group_pick[3]));
+  assign chunk_pick = lighter(
+      lighter(c_group_pick[0], c_group_pick[1]), lighter(c_group_pick[2], c_group_pick[3])
+  );
 
   // An earlier chunk is more reliable, so a later one must be strictly lighter
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       weight_found <= 1'b0;
-      best_weight <= '0;
-      weight_rank <= '0;
+      best_weight  <= '0;
+      weight_rank  <= '0;
     end else if (c_valid && chunk_pick.found &&
                  (!weight_found || chunk_pick.weight < best_weight)) begin
       weight_found <= 1'b1;
-      best_weight <= chunk_pick.weight;
-      weight_rank <= ~{c_chunk, chunk_pick.lane};
+      best_weight  <= chunk_pick.weight;
+      weight_rank  <= ~{c_chunk, chunk_pick.lane};
     end
   end
 

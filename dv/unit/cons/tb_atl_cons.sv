@@ -149,11 +149,18 @@ module tb_atl_cons;
 
   function automatic string case_name(int c);
     if (case_uci[c]) begin
-      return $sformatf("UCI A %0d E %0d (K %0d, n_PC %0d, n_wm %0d)", case_a[c], case_e[c],
-                       case_k[c], case_n_pc[c], case_n_wm[c]);
+      return $sformatf(
+          "UCI A %0d E %0d (K %0d, n_PC %0d, n_wm %0d)",
+          case_a[c],
+          case_e[c],
+          case_k[c],
+          case_n_pc[c],
+          case_n_wm[c]
+      );
     end
-    return
-        $sformatf("A %0d AL %0d (K %0d, E %0d)", case_a[c], 1 << case_al[c], case_k[c], case_e[c]);
+    return $sformatf(
+        "A %0d AL %0d (K %0d, E %0d)", case_a[c], 1 << case_al[c], case_k[c], case_e[c]
+    );
   endfunction
 
   // CACHE MODEL
@@ -330,8 +337,7 @@ module tb_atl_cons;
       rd.frozen_addr = 5'(w);
       @(negedge clk);
       rd.frozen_en = 1'b0;
-      if (w < words && (rd.frozen_data !== case_frozen[c][w] || rd.pc_data !== case_pc[c][w]))
-      begin
+      if (w < words && (rd.frozen_data !== case_frozen[c][w] || rd.pc_data !== case_pc[c][w])) begin
         errors++;
         if (first_bad < 0) first_bad = w;
       end
@@ -378,8 +384,7 @@ module tb_atl_cons;
       read_frozen(c, words, max_gap, errors, first_bad, node_errors, node_first_bad);
       read_pi(c, entries, max_gap, pi_errors, pi_first_bad);
     join
-    check(errors == 0, $sformatf(
-          "%s: %0d map or PC words wrong, first %0d", name, errors, first_bad));
+    check(errors == 0, $sformatf("%s: %0d map words wrong, first %0d", name, errors, first_bad));
     check(node_errors == 0, $sformatf(
           "%s: %0d node words wrong, first %0d", name, node_errors, node_first_bad));
     check(pi_errors == 0, $sformatf(
@@ -483,18 +488,21 @@ module tb_atl_cons;
     end
 
     foreach (pairs[p]) begin
-      check(case_k[pairs[p][0]] == case_k[pairs[p][1]] && case_e[pairs[p][0]] == case_e[pairs[p][1]],
-            $sformatf("pair %0d: K and E differ", p));
+      int dci;
+      int uci;
+      dci = pairs[p][0];
+      uci = pairs[p][1];
+      check(case_k[dci] == case_k[uci] && case_e[dci] == case_e[uci], "pair of unequal K or E");
       model_invalidate();
       invalidate = 1'b1;
       @(negedge clk);
       invalidate = 1'b0;
       for (int side = 0; side < 2; side++) begin
         request(pairs[p][side], entry, cycles);
-        check(cycles > HitCycles, $sformatf("%s: hit on the other link", case_name(pairs[p][side])));
+        check(cycles > HitCycles, {case_name(pairs[p][side]), ": hit on the other link"});
         pair_entry[side] = entry;
       end
-      check(pair_entry[0] != pair_entry[1], $sformatf("pair %0d shares entry %0d", p, pair_entry[0]));
+      check(pair_entry[0] != pair_entry[1], $sformatf("pair shares entry %0d", pair_entry[0]));
       for (int side = 1; side >= 0; side--) begin
         request(pairs[p][side], entry, cycles);
         check(entry == pair_entry[side], $sformatf(
