@@ -214,7 +214,7 @@ Units
        sub-block deinterleaving
      - Two N_MAX x 8-bit channel halves in flops (512 entries at full size)
    * - ``atl_cons``
-     - Construction cache of four entries keyed by (K, E)
+     - Construction cache of four entries keyed by (link, K, E)
      - Frozen maps and node classes in two ``fakeregfile_64x64`` macros, interleaver
        sequences in one ``fakeregfile_128x64``, tags and the first chunk and word of every
        entry in flops
@@ -288,7 +288,8 @@ Code construction
 ~~~~~~~~~~~~~~~~~
 
 A hit answers in two cycles. A miss rebuilds the least recently used unlocked entry in 45
-cycles. The first pass scans the reliability sequence 32 entries per cycle from the
+cycles. The key holds the link direction with K and the 14-bit E, so a UCI entry never serves
+a DCI or PBCH job of the same K and E, or the reverse. The first pass scans the reliability sequence 32 entries per cycle from the
 reliable end and counts the usable positions, the second writes the frozen map 32 positions
 per cycle by comparing ranks with the threshold found, and the interleaver compaction runs
 beside them.
@@ -298,6 +299,35 @@ bits in the same cycle and stored beside them, one 45-bit word per group. Every 
 leaves is marked with its class, so a node and its children can all be marked, and the walk
 takes the largest. A frozen map read returns the class word of its group in the same cycle,
 and the classes add no cycle to the build.
+
+UCI entries
+^^^^^^^^^^^
+
+A UCI build takes the job's N and mode as they come (the scheduler applies ``n_max = 10``) and
+uses the downlink pre-frozen set. We find the PC positions beside the first pass, so a UCI
+build takes the same 45 cycles with or without PC bits:
+
+- ``atl_cons_pc`` follows the scan with three stages. It numbers the usable positions in scan
+  order, records the ranks of positions K + 1 to K + 3, and keeps the lightest row (fewest
+  ones in the index) among the first K, the earlier one on a tie. Its last stage ends in the
+  cycle in which the threshold is chosen, and the checker asserts that it is empty then.
+- With PC bits (K up to 25) the threshold of the map pass is the rank of position K + 3.
+  Positions K + 2 and K + 3 are PC. So is position K + 1, or the lightest row when
+  ``n_wm = 1``, in which case position K + 1 carries information.
+- The map pass compares the rank of each position with the three PC ranks. A PC leaf is
+  written as frozen, and every class field over it is forced to ``NODE_SPLIT`` before the class
+  word is stored.
+- The three PC positions of an entry are kept in flops with a flag (112 bits for the cache) and
+  decoded into ``pc_data`` on each frozen read. The class macros have only three spare bits per
+  word, so a second map does not fit beside the first.
+- The interleaver sequence of a UCI entry is the identity. It goes through the same packing as
+  the downlink pattern, so the read port does not change.
+
+``make test-cons`` checks 3,358 UCI constructions from the reference model against the frozen,
+PC and class words and the sequence read back, beside the 589 DCI constructions. They cover
+every N from 32 to 512, the three modes, both sides of the puncturing and shortening rule and
+of the weight-bit rule for K = 18 and 25, and 308 codes in which a PC leaf splits a fast
+node. Pairs of DCI and UCI jobs with equal K and E are checked to use separate entries.
 
 The entries sit in three register-file macros with one read and one write port, so a build
 writes one entry while the decoder reads another:

@@ -585,6 +585,8 @@ module atl_cons
       .weight_rank (pc_weight_rank)
   );
 
+  // The weight search finishes in the cycle these are taken, with no spare cycle. A shorter
+  // threshold selection would take a stale rank.
   always_ff @(posedge clk) begin
     if (!rst_n || build_start) begin
       pc_valid <= '0;

@@ -29,6 +29,8 @@ bind atl_cons atl_cons_chk #(
     .frozen_wdata(frozen_wdata),
     .pc_wdata(s2_pc),
     .parity(parity),
+    .threshold_take(select_valid[2]),
+    .pc_busy(u_pc.a_valid || u_pc.b_valid || u_pc.c_valid),
     .pi_we(pi_we),
     .rd_frozen_en(rd.frozen_en),
     .rd_frozen_addr(rd.frozen_addr),

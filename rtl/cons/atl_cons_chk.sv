@@ -38,6 +38,8 @@ module atl_cons_chk
     input logic [ChunkLanes-1:0] frozen_wdata,
     input logic [ChunkLanes-1:0] pc_wdata,
     input logic parity,
+    input logic threshold_take,
+    input logic pc_busy,
     input logic pi_we,
 
     // READ PORT
@@ -183,6 +185,10 @@ module atl_cons_chk
       pc_count
   ))'(parity ? UciPcNum : 0))
   else fail("a_pc_count");
+
+  a_pc_ranks_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) threshold_take |-> !pc_busy)
+  else fail("a_pc_ranks_ready");
 
   a_pc_frozen :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -144,8 +144,11 @@ module atl_cons_pc
     b_chunk <= a_chunk;
     b_slot_hit <= a_slot_hit;
     b_candidate <= a_candidate;
+  end
+
+  always_comb begin
     for (int unsigned lane = 0; lane < ChunkLanes; lane++) begin
-      b_weight[lane] <= index_weight(a_chunk, LaneWidth'(lane));
+      b_weight[lane] = index_weight(b_chunk, LaneWidth'(lane));
     end
   end
 
