@@ -102,6 +102,14 @@ SPEC_CASES = [
 ]
 
 
+def test_spec_cases_cover_every_mode():
+    covered = {(uci.code_params(a, e).size, uci.code_params(a, e).mode) for a, e in SPEC_CASES}
+    for size in (32, 64, 128, 256, 512):
+        assert (size, polar.REPEAT) in covered
+    assert {mode for _, mode in covered} == {polar.REPEAT, polar.PUNCTURE, polar.SHORTEN}
+    assert {uci.code_params(a, e).n_wm for a, e in SPEC_CASES if a <= 19} == {0, 1}
+
+
 # CODE PARAMETERS
 
 def test_code_parameters():
