@@ -349,8 +349,11 @@ the time the decoder can reach it. A chunk holds two groups, so reads in consecu
 are covered. A read that breaks this order would return wrong data, and the checker flags it,
 as well as a macro read of the row being written.
 
-Synthesized alone (``make synth synth-report SYN_TOP=atl_cons_syn``), the unit maps to 19,081
-cells and the three macros.
+Synthesized alone (``make synth synth-report SYN_TOP=atl_cons_syn``), the unit maps to 27,738
+cells and the three macros, with 790 ps of register-to-register slack at the slow corner. The
+same run on the unit without UCI support gives 19,121 cells, so the PC search and the PC list
+cost about 8,600 cells, most of them in the 32-lane compares and weight decoding of
+``atl_cons_pc`` and the map pass.
 
 Decoder core
 ~~~~~~~~~~~~
