@@ -288,17 +288,42 @@ Code construction
 ~~~~~~~~~~~~~~~~~
 
 A hit answers in two cycles. A miss rebuilds the least recently used unlocked entry in 45
-cycles. The key holds the link direction with K and the 14-bit E, so a UCI entry never serves
-a DCI or PBCH job of the same K and E, or the reverse. The first pass scans the reliability sequence 32 entries per cycle from the
-reliable end and counts the usable positions, the second writes the frozen map 32 positions
-per cycle by comparing ranks with the threshold found, and the interleaver compaction runs
-beside them.
+cycles. The key holds the link direction with K and the 14-bit E, and a UCI entry never
+serves a DCI or PBCH job of the same K and E, or the reverse. The first pass scans the
+reliability sequence 32 entries per cycle from the reliable end and counts the usable
+positions, the second writes the frozen map 32 positions per cycle by comparing ranks with the
+threshold found, and the interleaver compaction runs beside them.
 
 The fast-node classes of both sixteen-leaf groups of a map write are derived from the written
 bits in the same cycle and stored beside them, one 45-bit word per group. Every node of 2 to 16
 leaves is marked with its class, so a node and its children can all be marked, and the walk
 takes the largest. A frozen map read returns the class word of its group in the same cycle,
 and the classes add no cycle to the build.
+
+The entries sit in three register-file macros with one read and one write port, so a build
+writes one entry while the decoder reads another:
+
+- Each of the two groups of a map chunk has its own ``fakeregfile_64x64``. A word holds the
+  group's sixteen map bits and its class word (61 bits), and a row holds one chunk of one
+  entry. A build writes one chunk per cycle.
+- The interleaver sequence is in one ``fakeregfile_128x64``, eight values per word and 32
+  rows per entry, of which 21 are used.
+
+A macro answers one cycle after the address, as a flop array would, but its data arrives late
+in the cycle. The frozen read data drives the walk control of ``atl_sc`` directly, so the store
+answers every read from flops instead. The decoder reads the frozen map from group 0 upwards
+and the interleaver sequence from value 0 upwards, one step at a time, and the store relies
+on that order. The first chunk and the first interleaver word of every entry are copied into
+flops (744 bits) as they are written. When a read enters a chunk or a word, the store fetches
+the next one in the following cycle, so it is held in flops, or is on the macro output, by
+the time the decoder can reach it. A chunk holds two groups, so reads in consecutive cycles
+are covered. A read that breaks this order would return wrong data, and the checker flags it,
+as well as a macro read of the row being written.
+
+Synthesized alone (``make synth synth-report SYN_TOP=atl_cons_syn``), the unit maps to 27,738
+cells and the three macros, with 790 ps of register-to-register slack at the slow corner. The
+same run on the unit without UCI support gives 19,121 cells and 2,545 flops, against 3,122
+flops now.
 
 UCI entries
 ^^^^^^^^^^^
@@ -328,32 +353,6 @@ PC and class words and the sequence read back, beside the 589 DCI constructions.
 every N from 32 to 512, the three modes, both sides of the puncturing and shortening rule and
 of the weight-bit rule for K = 18 and 25, and 308 codes in which a PC leaf splits a fast
 node. Pairs of DCI and UCI jobs with equal K and E are checked to use separate entries.
-
-The entries sit in three register-file macros with one read and one write port, so a build
-writes one entry while the decoder reads another:
-
-- Each of the two groups of a map chunk has its own ``fakeregfile_64x64``. A word holds the
-  group's sixteen map bits and its class word (61 bits), and a row holds one chunk of one
-  entry. A build writes one chunk per cycle.
-- The interleaver sequence is in one ``fakeregfile_128x64``, eight values per word and 32
-  rows per entry, of which 21 are used.
-
-A macro answers one cycle after the address, as a flop array would, but its data arrives late
-in the cycle. The frozen read data drives the walk control of ``atl_sc`` directly, so the store
-answers every read from flops instead. The decoder reads the frozen map from group 0 upwards
-and the interleaver sequence from value 0 upwards, one step at a time, and the store relies
-on that order. The first chunk and the first interleaver word of every entry are copied into
-flops (744 bits) as they are written. When a read enters a chunk or a word, the store fetches
-the next one in the following cycle, so it is held in flops, or is on the macro output, by
-the time the decoder can reach it. A chunk holds two groups, so reads in consecutive cycles
-are covered. A read that breaks this order would return wrong data, and the checker flags it,
-as well as a macro read of the row being written.
-
-Synthesized alone (``make synth synth-report SYN_TOP=atl_cons_syn``), the unit maps to 27,738
-cells and the three macros, with 790 ps of register-to-register slack at the slow corner. The
-same run on the unit without UCI support gives 19,121 cells, so the PC search and the PC list
-cost about 8,600 cells, most of them in the 32-lane compares and weight decoding of
-``atl_cons_pc`` and the map pass.
 
 Decoder core
 ~~~~~~~~~~~~
