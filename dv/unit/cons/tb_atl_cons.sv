@@ -418,6 +418,13 @@ module tb_atl_cons;
     int unsigned cycles;
     $display("sweep: every valid DCI (A, AL) and every UCI (A, E) case, miss then hit");
     for (int c = 0; c < case_count; c++) begin
+      // The scheduler takes N and the mode from the package, so it must agree with the model
+      if (case_uci[c]) begin
+        rm_param_t rm;
+        rm = rm_params_nmax(k_t'(case_k[c]), e_t'(case_e[c]), 1'b1);
+        check(int'(rm.n_log2) == case_n_log2[c] && int'(rm.mode) == case_mode[c], $sformatf(
+              "%s: package gives n %0d mode %0d", case_name(c), rm.n_log2, rm.mode));
+      end
       request(c, entry, cycles);
       if (entry < 0) continue;
       check_entry(c, entry);
