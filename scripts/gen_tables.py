@@ -13,7 +13,7 @@ K_MAX = 164
 A_MAX = 140
 CRC_LEN = 24
 GOLD_LEN = 31
-VALUES_PER_LINE = {9: 8, 8: 8, 5: 8, 24: 4, 31: 4, 116: 1}
+VALUES_PER_LINE = {9: 8, 8: 8, 5: 8, 6: 8, 11: 8, 24: 4, 31: 4, 116: 1}
 PBCH_E = 864
 PBCH_PHASES = 8
 PBCH_SCRAMBLE_BITS = 116
@@ -32,18 +32,18 @@ def reliability():
     return sequence, rank
 
 
-def crc_remainder(bits):
+def crc_remainder(bits, poly="24C"):
     # nrCRCEncode appends the remainder MSB first, so bit b of the result is the x^b coefficient
-    coded = nrCRCEncode(np.array(bits, dtype=int), "24C").flatten()
+    coded = nrCRCEncode(np.array(bits, dtype=int), poly).flatten()
     remainder = 0
     for bit in coded[len(bits):]:
         remainder = (remainder << 1) | int(bit)
     return remainder
 
 
-def crc_columns():
-    # x^d as a message of d + 1 bits gives x^(d + 24) mod g
-    return [crc_remainder([1] + [0] * d) for d in range(A_MAX)]
+def crc_columns(poly="24C"):
+    # x^d as a message of d + 1 bits gives x^(d + L) mod g
+    return [crc_remainder([1] + [0] * d, poly) for d in range(A_MAX)]
 
 
 def crc_init():
@@ -141,6 +141,9 @@ def render():
     out += array_lines("CRC_COL", 24, crc_columns())
     out += [""]
     out += array_lines("CRC_INIT", 24, crc_init())
+    out += ["", "  // UCI CRC6 AND CRC11 REMAINDERS"]
+    out += array_lines("CRC6_COL", 6, crc_columns("6"))
+    out += array_lines("CRC11_COL", 11, crc_columns("11"))
     out += [
         "",
         "  // GOLD SEQUENCE AFTER 1600 STEPS",
