@@ -80,6 +80,7 @@ module atl_sc_syn
     input rnti_mask_t dec_rnti_mask,
     input logic dec_et_enable,
     input logic dec_pbch,
+    input logic dec_uci,
     input logic dec_abort,
     output logic dec_ready,
     output logic dec_done,
@@ -96,6 +97,7 @@ module atl_sc_syn
     output logic cons_frozen_en,
     output logic [NMaxLog2-PeNumLog2-1:0] cons_frozen_addr,
     input logic [PeNum-1:0] cons_frozen_data,
+    input logic [PeNum-1:0] cons_pc_data,
     input node_word_t cons_node_data,
 
     output logic pwr_core_busy,
@@ -123,6 +125,8 @@ module atl_sc_syn
     output logic crc_commit,
     output logic [NodeCountWidth-1:0] crc_commit_count,
     output logic [LMax-1:0][NodeMax-1:0] crc_commit_bits,
+    output logic [LMax-1:0][NodeMax-1:0] crc_commit_leaf_bits,
+    output logic [$clog2(PcRegWidth)-1:0] crc_commit_phase,
     output logic crc_final_req,
     input logic crc_ready,
     input logic crc_fail_all,
@@ -134,6 +138,7 @@ module atl_sc_syn
     input metric_t crc_metric,
     input logic crc_esc_valid,
     input metric_t crc_esc_metric,
+    input pc_reg_t [LMax-1:0] crc_pc_reg,
 
     output logic ps_start,
     output logic [LMax-1:0] ps_live,
@@ -169,6 +174,7 @@ module atl_sc_syn
   assign dec.rnti_mask = dec_rnti_mask;
   assign dec.et_enable = dec_et_enable;
   assign dec.pbch = dec_pbch;
+  assign dec.uci = dec_uci;
   assign dec.abort = dec_abort;
   assign dec_ready = dec.ready;
   assign dec_done = dec.done;
@@ -185,6 +191,7 @@ module atl_sc_syn
   assign cons_frozen_en = cons.frozen_en;
   assign cons_frozen_addr = cons.frozen_addr;
   assign cons.frozen_data = cons_frozen_data;
+  assign cons.pc_data = cons_pc_data;
   assign cons.node_data = cons_node_data;
 
   assign pwr_core_busy = pwr.core_busy;
@@ -212,6 +219,8 @@ module atl_sc_syn
   assign crc_commit = crc.commit;
   assign crc_commit_count = crc.commit_count;
   assign crc_commit_bits = crc.commit_bits;
+  assign crc_commit_leaf_bits = crc.commit_leaf_bits;
+  assign crc_commit_phase = crc.commit_phase;
   assign crc_final_req = crc.final_req;
   assign crc.ready = crc_ready;
   assign crc.fail_all = crc_fail_all;
@@ -223,6 +232,7 @@ module atl_sc_syn
   assign crc.metric = crc_metric;
   assign crc.esc_valid = crc_esc_valid;
   assign crc.esc_metric = crc_esc_metric;
+  assign crc.pc_reg = crc_pc_reg;
 
   assign ps_start = ps.start;
   assign ps_live = ps.live;
@@ -275,9 +285,12 @@ module atl_crc_syn
     input rnti_t [RntiNum-1:0] ctl_rnti,
     input rnti_mask_t ctl_rnti_mask,
     input logic ctl_pbch,
+    input logic ctl_uci,
     input logic ctl_commit,
     input logic [NodeCountWidth-1:0] ctl_commit_count,
     input logic [LMax-1:0][NodeMax-1:0] ctl_commit_bits,
+    input logic [LMax-1:0][NodeMax-1:0] ctl_commit_leaf_bits,
+    input logic [$clog2(PcRegWidth)-1:0] ctl_commit_phase,
     input logic ctl_final_req,
     output logic ctl_ready,
     output logic ctl_fail_all,
@@ -289,6 +302,7 @@ module atl_crc_syn
     output metric_t ctl_metric,
     output logic ctl_esc_valid,
     output metric_t ctl_esc_metric,
+    output pc_reg_t [LMax-1:0] ctl_pc_reg,
 
     input logic surv_valid,
     input logic surv_info,
@@ -316,9 +330,12 @@ module atl_crc_syn
   assign ctl.rnti = ctl_rnti;
   assign ctl.rnti_mask = ctl_rnti_mask;
   assign ctl.pbch = ctl_pbch;
+  assign ctl.uci = ctl_uci;
   assign ctl.commit = ctl_commit;
   assign ctl.commit_count = ctl_commit_count;
   assign ctl.commit_bits = ctl_commit_bits;
+  assign ctl.commit_leaf_bits = ctl_commit_leaf_bits;
+  assign ctl.commit_phase = ctl_commit_phase;
   assign ctl.final_req = ctl_final_req;
   assign ctl_ready = ctl.ready;
   assign ctl_fail_all = ctl.fail_all;
@@ -330,6 +347,7 @@ module atl_crc_syn
   assign ctl_metric = ctl.metric;
   assign ctl_esc_valid = ctl.esc_valid;
   assign ctl_esc_metric = ctl.esc_metric;
+  assign ctl_pc_reg = ctl.pc_reg;
 
   assign surv.valid = surv_valid;
   assign surv.info = surv_info;

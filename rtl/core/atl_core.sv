@@ -57,6 +57,7 @@ module atl_core
   );
 
   assign crc_bus.pbch = dec.pbch;
+  assign crc_bus.uci  = dec.uci;
 
   atl_crc #(
       .L_MAX(L_MAX)

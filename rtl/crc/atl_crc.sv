@@ -16,11 +16,13 @@ module atl_crc
   localparam int unsigned SelectWidth = $clog2(CrcWidth);
   localparam int unsigned OffsetSumWidth = MetricWidth + 1;
   localparam int unsigned WindowIndexWidth = NodeMaxLog2;
+  localparam int unsigned PhaseWidth = $clog2(PcRegWidth);
 
   typedef logic [CrcWidth-1:0] rem_t;
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [SelectWidth-1:0] select_t;
   typedef logic [NodeCountWidth-1:0] count_t;
+  typedef logic [PhaseWidth-1:0] phase_t;
 
   typedef struct packed {
     logic fail;
@@ -33,7 +35,7 @@ module atl_crc
     a_t place;  // payload position
     rem_t column;  // remainder of the payload bit, zero for a CRC bit
     select_t select;  // remainder bit compared by a CRC bit
-    logic flag;  // CRC bit 0 to 7, or any CRC bit of a PBCH
+    logic flag;  // CRC bit 0 to 7, or any CRC bit of a PBCH or UCI decode
     rnti_mask_t rnti;  // that bit of every RNTI
   } info_entry_t;
 
@@ -48,6 +50,24 @@ module atl_crc
     return {right.dead, right.pm} < {left.dead, left.pm} ? right : left;
   endfunction
 
+  // Parity registers toggled by the leaf bits of a node whose first leaf n has
+  // phase = (n + 1) mod 5: bit i of the node toggles register bit (phase + i) mod 5
+  function automatic pc_reg_t pc_toggle(logic [NodeMax-1:0] bits, phase_t phase);
+    pc_reg_t group;
+    pc_reg_t toggle;
+    group = '0;
+    for (int unsigned i = 0; i < NodeMax; i++) group[i%PcRegWidth] = group[i%PcRegWidth] ^ bits[i];
+    toggle = '0;
+    for (int unsigned c = 0; c < PcRegWidth; c++) begin
+      if (phase == phase_t'(c)) begin
+        for (int unsigned t = 0; t < PcRegWidth; t++) begin
+          toggle[t] = group[(t+PcRegWidth-c)%PcRegWidth];
+        end
+      end
+    end
+    return toggle;
+  endfunction
+
   function automatic metric_t absolute_metric(metric_t offset, pm_t pm);
     logic [OffsetSumWidth-1:0] sum;
     sum = OffsetSumWidth'(offset) + OffsetSumWidth'(pm);
@@ -59,6 +79,8 @@ module atl_crc
   // window full or holding the rest of K, and never meets an entry being appended.
   k_t k_q;
   logic pbch_q;  // PBCH rule for this decode
+  logic uci_q;  // UCI rule and parity registers
+  logic long_q;  // CRC11 rather than CRC6
   k_t fetch_index;  // next entry to read
   k_t fetch_next;
   logic fetch_en;
@@ -75,12 +97,16 @@ module atl_crc
     if (!rst_n) begin
       k_q <= '0;
       pbch_q <= 1'b0;
+      uci_q <= 1'b0;
+      long_q <= 1'b0;
       fetch_index <= '0;
       fetch_en <= 1'b0;
       read_valid <= 1'b0;
     end else if (ctl.start) begin
       k_q <= ctl.k;
       pbch_q <= ctl.pbch;
+      uci_q <= ctl.uci;
+      long_q <= ctl.a > a_t'(UciCrcShortAMax);
       fetch_index <= '0;
       fetch_en <= ctl.k != '0;
       read_valid <= 1'b0;
@@ -95,20 +121,29 @@ module atl_crc
   assign pi.pi_addr = fetch_index;
 
   // PREDECODE
+  // A UCI remainder sits in the low 6 or 11 bits, so its CRC bit r compares bit L - 1 - r.
   logic signed [KWidth:0] column_index;  // A - 1 - Pi(j)
+  logic [KWidth:0] crc_length;
   select_t select_index;
+  rem_t payload_column;
   info_entry_t read_entry;
+
+  assign crc_length = !uci_q ? (KWidth + 1)'(CrcWidth) :
+      long_q ? (KWidth + 1)'(UciCrcLong) : (KWidth + 1)'(UciCrcShort);
 
   always_comb begin
     column_index = $signed({1'b0, ctl.a}) - $signed(KWidth'(1)) - $signed({1'b0, pi.pi_data});
-    select_index = select_t'(column_index + (KWidth + 1)'(CrcWidth));
+    select_index = select_t'(column_index + crc_length);
+
+    if (!uci_q) payload_column = atl_tables_pkg::CRC_COL[column_index[KWidth-1:0]];
+    else if (long_q) payload_column = rem_t'(atl_tables_pkg::CRC11_COL[column_index[KWidth-1:0]]);
+    else payload_column = rem_t'(atl_tables_pkg::CRC6_COL[column_index[KWidth-1:0]]);
 
     read_entry.payload = !column_index[KWidth];
     read_entry.place = a_t'(pi.pi_data);
-    read_entry.column = '0;
-    if (read_entry.payload) read_entry.column = atl_tables_pkg::CRC_COL[column_index[KWidth-1:0]];
+    read_entry.column = read_entry.payload ? payload_column : '0;
     read_entry.select = select_index;
-    read_entry.flag   = select_index >= select_t'(CrcMasked) || pbch_q;
+    read_entry.flag = select_index >= select_t'(CrcMasked) || pbch_q || uci_q;
     for (int unsigned k = 0; k < RntiNum; k++) begin
       read_entry.rnti[k] = ctl.rnti[k][select_index[SelectWidth-2:0]];
     end
@@ -158,6 +193,7 @@ module atl_crc
   rem_t [L_MAX-1:0] rem_q;
   logic [L_MAX-1:0] flag_q;
   rnti_mask_t [L_MAX-1:0] mask_q;
+  pc_reg_t [L_MAX-1:0] pc_q;
   logic [L_MAX-1:0] live_q;
 
   // state after a commit
@@ -165,6 +201,7 @@ module atl_crc
   rem_t [L_MAX-1:0] commit_rem;
   logic [L_MAX-1:0] commit_flag;
   rnti_mask_t [L_MAX-1:0] commit_mask;
+  pc_reg_t [L_MAX-1:0] commit_pc;
 
   // STATE UPDATE
   // An information map copies each live slot from its parent. A frozen map keeps every slot.
@@ -181,19 +218,22 @@ module atl_crc
     for (int unsigned s = 0; s < L_MAX; s++) begin
       if (ctl.start) begin
         payload_q[s] <= '0;
-        rem_q[s] <= ctl.pbch ? '0 : atl_tables_pkg::CRC_INIT[ctl.a];
+        rem_q[s] <= ctl.pbch || ctl.uci ? '0 : atl_tables_pkg::CRC_INIT[ctl.a];
         flag_q[s] <= 1'b1;
-        mask_q[s] <= ctl.pbch ? '0 : ctl.rnti_mask;
+        mask_q[s] <= ctl.pbch || ctl.uci ? '0 : ctl.rnti_mask;
+        pc_q[s] <= '0;
       end else if (info_map && surv.live[s]) begin
         payload_q[s] <= payload_q[parent[s]];
         rem_q[s] <= rem_q[parent[s]];
         flag_q[s] <= flag_q[parent[s]];
         mask_q[s] <= mask_q[parent[s]];
+        pc_q[s] <= pc_q[parent[s]];
       end else if (ctl.commit && live_q[s]) begin
         payload_q[s] <= commit_payload[s];
         rem_q[s] <= commit_rem[s];
         flag_q[s] <= commit_flag[s];
         mask_q[s] <= commit_mask[s];
+        pc_q[s] <= commit_pc[s];
       end
     end
   end
@@ -270,13 +310,27 @@ module atl_crc
     end
   end
 
+  // PARITY REGISTERS
+  // Held at zero outside UCI decodes, so a DCI or PBCH decode never toggles them.
+  always_comb begin
+    for (int unsigned s = 0; s < L_MAX; s++) begin
+      commit_pc[s] = pc_q[s];
+      if (uci_q) commit_pc[s] = pc_q[s] ^ pc_toggle(ctl.commit_leaf_bits[s], ctl.commit_phase);
+    end
+  end
+
+  always_comb begin
+    ctl.pc_reg = '0;
+    for (int unsigned s = 0; s < L_MAX; s++) ctl.pc_reg[s] = pc_q[s];
+  end
+
   // PASS STATE
-  // A PBCH decode clears every mask at the start, so its winner reports RNTI index 0.
+  // A PBCH or UCI decode clears every mask at the start, so its winner reports RNTI index 0.
   logic [L_MAX-1:0] slot_pass;
 
   always_comb begin
     for (int unsigned s = 0; s < L_MAX; s++) begin
-      slot_pass[s] = live_q[s] && flag_q[s] && (|mask_q[s] || pbch_q);
+      slot_pass[s] = live_q[s] && flag_q[s] && (|mask_q[s] || pbch_q || uci_q);
     end
   end
 

@@ -8,9 +8,9 @@ interface atl_crc_ctl_if;
   k_t k;
   rnti_t [RntiNum-1:0] rnti;
   rnti_mask_t rnti_mask;
-  // PBCH CRC rule, driven by the core from the decode parameters, since the SC controller
-  // has no use for it
+  // PBCH and UCI CRC rules, driven by the core from the decode parameters
   logic pbch;
+  logic uci;
 
   // The per-slot state follows every information survivor map by itself. A node with
   // information bits commits them once, at least one cycle after its last map and only while
@@ -19,6 +19,16 @@ interface atl_crc_ctl_if;
   logic commit;
   logic [NodeCountWidth-1:0] commit_count;  // 1 to 16
   logic [LMax-1:0][NodeMax-1:0] commit_bits;
+
+  // The same bits in leaf order for the parity registers of a UCI decode, zero on every frozen
+  // leaf, and (n + 1) mod 5 for the node's first leaf n
+  logic [LMax-1:0][NodeMax-1:0] commit_leaf_bits;
+  logic [$clog2(PcRegWidth)-1:0] commit_phase;
+
+  // Parity register of every slot, from flops that take each map and commit at its edge
+  /* verilator lint_off UNUSEDSIGNAL */  // slots from L_MAX up are idle in a reduced build
+  pc_reg_t [LMax-1:0] pc_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A CRC check has failed on every live path; held until the next start
   logic fail_all;
@@ -38,14 +48,16 @@ interface atl_crc_ctl_if;
   metric_t esc_metric;
 
   modport sc(
-      output start, a, k, rnti, rnti_mask, commit, commit_count, commit_bits, final_req,
+      output start, a, k, rnti, rnti_mask, commit, commit_count, commit_bits, commit_leaf_bits,
+      output commit_phase, final_req,
       input ready, fail_all, check_idle, final_valid, found, rnti_idx, payload, metric, esc_valid,
-      input esc_metric
+      input esc_metric, pc_reg
   );
 
   modport crc(
-      input start, a, k, rnti, rnti_mask, pbch, commit, commit_count, commit_bits, final_req,
+      input start, a, k, rnti, rnti_mask, pbch, uci, commit, commit_count, commit_bits,
+      input commit_leaf_bits, commit_phase, final_req,
       output ready, fail_all, check_idle, final_valid, found, rnti_idx, payload, metric, esc_valid,
-      output esc_metric
+      output esc_metric, pc_reg
   );
 endinterface

@@ -22,6 +22,7 @@ module atl_sc
   localparam int unsigned ChunkWidth = NMaxLog2 - PeNumLog2;
   localparam int unsigned DirectStage = PeNumLog2 + 1;  // largest single-cycle stage
   localparam int unsigned SlotWidth = $clog2(L_MAX);  // slot index within the build
+  localparam int unsigned PhaseWidth = $clog2(PcRegWidth);
 
   typedef logic [NLog2Width-1:0] stage_t;
   typedef logic [ChunkWidth-1:0] chunk_t;
@@ -29,6 +30,7 @@ module atl_sc
   typedef logic [SlotWidth-1:0] slot_t;
   typedef slot_t [Stages-1:0] row_t;
   typedef logic [LMaxLog2:0] count_t;
+  typedef logic [PhaseWidth-1:0] phase_t;
 
   // Operation types of the walk
   typedef enum logic [1:0] {
@@ -71,12 +73,27 @@ module atl_sc
     endcase
   endfunction
 
+  // (n + 1) mod 5 of a leaf n, folded on 16 = 1 mod 5 with no divider
+  function automatic phase_t leaf_phase(leaf_t index);
+    logic [NMaxLog2:0] next;
+    logic [5:0] first_fold;
+    logic [4:0] second_fold;
+    next = {1'b0, index} + (NMaxLog2 + 1)'(1);
+    first_fold = 6'(next[3:0]) + 6'(next[7:4]) + 6'(next[NMaxLog2:8]);
+    second_fold = 5'(first_fold[3:0]) + 5'(first_fold[5:4]);
+    if (second_fold >= 5'd15) return phase_t'(second_fold - 5'd15);
+    if (second_fold >= 5'd10) return phase_t'(second_fold - 5'd10);
+    if (second_fold >= 5'd5) return phase_t'(second_fold - 5'd5);
+    return phase_t'(second_fold);
+  endfunction
+
   // DECODE PARAMETERS
   state_e state;
   stage_t n_log2;
   lsize_e lsize;
   count_t list_size;
   logic et_enable;
+  logic uci;  // PC leaves are taken from the construction read
   logic abort_q;  // registered at the port, taken at the next boundary
   logic abort_seen;
   logic [L_MAX-1:0] live;
@@ -84,6 +101,8 @@ module atl_sc
 
   // WALK STATE
   leaf_t walk_leaf;
+  phase_t walk_phase;  // (walk_leaf + 1) mod 5
+  phase_t crc_phase;  // the same for the node whose bits the CRC unit is owed
   stage_t op_stage;
   op_e op_type;
   logic walk_done;
@@ -102,13 +121,16 @@ module atl_sc
   logic pipe_last;
   logic pipe_node;
   node_e pipe_class;
+  logic pipe_pc;
 
   // GROUP OF SIXTEEN LEAVES
   logic [PeNum-1:0] frozen_word;
+  logic [PeNum-1:0] pc_word;
   node_word_t node_word;
   logic frozen_valid;
   logic frozen_capture;
   logic [PeNum-1:0] group_frozen;
+  logic [PeNum-1:0] group_pc;
   node_word_t group_nodes;
   logic group_valid;
 
@@ -133,9 +155,12 @@ module atl_sc
   cost_t [L_MAX-1:0] step_cost;
   logic [L_MAX-1:0] step_hard;
   logic node_done;
+  logic node_done_pc;
   logic [L_MAX-1:0][NodeMax-1:0] node_beta;
   logic [NodeCountWidth-1:0] info_count;
   logic [L_MAX-1:0][NodeMax-1:0] info_bits;
+  logic [L_MAX-1:0][NodeMax-1:0] leaf_bits;
+  logic pc_ready;
   logic node_active_info;
   logic node_idle;
 
@@ -144,6 +169,7 @@ module atl_sc
   count_t start_list;  // list size of a new decode, at most L_MAX
   stage_t child_stage;
   node_e child_class;
+  logic child_pc;
   logic child_node;
   logic stop_now;
   logic at_boundary;
@@ -167,6 +193,7 @@ module atl_sc
   stage_t child_of_op;  // stage of the child that the operation under way computes
   logic capture;
   node_e capture_class;
+  logic capture_pc;
   logic zero_commit;
   logic node_commit;
   logic commit;
@@ -184,13 +211,17 @@ module atl_sc
     if (start_list > count_t'(L_MAX)) start_list = count_t'(L_MAX);
   end
 
-  assign group_frozen = frozen_capture ? cons_frozen.frozen_data : frozen_word;
+  // A PC leaf is walked as an information leaf, so that it waits for the parity registers
+  // and commits its partial sum after its step, and the node datapath gives its value.
+  assign group_pc = frozen_capture ? cons_frozen.pc_data & {PeNum{uci}} : pc_word;
+  assign group_frozen = frozen_capture ? cons_frozen.frozen_data & ~group_pc : frozen_word;
   assign group_nodes = frozen_capture ? cons_frozen.node_data : node_word;
   assign group_valid = frozen_valid || frozen_capture;
 
   // The child that the next operation computes stops the walk when it is a leaf or a fast node
   assign child_stage = op_stage - stage_t'(1);
   assign child_class = node_class(group_nodes, group_frozen, child_stage, walk_leaf[PeNumLog2-1:0]);
+  assign child_pc = child_stage == '0 && group_pc[walk_leaf[PeNumLog2-1:0]];
   assign child_node = child_stage <= stage_t'(NodeMaxLog2) &&
       (child_stage == '0 || child_class != NODE_SPLIT);
 
@@ -232,6 +263,7 @@ module atl_sc
   assign child_of_op = (pipe_valid ? pipe_stage : op_stage) - stage_t'(1);
   assign capture = op_done && (pipe_valid ? pipe_node : child_node);
   assign capture_class = pipe_valid ? pipe_class : child_class;
+  assign capture_pc = pipe_valid ? pipe_pc : child_pc;
   assign zero_commit = ((capture && capture_class == NODE_RATE0) || zero_pending) && !surv.valid;
   assign node_commit = node_done;
   assign commit = zero_commit || node_commit;
@@ -258,11 +290,14 @@ module atl_sc
       lsize <= LSIZE_8_RSVD;
       list_size <= '0;
       et_enable <= 1'b0;
+      uci <= 1'b0;
       abort_q <= 1'b0;
       abort_seen <= 1'b0;
       live <= '0;
       start_pulse <= 1'b0;
       walk_leaf <= '0;
+      walk_phase <= '0;
+      crc_phase <= '0;
       op_stage <= '0;
       op_type <= OP_F;
       walk_done <= 1'b0;
@@ -279,7 +314,9 @@ module atl_sc
       pipe_last <= 1'b0;
       pipe_node <= 1'b0;
       pipe_class <= NODE_SPLIT;
+      pipe_pc <= 1'b0;
       frozen_word <= '0;
+      pc_word <= '0;
       node_word <= '0;
       frozen_valid <= 1'b0;
       frozen_capture <= 1'b0;
@@ -295,7 +332,8 @@ module atl_sc
       // Frozen map and node classes, one cycle after the read
       frozen_capture <= cons_frozen.frozen_en;
       if (frozen_capture) begin
-        frozen_word  <= cons_frozen.frozen_data;
+        frozen_word  <= group_frozen;
+        pc_word      <= group_pc;
         node_word    <= cons_frozen.node_data;
         frozen_valid <= 1'b1;
       end
@@ -313,6 +351,7 @@ module atl_sc
         pipe_last  <= issue_last;
         pipe_node  <= child_node;
         pipe_class <= child_class;
+        pipe_pc    <= child_pc;
         rd_active  <= !issue_last;
         rd_chunk   <= issue_chunk + chunk_t'(1);
       end
@@ -333,8 +372,9 @@ module atl_sc
       end
 
       if (advance) begin
-        walk_leaf <= next_leaf;
-        op_type   <= OP_G;
+        walk_leaf  <= next_leaf;
+        walk_phase <= leaf_phase(next_leaf);
+        op_type    <= OP_G;
       end
 
       // Steps and information bits
@@ -342,8 +382,9 @@ module atl_sc
       else if (surv.valid) in_flight <= 1'b0;
       if (surv.valid) live <= surv.live[L_MAX-1:0];
 
-      if (node_done) crc_pending <= 1'b1;
+      if (node_done && !node_done_pc) crc_pending <= 1'b1;
       else if (crc.commit) crc_pending <= 1'b0;
+      if (node_done) crc_phase <= walk_phase;
 
       // Decode sequence
       case (state)
@@ -354,10 +395,12 @@ module atl_sc
             lsize <= dec.lsize;
             list_size <= start_list;
             et_enable <= dec.et_enable;
+            uci <= dec.uci;
             abort_seen <= 1'b0;
             live <= L_MAX'(1);
             start_pulse <= 1'b1;
             walk_leaf <= '0;
+            walk_phase <= leaf_phase('0);
             op_type <= OP_F;
             walk_done <= 1'b0;
             node_wait <= 1'b0;
@@ -574,6 +617,10 @@ module atl_sc
   end
 
   // FAST NODES AND LEAVES
+  // A PC leaf loads its step once the bits of every earlier node have reached the parity
+  // registers. The walk holds at each information node, so only its CRC commit can be owed.
+  assign pc_ready = !crc_pending && !node_done;
+
   atl_sc_node #(
       .L_MAX(L_MAX)
   ) u_node (
@@ -586,7 +633,11 @@ module atl_sc
       .in_ready   (node_in_ready),
       .in_class   (capture_class),
       .in_stage   (child_of_op),
+      .in_pc      (capture_pc),
+      .in_phase   (walk_phase),
       .in_alpha   (pe_out),
+      .pc_ready   (pc_ready),
+      .pc_reg     (crc.pc_reg[L_MAX-1:0]),
       .step_valid (step_valid),
       .step_fire  (step_fire),
       .step_frozen(step_frozen),
@@ -598,9 +649,11 @@ module atl_sc
       .surv_parent(parent),
       .surv_bits  (surv.bits[L_MAX-1:0]),
       .done       (node_done),
+      .done_pc    (node_done_pc),
       .beta       (node_beta),
       .info_count (info_count),
       .info_bits  (info_bits),
+      .leaf_bits  (leaf_bits),
       .active_info(node_active_info),
       .idle       (node_idle)
   );
@@ -648,9 +701,14 @@ module atl_sc
   assign crc.rnti_mask = dec.rnti_mask;
   assign crc.commit = crc_pending && crc.ready && !surv.valid && !abort_seen;
   assign crc.commit_count = info_count;
+  assign crc.commit_phase = crc_phase;
   always_comb begin
     crc.commit_bits = '0;
-    for (int unsigned p = 0; p < L_MAX; p++) crc.commit_bits[p] = info_bits[p];
+    crc.commit_leaf_bits = '0;
+    for (int unsigned p = 0; p < L_MAX; p++) begin
+      crc.commit_bits[p] = info_bits[p];
+      crc.commit_leaf_bits[p] = leaf_bits[p];
+    end
   end
   assign crc.final_req = state == ST_FINAL && crc_settled;
 

@@ -55,6 +55,8 @@ module atl_sc_chk
     // Node hand-off and node state
     input logic node_wait,
     input logic node_commit,
+    input logic node_commit_pc,  // the node is a PC leaf, which owes no CRC commit
+    input logic node_pc_load,  // a PC leaf takes the parity registers
     input logic zero_commit,
     input logic capture,
     input logic node_in_ready,
@@ -67,6 +69,7 @@ module atl_sc_chk
 
     // Formal twins
     input logic [NMaxLog2-1:0] walk_leaf,
+    input logic [$clog2(PcRegWidth)-1:0] walk_phase,
     input logic [NLog2Width-1:0] walk_node_stage,
     input logic zero_pending,
     input logic pipe_valid,
@@ -112,7 +115,7 @@ module atl_sc_chk
       end
 
       if (leaf_start) crc_owed <= 1'b0;
-      else if (node_commit) crc_owed <= 1'b1;
+      else if (node_commit && !node_commit_pc) crc_owed <= 1'b1;
       else if (crc_commit) crc_owed <= 1'b0;
 
       if (node_transfer) node_live <= live;
@@ -233,6 +236,11 @@ module atl_sc_chk
   assert property (@(posedge clk) disable iff (!rst_n) crc_final_req |-> crc_idle);
   a_no_step_before_crc :
   assert property (@(posedge clk) disable iff (!rst_n) leaf_valid |-> !crc_owed);
+  a_walk_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && !leaf_start |-> 32'(walk_phase) == (32'(walk_leaf) + 1) % PcRegWidth);
+  a_pc_load_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) node_pc_load |-> !crc_owed && !node_commit);
   a_final_after_steps :
   assert property (@(posedge clk) disable iff (!rst_n) crc_final_req |-> !in_flight && !crc_owed);
 

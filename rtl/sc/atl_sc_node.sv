@@ -3,7 +3,8 @@ module atl_sc_node
   import atl_pkg::*;
 #(
     parameter int unsigned L_MAX = 8,
-    localparam int unsigned SlotWidth = $clog2(L_MAX)
+    localparam int unsigned SlotWidth = $clog2(L_MAX),
+    localparam int unsigned PhaseWidth = $clog2(PcRegWidth)
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,7 +17,13 @@ module atl_sc_node
     output logic in_ready,
     input node_e in_class,  // rate-0 or rate-1 for a leaf
     input logic [NLog2Width-1:0] in_stage,  // 0 for a leaf
+    input logic in_pc,  // PC leaf, given as a rate-1 leaf
+    input logic [PhaseWidth-1:0] in_phase,  // (n + 1) mod 5 of the leaf n
     input llr_t [L_MAX-1:0][PeNum-1:0] in_alpha,
+
+    // Parity registers, settled once pc_ready is high
+    input logic pc_ready,
+    input pc_reg_t [L_MAX-1:0] pc_reg,
 
     // Steps to the path manager
     output logic step_valid,
@@ -32,11 +39,14 @@ module atl_sc_node
     input logic [L_MAX-1:0][SlotWidth-1:0] surv_parent,
     input logic [L_MAX-1:0] surv_bits,
 
-    // End of an information node: partial sums with done, information bits one cycle later
+    // End of an information node: partial sums with done, information bits one cycle later.
+    // A PC leaf ends with done and done_pc and has no information bit.
     output logic done,
+    output logic done_pc,
     output logic [L_MAX-1:0][NodeMax-1:0] beta,
     output logic [NodeCountWidth-1:0] info_count,
     output logic [L_MAX-1:0][NodeMax-1:0] info_bits,
+    output logic [L_MAX-1:0][NodeMax-1:0] leaf_bits,  // info_bits in leaf order
 
     output logic active_info,  // an information node is between its first step and its end
     output logic idle
@@ -53,6 +63,7 @@ module atl_sc_node
   typedef logic [StepWidth-1:0] step_t;
   typedef logic [NLog2Width-1:0] stage_t;
   typedef logic [NodeMax-1:0] word_t;  // one bit per node position
+  typedef logic [PhaseWidth-1:0] phase_t;
 
   function automatic word_t size_mask(stage_t stage);
     return word_t'((32'd1 << (32'd1 << stage)) - 32'd1);
@@ -80,6 +91,8 @@ module atl_sc_node
   logic input_valid;
   node_e input_class;
   stage_t input_stage;
+  logic input_pc;
+  phase_t input_phase;
   llr_t [L_MAX-1:0][PeNum-1:0] input_alpha;
 
   // MAGNITUDE STAGE
@@ -88,6 +101,8 @@ module atl_sc_node
   logic mag_valid;
   node_e mag_class;
   stage_t mag_stage;
+  logic mag_pc;
+  phase_t mag_phase;
   mag_t [L_MAX-1:0][NodeMax-1:0] mag_value;
   word_t [L_MAX-1:0] mag_hard;
   group_sum_t [L_MAX-1:0][3:0] mag_neg_sum;
@@ -97,6 +112,9 @@ module atl_sc_node
   logic active;
   node_e active_class;
   stage_t active_stage;
+  logic active_pc;
+  phase_t active_phase;
+  logic pc_wait;  // a PC leaf waits for settled parity registers before its step
   step_t step_index;
   step_t step_last;
   logic wait_map;
@@ -128,6 +146,8 @@ module atl_sc_node
     if (in_valid && in_ready) begin
       input_class <= in_class;
       input_stage <= in_stage;
+      input_pc <= in_pc;
+      input_phase <= in_phase;
       input_alpha <= in_alpha;
     end
   end
@@ -141,6 +161,8 @@ module atl_sc_node
     if (mag_take) begin
       mag_class <= input_class;
       mag_stage <= input_stage;
+      mag_pc <= input_pc;
+      mag_phase <= input_phase;
       for (int unsigned p = 0; p < L_MAX; p++) begin
         for (int unsigned g = 0; g < 4; g++) begin
           group_sum_t neg_sum;
@@ -360,6 +382,18 @@ module atl_sc_node
     end
   end
 
+  // PC LEAF
+  // The step and the partial sum take the parity bit of each slot, both from the value at
+  // the load. No map or commit can change the registers between the load and the step.
+  logic pc_load;
+  logic [L_MAX-1:0] pc_value;
+
+  assign pc_load = pc_wait && pc_ready;
+
+  always_comb begin
+    for (int unsigned p = 0; p < L_MAX; p++) pc_value[p] = pc_reg[p][active_phase];
+  end
+
   // SEQUENCE
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
@@ -369,6 +403,9 @@ module atl_sc_node
       step_valid_q <= 1'b0;
       active_class <= NODE_SPLIT;
       active_stage <= '0;
+      active_pc <= 1'b0;
+      active_phase <= '0;
+      pc_wait <= 1'b0;
       step_index <= '0;
       step_last <= '0;
     end else begin
@@ -376,11 +413,19 @@ module atl_sc_node
 
       if (transfer) begin
         active <= 1'b1;
-        step_valid_q <= 1'b1;
+        step_valid_q <= !mag_pc;
         active_class <= mag_class;
         active_stage <= mag_stage;
+        active_pc <= mag_pc;
+        active_phase <= mag_phase;
+        pc_wait <= mag_pc;
         step_index <= '0;
         step_last <= step_t'(mag_steps - NodeCountWidth'(1));
+      end
+
+      if (pc_load) begin
+        pc_wait <= 1'b0;
+        step_valid_q <= 1'b1;
       end
 
       if (step_fire) begin
@@ -432,7 +477,13 @@ module atl_sc_node
           step_hard_q[p] <= 1'b0;
         end
       end
-      step_frozen_q <= mag_class != NODE_RATE1;
+      step_frozen_q <= mag_class != NODE_RATE1 || mag_pc;
+    end else if (pc_load) begin
+      for (int unsigned p = 0; p < L_MAX; p++) begin
+        beta_q[p] <= word_t'(pc_value[p]);
+        step_cost_q[p] <= live[p] && pc_value[p] != mag_hard[p][0] ? cost_t'(mag_value[p][0]) : '0;
+        step_hard_q[p] <= 1'b0;
+      end
     end else if (map_take) begin
       beta_q <= map_beta;
       origin <= map_origin;
@@ -453,9 +504,19 @@ module atl_sc_node
   // of a repetition node.
   logic [NodeCountWidth-1:0] info_count_q;
   word_t [L_MAX-1:0] info_bits_q;
+  word_t [L_MAX-1:0] leaf_bits_q;
   logic [NodeCountWidth-1:0] active_size;
+  word_t info_mask;
 
   assign active_size = NodeCountWidth'(1) << active_stage;
+
+  always_comb begin
+    unique case (active_class)
+      NODE_SPC: info_mask = active_mask & ~word_t'(1);
+      NODE_REP: info_mask = word_t'(1) << (active_size - NodeCountWidth'(1));
+      default:  info_mask = active_pc ? '0 : active_mask;
+    endcase
+  end
 
   always_ff @(posedge clk) begin
     if (done_q) begin
@@ -467,6 +528,7 @@ module atl_sc_node
           NODE_REP: info_bits_q[s] <= u >> (active_size - NodeCountWidth'(1));
           default:  info_bits_q[s] <= u;
         endcase
+        leaf_bits_q[s] <= u & info_mask;
       end
       unique case (active_class)
         NODE_SPC: info_count_q <= active_size - NodeCountWidth'(1);
@@ -477,9 +539,11 @@ module atl_sc_node
   end
 
   assign done = done_q;
+  assign done_pc = done_q && active_pc;
   assign beta = beta_q;
   assign info_count = info_count_q;
   assign info_bits = info_bits_q;
+  assign leaf_bits = leaf_bits_q;
 
   assign active_info = active && active_class != NODE_RATE0;
   assign idle = !input_valid && !mag_valid && !active && !done_q;
