@@ -142,6 +142,10 @@ module atl_crc_tb #(
   int unsigned refused_saturated;
   int unsigned pbch_found;  // compared PBCH jobs
   int unsigned pbch_not_found;
+  int unsigned uci_found;  // compared UCI jobs
+  int unsigned uci_not_found;
+  int unsigned parity_checks;  // parity register comparisons, UCI and others
+  int unsigned parity_set;  // of those, UCI comparisons with a register bit set
 
   int unsigned reports;
 
@@ -193,6 +197,7 @@ module atl_crc_tb #(
     int unsigned k;
     int unsigned mask;
     int unsigned pbch;
+    int unsigned uci;
     int unsigned rnti[RntiNum];
     bit final_with_event;
     bit in_reset_job;
@@ -206,6 +211,10 @@ module atl_crc_tb #(
     refused_saturated = 0;
     pbch_found = 0;
     pbch_not_found = 0;
+    uci_found = 0;
+    uci_not_found = 0;
+    parity_checks = 0;
+    parity_set = 0;
     reports = 0;
     final_latency_max = 0;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors file given");
@@ -218,10 +227,13 @@ module atl_crc_tb #(
     ctl.rnti = '0;
     ctl.rnti_mask = '0;
     ctl.pbch = 1'b0;
+    ctl.uci = 1'b0;
     ctl.final_req = 1'b0;
     ctl.commit = 1'b0;
     ctl.commit_count = '0;
     ctl.commit_bits = '0;
+    ctl.commit_leaf_bits = '0;
+    ctl.commit_phase = '0;
     surv.valid = 1'b0;
     surv.info = 1'b0;
     surv.live = '0;
@@ -244,7 +256,7 @@ module atl_crc_tb #(
         fd, "%s", tag
     ) == 1) begin
       if (tag == "J") begin
-        void'($fscanf(fd, "%d %d %h %d", a, k, mask, pbch));
+        void'($fscanf(fd, "%d %d %h %d %d", a, k, mask, pbch, uci));
         for (int r = 0; r < RntiNum; r++) void'($fscanf(fd, "%h", rnti[r]));
         void'($fscanf(fd, "%s", kind));
         void'($fscanf(fd, "%s", tag));
@@ -257,6 +269,7 @@ module atl_crc_tb #(
         ctl.k <= k_t'(k);
         ctl.rnti_mask <= rnti_mask_t'(mask);
         ctl.pbch <= pbch[0];
+        ctl.uci <= uci[0];
         for (int r = 0; r < RntiNum; r++) ctl.rnti[r] <= rnti_t'(rnti[r]);
         metric.live <= LMax'(1);
         metric.pm <= '0;
@@ -324,14 +337,49 @@ module atl_crc_tb #(
         repeat (gap) @(negedge clk);
         event_index++;
 
+      end else if (tag == "P") begin
+        int unsigned live;
+        int unsigned expected[LMax];
+        void'($fscanf(fd, "%h", live));
+        for (int s = 0; s < LMax; s++) void'($fscanf(fd, "%h", expected[s]));
+        if (event_index < 0) continue;
+
+        // Every live slot's parity register, after the event before. Other jobs must leave
+        // them at zero whatever leaf bits they are given.
+        for (int s = 0; s < L_MAX; s++) begin
+          if (live[s]) begin
+            parity_checks++;
+            if (expected[s] != 0) parity_set++;
+            if (ctl.pc_reg[s] != pc_reg_t'(expected[s])) begin
+              ok = 1'b0;
+              report(job, $sformatf(
+                     "%s after %0d events: slot %0d parity %b, expected %b",
+                     uci != 0 ? "UCI" : "non-UCI",
+                     event_index,
+                     s,
+                     ctl.pc_reg[s],
+                     pc_reg_t'(expected[s])
+                     ));
+            end
+          end
+        end
+
       end else if (tag == "C") begin
         int unsigned count;
         int unsigned bits[LMax];
+        int unsigned phase;
+        int unsigned leaf_bits[LMax];
         int unsigned gap;
         int unsigned last;
         void'($fscanf(fd, "%d", count));
         for (int s = 0; s < LMax; s++) void'($fscanf(fd, "%h", bits[s]));
+        void'($fscanf(fd, "%d", phase));
+        for (int s = 0; s < LMax; s++) void'($fscanf(fd, "%h", leaf_bits[s]));
         void'($fscanf(fd, "%d %d", gap, last));
+        if (uci == 0) begin
+          phase = $urandom_range(PcRegWidth - 1);
+          for (int s = 0; s < LMax; s++) leaf_bits[s] = $urandom_range(16'hffff);
+        end
 
         if (job == AbortJob && event_index == 30) event_index = -1_000_000;
         if (event_index < 0) continue;
@@ -341,13 +389,21 @@ module atl_crc_tb #(
 
         ctl.commit <= 1'b1;
         ctl.commit_count <= NodeCountWidth'(count);
-        for (int s = 0; s < LMax; s++) ctl.commit_bits[s] <= NodeMax'(bits[s]);
+        ctl.commit_phase <= $bits(ctl.commit_phase)'(phase);
+        for (int s = 0; s < LMax; s++) begin
+          ctl.commit_bits[s] <= NodeMax'(bits[s]);
+          ctl.commit_leaf_bits[s] <= NodeMax'(leaf_bits[s]);
+        end
         if (last != 0 && final_with_event) ctl.final_req <= 1'b1;
         @(negedge clk);
         ctl.commit <= 1'b0;
         ctl.final_req <= 1'b0;
         ctl.commit_count <= NodeCountWidth'($urandom);
-        for (int s = 0; s < LMax; s++) ctl.commit_bits[s] <= NodeMax'($urandom);
+        ctl.commit_phase <= $bits(ctl.commit_phase)'($urandom);
+        for (int s = 0; s < LMax; s++) begin
+          ctl.commit_bits[s] <= NodeMax'($urandom);
+          ctl.commit_leaf_bits[s] <= NodeMax'($urandom);
+        end
         repeat (gap) @(negedge clk);
         event_index++;
         commit_index++;
@@ -459,6 +515,8 @@ module atl_crc_tb #(
         if (first_fail >= 0) checks_seen++;
         if (pbch != 0 && found != 0) pbch_found++;
         if (pbch != 0 && found == 0) pbch_not_found++;
+        if (uci != 0 && found != 0) uci_found++;
+        if (uci != 0 && found == 0) uci_not_found++;
         if (ok) passed++;
         else failed++;
         job++;
@@ -480,6 +538,9 @@ module atl_crc_tb #(
     $display("escalations refused: %0d on RNTI bits, %0d saturated", refused_rnti,
              refused_saturated);
     $display("PBCH jobs: %0d found, %0d not found", pbch_found, pbch_not_found);
+    $display("UCI jobs: %0d found, %0d not found", uci_found, uci_not_found);
+    $display("%0d parity register comparisons, %0d of UCI registers with a bit set", parity_checks,
+             parity_set);
     if (maps_watched == 0 || commits_watched == 0 || settled_failing == 0 ||
         settled_failing == settled_cycles || esc_violations != 0) begin
       failed++;
@@ -500,6 +561,14 @@ module atl_crc_tb #(
     if (pbch_found == 0 || pbch_not_found == 0) begin
       failed++;
       $display("no PBCH job found, or none not found");
+    end else begin
+      passed++;
+    end
+
+    // UCI jobs compared both ways, and parity registers that move
+    if (uci_found == 0 || uci_not_found == 0 || parity_set == 0) begin
+      failed++;
+      $display("no UCI job found, none not found, or no parity register set");
     end else begin
       passed++;
     end

@@ -25,6 +25,14 @@ JOB_KINDS = ("clean", "clean", "error", "lost", "other_rnti", "noise", "partial"
 PBCH_KINDS = ("clean", "error", "masked", "lost", "zero", "noise", "partial", "clean")
 PBCH_A = 32
 PBCH_EVERY = 4  # one PBCH job after every fourth DCI job
+# UCI jobs take the 6-bit CRC up to A = 19 and the 11-bit one above, with no RNTI and no
+# interleaver. The first ones sit at both sides of that edge and at both ends of A.
+UCI_KINDS = ("clean", "error", "lost", "noise", "partial", "zero", "clean")
+UCI_EDGES = (19, 20, 12, 140, 18, 21, 13, 139)
+UCI_EVERY = 4  # one UCI job after every fourth DCI job, two after the PBCH ones
+UCI_SHORT_A_MAX = 19
+PC_WIDTH = 5
+NODE_MAX_LOG2 = 4
 
 # Escalation metric kinds as the testbench reads them, and the refusals the run must reach
 ESC_TOKENS = {None: "none", "growth": "growth", "growth from 0": "growth_from_0",
@@ -53,26 +61,40 @@ def pbch_crc_bits(payload):
     return _crc_cache[key]
 
 
+def uci_crc_bits(payload):
+    """The 6 or 11 CRC bits of a UCI payload, MSB first, from zero and with no mask."""
+    key = ("uci", tuple(payload))
+    if key not in _crc_cache:
+        poly = "6" if len(payload) <= UCI_SHORT_A_MAX else "11"
+        width = int(poly)
+        coded = nrCRCEncode(np.array(payload, dtype=int), poly).flatten()
+        _crc_cache[key] = [int(b) for b in coded[-width:]]
+    return _crc_cache[key]
+
+
 def rnti_bit(rnti, index):
     """Bit of an RNTI counted from its MSB."""
     return (rnti >> (15 - index)) & 1
 
 
 class Path:
-    def __init__(self, a, mask, pbch=False):
+    def __init__(self, a, mask, pbch=False, uci=False):
         self.payload = [0] * a
         self.flag = 1
         self.mask = mask
         self.pbch = pbch
+        self.uci = uci
+        self.pc = 0  # parity register, bit j toggled by information leaves n = j - 1 mod 5
 
     def clone(self):
-        other = Path(0, self.mask, self.pbch)
+        other = Path(0, self.mask, self.pbch, self.uci)
         other.payload = list(self.payload)
         other.flag = self.flag
+        other.pc = self.pc
         return other
 
     def passes(self):
-        return self.flag == 1 and (self.pbch or self.mask != 0)
+        return self.flag == 1 and (self.pbch or self.uci or self.mask != 0)
 
 
 def absorb(path, bit, position, a, rntis):
@@ -81,6 +103,10 @@ def absorb(path, bit, position, a, rntis):
         path.payload[position] = bit
         return
     r = position - a
+    if path.uci:
+        if bit != uci_crc_bits(path.payload)[r]:
+            path.flag = 0
+        return
     if path.pbch:
         if bit != pbch_crc_bits(path.payload)[r]:
             path.flag = 0
@@ -134,6 +160,10 @@ def node_bits(rng, target, start, count, mode):
 def space_events(rng, events):
     """Idle cycles after each event; maps stay MAP_SPACING cycles apart."""
     for event in events:
+        event["gap"] = 0
+    # Parity checks take no cycle
+    events = [event for event in events if event["tag"] != "P"]
+    for event in events:
         event["gap"] = rng.choice([0, 0, 1, 2, 3, 6])
     last_map = None
     cycle = 0
@@ -146,12 +176,30 @@ def space_events(rng, events):
         cycle += 1 + event["gap"]
 
 
-def make_job(rng, a, size, kind, early_stop, pbch=False):
-    k_len = a + CRC_WIDTH
-    pi = [int(x) for x in polar_precode_interleave(k_len)]
+def node_leaves(rng, count, next_leaf):
+    """First leaf and information leaves of a node with count information bits."""
+    level = max(count - 1, 0).bit_length()
+    if level < NODE_MAX_LOG2 and rng.random() < 0.3:
+        level += 1
+    size = 1 << level
+    first = -(-next_leaf // size) * size + size * rng.choice([0, 0, 0, 1, 2])
+    places = sorted(rng.sample(range(size), count))
+    return first, places, first + size
+
+
+def make_job(rng, a, size, kind, early_stop, pbch=False, uci=False):
+    k_len = a + (len(uci_crc_bits([0] * a)) if uci else CRC_WIDTH)
+    pi = list(range(k_len)) if uci else [int(x) for x in polar_precode_interleave(k_len)]
     rntis = [rng.randrange(1 << 16) for _ in range(RNTI_NUM)]
     mask = rng.randrange(1, 1 << RNTI_NUM)
-    if pbch:
+    if uci:
+        # The scheduler sends no mask for a UCI job either, and a stale one must play no part
+        if rng.random() < 0.5:
+            mask = 0
+        true_index = 0
+        payload = [0] * a if kind == "zero" else [rng.randrange(2) for _ in range(a)]
+        coded = payload + uci_crc_bits(payload)
+    elif pbch:
         # The scheduler sends no mask for a PBCH, and a stale one must play no part
         if rng.random() < 0.7:
             mask = 0
@@ -191,7 +239,8 @@ def make_job(rng, a, size, kind, early_stop, pbch=False):
     # A partial job asks for the result early, while several paths still pass
     stop_node = rng.randrange(1, len(groups)) if kind == "partial" else len(groups)
 
-    paths = {0: Path(a, 0 if pbch else mask, pbch)}
+    paths = {0: Path(a, 0 if pbch or uci else mask, pbch, uci)}
+    next_leaf = 0
     guided = 0
     offset = 0
     events = []
@@ -222,6 +271,12 @@ def make_job(rng, a, size, kind, early_stop, pbch=False):
         bits = [rng.randrange(2) for _ in range(SLOTS)]
         events.append({"tag": "M", "info": info, "live": sorted(live), "parent": list(parent),
                        "bits": bits, "pm": list(pm), "offset": offset})
+        if uci:
+            events.append(parity_event())
+
+    def parity_event():
+        return {"tag": "P", "live": sorted(paths), "pc": [paths[s].pc if s in paths else 0
+                                                          for s in range(SLOTS)]}
 
     for node, (start, count) in enumerate(groups[:stop_node]):
         for _ in range(rng.choice([0, 0, 1, 2])):
@@ -252,10 +307,17 @@ def make_job(rng, a, size, kind, early_stop, pbch=False):
             guided = new_guided
             add_map(1, set(paths), parent)
 
-        # The node's commit, applied bit by bit in decoding order
+        # The node's commit, applied bit by bit in decoding order. A UCI node also places its
+        # information bits on leaves, which toggle the parity registers.
         slot_bits = []
+        leaf_words = []
+        phase = 0
+        if uci:
+            first, places, next_leaf = node_leaves(rng, count, next_leaf)
+            phase = (first + 1) % PC_WIDTH
         has_crc = any(p >= a for p in pi[start:start + count])
         for s in range(SLOTS):
+            leaf_word = 0
             if s in paths:
                 if s == guided:
                     mode = "sent"
@@ -264,13 +326,21 @@ def make_job(rng, a, size, kind, early_stop, pbch=False):
                 bits = node_bits(rng, target, start, count, mode)
                 for w, bit in enumerate(bits):
                     absorb(paths[s], bit, pi[start + w], a, rntis)
+                    if uci and bit:
+                        leaf_word |= 1 << places[w]
+                        paths[s].pc ^= 1 << ((first + places[w] + 1) % PC_WIDTH)
             else:
                 bits = [rng.randrange(2) for _ in range(count)]
+                if uci:
+                    leaf_word = rng.randrange(1 << NODE_MAX)
             # Bits past the count and bits of dead slots are noise the unit must ignore
             word = sum(b << w for w, b in enumerate(bits))
             word |= rng.randrange(1 << NODE_MAX) & ~((1 << count) - 1)
             slot_bits.append(word)
-        events.append({"tag": "C", "count": count, "bits": slot_bits})
+            leaf_words.append(leaf_word)
+        events.append({"tag": "C", "count": count, "bits": slot_bits, "phase": phase,
+                       "leaf_bits": leaf_words})
+        events.append(parity_event())
         commits += 1
 
         if has_crc and first_fail < 0:
@@ -293,7 +363,7 @@ def make_job(rng, a, size, kind, early_stop, pbch=False):
     # with an RNTI in its CRC must fail on those bits alone
     if kind in ("clean", "zero") and guided is not None and stop_node == len(groups):
         survivor = paths[guided]
-        if not survivor.passes() or not (pbch or (survivor.mask >> true_index) & 1):
+        if not survivor.passes() or not (pbch or uci or (survivor.mask >> true_index) & 1):
             raise RuntimeError("reference rejects a clean codeword at A = %d" % a)
     if kind == "masked" and guided is not None and paths[guided].passes():
         raise RuntimeError("reference passes a PBCH word with masked CRC bits")
@@ -303,7 +373,7 @@ def make_job(rng, a, size, kind, early_stop, pbch=False):
         winner = min(passing, key=lambda s: (pm[s], s))
         found = 1
         win_mask = paths[winner].mask
-        rnti_idx = 0 if pbch else min(k for k in range(RNTI_NUM) if (win_mask >> k) & 1)
+        rnti_idx = 0 if pbch or uci else min(k for k in range(RNTI_NUM) if (win_mask >> k) & 1)
         result_payload = sum(b << i for i, b in enumerate(paths[winner].payload))
         metric = min(offset + pm[winner], METRIC_MAX)
     else:
@@ -329,26 +399,35 @@ def make_job(rng, a, size, kind, early_stop, pbch=False):
         "esc_kind": esc_kind,
         "kind": kind,
         "pbch": pbch,
+        "uci": uci,
     }
 
 
 def write_job(out, job):
-    out.write("J %d %d %x %d %s %s\n" % (job["a"], job["k"], job["mask"], int(job["pbch"]),
-                                         " ".join("%x" % r for r in job["rntis"]),
-                                         job["kind"]))
+    out.write("J %d %d %x %d %d %s %s\n" % (job["a"], job["k"], job["mask"], int(job["pbch"]),
+                                            int(job["uci"]),
+                                            " ".join("%x" % r for r in job["rntis"]),
+                                            job["kind"]))
     out.write("I %s\n" % " ".join(str(p) for p in job["pi"]))
-    for n, event in enumerate(job["events"]):
-        last = 1 if n == len(job["events"]) - 1 else 0
-        if event["tag"] == "M":
+    steps = [event for event in job["events"] if event["tag"] != "P"]
+    for event in job["events"]:
+        last = 1 if steps and event is steps[-1] else 0
+        if event["tag"] == "P":
+            out.write("P %x %s\n" % (sum(1 << s for s in event["live"]),
+                                     " ".join("%x" % value for value in event["pc"])))
+        elif event["tag"] == "M":
             live_bits = sum(1 << s for s in event["live"])
             bit_word = sum(b << s for s, b in enumerate(event["bits"]))
             out.write("M %d %x %s %x %s %d %d %d\n" % (
                 event["info"], live_bits, " ".join(str(p) for p in event["parent"]), bit_word,
                 " ".join(str(m) for m in event["pm"]), event["offset"], event["gap"], last))
         else:
-            out.write("C %d %s %d %d\n" % (event["count"],
-                                           " ".join("%x" % b for b in event["bits"]),
-                                           event["gap"], last))
+            out.write("C %d %s %d %s %d %d\n" % (event["count"],
+                                                 " ".join("%x" % b for b in event["bits"]),
+                                                 event.get("phase", 0),
+                                                 " ".join("%x" % b for b in
+                                                          event.get("leaf_bits", [0] * SLOTS)),
+                                                 event["gap"], last))
     out.write("E %d %d %x %d %d %d %d %s\n" % (job["found"], job["rnti_idx"], job["payload"],
                                               job["metric"], job["esc_valid"], job["esc_metric"],
                                               job["first_fail"], ESC_TOKENS[job["esc_kind"]]))
@@ -362,14 +441,16 @@ def main():
     parser.add_argument("--l-max", type=int, default=8)
     args = parser.parse_args()
 
-    # PBCH jobs draw from their own generator, so the DCI jobs stay those of the seed
+    # PBCH and UCI jobs draw from their own generators, so the DCI jobs stay those of the seed
     rng = random.Random(args.seed)
     pbch_rng = random.Random(args.seed + 1)
+    uci_rng = random.Random(args.seed + 2)
     sizes = [s for s in (2, 4, 8) if s <= args.l_max]
     lengths = list(range(A_MIN, A_MAX + 1))
     counts = {}
     node_counts = {}
     pbch_jobs = 0
+    uci_jobs = 0
     with open(args.out, "w") as out:
         for n in range(args.jobs):
             a = lengths[n] if n < len(lengths) else rng.randrange(A_MIN, A_MAX + 1)
@@ -380,11 +461,26 @@ def main():
                 jobs.append(make_job(pbch_rng, PBCH_A, pbch_rng.choice(sizes), kind,
                                      pbch_rng.random() < 0.5, pbch=True))
                 pbch_jobs += 1
+            if n % UCI_EVERY == 1:
+                if uci_jobs < len(UCI_EDGES):
+                    uci_a = UCI_EDGES[uci_jobs]
+                elif uci_rng.random() < 0.5:
+                    uci_a = uci_rng.randrange(A_MIN, 31)
+                else:
+                    uci_a = uci_rng.randrange(A_MIN, A_MAX + 1)
+                kind = UCI_KINDS[uci_jobs % len(UCI_KINDS)]
+                jobs.append(make_job(uci_rng, uci_a, uci_rng.choice(sizes), kind,
+                                     uci_rng.random() < 0.5, uci=True))
+                uci_jobs += 1
             for job in jobs:
                 write_job(out, job)
-                prefix = "PBCH " if job["pbch"] else ""
+                prefix = "PBCH " if job["pbch"] else "UCI " if job["uci"] else ""
                 label = prefix + ("found" if job["found"] else "not found")
                 counts[label] = counts.get(label, 0) + 1
+                if job["uci"]:
+                    label = "UCI CRC%d %s" % (job["k"] - job["a"],
+                                              "found" if job["found"] else "not found")
+                    counts[label] = counts.get(label, 0) + 1
                 if job["pbch"]:
                     label = "PBCH %s %s" % (job["kind"], "found" if job["found"] else "not found")
                     counts[label] = counts.get(label, 0) + 1
@@ -398,7 +494,8 @@ def main():
                 for event in job["events"]:
                     if event["tag"] == "C":
                         node_counts[event["count"]] = node_counts.get(event["count"], 0) + 1
-    print("crc vectors: %d DCI and %d PBCH jobs, %s" % (args.jobs, pbch_jobs, ", ".join(
+    print("crc vectors: %d DCI, %d PBCH and %d UCI jobs, %s" % (
+        args.jobs, pbch_jobs, uci_jobs, ", ".join(
         "%d %s" % (v, k) for k, v in sorted(counts.items()))))
     print("commits by size: %s" % " ".join(
         "%d:%d" % (size, node_counts[size]) for size in sorted(node_counts)))
@@ -408,6 +505,12 @@ def main():
     # PBCH cases the run must reach
     needed = ("PBCH clean found", "PBCH zero found", "PBCH masked not found",
               "PBCH escalation growth", "PBCH with a mask")
+    missing = [label for label in needed if not counts.get(label)]
+    if missing:
+        sys.exit("crc vectors: no %s" % ", no ".join(missing))
+    # UCI cases the run must reach
+    needed = ("UCI CRC6 found", "UCI CRC6 not found", "UCI CRC11 found", "UCI CRC11 not found",
+              "UCI escalation growth")
     missing = [label for label in needed if not counts.get(label)]
     if missing:
         sys.exit("crc vectors: no %s" % ", no ".join(missing))
