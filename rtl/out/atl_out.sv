@@ -263,9 +263,6 @@ module atl_out
   logic pbch_found_q;
   logic uci_found_q;
   logic fifo_overflow_q;
-  logic head_found;
-
-  assign head_found = b_fire && info_head.status == ST_FOUND;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -276,9 +273,9 @@ module atl_out
       fifo_overflow_q <= 1'b0;
     end else begin
       result_err_q <= b_fire && axi.bresp[1];  // SLVERR or DECERR
-      dci_found_q <= head_found && !info_head.pbch && !info_head.uci;
-      pbch_found_q <= head_found && info_head.pbch;
-      uci_found_q <= head_found && info_head.uci;
+      dci_found_q <= b_fire && info_head.status == ST_FOUND && !info_head.pbch && !info_head.uci;
+      pbch_found_q <= b_fire && info_head.status == ST_FOUND && info_head.pbch;
+      uci_found_q <= b_fire && info_head.status == ST_FOUND && info_head.uci;
       fifo_overflow_q <= b_fire && !status_in_ready;
     end
   end
