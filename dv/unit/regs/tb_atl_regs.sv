@@ -974,14 +974,18 @@ module tb_atl_regs;
       slot_start("accept");
       overruns += int'(truncated);
       check(last_ctx.uci_count == kept, $sformatf(
-            "UCI count %0d kept as %0d, expected %0d", pairs[i].uci_count, last_ctx.uci_count,
-            kept));
+            "UCI count %0d kept as %0d, expected %0d", pairs[i].uci_count, last_ctx.uci_count, kept
+            ));
       read_expect(12'h20C, 32'(overruns), $sformatf(
                   "CNT_TABLE_OVERRUN after table count %0d and UCI count %0d",
-                  pairs[i].table_count, pairs[i].uci_count));
+                  pairs[i].table_count,
+                  pairs[i].uci_count
+                  ));
       read_expect(12'h010, truncated ? 32'h0000_0010 : 32'h0, $sformatf(
                   "TABLE_OVERRUN after table count %0d and UCI count %0d",
-                  pairs[i].table_count, pairs[i].uci_count));
+                  pairs[i].table_count,
+                  pairs[i].uci_count
+                  ));
       release_slot(last_start_ctx);
       @(negedge clk);
     end
@@ -1051,7 +1055,14 @@ module tb_atl_regs;
     do_reset();
     @(negedge clk);
     push_request = 1'b1;
-    push_word = '{entry: 6'd5, status: 4'd1, rnti_idx: 3'd0, pbch: 1'b0, uci: 1'b1, seq: 8'd42};
+    push_word = '{
+        entry: 6'd5,
+        status: 4'd1,
+        rnti_idx: 3'd0,
+        pbch: 1'b0,
+        uci: 1'b1,
+        seq: 8'd42
+    };
     @(negedge clk);
     push_request = 1'b0;
     read_expect(12'h018, 32'h802A_4045, "status word of a found UCI job");
