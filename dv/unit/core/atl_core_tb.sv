@@ -47,8 +47,10 @@ module atl_core_tb
   int et;
   int rnti_mask;
   int rnti[RntiNum];
+  int uci;  // UCI CRC rule and PC leaves
   llr_t chan_llr[NMax];
   logic [NMax-1:0] frozen_map;
+  logic [NMax-1:0] pc_map;
   node_word_t node_map[NMax/PeNum];
   int pi_seq[KMax];
   int step_count;
@@ -93,6 +95,7 @@ module atl_core_tb
     if (cons_frozen.frozen_en) begin
       for (int i = 0; i < PeNum; i++) begin
         cons_frozen.frozen_data[i] <= frozen_map[int'(cons_frozen.frozen_addr)*PeNum+i];
+        cons_frozen.pc_data[i] <= pc_map[int'(cons_frozen.frozen_addr)*PeNum+i];
       end
       cons_frozen.node_data <= node_map[int'(cons_frozen.frozen_addr)];
     end
@@ -258,6 +261,21 @@ module atl_core_tb
     x_list_outcome: cross cp_list, cp_outcome;
   endgroup
 
+  // PC leaves of UCI decodes: all of them, those right after an information leaf, and the
+  // cycles in which one waited for a CRC commit before its step
+  int uci_cases;
+  int pc_leaves;
+  int pc_after_info;
+  int pc_waits;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_sc.capture && dut.u_sc.capture_pc) begin
+      pc_leaves++;
+      if (dut.u_sc.walk_leaf != 0 && !frozen_map[dut.u_sc.walk_leaf-1]) pc_after_info++;
+    end
+    if (rst_n && dut.u_sc.u_node.pc_wait && !dut.u_sc.pc_ready) pc_waits++;
+  end
+
   cg_node node_cover = new();
   cg_decode decode_cover = new();
   int cover_list_size;
@@ -298,6 +316,7 @@ module atl_core_tb
     for (int r = 0; r < RntiNum; r++) dec.rnti[r] = rnti_t'(rnti[r]);
     dec.rnti_mask = rnti_mask_t'(rnti_mask);
     dec.et_enable = et[0];
+    dec.uci = uci[0];
     dec.start = 1'b1;
     @(negedge clk);
     dec.start = 1'b0;
@@ -342,6 +361,7 @@ module atl_core_tb
     done_count = 0;
     compare_maps = 1;
 
+    if (uci != 0) uci_cases++;
     start_decode(half);
     wait_done(cycles);
     result = dec.result;
@@ -451,10 +471,16 @@ module atl_core_tb
     dec.rnti = '0;
     dec.rnti_mask = '0;
     dec.et_enable = 1'b0;
+    dec.pbch = 1'b0;
+    dec.uci = 1'b0;
     compare_maps = 0;
     passed = 0;
     failed = 0;
     aborts = 0;
+    uci_cases = 0;
+    pc_leaves = 0;
+    pc_after_info = 0;
+    pc_waits = 0;
     case_number = 0;
     decode_max = '{default: 0};
     fork_max_all = '{default: 0};
@@ -484,6 +510,8 @@ module atl_core_tb
       end else if (token == "case") begin
         void'($fscanf(fd, "%d", case_id));
         step_count = 0;
+        uci = 0;
+        pc_map = '0;
       end else if (token == "job") begin
         void'($fscanf(fd, "%d %d %d %d %d %h", n_log2, a_bits, k_bits, list_size, et, rnti_mask));
         for (int r = 0; r < RntiNum; r++) void'($fscanf(fd, "%h", rnti[r]));
@@ -497,6 +525,11 @@ module atl_core_tb
         void'($fscanf(fd, "%s", frozen_text));
         frozen_map = '1;
         for (int i = 0; i < frozen_text.len(); i++) frozen_map[i] = frozen_text[i] == "1";
+      end else if (token == "uci") begin
+        void'($fscanf(fd, "%d", uci));
+      end else if (token == "pc") begin
+        void'($fscanf(fd, "%s", frozen_text));
+        for (int i = 0; i < frozen_text.len(); i++) pc_map[i] = frozen_text[i] == "1";
       end else if (token == "nodes") begin
         for (int g = 0; g < (1 << n_log2) / PeNum; g++) begin
           logic [$bits(node_word_t)-1:0] word;
@@ -551,6 +584,12 @@ module atl_core_tb
     $display("largest decode at N = 512, L = 2 / 4 / 8: %0d / %0d / %0d cycles", decode_max[0],
              decode_max[1], decode_max[2]);
     $display("%0d decodes aborted part way", aborts);
+    $display("%0d UCI decodes, %0d PC leaves, %0d after an information leaf, %0d wait cycles",
+             uci_cases, pc_leaves, pc_after_info, pc_waits);
+    if (uci_cases > 0 && (pc_leaves == 0 || pc_after_info == 0 || pc_waits == 0)) begin
+      $display("ERROR: no PC leaf, none after an information leaf or none waiting");
+      failed++;
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1);
     $finish;

@@ -5,6 +5,9 @@ CORE_COUNT ?= 8
 CORE_SEED ?= 1
 CORE_FULL := $(shell test $(CORE_COUNT) -ge 24 && echo 1)
 CORE_MODEL := PYTHONPATH=$(ROOT)/dv/model $(PYTHON) -m atl_model.vectors core
+# UCI codewords with PC leaves per N and L, and planted codes whose PC leaf waits for a commit
+CORE_UCI := PYTHONPATH=$(ROOT)/dv/model $(PYTHON) dv/unit/core/uci_vectors.py \
+  --count $(CORE_COUNT) --planted $(CORE_COUNT) --seed $(CORE_SEED)
 
 UNIT_FILES_core := rtl/if/atl_psum_if.sv rtl/sc/atl_sc_pe.sv rtl/sc/atl_sc_mem.sv \
   rtl/sc/atl_sc_node.sv rtl/sc/atl_sc.sv rtl/psum/atl_psum.sv rtl/core/atl_core.sv
@@ -42,7 +45,8 @@ test-core: $(CORE_BUILD)/Vatl_core_tb
 	  --seed $(CORE_SEED) $(call core_set_args,$(set)) &&) true
 	PYTHONPATH=$(ROOT)/dv/model $(PYTHON) dv/unit/core/core_corners.py \
 	  --out $(CORE_BUILD)/vectors/ceiling.txt --count 4 --seed $(CORE_SEED)
-	cat $(foreach set,$(CORE_SETS) ceiling,$(CORE_BUILD)/vectors/$(set).txt) > $(CORE_BUILD)/vectors.txt
+	$(CORE_UCI) --out $(CORE_BUILD)/vectors/uci.txt
+	cat $(foreach set,$(CORE_SETS) ceiling uci,$(CORE_BUILD)/vectors/$(set).txt) > $(CORE_BUILD)/vectors.txt
 	$(CORE_BUILD)/Vatl_core_tb +vectors=$(CORE_BUILD)/vectors.txt $(call cov_file,$@)
 
 # Reduced build, L_MAX = 4 and N_MAX = 256, as laid out by the flow
@@ -59,6 +63,7 @@ test-core-small: $(CORE_BUILD)/small/Vatl_core_tb
 	mkdir -p $(CORE_BUILD)/small/vectors
 	$(foreach set,$(CORE_SMALL_SETS),$(CORE_MODEL) --out $(CORE_BUILD)/small/vectors/$(set).txt \
 	  --seed $(CORE_SEED) $(call core_set_args,$(set)) &&) true
-	cat $(foreach set,$(CORE_SMALL_SETS),$(CORE_BUILD)/small/vectors/$(set).txt) \
+	$(CORE_UCI) --n-max 256 --l-max 4 --out $(CORE_BUILD)/small/vectors/uci.txt
+	cat $(foreach set,$(CORE_SMALL_SETS) uci,$(CORE_BUILD)/small/vectors/$(set).txt) \
 	  > $(CORE_BUILD)/small/vectors.txt
 	$(CORE_BUILD)/small/Vatl_core_tb +vectors=$(CORE_BUILD)/small/vectors.txt $(call cov_file,$@)
