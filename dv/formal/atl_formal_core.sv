@@ -12,16 +12,19 @@ module atl_formal_core
     input logic   [NLog2Width-1:0] n_log2_free,
     input lsize_e                  lsize_free,
     input logic                    et_enable_free,
+    input logic                    uci_free,
     input logic                    abort_free,
 
     // Channel, frozen map and CRC unit
-    input llr_t [PeNum-1:0] chan_a_free,
-    input llr_t [PeNum-1:0] chan_b_free,
-    input logic [PeNum-1:0] frozen_free,
-    input logic             crc_ready_free,
-    input logic             fail_all_free,
-    input logic             crc_check_idle_free,
-    input logic             final_valid_free,
+    input llr_t    [PeNum-1:0] chan_a_free,
+    input llr_t    [PeNum-1:0] chan_b_free,
+    input logic    [PeNum-1:0] frozen_free,
+    input logic    [PeNum-1:0] pc_free,
+    input pc_reg_t [ LMax-1:0] pc_reg_free,
+    input logic                crc_ready_free,
+    input logic                fail_all_free,
+    input logic                crc_check_idle_free,
+    input logic                final_valid_free,
 
     // Survivor maps
     input logic                          map_free,
@@ -80,23 +83,43 @@ module atl_formal_core
   );
 
   // Node classes come from the construction cache's own classifier, so they always match the
-  // frozen map that is read with them.
+  // frozen map that is read with them. A PC leaf is also frozen, and every node over one is
+  // split, as the construction cache gives them.
+  node_word_t classes;
+
   atl_cons_node u_cons_node (
       .frozen(frozen_free),
-      .node  (cons_rd.node_data)
+      .node  (classes)
   );
+
+  always_comb begin
+    cons_rd.node_data = classes;
+    for (int unsigned j = 0; j < 8; j++) begin
+      if (|pc_free[2*j+:2]) cons_rd.node_data.stage1[j] = NODE_SPLIT;
+    end
+    for (int unsigned j = 0; j < 4; j++) begin
+      if (|pc_free[4*j+:4]) cons_rd.node_data.stage2[j] = NODE_SPLIT;
+    end
+    for (int unsigned j = 0; j < 2; j++) begin
+      if (|pc_free[8*j+:8]) cons_rd.node_data.stage3[j] = NODE_SPLIT;
+    end
+    if (|pc_free) cons_rd.node_data.stage4 = NODE_SPLIT;
+    assume ((pc_free & ~frozen_free) == '0);
+  end
 
   // DECODE PORT
   // Parameters are held from the start to the result, as the scheduler does.
   logic [NLog2Width-1:0] n_log2_q;
   lsize_e lsize_q;
   logic et_enable_q;
+  logic uci_q;
 
   always_ff @(posedge clk) begin
     if (dec.start) begin
       n_log2_q <= n_log2_free;
       lsize_q <= lsize_free;
       et_enable_q <= et_enable_free;
+      uci_q <= uci_free;
     end
   end
 
@@ -111,6 +134,7 @@ module atl_formal_core
   assign dec.n_log2 = dec.start ? n_log2_free : n_log2_q;
   assign dec.lsize = dec.start ? lsize_free : lsize_q;
   assign dec.et_enable = dec.start ? et_enable_free : et_enable_q;
+  assign dec.uci = dec.start ? uci_free : uci_q;
   assign dec.abort = abort_free;
   assign dec.a = '0;
   assign dec.k = '0;
@@ -118,6 +142,7 @@ module atl_formal_core
   assign dec.cons_entry = '0;
   assign dec.rnti = '0;
   assign dec.rnti_mask = '0;
+  assign dec.pbch = 1'b0;
 
   // Every path clock runs, so the gated flops see each edge.
   assign pwr.path_en = '1;
@@ -125,6 +150,7 @@ module atl_formal_core
   assign chan.data_a = chan_a_free;
   assign chan.data_b = chan_b_free;
   assign cons_rd.frozen_data = frozen_free;
+  assign cons_rd.pc_data = pc_free;
 
   assign crc.ready = crc_ready_free;
   assign crc.fail_all = fail_all_free;
@@ -136,6 +162,7 @@ module atl_formal_core
   assign crc.metric = '0;
   assign crc.esc_valid = 1'b0;
   assign crc.esc_metric = '0;
+  assign crc.pc_reg = pc_reg_free;
 
   // SURVIVOR-MAP SOURCE
   // A map answers each step. A metric step keeps the list, and a fork step gives any list of
@@ -541,6 +568,7 @@ module atl_formal_core
       c_node_fork : cover (node_fork);
       c_node_commit : cover (ps_write && commit_size != '0 && commit_stage > commit_size);
       c_done : cover (dec.done);
+      c_pc_leaf : cover (leaf.valid && u_sc.u_node.active_pc);
     end
   end
 
