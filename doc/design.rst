@@ -229,7 +229,7 @@ Units
      - Partial sums per path and stage with pointer rows
      - Per path 511 bits in flops
    * - ``atl_crc``
-     - Per-path payload bits, remainder, pass flag, RNTI mask, final check
+     - Per-path payload bits, remainder, pass flag, RNTI mask, parity register, final check
      - Flops
    * - ``atl_out``
      - Record writes, up to four outstanding, PBCH payload recovery, status FIFO
@@ -432,6 +432,57 @@ Its 119 forks take six cycles each from step to step, about 710 in all. An infor
 adds six cycles from its last map to its first step: the commit, the two cycles of the g
 operation that computes the next node input, the two pipeline stages of the node datapath and
 the step. Rate-0 nodes mostly overlap the walk.
+
+A UCI decode (``dec.uci``) changes the CRC rule and adds PC leaves. The core passes the flag to
+``atl_crc`` and to ``atl_sc``, and everything else in the walk is the same as for a DCI.
+
+``atl_crc`` keeps the UCI remainder in the low 6 or 11 bits of the remainder register, with
+the CRC6 and CRC11 columns of the generated table package. The remainder starts at zero and
+the RNTI mask is cleared at the start, so every CRC bit goes to the pass flag and the winner
+reports RNTI index 0. The window, the partial checks and early termination work as for a DCI.
+
+Each slot of ``atl_crc`` also holds a five-bit parity register. We hold the register in place
+instead of shifting it, so an information leaf ``n`` toggles bit ``(n + 1) mod 5`` and a PC
+leaf ``n`` reads that same bit. The register is copied on every information map and updated
+by the node commit, like the remainder, and it stays at zero outside UCI decodes. The commit
+carries these extra signals:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``commit_leaf_bits``
+     - SC to CRC
+     - The node's information bits in leaf order, zero on frozen leaves
+   * - ``commit_phase``
+     - SC to CRC
+     - ``(n + 1) mod 5`` of the node's first leaf ``n``
+   * - ``pc_reg``
+     - CRC to SC
+     - Parity register of every slot, from flops
+
+The CRC unit folds the sixteen leaf bits into five groups by position mod 5 and rotates the
+groups by the phase. The SC controller keeps the phase of the walk leaf in a flop that is
+updated when the walk advances. The leaf index is folded on 16 = 1 mod 5, which takes two
+small adders and no divider.
+
+``atl_sc`` walks a PC leaf as an information leaf. It clears the PC bits from the frozen word
+as the word is read, so the leaf goes through the node datapath and the walk holds until its
+partial sum is committed. There the leaf loads its step only when no CRC commit is owed
+(``pc_ready``), because the commit of the node before it can toggle the bit that it reads:
+
+- A PC leaf ``m`` right after an information node that holds leaf ``m - 5`` reads a bit that
+  the node's commit may still have to toggle.
+- That commit waits for ``crc.ready``, which can stay low for up to eighteen cycles after a
+  commit of sixteen bits, longer than the walk takes to reach the PC leaf.
+
+The step is a metric step with cost ``|lambda|`` on the slots whose parity bit differs from
+the hard decision, and that bit is the leaf's partial sum. A PC leaf has no information bit,
+so it owes no CRC commit. Because it holds the walk like an information leaf, a PC leaf takes
+a few cycles more than a frozen leaf, which overlaps the walk. DCI and PBCH decodes never see
+a PC leaf and take the same steps and cycles as before.
 
 Power
 ~~~~~
