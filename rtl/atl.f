@@ -36,6 +36,9 @@ rtl/sched/atl_sched_fetch.sv
 rtl/sched/atl_sched_table.sv
 rtl/sched/atl_sched_report.sv
 rtl/sched/atl_sched_pbch.sv
+rtl/sched/atl_sched_uci.sv
+rtl/sched/atl_sched_dispatch.sv
+rtl/sched/atl_sched_prep.sv
 rtl/sched/atl_sched_dec.sv
 rtl/sched/atl_sched.sv
 rtl/rrec/atl_rrec_fill.sv

@@ -17,5 +17,8 @@ atl_sched_table.sv
 atl_sched_report.sv
 atl_sched_dec.sv
 atl_sched_pbch.sv
+atl_sched_uci.sv
+atl_sched_dispatch.sv
+atl_sched_prep.sv
 atl_sched.sv
 atl_formal_sched.sv

@@ -46,5 +46,8 @@ atl_formal_sched.f
 ../../rtl/sched/atl_sched_report.sv
 ../../rtl/sched/atl_sched_dec.sv
 ../../rtl/sched/atl_sched_pbch.sv
+../../rtl/sched/atl_sched_uci.sv
+../../rtl/sched/atl_sched_dispatch.sv
+../../rtl/sched/atl_sched_prep.sv
 ../../rtl/sched/atl_sched.sv
 atl_formal_sched.sv

@@ -5,7 +5,7 @@ module atl_sched
 #(
     parameter int unsigned CAND_MAX = CandMax,  // table depth per context
     // A packet whose last beat meets a slot start reaches the written map up to seven cycles
-    // after the start is seen here, so PBCH jobs read the map eight cycles after the start.
+    // after the start is seen here, so PBCH and UCI jobs read the map eight cycles after the start.
     parameter int unsigned PBCH_SETTLE = 8
 ) (
     input logic clk,
@@ -39,14 +39,16 @@ module atl_sched
   logic release_ready;
   logic release_fire;
 
-  // PBCH jobs of the head slot
+  // PBCH and UCI jobs of the head slot
   logic [PbchNum-1:0] pbch_enabled;
   logic [PbchNum-1:0] pbch_recorded;
   logic pbch_all_recorded;
-  logic pbch_open;
+  logic [UciCountWidth-1:0] uci_record_count;
+  logic uci_all_recorded;
 
   assign head_ctx = slot.ctx[head_q];
   assign all_recorded = record_count == head_ctx.table_count;
+  assign uci_all_recorded = uci_record_count == head_ctx.uci_count;
 
   for (genvar p = 0; p < PbchNum; p++) begin : g_pbch_enabled
     assign pbch_enabled[p] = head_ctx.pbch[p].enable;
@@ -71,6 +73,12 @@ module atl_sched
   logic [CtxNum-1:0] merged;
   logic fetch_idle;
   logic fetch_invalid;
+  logic uci_desc_valid;
+  logic uci_desc_ctx;
+  uci_idx_t uci_desc_index;
+  logic uci_desc_err;
+  uci_desc_t uci_desc;
+  logic uci_invalid;
   entry_t dispatch_entry;
   logic dispatch_load;
   entry_t member;
@@ -92,6 +100,11 @@ module atl_sched
       .entry_ctx(entry_ctx),
       .entry(entry),
       .entry_data(entry_data),
+      .uci_valid(uci_desc_valid),
+      .uci_ctx(uci_desc_ctx),
+      .uci_index(uci_desc_index),
+      .uci_err(uci_desc_err),
+      .uci_desc(uci_desc),
       .fetched(fetched),
       .idle(fetch_idle),
       .desc_err(evt.desc_err),
@@ -143,7 +156,8 @@ module atl_sched
     logic settled;
 
     assign next_elapsed = elapsed_q[c] + 1'b1;
-    assign settled = head_q == 1'(c) && merged[c] && all_recorded && pbch_all_recorded;
+    assign settled = head_q == 1'(c) && merged[c] && all_recorded && pbch_all_recorded &&
+        uci_all_recorded;
     assign expire_now[c] = busy_q[c] && !expired_q[c] && !settled &&
         slot.ctx[c].budget != '0 && next_elapsed >= slot.ctx[c].budget;
 
@@ -164,6 +178,7 @@ module atl_sched
   // REPORT
   logic report_load;
   logic report_pbch;
+  logic report_uci;
   llr_sum_t report_llr_sum;
   logic report_ready;
   logic report_done;
@@ -179,23 +194,17 @@ module atl_sched
   rnti_idx_t report_rnti_idx;
 
   // DISPATCH
-  // The lists are walked once the whole table is merged and the slot's PBCH jobs have left for
-  // preparation or their records: bad entries, then AL 16 down to AL 1.
-  list_t list_q;
-  entry_t list_entry_q;
-  logic list_at_head_q;
-  logic list_active;
-  list_t list_index;
-  logic list_last;
-  logic dispatch_step;
-  logic read_valid_q;
-  entry_t read_entry_q;
-  job_sum_t read_job_q;
-  logic cand_valid_q;
-  cand_t cand_q;
-  job_sum_t cand_job_q;
-  logic [StoreCces-1:0] cand_cces_q;
-  entry_t cand_entry_q;
+  // The lists are walked once the whole table is merged and the slot's PBCH and UCI jobs have
+  // left for preparation or their records.
+  logic dispatch_walk;
+  logic read_valid;
+  logic cand_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the masks and search space stay in the table
+  cand_t cand;
+  /* verilator lint_on UNUSEDSIGNAL */
+  job_sum_t cand_sum;
+  logic [StoreCces-1:0] cand_cces;
+  entry_t cand_entry;
   logic cand_missing;
   logic cand_blocked;
   logic cand_fixed;
@@ -204,8 +213,8 @@ module atl_sched
   logic earlier_open;
   status_e cand_status;
 
-  logic prep_valid_q;
-  logic prep_dead;
+  logic prep_valid;
+  logic prep_open;
   logic dec_valid;
   logic dec_open;
   logic dec_chan_half;
@@ -213,95 +222,49 @@ module atl_sched
   logic [StoreCces-1:0] found;
   logic stopped;
   logic hold;
+  logic pbch_open;
+  logic uci_open;
 
   assign hold = pwr.hold;
+  assign dispatch_walk = busy_q[head_q] && merged[head_q] && !release_q && !hold && !pbch_open &&
+      !uci_open;
+  assign earlier_open = prep_open || dec_open;
 
-  assign list_active = list_q < list_t'(ListNum);
-  assign list_index = list_active ? list_q : '0;
-  assign dispatch_entry = list_at_head_q ? list_head[list_index] : list_entry_q;
-  assign list_last = dispatch_entry == list_tail[list_index];
+  atl_sched_dispatch u_dispatch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .coreset(head_ctx.coreset),
+      .written(llr.written[head_ctx.half]),
+      .walk(dispatch_walk),
+      .release_slot(release_q),
+      .expired(head_expired),
+      .found(found),
+      .stopped(stopped),
+      .earlier_open(earlier_open),
+      .list_filled(list_filled),
+      .list_head(list_head),
+      .list_tail(list_tail),
+      .read_entry(dispatch_entry),
+      .read_ready(table_ready),
+      .read_en(dispatch_load),
+      .read_data(table_data),
+      .read_job(table_job),
+      .read_next(table_next),
+      .read_valid(read_valid),
+      .cand_valid(cand_valid),
+      .cand(cand),
+      .cand_job(cand_sum),
+      .cand_cces(cand_cces),
+      .cand_entry(cand_entry),
+      .cand_missing(cand_missing),
+      .cand_blocked(cand_blocked),
+      .cand_fixed(cand_fixed),
+      .cand_status(cand_status),
+      .take(cand_to_prep || cand_to_report)
+  );
 
-  // An entry is read from the macro only when the candidate register is free in the next cycle.
-  assign dispatch_step = busy_q[head_q] && merged[head_q] && !release_q && !hold && list_active &&
-      table_ready && !read_valid_q && (!cand_valid_q || cand_to_prep || cand_to_report) &&
-      !pbch_open;
-  assign dispatch_load = dispatch_step && list_filled[list_index];
-
-  // A job overlapping the found map, or meeting a stopped slot, is skipped only when every
-  // earlier job is decided, because an earlier job may still turn into a budget stop.
-  assign earlier_open = prep_valid_q && !prep_dead || dec_open;
-  assign cand_missing = (cand_cces_q & ~llr.written[head_ctx.half]) != '0;
-  assign cand_blocked = (cand_cces_q & found) != '0 || stopped;
-
-  always_comb begin
-    cand_fixed = 1'b1;
-    cand_status = ST_SKIPPED;
-    case (cand_state(
-        cand_q
-    ))
-      CAND_INVALID: cand_status = ST_INVALID;
-      CAND_DESC_ERROR: cand_status = ST_DESC_ERROR;
-      default: begin
-        if (cand_missing) cand_status = ST_LLR_MISSING;
-        else if (head_expired) cand_status = ST_BUDGET;
-        else if (cand_blocked) cand_fixed = !earlier_open;
-        else cand_fixed = 1'b0;
-      end
-    endcase
-  end
-
-  assign cand_to_prep = cand_valid_q && !cand_q.bad && !cand_missing && !head_expired &&
-      !cand_blocked && !prep_valid_q && !hold;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_valid_q   <= 1'b0;
-      read_entry_q   <= '0;
-      cand_valid_q   <= 1'b0;
-      cand_entry_q   <= '0;
-      list_q         <= '0;
-      list_entry_q   <= '0;
-      list_at_head_q <= 1'b1;
-    end else begin
-      read_valid_q <= dispatch_load;
-      if (dispatch_load) read_entry_q <= dispatch_entry;
-
-      if (read_valid_q) begin
-        cand_valid_q <= 1'b1;
-        cand_entry_q <= read_entry_q;
-      end else if (cand_to_prep || cand_to_report) begin
-        cand_valid_q <= 1'b0;
-      end
-
-      if (dispatch_step) begin
-        if (!dispatch_load || list_last) begin
-          list_q <= list_q + 1'b1;
-          list_at_head_q <= 1'b1;
-        end else begin
-          list_entry_q   <= table_next;
-          list_at_head_q <= 1'b0;
-        end
-      end
-
-      if (release_q) begin
-        list_q <= '0;
-        list_at_head_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (dispatch_load) read_job_q <= table_job;
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_valid_q) begin
-      cand_q <= table_data;
-      cand_job_q <= read_job_q;
-      cand_cces_q <= cce_window(head_ctx.coreset[table_data.coreset].store_base +
-                                table_data.first_cce, table_data.al);
-    end
-  end
+  assign cand_to_prep = cand_valid && !cand.bad && !cand_missing && !head_expired &&
+      !cand_blocked && !prep_valid && !hold;
 
   // PBCH CANDIDATE
   logic pbch_ready;
@@ -313,6 +276,7 @@ module atl_sched
   logic pbch_to_report;
   logic pbch_invalid_record;
   logic pbch_invalid_owed;
+  logic written_settled;
 
   atl_sched_pbch #(
       .SETTLE(PBCH_SETTLE)
@@ -335,161 +299,131 @@ module atl_sched
       .starts_at_2(pbch_starts_2),
       .take(pbch_to_prep || pbch_to_report),
       .open(pbch_open),
+      .settled(written_settled),
       .invalid_record(pbch_invalid_record),
-      .fetch_invalid(fetch_invalid),
+      .fetch_invalid(fetch_invalid || uci_invalid),
       .invalid(evt.invalid),
       .invalid_owed(pbch_invalid_owed)
   );
 
-  assign pbch_to_prep = pbch_ready && !pbch_fixed && !prep_valid_q && !hold;
+  assign pbch_to_prep = pbch_ready && !pbch_fixed && !prep_valid && !hold;
+
+  // UCI CANDIDATE
+  logic uci_ready;
+  logic uci_fixed;
+  status_e uci_status;
+  job_t uci_job;
+  logic uci_to_prep;
+  logic uci_to_report;
+
+  atl_sched_uci u_uci (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx(slot.ctx),
+      .busy(busy_q),
+      .head(head_q),
+      .start(slot.start),
+      .start_ctx(slot.start_ctx),
+      .release_slot(release_q),
+      .hold(hold),
+      .expired(head_expired),
+      .settled(written_settled),
+      .pbch_open(pbch_open),
+      .written(llr.written),
+      .desc_valid(uci_desc_valid),
+      .desc_ctx(uci_desc_ctx),
+      .desc_index(uci_desc_index),
+      .desc_err(uci_desc_err),
+      .desc(uci_desc),
+      .ready(uci_ready),
+      .fixed(uci_fixed),
+      .status(uci_status),
+      .job(uci_job),
+      .take(uci_to_prep || uci_to_report),
+      .open(uci_open),
+      .invalid(uci_invalid)
+  );
+
+  assign uci_to_prep = uci_ready && !uci_fixed && !prep_valid && !hold;
 
   // PREPARE
-  job_t prep_job_q;
-  logic prep_starts_2_q;
-  logic [StoreCces-1:0] prep_cces_q;
-  logic rrec_req_q;
-  logic rrec_wait_q;
-  logic cons_req_q;
-  logic cons_wait_q;
-  logic prep_missing_q;
-  logic prep_budget_q;
-  logic prep_skipped_q;
-  logic prep_floor_q;  // PBCH job below the LLR magnitude floor
-  llr_sum_t prep_llr_sum_q;
-  logic prep_reported_q;
-  logic prep_cons_have_q;
-  logic [CacheIdxWidth-1:0] prep_cons_entry_q;
-  logic prep_running;
-  logic prep_turn;
-  logic prep_blocked;
-  logic prep_skip;
-  logic prep_kill;
   logic prep_to_dec;
   logic prep_to_report;
-  logic prep_free;
+  logic prep_report_req;
   logic prep_load;
+  logic prep_other;
+  job_t prep_job;
+  logic prep_starts_2;
+  logic [StoreCces-1:0] prep_cces;
+  logic [CacheIdxWidth-1:0] prep_cons_entry;
+  llr_sum_t prep_llr_sum;
+  status_e prep_status;
   job_t cand_job;
-  job_t prep_pbch_job;
-
-  assign prep_running = rrec_req_q || rrec_wait_q || cons_req_q || cons_wait_q;
-  assign prep_dead = prep_missing_q || prep_budget_q || prep_skipped_q || prep_floor_q;
-  assign prep_kill = prep_valid_q && !prep_dead && head_expired;
-  assign prep_turn = prep_valid_q && !prep_running && !prep_dead && !head_expired && !dec_valid;
-  assign prep_blocked = !prep_job_q.pbch && ((prep_cces_q & found) != '0 || stopped);
-  assign prep_skip = prep_turn && prep_blocked;
-  assign prep_to_dec = prep_turn && !prep_blocked;
-  assign prep_free = prep_valid_q && !prep_running && prep_dead &&
-      (prep_reported_q || prep_to_report);
+  job_t other_job;
 
   // Job fields from the first entry and the job summary
   always_comb begin
     cand_job.uci = 1'b0;
     cand_job.pbch = 1'b0;
     cand_job.pbch_phase = '0;
-    cand_job.entry = cand_entry_q;
+    cand_job.entry = cand_entry;
     cand_job.ctx = head_q;
     cand_job.half = head_ctx.half;
     // Preparation writes the channel half that the decoding job does not read.
     cand_job.chan_half = dec_valid ? !dec_chan_half : 1'b0;
-    cand_job.coreset = cand_q.coreset;
-    cand_job.first_cce = cand_q.first_cce;
-    cand_job.al = al_e'(cand_q.al);
-    cand_job.a = cand_q.a;
-    cand_job.k = cand_q.a + k_t'(CrcWidth);
-    cand_job.e = al_to_e(al_e'(cand_q.al));
+    cand_job.coreset = cand.coreset;
+    cand_job.first_cce = cand.first_cce;
+    cand_job.al = al_e'(cand.al);
+    cand_job.a = cand.a;
+    cand_job.k = cand.a + k_t'(CrcWidth);
+    cand_job.e = al_to_e(al_e'(cand.al));
     cand_job.rm = rm_params(cand_job.k, cand_job.e);
-    cand_job.c_init = cand_q.c_init;
-    cand_job.rnti_mask = cand_job_q.rnti_mask;
-    cand_job.lsize = cand_job_q.lsize;
+    cand_job.c_init = cand.c_init;
+    cand_job.rnti_mask = cand_sum.rnti_mask;
+    cand_job.lsize = cand_sum.lsize;
   end
 
+  // PBCH and UCI jobs are selected ahead of the table job, whose fields come later.
   always_comb begin
-    prep_pbch_job = pbch_job;
-    prep_pbch_job.chan_half = dec_valid ? !dec_chan_half : 1'b0;
+    other_job = pbch_ready ? pbch_job : uci_job;
+    other_job.chan_half = dec_valid ? !dec_chan_half : 1'b0;
   end
 
-  // A PBCH candidate and a table candidate are never held at once.
-  assign prep_load = cand_to_prep || pbch_to_prep;
+  // The PBCH, UCI and table candidates are never held at once.
+  assign prep_load  = cand_to_prep || pbch_to_prep || uci_to_prep;
+  assign prep_other = pbch_ready || uci_ready;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      prep_valid_q <= 1'b0;
-      rrec_req_q <= 1'b0;
-      rrec_wait_q <= 1'b0;
-      cons_req_q <= 1'b0;
-      cons_wait_q <= 1'b0;
-      prep_missing_q <= 1'b0;
-      prep_budget_q <= 1'b0;
-      prep_skipped_q <= 1'b0;
-      prep_floor_q <= 1'b0;
-      prep_reported_q <= 1'b0;
-      prep_cons_have_q <= 1'b0;
-      prep_cons_entry_q <= '0;
-      prep_starts_2_q <= 1'b0;
-    end else if (prep_load) begin
-      prep_valid_q <= 1'b1;
-      rrec_req_q <= 1'b1;
-      cons_req_q <= 1'b1;
-      prep_missing_q <= 1'b0;
-      prep_budget_q <= 1'b0;
-      prep_skipped_q <= 1'b0;
-      prep_floor_q <= 1'b0;
-      prep_reported_q <= 1'b0;
-      prep_cons_have_q <= 1'b0;
-      prep_starts_2_q <= pbch_ready ? pbch_starts_2 : cand_job_q.starts_at_2;
-    end else if (prep_kill) begin
-      // Budget ran out: drop the preparation, the done pulses of this cycle included.
-      rrec_req_q <= 1'b0;
-      rrec_wait_q <= 1'b0;
-      cons_req_q <= 1'b0;
-      cons_wait_q <= 1'b0;
-      prep_budget_q <= 1'b1;
-      prep_cons_have_q <= 1'b0;
-    end else begin
-      if (rrec_req_q && job.rrec_ready) begin
-        rrec_req_q  <= 1'b0;
-        rrec_wait_q <= 1'b1;
-      end
-      if (rrec_wait_q && job.rrec_done) begin
-        rrec_wait_q <= 1'b0;
-        if (job.rrec_llr_missing) prep_missing_q <= 1'b1;
-        else if (job.rrec_below_floor && prep_job_q.pbch) prep_floor_q <= 1'b1;
-      end
-      if (cons_req_q && job.cons_ready) begin
-        cons_req_q  <= 1'b0;
-        cons_wait_q <= 1'b1;
-      end
-      if (cons_wait_q && job.cons_done) begin
-        cons_wait_q <= 1'b0;
-        prep_cons_have_q <= 1'b1;
-        prep_cons_entry_q <= job.cons_entry;
-      end
-      if (prep_skip) prep_skipped_q <= 1'b1;
-      if (prep_to_report) prep_reported_q <= 1'b1;
-      if (prep_to_dec || prep_free) begin
-        prep_valid_q <= 1'b0;
-        prep_cons_have_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (prep_load) begin
-      prep_job_q  <= pbch_ready ? prep_pbch_job : cand_job;
-      prep_cces_q <= cand_cces_q;
-    end
-    if (rrec_wait_q && job.rrec_done) prep_llr_sum_q <= job.rrec_llr_sum;
-  end
-
-  assign job.job = prep_job_q;
-  assign job.rrec_valid = rrec_req_q && !prep_kill;
-  assign job.cons_valid = cons_req_q && !prep_kill;
-  assign job.cancel = prep_kill && prep_running;
+  atl_sched_prep u_prep (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job(job),
+      .load(prep_load),
+      .load_job(prep_other ? other_job : cand_job),
+      .load_starts_at_2(pbch_ready ? pbch_starts_2 : !uci_ready && cand_sum.starts_at_2),
+      .load_cces(prep_other ? '0 : cand_cces),
+      .expired(head_expired),
+      .found(found),
+      .stopped(stopped),
+      .dec_valid(dec_valid),
+      .dec_cons_entry(dec_cons_entry),
+      .valid(prep_valid),
+      .open(prep_open),
+      .to_dec(prep_to_dec),
+      .prep_job(prep_job),
+      .starts_at_2(prep_starts_2),
+      .cces(prep_cces),
+      .cons_entry(prep_cons_entry),
+      .llr_sum(prep_llr_sum),
+      .report_req(prep_report_req),
+      .report_take(prep_to_report),
+      .report_status(prep_status)
+  );
 
   // DECODE
   logic dec_report_req;
   logic dec_to_report;
   logic dec_pbch;
+  logic dec_uci;
   llr_sum_t dec_llr_sum;
   entry_t dec_entry;
   status_e dec_status;
@@ -516,11 +450,11 @@ module atl_sched
       .expired(head_expired),
       .release_slot(release_q),
       .load(prep_to_dec),
-      .load_job(prep_job_q),
-      .load_starts_at_2(prep_starts_2_q),
-      .load_cons_entry(prep_cons_entry_q),
-      .load_cces(prep_cces_q),
-      .load_llr_sum(prep_llr_sum_q),
+      .load_job(prep_job),
+      .load_starts_at_2(prep_starts_2),
+      .load_cons_entry(prep_cons_entry),
+      .load_cces(prep_cces),
+      .load_llr_sum(prep_llr_sum),
       .valid(dec_valid),
       .open(dec_open),
       .chan_half(dec_chan_half),
@@ -531,6 +465,7 @@ module atl_sched
       .report_take(dec_to_report),
       .report_done(report_done),
       .report_pbch(dec_pbch),
+      .report_uci(dec_uci),
       .report_entry(dec_entry),
       .report_status(dec_status),
       .report_decoded(dec_decoded),
@@ -545,26 +480,22 @@ module atl_sched
       .escalated(evt.escalated)
   );
 
-  // Construction entries of the prepared and the decoding job
-  always_comb begin
-    job.cons_lock = '0;
-    if (prep_valid_q && prep_cons_have_q) job.cons_lock[prep_cons_entry_q] = 1'b1;
-    if (dec_valid) job.cons_lock[dec_cons_entry] = 1'b1;
-  end
-
   // RECORDS
   // The decoder has the first claim on the record walk, then preparation, then dispatch.
   assign dec_to_report = dec_report_req && report_ready;
-  assign prep_to_report = prep_valid_q && prep_dead && !prep_reported_q && report_ready &&
-      !dec_to_report;
-  assign cand_to_report = cand_valid_q && cand_fixed && !hold && report_ready && !dec_to_report &&
-      !(prep_valid_q && prep_dead && !prep_reported_q);
+  assign prep_to_report = prep_report_req && report_ready && !dec_to_report;
+  assign cand_to_report = cand_valid && cand_fixed && !hold && report_ready && !dec_to_report &&
+      !prep_report_req;
   assign pbch_to_report = pbch_ready && pbch_fixed && !hold && report_ready && !dec_to_report &&
-      !(prep_valid_q && prep_dead && !prep_reported_q);
-  assign report_load = dec_to_report || prep_to_report || cand_to_report || pbch_to_report;
+      !prep_report_req;
+  assign uci_to_report = uci_ready && uci_fixed && !hold && report_ready && !dec_to_report &&
+      !prep_report_req;
+  assign report_load = dec_to_report || prep_to_report || cand_to_report || pbch_to_report ||
+      uci_to_report;
 
   always_comb begin
     report_pbch = 1'b0;
+    report_uci = 1'b0;
     report_llr_sum = '0;
     report_decoded = 1'b0;
     report_lsize = LSIZE_8_RSVD;
@@ -574,6 +505,7 @@ module atl_sched
     report_rnti_idx = '0;
     if (dec_to_report) begin
       report_pbch = dec_pbch;
+      report_uci = dec_uci;
       report_llr_sum = dec_llr_sum;
       report_entry = dec_entry;
       report_status = dec_status;
@@ -585,22 +517,25 @@ module atl_sched
       report_metric = dec_metric;
       report_rnti_idx = dec_rnti_idx;
     end else if (prep_to_report) begin
-      report_pbch = prep_job_q.pbch;
-      report_llr_sum = prep_llr_sum_q;
-      report_entry = prep_job_q.entry;
-      report_a = prep_job_q.a;
-      if (prep_missing_q) report_status = ST_LLR_MISSING;
-      else if (prep_budget_q) report_status = ST_BUDGET;
-      else if (prep_floor_q) report_status = ST_NOT_FOUND;
-      else report_status = ST_SKIPPED;
+      report_pbch = prep_job.pbch;
+      report_uci = prep_job.uci;
+      report_llr_sum = prep_llr_sum;
+      report_entry = prep_job.entry;
+      report_a = prep_job.a;
+      report_status = prep_status;
     end else if (pbch_ready) begin
       report_pbch = 1'b1;
       report_entry = pbch_job.entry;
       report_a = pbch_job.a;
       report_status = pbch_status;
+    end else if (uci_ready) begin
+      report_uci = 1'b1;
+      report_entry = uci_job.entry;
+      report_a = uci_job.a;
+      report_status = uci_status;
     end else begin
-      report_entry  = cand_entry_q;
-      report_a      = cand_q.a;
+      report_entry  = cand_entry;
+      report_a      = cand.a;
       report_status = cand_status;
     end
   end
@@ -617,6 +552,7 @@ module atl_sched
       .load(report_load),
       .ready(report_ready),
       .load_pbch(report_pbch),
+      .load_uci(report_uci),
       .load_entry(report_entry),
       .load_status(report_status),
       .load_decoded(report_decoded),
@@ -636,15 +572,16 @@ module atl_sched
       .idle(report_idle),
       .record_count(record_count),
       .pbch_recorded(pbch_recorded),
+      .uci_record_count(uci_record_count),
       .llr_missing(evt.llr_missing),
       .pbch_invalid(pbch_invalid_record)
   );
 
   // RELEASE
   // The condition must hold for two cycles because res.idle may lag a record handshake by one.
-  assign release_ready = busy_q[head_q] && merged[head_q] && all_recorded && !read_valid_q &&
-      !cand_valid_q && !pbch_open && pbch_all_recorded &&
-      !prep_valid_q && !dec_valid && report_idle && res.idle && !job.rrec_busy &&
+  assign release_ready = busy_q[head_q] && merged[head_q] && all_recorded && !read_valid &&
+      !cand_valid && !pbch_open && pbch_all_recorded && !uci_open && uci_all_recorded &&
+      !prep_valid && !dec_valid && report_idle && res.idle && !job.rrec_busy &&
       !job.cons_busy;
   assign release_fire = release_ready && release_ready_q && !release_q;
 
@@ -694,9 +631,9 @@ module atl_sched
 
   // A start waiting in the registers wakes the scheduler through the power unit, not through
   // this flag, so no input of the unit reaches it.
-  assign pwr.sched_busy = |busy_q || !fetch_idle || read_valid_q || cand_valid_q ||
-      prep_valid_q || dec_valid || !report_idle || pbch_invalid_owed;
+  assign pwr.sched_busy = |busy_q || !fetch_idle || read_valid || cand_valid ||
+      prep_valid || dec_valid || !report_idle || pbch_invalid_owed;
   // The idle flags of the result writer and the preparing units join at the power unit.
-  assign drained = fetch_idle && !prep_valid_q && !dec_valid && report_idle;
+  assign drained = fetch_idle && !prep_valid && !dec_valid && report_idle;
 
 endmodule

@@ -47,15 +47,16 @@ module atl_sched_chk
     input logic                            res_lmax64,
 
     // Slots
-    input logic                    start,
-    input logic                    start_ctx,
-    input logic [      CtxNum-1:0] ctx_busy,
-    input logic                    release_valid,
-    input logic                    release_ctx,
-    input logic                    head,
-    input logic [             6:0] head_count,
-    input logic [AxiAddrWidth-1:5] head_result_row,  // result address without its low bits
-    input pbch_cfg_t [PbchNum-1:0] head_pbch,
+    input logic                          start,
+    input logic                          start_ctx,
+    input logic      [       CtxNum-1:0] ctx_busy,
+    input logic                          release_valid,
+    input logic                          release_ctx,
+    input logic                          head,
+    input logic      [              6:0] head_count,
+    input logic      [ AxiAddrWidth-1:5] head_result_row,  // result address without its low bits
+    input pbch_cfg_t [      PbchNum-1:0] head_pbch,
+    input logic      [UciCountWidth-1:0] head_uci_count,
 
     // Merging, found map and early stop of the head slot
     input logic                 head_merged,
@@ -68,6 +69,10 @@ module atl_sched_chk
     input logic                 found_mark,
     input logic [StoreCces-1:0] mark_cces,
     input logic                 dec_pbch,
+    input logic                 dec_uci,
+    input logic                 escalated,
+    input logic                 prep_valid,
+    input logic                 prep_single,    // the prepared job is a PBCH or UCI job
 
     // INVALID events of PBCH records waiting for a free cycle
     input logic pbch_invalid_record,
@@ -76,9 +81,15 @@ module atl_sched_chk
     // Candidate stage
     input logic cand_valid,
     input logic pbch_ready,
+    input logic uci_ready,
+
+    // Record walk loads
+    input logic   report_load,
+    input logic   report_uci,
+    input entry_t report_entry,
 
     // Escalation settings at the power unit and in the head slot
-    input logic                dec_valid,  // the decode stage holds a job
+    input logic                dec_valid,             // the decode stage holds a job
     input logic                esc_valid,
     input logic                esc_enable,
     input metric_t [AlNum-1:0] esc_threshold,
@@ -174,9 +185,10 @@ module atl_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       decoding && (rrec_valid && rrec_ready) |-> job.chan_half != dec_chan_half);
 
-  // RECORDS, ONE PER ENTRY AND ENABLED PBCH JOB
-  // Row r holds the record of table entry r, and rows 64 and 65 those of the PBCH jobs.
-  localparam int unsigned RowNum = CandMax + PbchNum;
+  // RECORDS, ONE PER ENTRY, ENABLED PBCH JOB AND UCI JOB
+  // Row r holds the record of table entry r, rows 64 and 65 those of the PBCH jobs and rows
+  // 66 to 81 those of the UCI jobs.
+  localparam int unsigned RowNum = CandMax + PbchNum + UciNum;
 
   logic [RowNum-1:0] written;
   logic [RowNum-1:0] expected;
@@ -185,11 +197,19 @@ module atl_sched_chk
   logic record_known;
 
   assign record_take = res_valid && res_ready;
-  assign record_row = res_tail.pbch ? 7'(PbchRecordBase) + 7'(res_tail.entry[0]) :
-      7'(res_tail.entry);
-  assign record_known = res_tail.pbch ?
-      res_tail.entry < entry_t'(PbchNum) && head_pbch[res_tail.entry[0]].enable :
-      7'(res_tail.entry) < head_count;
+
+  always_comb begin
+    if (res_tail.uci) begin
+      record_row   = 7'(UciRecordBase) + 7'(res_tail.entry[UciIdxWidth-1:0]);
+      record_known = !res_tail.pbch && 7'(res_tail.entry) < 7'(head_uci_count);
+    end else if (res_tail.pbch) begin
+      record_row   = 7'(PbchRecordBase) + 7'(res_tail.entry[0]);
+      record_known = res_tail.entry < entry_t'(PbchNum) && head_pbch[res_tail.entry[0]].enable;
+    end else begin
+      record_row   = 7'(res_tail.entry);
+      record_known = 7'(res_tail.entry) < head_count;
+    end
+  end
 
   for (genvar i = 0; i < CandMax; i++) begin : g_expected
     assign expected[i] = 7'(i) < head_count;
@@ -197,6 +217,10 @@ module atl_sched_chk
 
   for (genvar p = 0; p < PbchNum; p++) begin : g_expected_pbch
     assign expected[CandMax+p] = head_pbch[p].enable;
+  end
+
+  for (genvar u = 0; u < UciNum; u++) begin : g_expected_uci
+    assign expected[UciRecordBase+u] = 5'(u) < head_uci_count;
   end
 
   always_ff @(posedge clk) begin
@@ -221,8 +245,7 @@ module atl_sched_chk
 
   a_record_address :
   assert property (@(posedge clk) disable iff (!rst_n)
-      res_valid |-> res_addr == {head_result_row, 5'b00000} +
-      (AxiAddrWidth'({res_tail.pbch, res_tail.entry}) << 5));
+      res_valid |-> res_addr == {head_result_row, 5'b00000} + (AxiAddrWidth'(record_row) << 5));
 
   // PBCH RECORDS
   a_pbch_record_fields :
@@ -235,11 +258,23 @@ module atl_sched_chk
   a_pbch_llr_sum_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
       res_valid && res_tail.status != ST_FOUND && res_tail.status != ST_NOT_FOUND |->
-      res_tail.llr_sum == '0);
+      res_tail.llr_sum == '0 && res_tail.llr_sum_hi == '0);
 
   a_dci_record_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      res_valid && !res_tail.pbch |-> res_tail.llr_sum == '0 && res_cell_id == '0 && !res_lmax64);
+      res_valid && !res_tail.pbch && !res_tail.uci |-> res_tail.llr_sum == '0 &&
+      res_tail.llr_sum_hi == '0 && res_cell_id == '0 && !res_lmax64);
+
+  // UCI RECORDS
+  a_uci_record_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_tail.uci |-> !res_tail.pbch && res_tail.rnti == '0 &&
+      res_tail.rnti_idx == '0 && !res_tail.escalated && res_tail.status != ST_SKIPPED &&
+      res_cell_id == '0 && !res_lmax64 && (res_tail.status != ST_DESC_ERROR || res_tail.a == '0));
+
+  a_pbch_llr_sum_width :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res_tail.pbch |-> res_tail.llr_sum_hi == '0);
 
   a_pbch_invalid_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -257,6 +292,9 @@ module atl_sched_chk
   a_release_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
       release_valid |-> written == expected && res_idle && !res_valid && !rrec_busy);
+
+  a_uci_count_clamped :
+  assert property (@(posedge clk) disable iff (!rst_n) head_uci_count <= 5'(UciNum));
 
   // PBCH JOBS AHEAD OF TABLE JOBS
   // A PBCH job has passed once rate recovery took it or its record was taken.
@@ -291,11 +329,13 @@ module atl_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       rrec_valid && job.pbch |-> job.entry < entry_t'(PbchNum) && job.al == AL_8 &&
       job.coreset == '0 && job.a == a_t'(PbchA) && job.k == k_t'(PbchK) &&
-      job.e == e_t'(PbchE) && job.rm == rm_params(k_t'(PbchK), e_t'(PbchE)) &&
-      job.rnti_mask == '0 && job.first_cce == head_pbch[job.entry[0]].first_cce &&
+      job.e == e_t'(PbchE) && job.rm == rm_params(
+      k_t'(PbchK), e_t'(PbchE)
+  ) && job.rnti_mask == '0 && job.first_cce == head_pbch[job.entry[0]].first_cce &&
       job.c_init == cinit_t'(head_pbch[job.entry[0]].cell_id) &&
-      job.pbch_phase == head_pbch[job.entry[0]].phase &&
-      job.lsize == lsize_of(head_pbch[job.entry[0]].lsize));
+      job.pbch_phase == head_pbch[job.entry[0]].phase && job.lsize == lsize_of(
+      head_pbch[job.entry[0]].lsize
+  ));
 
   a_pbch_not_marked :
   assert property (@(posedge clk) disable iff (!rst_n) found_mark |-> !dec_pbch);
@@ -303,6 +343,71 @@ module atl_sched_chk
   // The preparation load and the record select pick the PBCH job on its ready alone.
   a_pbch_or_table_candidate :
   assert property (@(posedge clk) disable iff (!rst_n) !(cand_valid && pbch_ready));
+
+  // UCI JOBS AFTER THE PBCH JOBS AND AHEAD OF TABLE JOBS
+  // A UCI job has passed once rate recovery took it or the record walk loaded its record. Both
+  // can happen in one cycle for two jobs. A record load may overtake the rate recovery take of
+  // an earlier job, so the order is checked at rate recovery takes.
+  logic [UciNum-1:0] uci_passed;
+  logic [UciNum-1:0] uci_pass;
+  logic [UciNum-1:0] uci_taken;
+  logic [UciNum-1:0] uci_waiting;
+  logic uci_in_order;
+
+  for (genvar u = 0; u < UciNum; u++) begin : g_uci_passed
+    assign uci_taken[u] = rrec_take && job.uci && job.entry == entry_t'(u);
+    assign uci_pass[u] = uci_taken[u] || report_load && report_uci && report_entry == entry_t'(u);
+    assign uci_waiting[u] = 5'(u) < head_uci_count && !uci_passed[u];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || release_valid) uci_passed[u] <= 1'b0;
+      else if (uci_pass[u]) uci_passed[u] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    uci_in_order = 1'b1;
+    for (int u = 0; u < UciNum; u++) begin
+      for (int v = 0; v < u; v++) begin
+        if (uci_taken[u] && uci_waiting[v] && !uci_pass[v]) uci_in_order = 1'b0;
+      end
+    end
+  end
+
+  a_uci_after_pbch :
+  assert property (@(posedge clk) disable iff (!rst_n) rrec_take && job.uci |-> pbch_waiting == '0);
+
+  a_uci_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrec_take && !job.pbch && !job.uci |-> uci_waiting == '0);
+
+  a_uci_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) uci_in_order);
+
+  a_uci_job_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rrec_valid && job.uci |-> !job.pbch && 7'(job.entry) < 7'(head_uci_count) &&
+      job.al == AL_1 && job.coreset == '0 && job.c_init == '0 && job.rnti_mask == '0 &&
+      job.pbch_phase == '0 && job.k == uci_k(
+      job.a
+  ) && job.a >= a_t'(AMin) && job.a <= a_t'(AMax) && job.e <= e_t'(UciEMax) &&
+      job.rm == rm_params_nmax(
+      job.k, job.e, 1'b1
+  ) && job.rm.n_log2 <= 4'(NMaxLog2) && job.lsize != LSIZE_8_RSVD);
+
+  a_uci_not_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) found_mark |-> !dec_uci);
+
+  a_uci_never_escalates :
+  assert property (@(posedge clk) disable iff (!rst_n) escalated |-> !dec_uci);
+
+  a_uci_or_other_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n) uci_ready |-> !cand_valid && !pbch_ready);
+
+  // The windows of PBCH and UCI jobs are zero from preparation on.
+  a_window_defined :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prep_valid && prep_single |-> prep_cces == '0);
 
   // MERGING
   // No entry leaves the table before the last descriptor of the slot has passed the merge.
@@ -313,10 +418,11 @@ module atl_sched_chk
   a_table_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) dispatch_load |-> !table_write);
 
-  // PBCH jobs do not wait for the descriptors.
+  // PBCH jobs do not wait for the descriptors, and a UCI job waits only for its own.
   a_prepare_merged :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rrec_valid || cons_valid) && !job.pbch || dec_start && !dec_pbch |-> head_merged);
+      (rrec_valid || cons_valid) && !job.pbch && !job.uci || dec_start && !dec_pbch && !dec_uci
+      |-> head_merged);
 
   // FOUND MAP AND EARLY STOP
   a_decode_clear_of_found :
@@ -327,12 +433,18 @@ module atl_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) found_mark |-> $countones(mark_cces) <= 8);
 
   a_found_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !release_valid |=> (found & $past(found)) == $past(found));
+  assert property (@(posedge clk) disable iff (!rst_n) !release_valid |=> (found & $past(
+      found
+  )) == $past(
+      found
+  ));
 
   a_found_only_marked :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !found_mark |=> found == $past(found) || $past(release_valid) && found == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !found_mark |=> found == $past(
+      found
+  ) || $past(
+      release_valid
+  ) && found == '0);
 
   a_stop_kept :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -20,15 +20,15 @@ module atl_sched_dec
     input logic                                   release_slot,
 
     // Prepared job, taken with load
-    input logic                           load,
-    input job_t                           load_job,
-    input logic                           load_starts_at_2,
-    input logic     [CacheIdxWidth-1:0]   load_cons_entry,
-    input logic     [    StoreCces-1:0]   load_cces,
-    input llr_sum_t                       load_llr_sum,
+    input logic                         load,
+    input job_t                         load_job,
+    input logic                         load_starts_at_2,
+    input logic     [CacheIdxWidth-1:0] load_cons_entry,
+    input logic     [    StoreCces-1:0] load_cces,
+    input llr_sum_t                     load_llr_sum,
 
     output logic                     valid,
-    output logic                     open,        // the job's outcome is not decided yet
+    output logic                     open,       // the job's outcome is not decided yet
     output logic                     chan_half,
     output logic [CacheIdxWidth-1:0] cons_entry,
 
@@ -37,21 +37,22 @@ module atl_sched_dec
     output logic                 stopped,
 
     // Outcome for the record walk, held until report_done
-    output logic                   report_req,
-    input  logic                   report_take,
-    input  logic                   report_done,
-    output logic                   report_pbch,
-    output entry_t                 report_entry,
-    output status_e                report_status,
-    output logic                   report_decoded,
-    output a_t                     report_a,
-    output lsize_e                 report_lsize,
-    output logic                   report_escalated,
-    output logic [CyclesWidth-1:0] report_cycles,
-    output metric_t                report_metric,
-    output rnti_idx_t              report_rnti_idx,
-    output payload_t               report_payload,
-    output llr_sum_t               report_llr_sum,
+    output logic                        report_req,
+    input  logic                        report_take,
+    input  logic                        report_done,
+    output logic                        report_pbch,
+    output logic                        report_uci,
+    output entry_t                      report_entry,
+    output status_e                     report_status,
+    output logic                        report_decoded,
+    output a_t                          report_a,
+    output lsize_e                      report_lsize,
+    output logic                        report_escalated,
+    output logic      [CyclesWidth-1:0] report_cycles,
+    output metric_t                     report_metric,
+    output rnti_idx_t                   report_rnti_idx,
+    output payload_t                    report_payload,
+    output llr_sum_t                    report_llr_sum,
 
     output logic escalated  // one cycle per escalation
 );
@@ -96,8 +97,9 @@ module atl_sched_dec
   assign dec_start = dec_valid_q && dec_state_q == DEC_START && !expired && dec.ready;
   // The decision ignores the budget. A job whose budget runs out here escalates and reports
   // BUDGET from the second decode's start state, so its record shows L = 8 and the flag.
+  // A UCI job never escalates, whatever the power unit answers.
   assign escalate_now = dec_state_q == DEC_DECIDE && !res_found_q && !res_aborted_q &&
-      !dec_escalated_q && dec_job_q.lsize != LSIZE_8 && esc.escalate;
+      !dec_escalated_q && dec_job_q.lsize != LSIZE_8 && !dec_job_q.uci && esc.escalate;
   assign dec_final = dec_valid_q && dec_state_q == DEC_DECIDE && !escalate_now;
 
   always_comb begin
@@ -261,7 +263,7 @@ module atl_sched_dec
   // FOUND MAP AND COUNTS
   // Both belong to the head slot and are cleared when it is released. A found AL 16 job marks
   // only its first eight CCEs, because an AL 8 DCI repeated over them decodes at AL 16 too.
-  // A PBCH job neither marks nor counts.
+  // PBCH and UCI jobs neither mark nor count.
   logic [StoreCces-1:0] found_q;
   logic [RntiNum-1:0][ExpectWidth-1:0] found_count_q;
   logic [RntiNum-1:0] count_met;
@@ -269,7 +271,8 @@ module atl_sched_dec
   logic found_mark;
   logic [StoreCces-1:0] mark_cces;
 
-  assign found_mark = dec_final && res_found_q && !res_aborted_q && !dec_job_q.pbch;
+  assign found_mark = dec_final && res_found_q && !res_aborted_q && !dec_job_q.pbch &&
+      !dec_job_q.uci;
   assign mark_cces = dec_job_q.al == AL_16 ? dec_cces_q & ~(dec_cces_q << MarkedAl16Cces) :
       dec_cces_q;
 
@@ -296,6 +299,7 @@ module atl_sched_dec
   // REPORT
   assign report_req = dec_valid_q && dec_state_q == DEC_REPORT;
   assign report_pbch = dec_job_q.pbch;
+  assign report_uci = dec_job_q.uci;
   assign report_entry = dec_job_q.entry;
   assign report_status = dec_status_q;
   assign report_decoded = dec_status_q != ST_BUDGET;

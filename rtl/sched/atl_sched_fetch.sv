@@ -1,4 +1,4 @@
-// Descriptor fetch and validation.
+// Descriptor fetch of the UCI and candidate tables, and candidate validation.
 module atl_sched_fetch
   import atl_pkg::*;
   import atl_sched_pkg::*;
@@ -22,6 +22,13 @@ module atl_sched_fetch
     output entry_t entry,
     output cand_t  entry_data,
 
+    // UCI descriptors in UCI table order, checked by the UCI unit
+    output logic      uci_valid,
+    output logic      uci_ctx,
+    output uci_idx_t  uci_index,
+    output logic      uci_err,
+    output uci_desc_t uci_desc,
+
     output logic [CtxNum-1:0] fetched,   // every descriptor of the context has left validation
     output logic              idle,      // no burst requested or outstanding
     output logic              desc_err,
@@ -36,8 +43,13 @@ module atl_sched_fetch
   localparam logic [3:0] CacheModifiable = 4'b0011;
 
   // REQUEST SIDE
+  // Each context reads its UCI table first and then its candidate table.
   logic [CtxNum-1:0][CountWidth-1:0] issued;
   logic [CtxNum-1:0][CountWidth-1:0] received;
+  logic [CtxNum-1:0][UciCountWidth-1:0] uci_issued;
+  logic [CtxNum-1:0][UciCountWidth-1:0] uci_received;
+  logic [CtxNum-1:0] issue_uci;
+  logic [CtxNum-1:0] issue_done;
   logic [1:0] outstanding;
   logic ar_valid_q;
   logic [AxiAddrWidth-1:0] ar_addr_q;
@@ -52,16 +64,31 @@ module atl_sched_fetch
   logic ar_done;
   logic r_last_done;
 
+  for (genvar c = 0; c < CtxNum; c++) begin : g_issue
+    assign issue_uci[c]  = uci_issued[c] != ctx[c].uci_count;
+    assign issue_done[c] = !issue_uci[c] && issued[c] == ctx[c].table_count;
+  end
+
   // The younger context is fetched only after every burst of the older one is requested.
   always_comb begin
     issue_ctx = head;
-    if (!ctx_busy[head] || issued[head] == ctx[head].table_count) issue_ctx = !head;
+    if (!ctx_busy[head] || issue_done[head]) issue_ctx = !head;
   end
 
-  assign issue_want = ctx_busy[issue_ctx] && issued[issue_ctx] != ctx[issue_ctx].table_count;
-  assign issue_left = ctx[issue_ctx].table_count - issued[issue_ctx];
-  assign issue_beat_addr = ctx[issue_ctx].table_addr[AxiAddrWidth-1:4] +
-      BeatAddrWidth'(issued[issue_ctx]);
+  assign issue_want = ctx_busy[issue_ctx] && !issue_done[issue_ctx];
+
+  always_comb begin
+    if (issue_uci[issue_ctx]) begin
+      issue_left = CountWidth'(ctx[issue_ctx].uci_count - uci_issued[issue_ctx]);
+      issue_beat_addr = ctx[issue_ctx].uci_addr[AxiAddrWidth-1:4] +
+          BeatAddrWidth'(uci_issued[issue_ctx]);
+    end else begin
+      issue_left = ctx[issue_ctx].table_count - issued[issue_ctx];
+      issue_beat_addr = ctx[issue_ctx].table_addr[AxiAddrWidth-1:4] +
+          BeatAddrWidth'(issued[issue_ctx]);
+    end
+  end
+
   assign to_boundary = 9'd256 - 9'(issue_beat_addr[7:0]);
 
   always_comb begin
@@ -81,12 +108,17 @@ module atl_sched_fetch
       ar_len_q <= '0;
       outstanding <= '0;
       issued <= '0;
+      uci_issued <= '0;
     end else begin
       if (launch) begin
         ar_valid_q <= 1'b1;
-        ar_addr_q <= {issue_beat_addr, 4'b0000};
-        ar_len_q <= 8'(burst_beats - 1'b1);
-        issued[issue_ctx] <= issued[issue_ctx] + burst_beats;
+        ar_addr_q  <= {issue_beat_addr, 4'b0000};
+        ar_len_q   <= 8'(burst_beats - 1'b1);
+        if (issue_uci[issue_ctx]) begin
+          uci_issued[issue_ctx] <= uci_issued[issue_ctx] + UciCountWidth'(burst_beats);
+        end else begin
+          issued[issue_ctx] <= issued[issue_ctx] + burst_beats;
+        end
       end else if (ar_done) begin
         ar_valid_q <= 1'b0;
       end
@@ -95,7 +127,10 @@ module atl_sched_fetch
       if (launch && !r_last_done) outstanding <= outstanding + 1'b1;
       else if (r_last_done && !launch) outstanding <= outstanding - 1'b1;
 
-      if (start) issued[start_ctx] <= '0;
+      if (start) begin
+        issued[start_ctx] <= '0;
+        uci_issued[start_ctx] <= '0;
+      end
     end
   end
 
@@ -115,6 +150,8 @@ module atl_sched_fetch
   logic alive_q;
   logic receive_ctx;
   logic beat;
+  logic [CtxNum-1:0] receive_uci;
+  logic [CtxNum-1:0] receive_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n) alive_q <= 1'b0;
@@ -130,14 +167,20 @@ module atl_sched_fetch
   /* verilator lint_on UNUSEDSIGNAL */
   assign beat = axi.rvalid && axi.rready;
 
+  for (genvar c = 0; c < CtxNum; c++) begin : g_receive
+    assign receive_uci[c]  = uci_received[c] != ctx[c].uci_count;
+    assign receive_done[c] = !receive_uci[c] && received[c] == ctx[c].table_count;
+  end
+
   always_comb begin
     receive_ctx = head;
-    if (!ctx_busy[head] || received[head] == ctx[head].table_count) receive_ctx = !head;
+    if (!ctx_busy[head] || receive_done[head]) receive_ctx = !head;
   end
 
   // BEAT REGISTER
   logic   beat_valid_q;
   logic   beat_ctx_q;
+  logic   beat_uci_q;
   entry_t beat_entry_q;
   desc_t  beat_desc_q;
   logic   beat_err_q;
@@ -146,18 +189,29 @@ module atl_sched_fetch
     if (!rst_n) begin
       beat_valid_q <= 1'b0;
       beat_ctx_q <= 1'b0;
+      beat_uci_q <= 1'b0;
       beat_entry_q <= '0;
       beat_err_q <= 1'b0;
       received <= '0;
+      uci_received <= '0;
     end else begin
       beat_valid_q <= beat;
       if (beat) begin
         beat_ctx_q <= receive_ctx;
-        beat_entry_q <= entry_t'(received[receive_ctx]);
+        beat_uci_q <= receive_uci[receive_ctx];
         beat_err_q <= axi.rresp[1];
-        received[receive_ctx] <= received[receive_ctx] + 1'b1;
+        if (receive_uci[receive_ctx]) begin
+          beat_entry_q <= entry_t'(uci_received[receive_ctx]);
+          uci_received[receive_ctx] <= uci_received[receive_ctx] + 1'b1;
+        end else begin
+          beat_entry_q <= entry_t'(received[receive_ctx]);
+          received[receive_ctx] <= received[receive_ctx] + 1'b1;
+        end
       end
-      if (start) received[start_ctx] <= '0;
+      if (start) begin
+        received[start_ctx] <= '0;
+        uci_received[start_ctx] <= '0;
+      end
     end
   end
 
@@ -182,24 +236,36 @@ module atl_sched_fetch
     checked.ss = beat_desc_q.ss;
   end
 
-  assign entry_valid = beat_valid_q;
+  assign entry_valid = beat_valid_q && !beat_uci_q;
   assign entry_ctx = beat_ctx_q;
   assign entry = beat_entry_q;
   assign entry_data = checked;
 
+  assign uci_valid = beat_valid_q && beat_uci_q;
+  assign uci_ctx = beat_ctx_q;
+  assign uci_index = uci_idx_t'(beat_entry_q);
+  assign uci_err = beat_err_q;
+  assign uci_desc = uci_desc_t'(beat_desc_q);
+
   // EVENTS
+  // The INVALID pulse of an entry is delayed by one cycle to the stage at which the UCI checks
+  // raise theirs, so the two pulses never meet.
+  logic invalid_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      desc_err <= 1'b0;
-      invalid  <= 1'b0;
+      desc_err  <= 1'b0;
+      invalid_q <= 1'b0;
+      invalid   <= 1'b0;
     end else begin
-      desc_err <= beat_valid_q && beat_err_q;
-      invalid  <= beat_valid_q && !beat_err_q && beat_invalid;
+      desc_err  <= beat_valid_q && beat_err_q;
+      invalid_q <= entry_valid && !beat_err_q && beat_invalid;
+      invalid   <= invalid_q;
     end
   end
 
   for (genvar c = 0; c < CtxNum; c++) begin : g_fetched
-    assign fetched[c] = received[c] == ctx[c].table_count && !(beat_valid_q && beat_ctx_q == 1'(c));
+    assign fetched[c] = receive_done[c] && !(beat_valid_q && beat_ctx_q == 1'(c));
   end
 
 endmodule

@@ -10,15 +10,15 @@ module atl_sched_pbch
     input logic rst_n,
 
     // Slot contexts and the head slot
-    input slot_ctx_t [CtxNum-1:0]                  ctx,
-    input logic      [CtxNum-1:0]                  busy,
-    input logic                                    head,
-    input logic                                    start,
-    input logic                                    start_ctx,
-    input logic                                    release_slot,
-    input logic                                    hold,
-    input logic                                    expired,
-    input logic      [       1:0][StoreCces-1:0]   written,
+    input slot_ctx_t [CtxNum-1:0]                ctx,
+    input logic      [CtxNum-1:0]                busy,
+    input logic                                  head,
+    input logic                                  start,
+    input logic                                  start_ctx,
+    input logic                                  release_slot,
+    input logic                                  hold,
+    input logic                                  expired,
+    input logic      [       1:0][StoreCces-1:0] written,
 
     // Candidate, taken for preparation or for its record
     output logic    ready,        // checked and waiting
@@ -28,6 +28,7 @@ module atl_sched_pbch
     output logic    starts_at_2,
     input  logic    take,
     output logic    open,         // a PBCH job of the head slot is still to be dispatched
+    output logic    settled,      // the head slot's written map can be read
 
     // Event counting of INVALID records, shared with the descriptor checks
     input  logic invalid_record,
@@ -46,7 +47,6 @@ module atl_sched_pbch
 
   // SETTLING
   logic [CtxNum-1:0][SettleWidth-1:0] age_q;
-  logic settled;
 
   for (genvar c = 0; c < CtxNum; c++) begin : g_age
     always_ff @(posedge clk) begin

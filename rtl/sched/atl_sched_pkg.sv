@@ -21,6 +21,31 @@ package atl_sched_pkg;
     logic [SsWidth-1:0] ss;
   } cand_t;
 
+
+  // UCI JOBS
+  // Outcome of a UCI descriptor known at fetch time, as for a table entry
+  typedef struct packed {
+    cand_state_e state;
+    cce_t first_cce;
+    e_t e;
+    a_t a;  // zero after a descriptor error
+    k_t k;
+    rm_param_t rm;
+    lsize_e lsize;  // code 0 already taken as L = 8
+  } uci_job_t;
+
+  // The job's CCEs end by CCE 127, first_cce + ceil(E / 108) <= 128 with no divider
+  function automatic logic uci_cces_fit(cce_t first_cce, e_t e);
+    return 15'(e) + 15'(LlrsPerCce) * 15'(first_cce) <= 15'(LlrsPerCce * StoreCces);
+  endfunction
+
+  // Store CCEs of a UCI job: CCE m is used when 108m < E
+  function automatic logic [StoreCces-1:0] uci_cce_window(cce_t first_cce, e_t e);
+    logic [UciCceMax-1:0] cces;
+    for (int m = 0; m < UciCceMax; m++) cces[m] = e > e_t'(LlrsPerCce * m);
+    return StoreCces'(cces) << first_cce;
+  endfunction
+
   /* verilator lint_off UNUSEDSIGNAL */  // the checks read only some fields of their arguments
   // Dispatch lists: bad entries first, then AL 16 down to AL 1
   localparam int unsigned ListNum = 6;

@@ -5,7 +5,8 @@ UNIT_FILES_sched := rtl/pkg/atl_pkg.sv rtl/if/atl_slot_if.sv rtl/if/atl_axi_rd_i
   rtl/lib/atl_fakeram7_128x64.sv rtl/lib/atl_ram_1p.sv \
   rtl/sched/atl_sched_pkg.sv rtl/sched/atl_sched_fetch.sv rtl/sched/atl_sched_table.sv \
   rtl/sched/atl_sched_report.sv rtl/sched/atl_sched_dec.sv rtl/sched/atl_sched_pbch.sv \
-  rtl/sched/atl_sched.sv
+  rtl/sched/atl_sched_uci.sv rtl/sched/atl_sched_dispatch.sv \
+  rtl/sched/atl_sched_prep.sv rtl/sched/atl_sched.sv
 CHK_FILES_sched := rtl/sched/atl_sched_chk.sv rtl/sched/atl_sched_bind.sv rtl/lib/atl_ram_1p_chk.sv \
   rtl/lib/atl_ram_1p_bind.sv
 TB_FILES_sched := dv/unit/sched/tb_atl_sched.sv
