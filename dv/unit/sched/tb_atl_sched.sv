@@ -3,7 +3,8 @@ module tb_atl_sched;
   import atl_pkg::*;
 
   localparam int unsigned WatchdogCycles = 600_000;
-  localparam int RowNum = CandMax + PbchNum;  // table rows, then one row per PBCH job
+  localparam int RowNum = CandMax + PbchNum + UciNum;  // table rows, PBCH rows, UCI rows
+  localparam int UciRow = CandMax + PbchNum;  // row of UCI job 0
   localparam int unsigned SlotTimeout = 60_000;
 
   logic clk = 1'b0;
@@ -123,7 +124,7 @@ module tb_atl_sched;
     return n;
   endfunction
 
-  function automatic rm_param_t ref_rm(int k, int e);
+  function automatic rm_param_t ref_rm(int k, int e, int n_max = 9);
     int c;
     int n1;
     int n2;
@@ -134,7 +135,7 @@ module tb_atl_sched;
     else n1 = c;
     n2 = ceil_log2(8 * k);
     n  = n1 < n2 ? n1 : n2;
-    if (n > 9) n = 9;
+    if (n > n_max) n = n_max;
     if (n < 5) n = 5;
     p.n_log2 = 4'(n);
     if (e >= (1 << n)) p.mode = RM_REPEAT;
@@ -180,6 +181,39 @@ module tb_atl_sched;
     return l == LSIZE_8_RSVD ? 3 : int'(l);
   endfunction
 
+  // UCI code rules of the UCI jobs section
+  function automatic int ref_uci_k(int a);
+    return a + (a <= 19 ? 6 : 11);
+  endfunction
+
+  function automatic int ref_uci_cces(int e);
+    return (e + 107) / 108;
+  endfunction
+
+  function automatic bit ref_uci_invalid(uci_desc_t d);
+    int a;
+    int e;
+    int k;
+    int n_pc;
+    a = int'(d.a);
+    e = int'(d.e);
+    k = ref_uci_k(a);
+    n_pc = k <= 25 ? 3 : 0;
+    if (a < 12 || a > 140) return 1;
+    if (e > 8192) return 1;
+    if (e < k + n_pc) return 1;
+    if (ref_rm(k, e, 10).n_log2 == 4'd10) return 1;
+    return int'(d.first_cce) + ref_uci_cces(e) > 128;
+  endfunction
+
+  function automatic logic [StoreCces-1:0] ref_uci_window(uci_desc_t d);
+    logic [StoreCces-1:0] cces;
+    cces = '0;
+    for (int m = 0; m < ref_uci_cces(int'(d.e)) && int'(d.first_cce) + m < StoreCces; m++)
+      cces[int'(d.first_cce)+m] = 1'b1;
+    return cces;
+  endfunction
+
   function automatic bit same_job(desc_t x, desc_t y);
     return x.coreset == y.coreset && x.first_cce == y.first_cce && x.al == y.al && x.a == y.a &&
         x.c_init == y.c_init;
@@ -217,6 +251,12 @@ module tb_atl_sched;
     int pbch_llr_sum[PbchNum];
     bit pbch_prep_due[PbchNum];  // the PBCH job must reach rate recovery
     bit pbch_prepared[PbchNum];
+    plan_t uci_plan[UciNum];  // desc unused, the descriptor is in uci_desc
+    uci_desc_t uci_desc[UciNum];
+    int uci_llr_sum[UciNum];
+    bit uci_prep_due[UciNum];
+    bit uci_prepared[UciNum];
+    int uci_beats_seen;
     bit table_prepared;
     bit recorded[RowNum];
     int records;
@@ -263,26 +303,40 @@ module tb_atl_sched;
   record_tail_t pbch_tail_seen[PbchNum];
   payload_t pbch_payload_seen[PbchNum];
 
+  // UCI descriptors, errors, plans and sums for the next add_slot, and the last UCI records seen
+  uci_desc_t uci_desc_next[UciNum];
+  bit uci_err_next[UciNum];
+  plan_t uci_plan_next[UciNum];
+  int uci_sum_next[UciNum];
+  record_tail_t uci_tail_seen[UciNum];
+  payload_t uci_payload_seen[UciNum];
+  bit uci_escalate_forced = 0;  // the power unit model asks every UCI job to escalate
+
   function automatic int job_row(job_t j);
+    if (j.uci) return UciRow + int'(j.entry);
     return j.pbch ? CandMax + int'(j.entry) : int'(j.entry);
   endfunction
 
   function automatic plan_t head_plan(int row);
+    if (row >= UciRow) return slots[head_slot].uci_plan[row-UciRow];
     if (row >= CandMax) return slots[head_slot].pbch_plan[row-CandMax];
     return slots[head_slot].plan[row];
   endfunction
 
   // Starting list size code, L = 2 flag and AL code of a row's job in the head slot
   function automatic int row_lsize(int row);
+    if (row >= UciRow) return lsize_code(slots[head_slot].uci_desc[row-UciRow].lsize);
     if (row >= CandMax) return lsize_code(slots[head_slot].cfg.pbch[row-CandMax].lsize);
     return slots[head_slot].job_lsize[row];
   endfunction
 
   function automatic bit row_starts_2(int row);
+    if (row >= UciRow) return 0;
     return row >= CandMax ? row_lsize(row) == 1 : slots[head_slot].job_starts_2[row];
   endfunction
 
   function automatic int row_al(int row);
+    if (row >= UciRow) return 0;
     return row >= CandMax ? 3 : int'(slots[head_slot].plan[row].desc.al);
   endfunction
 
@@ -351,6 +405,56 @@ module tb_atl_sched;
           x.metric = 16'(found ? pl.metric : pl.esc_metric);
           x.llr_sum = 16'(s.pbch_llr_sum[p]);
           if (found) s.x_payload[row] = pl.payload & payload_t'(32'hffff_ffff);
+        end
+      end
+      s.x_tail[row] = x;
+    end
+  endfunction
+
+  // UCI rows: fetch-time checks, written map, then one decode at the descriptor's list size
+  function automatic void build_uci_reference(ref slot_t s);
+    for (int u = 0; u < UciNum; u++) begin
+      record_tail_t x;
+      plan_t pl;
+      uci_desc_t d;
+      int row;
+      int l;
+      bit found;
+      row = UciRow + u;
+      d = s.uci_desc[u];
+      pl = s.uci_plan[u];
+      x = '0;
+      x.uci = 1'b1;
+      x.entry = 6'(u);
+      x.seq = s.cfg.seq;
+      x.a = d.a;
+      s.x_payload[row] = '0;
+      s.x_decoded[row] = 0;
+      s.uci_prep_due[u] = 0;
+      if (u >= int'(s.cfg.uci_count)) begin
+        s.x_tail[row] = x;
+        continue;
+      end
+      if (pl.desc_error) begin
+        x.status = ST_DESC_ERROR;
+        x.a = '0;
+      end else if (ref_uci_invalid(d)) begin
+        x.status = ST_INVALID;
+      end else if ((ref_uci_window(d) & ~s.written) != '0) begin
+        x.status = ST_LLR_MISSING;
+      end else begin
+        s.uci_prep_due[u] = 1;
+        if (pl.rrec_missing) begin
+          x.status = ST_LLR_MISSING;
+        end else begin
+          l = lsize_code(d.lsize);
+          found = l >= pl.found_from;
+          s.x_decoded[row] = 1;
+          x.status = found ? ST_FOUND : ST_NOT_FOUND;
+          x.lsize = lsize_e'(l);
+          x.metric = 16'(found ? pl.metric : pl.esc_metric);
+          {x.llr_sum_hi, x.llr_sum} = 18'(s.uci_llr_sum[u]);
+          if (found) s.x_payload[row] = pl.payload;
         end
       end
       s.x_tail[row] = x;
@@ -531,13 +635,26 @@ module tb_atl_sched;
         owned = 0;
         for (int i = head_slot; i < slots.size(); i++) begin
           logic [AxiAddrWidth-1:0] base;
+          logic [AxiAddrWidth-1:0] uci_base;
           base = {slots[i].cfg.table_addr[AxiAddrWidth-1:4], 4'b0};
+          uci_base = {slots[i].cfg.uci_addr[AxiAddrWidth-1:4], 4'b0};
           if (beat_addr >= base && beat_addr < base + AxiAddrWidth'(16 * slots[i].cfg.table_count))
           begin
             slots[i].beats_seen++;
             owned = 1;
             if (slots[i].beats_seen > int'(slots[i].cfg.table_count))
               fail("descriptor beat fetched twice");
+            if (slots[i].uci_beats_seen != int'(slots[i].cfg.uci_count))
+              fail("candidate descriptor read ahead of the UCI table");
+          end
+          if (beat_addr >= uci_base &&
+              beat_addr < uci_base + AxiAddrWidth'(16 * slots[i].cfg.uci_count)) begin
+            slots[i].uci_beats_seen++;
+            owned = 1;
+            if (beat_addr != uci_base + AxiAddrWidth'(16 * (slots[i].uci_beats_seen - 1)))
+              fail($sformatf("UCI descriptor at %h out of table order", beat_addr));
+            if (slots[i].uci_beats_seen > int'(slots[i].cfg.uci_count))
+              fail("UCI descriptor beat fetched twice");
           end
         end
         if (!owned) fail($sformatf("read of %h outside every pending table", beat_addr));
@@ -608,10 +725,36 @@ module tb_atl_sched;
       fail($sformatf("%s job fields of PBCH %0d: %p", who, j.entry, j));
   endfunction
 
+  // UCI job fields from the slot's UCI descriptor
+  function automatic void check_uci_job(job_t j, string who);
+    uci_desc_t d;
+    slot_t s;
+    int k;
+    s = slots[head_slot];
+    if (int'(j.entry) >= int'(s.cfg.uci_count)) begin
+      fail($sformatf("%s UCI job %0d beyond the UCI count", who, j.entry));
+      return;
+    end
+    d = s.uci_desc[j.entry];
+    k = ref_uci_k(int'(d.a));
+    if (!s.uci_prep_due[j.entry])
+      fail($sformatf("%s job of UCI %0d, which must not be prepared", who, j.entry));
+    if (j.ctx != 1'(s.ctx) || j.half != s.cfg.half) fail($sformatf("%s UCI job ctx or half", who));
+    if (j.pbch || j.pbch_phase != 0 || j.coreset != 0 || j.first_cce != d.first_cce ||
+        j.al != AL_1 || j.a != d.a || int'(j.k) != k || int'(j.e) != int'(d.e) ||
+        j.rm != ref_rm(k, int'(d.e), 10) || j.c_init != 0 || j.rnti_mask != 0 ||
+        lsize_code(j.lsize) != lsize_code(d.lsize) || j.lsize == LSIZE_8_RSVD)
+      fail($sformatf("%s job fields of UCI %0d: %p", who, j.entry, j));
+  endfunction
+
   function automatic void check_job(job_t j, string who);
     slot_t s;
     plan_t p;
     int e;
+    if (j.uci) begin
+      check_uci_job(j, who);
+      return;
+    end
     if (j.pbch) begin
       check_pbch_job(j, who);
       return;
@@ -670,6 +813,7 @@ module tb_atl_sched;
           job.rrec_done <= 1'b1;
           job.rrec_llr_missing <= head_plan(job_row(rrec_job)).rrec_missing;
           // A table job gets any sum and never the floor flag
+          if (rrec_job.uci) job.rrec_llr_sum <= 18'(slots[head_slot].uci_llr_sum[rrec_job.entry]);
           if (rrec_job.pbch) begin
             int sum;
             sum = slots[head_slot].pbch_llr_sum[rrec_job.entry];
@@ -685,7 +829,20 @@ module tb_atl_sched;
         if (rrec_active) fail("rrec job while busy");
         rrec_job = job.job;
         check_job(job.job, "rrec");
-        if (job.job.pbch) begin
+        if (job.job.uci) begin
+          // UCI jobs after the PBCH jobs and ahead of the table jobs, in UCI table order
+          if (slots[head_slot].table_prepared)
+            fail($sformatf("UCI %0d prepared after a table job", job.job.entry));
+          for (int p = 0; p < PbchNum; p++) begin
+            if (slots[head_slot].pbch_prep_due[p] && !slots[head_slot].pbch_prepared[p])
+              fail($sformatf("UCI %0d prepared ahead of PBCH %0d", job.job.entry, p));
+          end
+          for (int u = 0; u < int'(job.job.entry); u++) begin
+            if (slots[head_slot].uci_prep_due[u] && !slots[head_slot].uci_prepared[u])
+              fail($sformatf("UCI %0d prepared ahead of UCI %0d", job.job.entry, u));
+          end
+          if (int'(job.job.entry) < UciNum) slots[head_slot].uci_prepared[job.job.entry] = 1;
+        end else if (job.job.pbch) begin
           // PBCH jobs first, PBCH 0 before PBCH 1, without waiting for the descriptors
           if (slots[head_slot].table_prepared)
             fail($sformatf("PBCH %0d prepared after a table job", job.job.entry));
@@ -700,10 +857,14 @@ module tb_atl_sched;
             if (slots[head_slot].pbch_prep_due[p] && !slots[head_slot].pbch_prepared[p])
               fail($sformatf("entry %0d prepared ahead of PBCH %0d", job.job.entry, p));
           end
+          for (int u = 0; u < UciNum; u++) begin
+            if (slots[head_slot].uci_prep_due[u] && !slots[head_slot].uci_prepared[u])
+              fail($sformatf("entry %0d prepared ahead of UCI %0d", job.job.entry, u));
+          end
           slots[head_slot].table_prepared = 1;
         end
         // Descending AL, table order within an AL
-        if (!job.job.pbch && order_al >= 0 && (int'(job.job.al) > order_al ||
+        if (!job.job.pbch && !job.job.uci && order_al >= 0 && (int'(job.job.al) > order_al ||
             int'(job.job.al) == order_al && int'(job.job.entry) <= order_entry))
           fail($sformatf(
                "entry %0d at AL code %0d prepared after entry %0d at AL code %0d",
@@ -712,7 +873,7 @@ module tb_atl_sched;
                order_entry,
                order_al
                ));
-        if (!job.job.pbch) begin
+        if (!job.job.pbch && !job.job.uci) begin
           order_al = int'(job.job.al);
           order_entry = int'(job.job.entry);
         end
@@ -855,12 +1016,21 @@ module tb_atl_sched;
           fail("decode on the wrong channel half");
         if (int'(dec.cons_entry) != cons_entry_of[dec_entry])
           fail("decode on the wrong cons entry");
-        if (dec_entry >= CandMax) begin
-          if (!dec.pbch || dec.a != 8'd32 || int'(dec.k) != 56 || int'(dec.n_log2) != 9 ||
+        if (dec_entry >= UciRow) begin
+          uci_desc_t d;
+          int k;
+          d = s.uci_desc[dec_entry-UciRow];
+          k = ref_uci_k(int'(d.a));
+          if (!dec.uci || dec.pbch || dec.a != d.a || int'(dec.k) != k ||
+              dec.n_log2 != ref_rm(k, int'(d.e), 10).n_log2 || dec.rnti_mask != 0 ||
+              dec.et_enable != s.cfg.et_enable)
+            fail($sformatf("decode parameters of UCI %0d", dec_entry - UciRow));
+        end else if (dec_entry >= CandMax) begin
+          if (dec.uci || !dec.pbch || dec.a != 8'd32 || int'(dec.k) != 56 || int'(dec.n_log2) != 9 ||
               dec.rnti_mask != 0 || dec.et_enable != s.cfg.et_enable)
             fail($sformatf("decode parameters of PBCH %0d", dec_entry - CandMax));
         end else begin
-          if (dec.pbch || dec.a != p.desc.a || int'(dec.k) != int'(p.desc.a) + 24 ||
+          if (dec.pbch || dec.uci || dec.a != p.desc.a || int'(dec.k) != int'(p.desc.a) + 24 ||
               dec.n_log2 != ref_rm(int'(p.desc.a) + 24, 108 << p.desc.al).n_log2)
             fail($sformatf("decode parameters of entry %0d", dec_entry));
           if (dec.rnti != s.cfg.rnti || dec.rnti_mask != s.job_mask[dec_entry] ||
@@ -908,7 +1078,7 @@ module tb_atl_sched;
 
   always @(posedge clk) begin
     if (!rst_n) esc.escalate <= 1'b0;
-    else esc.escalate <= esc_compared && esc.esc_metric < esc_limit;
+    else esc.escalate <= esc_compared && esc.esc_metric < esc_limit || uci_escalate_forced;
   end
 
   // Escalation inputs one cycle after each decode ends, when they show that decode
@@ -960,6 +1130,13 @@ module tb_atl_sched;
   int inflight = 0;
   longint unsigned response_due[$];
 
+  function automatic bit rrec_missing_only(slot_t s, int row);
+    if (row >= UciRow) return s.uci_prep_due[row-UciRow];
+    if (row >= CandMax) return s.pbch_prep_due[row-CandMax];
+    return s.leader[row] >= 0 && !s.plan[s.leader[row]].missing &&
+        s.plan[s.leader[row]].rrec_missing;
+  endfunction
+
   function automatic void check_record(logic [AxiAddrWidth-1:0] addr, payload_t payload,
                                        record_tail_t t, cell_id_t cell_id, logic lmax64);
     slot_t s;
@@ -973,12 +1150,16 @@ module tb_atl_sched;
 
     s = slots[head_slot];
     e = int'(t.entry);
-    row = t.pbch ? CandMax + e : e;
+    row = t.uci ? UciRow + e : (t.pbch ? CandMax + e : e);
+    if (t.uci && (t.pbch || e >= int'(s.cfg.uci_count))) begin
+      fail($sformatf("record for UCI %0d beyond the UCI count", e));
+      return;
+    end
     if (t.pbch && (e >= PbchNum || !s.cfg.pbch[e%PbchNum].enable)) begin
       fail($sformatf("record for PBCH %0d, which is not enabled", e));
       return;
     end
-    if (!t.pbch && e >= int'(s.cfg.table_count)) begin
+    if (!t.pbch && !t.uci && e >= int'(s.cfg.table_count)) begin
       fail($sformatf("record for entry %0d beyond the table", e));
       return;
     end
@@ -999,17 +1180,20 @@ module tb_atl_sched;
     x_payload = s.x_payload[row];
     if (s.x_decoded[row]) begin
       int lead;
-      lead = t.pbch ? row : s.leader[e];
+      lead = t.pbch || t.uci ? row : s.leader[e];
       x.cycles = (last_done[lead] - first_start[lead] > 65535) ? 16'hffff :
           16'(last_done[lead] - first_start[lead]);
     end
 
-    // A budget record may stand for any entry not yet settled when the budget ran out.
-    budget_ok = s.allow_budget && t.status == ST_BUDGET && !(x.status inside {ST_INVALID,
-        ST_DESC_ERROR, ST_LLR_MISSING});
+    // A budget record may stand for any entry not yet settled when the budget ran out. That
+    // includes a job whose CCEs are all in the written map but which rate recovery would have
+    // found missing, because the budget can stop its preparation first.
+    budget_ok = s.allow_budget && t.status == ST_BUDGET && (!(x.status inside {ST_INVALID,
+        ST_DESC_ERROR, ST_LLR_MISSING}) || x.status == ST_LLR_MISSING && rrec_missing_only(s, row));
     if (budget_ok) begin
       if (payload != '0 || t.rnti != 0 || t.rnti_idx != 0 || t.metric != 0 || t.a != x.a ||
-          t.seq != x.seq || t.pbch != x.pbch || t.llr_sum != 0)
+          t.seq != x.seq || t.pbch != x.pbch || t.uci != x.uci || t.llr_sum != 0 ||
+          t.llr_sum_hi != 0 || t.uci && t.escalated)
         fail($sformatf("budget record of row %0d: %p", row, t));
     end else if (t != x || payload != x_payload) begin
       fail($sformatf("record of row %0d\n  seen     %p\n  expected %p", row, t, x));
@@ -1018,9 +1202,13 @@ module tb_atl_sched;
       pbch_tail_seen[e%PbchNum] = t;
       pbch_payload_seen[e%PbchNum] = payload;
     end
+    if (t.uci) begin
+      uci_tail_seen[e%UciNum] = t;
+      uci_payload_seen[e%UciNum] = payload;
+    end
 
     // The model has no cycle timing and numbers slots on its own
-    if (model_check && !t.pbch) begin
+    if (model_check && !t.pbch && !t.uci) begin
       record_tail_t m;
       m = model_tail[e];
       m.seq = t.seq;
@@ -1157,6 +1345,19 @@ module tb_atl_sched;
   endgroup
 
   cg_pbch_record pbch_cover = new();
+
+  covergroup cg_uci_record with function sample (status_e status);
+    cp_status: coverpoint status {
+      bins not_found = {ST_NOT_FOUND};
+      bins found = {ST_FOUND};
+      bins budget = {ST_BUDGET};
+      bins invalid = {ST_INVALID};
+      bins llr_missing = {ST_LLR_MISSING};
+      bins desc_error = {ST_DESC_ERROR};
+    }
+  endgroup
+
+  cg_uci_record uci_cover = new();
   int interleaver_records = 0;
   int rule_records[RuleNum] = '{default: 0};
 
@@ -1170,7 +1371,9 @@ module tb_atl_sched;
       e = int'(res.tail.entry);
       members = 0;
       rule = RULE_NONE;
-      if (res.tail.pbch) begin
+      if (res.tail.uci) begin
+        uci_cover.sample(res.tail.status);
+      end else if (res.tail.pbch) begin
         pbch_cover.sample(res.tail.status, res.tail.escalated, res.tail.entry[0]);
       end else if (e < CandMax) begin
         for (int i = 0; i < int'(s.cfg.table_count); i++)
@@ -1213,9 +1416,11 @@ module tb_atl_sched;
           if (int'(slot.release_ctx) != s.ctx || slot.release_half != s.cfg.half)
             fail("release of the wrong context or half");
           if (s.beats_seen != int'(s.cfg.table_count)) fail("release before every descriptor beat");
-          if (s.records != int'(s.cfg.table_count) + pbch_count(s.cfg))
+          if (s.records != int'(s.cfg.table_count) + pbch_count(s.cfg) + int'(s.cfg.uci_count))
             fail($sformatf("release with %0d of %0d records", s.records,
-                           int'(s.cfg.table_count) + pbch_count(s.cfg)));
+                           int'(s.cfg.table_count) + pbch_count(s.cfg) + int'(s.cfg.uci_count)));
+          if (s.uci_beats_seen != int'(s.cfg.uci_count))
+            fail("release before every UCI descriptor beat");
           if (inflight != 0 || res.valid) fail("release with a record in flight");
           if (rrec_active || cons_active || job.rrec_busy || job.cons_busy)
             fail("release while a preparation runs");
@@ -1402,6 +1607,7 @@ module tb_atl_sched;
 
   // Store CCE offset of a hole in each PBCH job's CCEs for the next add_slot, -1 for none
   int pbch_hole[PbchNum] = '{default: -1};
+  int store_holes[$];  // further store CCEs left unwritten in the next add_slot
 
   // Place the table in memory and queue the slot
   task automatic add_slot(slot_ctx_t cfg, plan_t plan[CandMax], bit allow_budget, int holes = 0);
@@ -1417,6 +1623,12 @@ module tb_atl_sched;
     s.pbch_plan = pbch_plan_next;
     s.pbch_llr_sum = pbch_sum_next;
     s.pbch_prepared = '{default: 0};
+    s.uci_desc = uci_desc_next;
+    s.uci_plan = uci_plan_next;
+    s.uci_llr_sum = uci_sum_next;
+    s.uci_prepared = '{default: 0};
+    s.uci_beats_seen = 0;
+    for (int u = 0; u < UciNum; u++) s.uci_plan[u].desc_error = uci_err_next[u];
     s.table_prepared = 0;
     s.written = '1;
     for (int i = 0; i < holes; i++) s.written[rnd_range(0, StoreCces - 1)] = 1'b0;
@@ -1424,6 +1636,8 @@ module tb_atl_sched;
       if (pbch_hole[p] >= 0) s.written[cfg.pbch[p].first_cce+7'(pbch_hole[p])] = 1'b0;
       pbch_hole[p] = -1;
     end
+    foreach (store_holes[i]) s.written[store_holes[i]] = 1'b0;
+    store_holes.delete();
     for (int i = 0; i < int'(cfg.table_count); i++) begin
       coreset_t g;
       g = cfg.coreset[plan[i].desc.coreset];
@@ -1432,12 +1646,20 @@ module tb_atl_sched;
     end
     build_reference(s);
     build_pbch_reference(s);
+    build_uci_reference(s);
     for (int i = 0; i < int'(cfg.table_count); i++) begin
       logic [AxiAddrWidth-1:0] addr;
       addr = {cfg.table_addr[AxiAddrWidth-1:4], 4'b0} + AxiAddrWidth'(16 * i);
       memory[addr] = plan[i].desc;
       if (plan[i].desc_error) err_beats.push_back(addr);
     end
+    for (int u = 0; u < int'(cfg.uci_count); u++) begin
+      logic [AxiAddrWidth-1:0] addr;
+      addr = {cfg.uci_addr[AxiAddrWidth-1:4], 4'b0} + AxiAddrWidth'(16 * u);
+      memory[addr] = s.uci_desc[u];
+      if (uci_err_next[u]) err_beats.push_back(addr);
+    end
+    uci_err_next = '{default: 0};
 
     // Regs model: wait for a free context and half, then show the start until it is taken
     @(posedge clk);
@@ -2424,6 +2646,283 @@ module tb_atl_sched;
     finish_case("preparation cancelled by the budget just before the slot ends");
   endtask
 
+
+  // UCI JOBS
+  // A UCI descriptor with random reserved bits. Fields left at -1 are drawn so that the job
+  // passes every check.
+  function automatic uci_desc_t make_uci_desc(int a = -1, int e = -1, int first_cce = -1);
+    uci_desc_t d;
+    int k;
+    d = uci_desc_t'({rnd(), rnd(), rnd(), rnd()});
+    d.a = 8'(a >= 0 ? a : rnd_range(12, 140));
+    k = ref_uci_k(int'(d.a));
+    if (e >= 0) d.e = 14'(e);
+    else d.e = 14'(rnd_range(k + (k <= 25 ? 3 : 0), k > 64 ? 576 : 8192));
+    if (first_cce >= 0) d.first_cce = 7'(first_cce);
+    else d.first_cce = 7'(rnd_range(0, 128 - ref_uci_cces(int'(d.e))));
+    d.lsize = lsize_e'(rnd_range(0, 3));
+    return d;
+  endfunction
+
+  // Decode plans and LLR magnitude sums of every UCI job for the next slot
+  function automatic void uci_plans();
+    for (int u = 0; u < UciNum; u++) begin
+      plan_t p;
+      p = make_pbch_plan();
+      p.payload = '0;
+      for (int i = 0; i < int'(uci_desc_next[u].a) && i < AMax; i++) p.payload[i] = 1'(rnd());
+      uci_plan_next[u] = p;
+      uci_sum_next[u] = rnd_range(0, 253952);
+    end
+  endfunction
+
+  function automatic slot_ctx_t uci_cfg(int table_count, int uci_count, int half, int row,
+                                        int uci_offset_beats = 0);
+    slot_ctx_t cfg;
+    cfg = pbch_cfg(table_count, half, row);
+    cfg.uci_addr = next_table(uci_offset_beats);
+    cfg.uci_count = 5'(uci_count);
+    return cfg;
+  endfunction
+
+  function automatic int uci_records_by(slot_t s, status_e status);
+    int n = 0;
+    for (int u = 0; u < int'(s.cfg.uci_count); u++) n += int'(s.x_tail[UciRow+u].status == status);
+    return n;
+  endfunction
+
+  // UCI counts of 0, 1 and 16 beside tables and PBCH jobs. The 16 descriptors start five beats
+  // below a 4 KB boundary, so their first burst is cut there, and the last UCI job decodes
+  // slowly in a slot without a table, so the slot end waits for its record.
+  task automatic case_uci_counts();
+    int count[4] = '{0, 1, 16, 2};
+    int entries[4] = '{6, 5, 20, 0};
+    for (int round = 0; round < 4; round++) begin
+      slot_ctx_t cfg;
+      plan_t plan[CandMax];
+      slot_t s;
+      cfg = uci_cfg(entries[round], count[round], round % 2, 20 + round, round == 2 ? 256 - 5 : 0);
+      for (int i = 0; i < entries[round]; i++) plan[i] = make_plan(make_good_desc(cfg));
+      pbch_plans();
+      if (round >= 1 && round <= 2) cfg.pbch[round-1] = make_pbch(rnd_range(0, 120));
+      for (int u = 0; u < UciNum; u++) uci_desc_next[u] = make_uci_desc();
+      uci_plans();
+      if (round == 3) begin
+        uci_plan_next[1].dec_delay = 2000;
+        uci_plan_next[1].found_from = 1;
+      end
+      memory_fast = round == 2;
+      add_slot(cfg, plan, 0);
+      wait_slots_done("UCI counts");
+      memory_fast = 0;
+      s = slots[slots.size()-1];
+      for (int u = 0; u < count[round]; u++) begin
+        if (!s.recorded[UciRow+u]) fail($sformatf("round %0d: no record for UCI %0d", round, u));
+        if (s.uci_prep_due[u] && !s.uci_prepared[u])
+          fail($sformatf("round %0d: UCI %0d never prepared", round, u));
+      end
+      if (uci_records_by(s, ST_FOUND) + uci_records_by(s, ST_NOT_FOUND) != count[round])
+        fail($sformatf("round %0d: some UCI job was not decoded", round));
+    end
+    finish_case("UCI counts 0, 1 and 16, slot end after the last UCI record");
+  endtask
+
+  // The checks at their edges, one job each, with the outcome the specification gives
+  typedef struct {
+    int a;
+    int e;
+    int first_cce;
+    status_e status;
+  } uci_edge_t;
+
+  task automatic case_uci_validation();
+    uci_edge_t edges[2][UciNum] = '{
+        '{
+            '{11, 200, 0, ST_INVALID},  // A below 12
+            '{12, 200, 0, ST_NOT_FOUND},
+            '{140, 300, 10, ST_NOT_FOUND},
+            '{141, 300, 10, ST_INVALID},  // A above 140
+            '{12, 20, 20, ST_INVALID},  // K = 18, E = K + n_PC - 1
+            '{12, 21, 21, ST_NOT_FOUND},
+            '{19, 27, 22, ST_INVALID},  // K = 25, E = K + n_PC - 1
+            '{19, 28, 23, ST_NOT_FOUND},
+            '{20, 30, 24, ST_INVALID},  // K = 31, E = K - 1
+            '{20, 31, 25, ST_NOT_FOUND},
+            '{30, 8192, 52, ST_NOT_FOUND},  // 76 CCEs ending at CCE 127
+            '{30, 8193, 0, ST_INVALID},  // E above 8,192
+            '{54, 576, 30, ST_NOT_FOUND},  // K = 65, N = 512
+            '{54, 577, 30, ST_INVALID},  // K = 65, N = 1024
+            '{40, 108, 127, ST_NOT_FOUND},  // one CCE ending at CCE 127
+            '{40, 109, 127, ST_INVALID}  // two CCEs, the second past CCE 127
+        },
+        '{
+            '{30, 8192, 53, ST_INVALID},  // 76 CCEs ending at CCE 128
+            '{24, 216, 100, ST_NOT_FOUND},  // two CCEs ending at CCE 101
+            '{65, 2000, 0, ST_INVALID},  // K = 76, N = 1024
+            '{53, 900, 0, ST_NOT_FOUND},  // K = 64 with E above 576, N = 512
+            '{12, 21, 40, ST_DESC_ERROR},
+            '{141, 300, 40, ST_DESC_ERROR},  // the error ahead of the invalid A
+            '{30, 400, 60, ST_LLR_MISSING},  // CCE 62 is not written
+            '{11, 400, 60, ST_INVALID},  // invalid and unwritten
+            '{19, 28, 0, ST_NOT_FOUND},
+            '{15, 1000, 3, ST_NOT_FOUND},
+            '{100, 500, 2, ST_NOT_FOUND},
+            '{140, 151, 0, ST_NOT_FOUND},  // K = 151 = E
+            '{140, 150, 0, ST_INVALID},
+            '{26, 37, 9, ST_NOT_FOUND},
+            '{12, 0, 0, ST_INVALID},
+            '{19, 2000, 100, ST_NOT_FOUND}
+        }
+    };
+    int invalid_before;
+    int missing_before;
+    int err_before;
+    int status_before[16];
+    for (int round = 0; round < 2; round++) begin
+      slot_ctx_t cfg;
+      plan_t plan[CandMax];
+      slot_t s;
+      invalid_before = invalid_pulses;
+      missing_before = llr_missing_pulses;
+      err_before = desc_err_pulses;
+      status_before = status_seen;
+      cfg = uci_cfg(3, UciNum, round, 30 + round);
+      for (int i = 0; i < 3; i++) plan[i] = make_plan(make_good_desc(cfg));
+      pbch_plans();
+      for (int u = 0; u < UciNum; u++) begin
+        uci_desc_next[u] = make_uci_desc(edges[round][u].a, edges[round][u].e,
+                                         edges[round][u].first_cce);
+        uci_err_next[u] = edges[round][u].status == ST_DESC_ERROR;
+      end
+      uci_plans();
+      for (int u = 0; u < UciNum; u++) uci_plan_next[u].found_from = 4;
+      if (round == 1) store_holes.push_back(62);
+      add_slot(cfg, plan, 0, 0);
+      s = slots[slots.size()-1];
+      wait_slots_done("UCI validation");
+      for (int u = 0; u < UciNum; u++) begin
+        if (s.x_tail[UciRow+u].status != edges[round][u].status)
+          fail($sformatf("round %0d UCI %0d: reference gives %s, the case expects %s", round, u,
+                         s.x_tail[UciRow+u].status.name(), edges[round][u].status.name()));
+      end
+      if (invalid_pulses - invalid_before != status_seen[ST_INVALID] - status_before[ST_INVALID] ||
+          llr_missing_pulses - missing_before !=
+          status_seen[ST_LLR_MISSING] - status_before[ST_LLR_MISSING] ||
+          desc_err_pulses - err_before != status_seen[ST_DESC_ERROR] - status_before[ST_DESC_ERROR])
+        fail($sformatf("round %0d: %0d INVALID, %0d LLR_MISSING and %0d DESC_ERROR events", round,
+                       invalid_pulses - invalid_before, llr_missing_pulses - missing_before,
+                       desc_err_pulses - err_before));
+    end
+    finish_case("UCI checks at their edges, descriptor errors and unwritten CCEs");
+  endtask
+
+  // The budget stops UCI 1 in its decode. UCI 2 is not decoded, UCI 3 to 5 keep INVALID,
+  // DESC_ERROR and LLR_MISSING, and the table entries report BUDGET.
+  task automatic case_uci_budget();
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    record_tail_t t;
+    cfg = uci_cfg(4, 6, 1, 40);
+    cfg.expected = '0;
+    cfg.budget = 24'd700;
+    for (int i = 0; i < 4; i++) plan[i] = make_plan(make_good_desc(cfg));
+    pbch_plans();
+    for (int u = 0; u < UciNum; u++) uci_desc_next[u] = make_uci_desc(-1, -1, 100);
+    for (int u = 0; u < 3; u++) uci_desc_next[u] = make_uci_desc(40, 300, 10 + 4 * u);
+    uci_desc_next[1].lsize = LSIZE_4;
+    uci_desc_next[3] = make_uci_desc(141, 300, 30);
+    uci_err_next[4] = 1'b1;
+    uci_desc_next[5] = make_uci_desc(40, 300, 40);
+    store_holes.push_back(41);
+    uci_plans();
+    for (int u = 0; u < 3; u++) begin
+      uci_plan_next[u].rrec_delay = 5;
+      uci_plan_next[u].cons_delay = 5;
+      uci_plan_next[u].dec_delay = u == 1 ? 3000 : 50;
+    end
+    uci_tail_seen = '{default: '0};
+    budget_pulses = 0;
+    budget_watch = 1;
+    add_slot(cfg, plan, 1);
+    wait_slots_done("UCI budget");
+    budget_watch = 0;
+    t = uci_tail_seen[1];
+    if (t.status != ST_BUDGET || !t.uci || t.lsize != LSIZE_4 || t.cycles == 0 || t.metric != 0 ||
+        t.escalated || {t.llr_sum_hi, t.llr_sum} != 0 || uci_payload_seen[1] != '0)
+      fail($sformatf("UCI 1 stopped in its decode: %p", t));
+    t = uci_tail_seen[2];
+    if (t.status != ST_BUDGET || t.lsize != LSIZE_8_RSVD || t.cycles != 0)
+      fail($sformatf("UCI 2 not decoded: %p", t));
+    if (uci_tail_seen[0].status == ST_BUDGET || uci_tail_seen[3].status != ST_INVALID ||
+        uci_tail_seen[4].status != ST_DESC_ERROR || uci_tail_seen[5].status != ST_LLR_MISSING)
+      fail("UCI 0 or the jobs decided at fetch changed under the budget");
+    if (budget_pulses != 1) fail($sformatf("%0d budget events", budget_pulses));
+    finish_case("budget in a UCI decode, fixed UCI outcomes kept");
+  endtask
+
+  // A power unit that asks every job to escalate: UCI jobs at L = 2 and 4 that are not found
+  // are decoded once, and their records show no escalation.
+  task automatic case_uci_no_escalation();
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    int pulses_before;
+    cfg = uci_cfg(0, 4, 0, 42);
+    cfg.esc_enable = 1'b1;
+    cfg.esc_threshold = {AlNum{16'hffff}};
+    cfg.esc_threshold_l4 = {AlNum{16'hffff}};
+    pbch_plans();
+    for (int u = 0; u < UciNum; u++) uci_desc_next[u] = make_uci_desc();
+    uci_plans();
+    for (int u = 0; u < 4; u++) begin
+      uci_desc_next[u].lsize = u % 2 == 0 ? LSIZE_2 : LSIZE_4;
+      uci_plan_next[u].found_from = 3;
+      uci_plan_next[u].esc_metric = 1;
+    end
+    pulses_before = escalated_pulses;
+    uci_escalate_forced = 1;
+    add_slot(cfg, plan, 0);
+    wait_slots_done("UCI without escalation");
+    uci_escalate_forced = 0;
+    if (escalated_pulses != pulses_before)
+      fail($sformatf("%0d escalation events", escalated_pulses - pulses_before));
+    finish_case("UCI jobs never escalate");
+  endtask
+
+  // Random tables, PBCH jobs and UCI tables, with descriptor errors, holes and budgets
+  task automatic case_uci_random(int n);
+    plan_t plan[CandMax];
+    for (int k = 0; k < n; k++) begin
+      slot_ctx_t cfg;
+      int count;
+      count = rnd_range(0, 64);
+      read_latency_max = rnd_range(1, 60);
+      cfg = uci_cfg(count, rnd_range(0, 16), k % 2, 50 + k, rnd_range(0, 255));
+      if (rnd() % 3 == 0) cfg.budget = 24'(rnd_range(200, 6000));
+      for (int i = 0; i < count; i++) begin
+        plan[i] = make_plan(rnd() % 4 == 0 ? make_bad_desc(cfg) : make_good_desc(cfg));
+        plan[i].desc_error = (rnd() % 16) == 0;
+      end
+      add_copies(cfg, plan, count);
+      if (rnd() % 2 == 0) for (int r = 0; r < RntiNum; r++) cfg.expected[r] = 4'(rnd_range(0, 2));
+      pbch_plans(rnd_range(0, 6000), rnd_range(0, 6000));
+      for (int p = 0; p < PbchNum; p++) begin
+        cfg.pbch[p] = make_pbch(rnd_range(0, 120));
+        cfg.pbch[p].enable = rnd() % 3 == 0;
+      end
+      for (int u = 0; u < UciNum; u++) begin
+        uci_desc_next[u] = make_uci_desc();
+        if (rnd() % 5 == 0) uci_desc_next[u] = uci_desc_t'({rnd(), rnd(), rnd(), rnd()});
+        uci_err_next[u] = rnd() % 12 == 0;
+      end
+      uci_plans();
+      for (int u = 0; u < UciNum; u++) uci_plan_next[u].rrec_missing = rnd() % 10 == 0;
+      add_slot(cfg, plan, cfg.budget != 0, rnd_range(0, 6));
+    end
+    wait_slots_done("UCI random");
+    read_latency_max = 20;
+    finish_case($sformatf("%0d random slots with UCI jobs", n));
+  endtask
+
   // PBCH JOBS
   // Decode plans of both PBCH jobs for the next slot, with their LLR magnitude sums
   function automatic void pbch_plans(int sum_0 = 5000, int sum_1 = 5000);
@@ -2808,6 +3307,11 @@ module tb_atl_sched;
     case_pbch_budget();
     case_pbch_hold();
     case_pbch_random(12);
+    case_uci_counts();
+    case_uci_validation();
+    case_uci_budget();
+    case_uci_no_escalation();
+    case_uci_random(16);
     if (starts_held == 0) begin
       fail("no slot start had to wait for the scheduler clock");
       cases_failed++;
