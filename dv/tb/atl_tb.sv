@@ -463,7 +463,8 @@ module atl_tb;
       match = -1;
       foreach (expected[e])
       if (row_entry(expected[e].entry) == int'(word[5:0]) &&
-          pbch_row(expected[e].entry) == word[13] && expected[e].seq == word[23:16])
+          pbch_row(expected[e].entry) == word[13] && uci_row(expected[e].entry) == word[14] &&
+          expected[e].seq == word[23:16])
         match = e;
       if (match < 0) begin
         note(0, $sformatf("%s: status word %h matches no record", id, word));
@@ -484,7 +485,7 @@ module atl_tb;
                  expected[match].record
              )
              ));
-      note((word & 32'h7F00_C000) == 0, $sformatf(
+      note((word & 32'h7F00_8000) == 0, $sformatf(
            "%s: status word %h has reserved bits set", id, word));
     end
     missing = 0;
@@ -510,6 +511,7 @@ module atl_tb;
 
   function automatic void load_tables(slot_case slot);
     foreach (slot.mems[i]) mem.load(slot.mems[i].addr, slot.mems[i].data);
+    foreach (slot.read_errors[i]) mem.set_read_error(slot.read_errors[i]);
   endfunction
 
   task automatic send_packets(slot_case slot);
@@ -668,6 +670,23 @@ module atl_tb;
     if (check_words) check_status_words(id, words);
   endtask
 
+  // Two slots of 64 invalid entries fill the status FIFO. Their words are added to words.
+  task automatic fill_status_fifo(ref word_expect_t words[$]);
+    entry_plan_t plan[$];
+    case_expect_t expects[$];
+    logic [31:0] status;
+    for (int i = 0; i < 64; i++) plan.push_back(invalid_entry(i));
+    for (int fill = 0; fill < StatusFifoDepth / 64; fill++) begin
+      program_plan(plan, ScratchTable + 40'(fill * 'h1000), ScratchResult + 40'(fill * 'h1000), 64,
+                   1'(fill), 1'b1, expects);
+      finish_plan("status FIFO fill", ScratchResult + 40'(fill * 'h1000), expects, seq, 1'b0);
+      expect_words(expects, seq, words);
+    end
+    reg_read(RegStatus, status);
+    note(status[15:8] == 8'(StatusFifoDepth), $sformatf(
+         "status FIFO level %0d, expected %0d", status[15:8], StatusFifoDepth));
+  endtask
+
   function automatic cce_llrs_t random_llrs();
     cce_llrs_t llrs;
     for (int i = 0; i < LlrsPerCce; i++) llrs[8*i+:8] = 8'($urandom_range(255, 0));
@@ -700,6 +719,9 @@ module atl_tb;
     reg_expect(RegStatusPop, 32'd0, 32'hFFFF_FFFF, what);
     for (int i = 0; i < CounterNum; i++)
       reg_expect(counter_addr(counter_e'(i)), 32'd0, 32'hFFFF_FFFF, what);
+    reg_expect(RegUciAddrLo, 32'd0, 32'hFFFF_FFFF, what);
+    reg_expect(RegUciAddrHi, 32'd0, 32'hFFFF_FFFF, what);
+    reg_expect(RegUciCount, 32'd0, 32'hFFFF_FFFF, what);
   endtask
 
   // TESTS
@@ -710,6 +732,7 @@ module atl_tb;
   `include "atl_tb_tests_meet.svh"
   `include "atl_tb_tests_escslots.svh"
   `include "atl_tb_tests_pbch.svh"
+  `include "atl_tb_tests_uci.svh"
 
   bit test_go = 1'b0;
   bit test_done = 1'b0;
@@ -741,7 +764,7 @@ module atl_tb;
     if (!(test_name inside {"bitexact", "latency", "reset", "errors", "registers", "qchannel",
                             "merge", "budget", "multi", "slot64", "energy", "etinv", "midreset",
                             "mergerate", "meet", "escslots", "pbch", "pbchcases",
-                            "latencypbch"})) begin
+                            "latencypbch", "uci", "ucicases", "ucilatency"})) begin
       note(0, $sformatf("unknown test %s", test_name));
       test_done = 1'b1;
     end
@@ -895,6 +918,30 @@ module atl_tb;
     wait (test_go);
     if (test_name == "latencypbch") begin
       test_latencypbch();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "uci") begin
+      test_uci();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "ucicases") begin
+      test_ucicases();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "ucilatency") begin
+      test_ucilatency();
       test_done = 1'b1;
     end
   end

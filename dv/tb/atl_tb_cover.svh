@@ -88,6 +88,7 @@ covergroup cg_irq_cause with function sample (int cause);
     bins fifo_overflow = {IrqFifoOverflow};
     bins budget = {IrqBudget};
     bins pbch_found = {IrqPbchFound};
+    bins uci_found = {IrqUciFound};
   }
 endgroup
 
@@ -146,6 +147,100 @@ covergroup cg_pbch with function sample (int phase, bit lmax64, int result, bit 
   cp_escalated: coverpoint escalated {bins escalated = {1};}
 endgroup
 
+// UCI JOBS
+// Rate-matching mode per N as 4 n + mode, with mode 0 repetition, 1 puncturing and
+// 2 shortening. N = 32 has no puncturing, because 16K <= 7E needs E above 32 there.
+typedef enum int {
+  UCI_REPETITION,
+  UCI_PUNCTURING,
+  UCI_SHORTENING
+} uci_mode_e;
+
+covergroup cg_uci_code with function sample (int rm_class, int pc_class, int crc_width,
+                                             int lsize_code, bit found);
+  cp_rm: coverpoint rm_class {
+    bins n32_repetition = {4 * 5 + UCI_REPETITION};
+    bins n32_shortening = {4 * 5 + UCI_SHORTENING};
+    bins n64_repetition = {4 * 6 + UCI_REPETITION};
+    bins n64_puncturing = {4 * 6 + UCI_PUNCTURING};
+    bins n64_shortening = {4 * 6 + UCI_SHORTENING};
+    bins n128_repetition = {4 * 7 + UCI_REPETITION};
+    bins n128_puncturing = {4 * 7 + UCI_PUNCTURING};
+    bins n128_shortening = {4 * 7 + UCI_SHORTENING};
+    bins n256_repetition = {4 * 8 + UCI_REPETITION};
+    bins n256_puncturing = {4 * 8 + UCI_PUNCTURING};
+    bins n256_shortening = {4 * 8 + UCI_SHORTENING};
+    bins n512_repetition = {4 * 9 + UCI_REPETITION};
+    bins n512_puncturing = {4 * 9 + UCI_PUNCTURING};
+    bins n512_shortening = {4 * 9 + UCI_SHORTENING};
+  }
+  cp_pc: coverpoint pc_class {
+    bins no_pc = {0};
+    bins pc_without_weight = {1};
+    bins pc_with_weight = {2};
+  }
+  cp_crc: coverpoint crc_width {
+    bins crc6 = {6};
+    bins crc11 = {11};
+  }
+  cp_lsize: coverpoint lsize_code {
+    bins l2 = {1};
+    bins l4 = {2};
+    bins l8 = {3};
+  }
+  cp_result: coverpoint found {
+    bins not_found = {0};
+    bins found = {1};
+  }
+  x_pc_result: cross cp_pc, cp_result;
+  x_crc_result: cross cp_crc, cp_result;
+endgroup
+
+covergroup cg_uci_outcome with function sample (logic [3:0] status);
+  cp_status: coverpoint status {
+    bins not_found = {StNotFound};
+    bins found = {StFound};
+    bins budget = {StBudget};
+    bins invalid = {StInvalid};
+    bins llr_missing = {StLlrMissing};
+    bins desc_error = {StDescError};
+  }
+endgroup
+
+typedef enum int {
+  UCI_SLOT_COUNT_CLAMPED,
+  UCI_SLOT_WITH_PBCH,
+  UCI_SLOT_WITH_TABLE,
+  UCI_SLOT_FULL_COUNT
+} uci_slot_e;
+
+typedef enum int {
+  UCI_EVENT_QCHANNEL,
+  UCI_EVENT_RESET_FETCH,
+  UCI_EVENT_RESET_PREPARE,
+  UCI_EVENT_RESET_WALK,
+  UCI_EVENT_RESET_RECORD
+} uci_event_e;
+
+covergroup cg_uci_slot with function sample (int kind);
+  cp_kind: coverpoint kind {
+    bins count_clamped = {UCI_SLOT_COUNT_CLAMPED};
+    bins with_pbch = {UCI_SLOT_WITH_PBCH};
+    bins with_table = {UCI_SLOT_WITH_TABLE};
+    bins sixteen_jobs = {UCI_SLOT_FULL_COUNT};
+  }
+endgroup
+
+covergroup cg_uci_event with function sample (int kind);
+  cp_kind: coverpoint kind {
+    bins qchannel_drain = {UCI_EVENT_QCHANNEL};
+    bins reset_descriptor_read = {UCI_EVENT_RESET_FETCH};
+    bins reset_before_decode = {UCI_EVENT_RESET_PREPARE};
+    bins reset_tree_walk = {UCI_EVENT_RESET_WALK};
+    bins reset_record_write = {UCI_EVENT_RESET_RECORD};
+  }
+endgroup
+
 cg_outcome cover_outcome = new;
 cg_decode cover_decode = new;
 cg_escalation cover_escalation = new;
@@ -156,6 +251,10 @@ cg_irq_cause cover_irq_cause = new;
 cg_qchannel cover_qchannel = new;
 cg_reset cover_reset = new;
 cg_pbch cover_pbch = new;
+cg_uci_code cover_uci_code = new;
+cg_uci_outcome cover_uci_outcome = new;
+cg_uci_slot cover_uci_slot = new;
+cg_uci_event cover_uci_event_group = new;
 
 // ENABLES AND Q-CHANNEL
 function automatic int paths_enabled();
@@ -208,6 +307,71 @@ function automatic void cover_pbch_rows(slot_case slot);
   end
 endfunction
 
+// Rate matching of a UCI code, from the uplink rule with n_max = 10
+function automatic void uci_code_class(input int a, input int e, output int n_log2,
+                                       output int mode, output int pc_class,
+                                       output int crc_width);
+  int k;
+  int n1;
+  int n2;
+  crc_width = a <= 19 ? 6 : 11;
+  k = a + crc_width;
+  pc_class = k > 25 ? 0 : e - k + 3 > 192 ? 2 : 1;
+  n1 = $clog2(e);
+  if (8 * e <= 9 * (1 << (n1 - 1)) && 16 * k < 9 * e) n1 = n1 - 1;
+  n2 = $clog2(8 * k);
+  n_log2 = n1 < n2 ? n1 : n2;
+  if (n_log2 > 10) n_log2 = 10;
+  if (n_log2 < 5) n_log2 = 5;
+  if (e >= (1 << n_log2)) mode = UCI_REPETITION;
+  else if (16 * k <= 7 * e) mode = UCI_PUNCTURING;
+  else mode = UCI_SHORTENING;
+endfunction
+
+function automatic void cover_uci_rows(slot_case slot);
+  int jobs;
+  jobs = 0;
+  foreach (sb.checked[row]) begin
+    logic [127:0] beat;
+    uci_desc_t desc;
+    record_t record;
+    int n_log2;
+    int mode;
+    int pc_class;
+    int crc_width;
+    if (!uci_row(row)) continue;
+    jobs++;
+    record = sb.checked[row];
+    cover_uci_outcome.sample(rec_status(record));
+    if (!(rec_status(record) inside {StFound, StNotFound})) continue;
+    if (!slot.find_mem({slot.uci_addr() [39:4], 4'd0} + 40'(16 * (row - UciRowBase)), beat))
+      continue;
+    desc = unpack_uci_desc(beat);
+    uci_code_class(int'(desc.a), int'(desc.e), n_log2, mode, pc_class, crc_width);
+    cover_uci_code.sample(4 * n_log2 + mode, pc_class, crc_width, int'(record[RecLsizeLsb+:2]),
+                          rec_status(record) == StFound);
+  end
+  if (jobs == 0) return;
+  if (slot.uci_count() > UciNum) cover_uci_slot.sample(UCI_SLOT_COUNT_CLAMPED);
+  if (jobs == UciNum) cover_uci_slot.sample(UCI_SLOT_FULL_COUNT);
+  foreach (sb.checked[row]) begin
+    if (pbch_row(row)) begin
+      cover_uci_slot.sample(UCI_SLOT_WITH_PBCH);
+      break;
+    end
+  end
+  foreach (sb.checked[row]) begin
+    if (row < PbchRowBase) begin
+      cover_uci_slot.sample(UCI_SLOT_WITH_TABLE);
+      break;
+    end
+  end
+endfunction
+
+function automatic void cover_uci_event(uci_event_e kind);
+  cover_uci_event_group.sample(int'(kind));
+endfunction
+
 function automatic void cover_slot(slot_case slot);
   desc_fields_t descs[int];
   int store_first[int];
@@ -222,6 +386,7 @@ function automatic void cover_slot(slot_case slot);
 
   cover_outcomes();
   cover_pbch_rows(slot);
+  cover_uci_rows(slot);
   slot_cfg = slot.reg_value(RegSlotCfg, 0);
   counts_set = 1'b0;
   for (int k = 0; k < 8; k++) if (slot.reg_value(RegRnti + 12'(4 * k), 0) [27:24] != 0) counts_set = 1'b1;
@@ -229,7 +394,7 @@ function automatic void cover_slot(slot_case slot);
   foreach (sb.checked[entry]) begin
     logic [127:0] beat;
     logic [31:0] geom;
-    if (pbch_row(entry)) continue;
+    if (entry >= PbchRowBase) continue;
     if (!slot.find_mem({slot.table_addr() [39:4], 4'd0} + 40'(16 * entry), beat)) continue;
     descs[entry] = unpack_desc(beat);
     geom = slot.reg_value(RegCoresetGeom + 12'(8 * descs[entry].coreset), 0);

@@ -62,6 +62,18 @@ module atl_tb_mem (
   response_t response_queue[$];
   longint cycle;
 
+  // READ LOG
+  typedef struct {
+    logic [39:0] addr;
+    int beats;
+    longint cycle;
+  } read_entry_t;
+  read_entry_t read_log[$];  // every read burst since the last clear_log
+
+  function automatic void clear_log();
+    read_log.delete();
+  endfunction
+
   // STATISTICS
   int unloaded_reads;
   int read_bursts;
@@ -137,6 +149,7 @@ module atl_tb_mem (
       if (arvalid && arready) begin
         read_queue.push_back('{araddr, int'(arlen) + 1,
                              cycle + longint'($urandom_range(read_latency_max, read_latency_min))});
+        read_log.push_back('{araddr, int'(arlen) + 1, cycle});
         read_bursts++;
       end
       if (rvalid && rready) begin

@@ -22,9 +22,13 @@ package atl_tb_pkg;
   localparam logic [11:0] RegCoresetShift = 12'h184;  // plus 8c
   localparam logic [11:0] RegPbchJob = 12'h1A0;  // plus 4p
   localparam logic [11:0] RegPbchFloor = 12'h1A8;
+  localparam logic [11:0] RegUciAddrLo = 12'h1AC;
+  localparam logic [11:0] RegUciAddrHi = 12'h1B0;
+  localparam logic [11:0] RegUciCount = 12'h1B4;
   localparam logic [11:0] RegCounters = 12'h200;
 
   localparam logic [31:0] IdValue = 32'h4154_4C01;
+  localparam int StatusFifoDepth = 128;
 
   // Counters in address order
   typedef enum int {
@@ -41,9 +45,10 @@ package atl_tb_pkg;
     CNT_ESCALATED,
     CNT_DCI_FOUND,
     CNT_SLOTS_DONE,
-    CNT_PBCH_FOUND
+    CNT_PBCH_FOUND,
+    CNT_UCI_FOUND
   } counter_e;
-  localparam int CounterNum = 14;
+  localparam int CounterNum = 15;
 
   function automatic logic [11:0] counter_addr(counter_e counter);
     return RegCounters + 12'(4 * int'(counter));
@@ -61,24 +66,31 @@ package atl_tb_pkg;
   localparam int IrqFifoOverflow = 8;
   localparam int IrqBudget = 9;
   localparam int IrqPbchFound = 10;
-  localparam int IrqLast = IrqPbchFound;
-  localparam logic [31:0] IrqMask = 32'h0000_07FF;
+  localparam int IrqUciFound = 11;
+  localparam int IrqLast = IrqUciFound;
+  localparam logic [31:0] IrqMask = 32'h0000_0FFF;
 
   // PBCH JOBS
   localparam int PbchNum = 2;
   localparam int PbchRowBase = 64;  // record row of PBCH job 0
-  localparam int RecordRows = PbchRowBase + PbchNum;
+  localparam int UciNum = 16;
+  localparam int UciRowBase = PbchRowBase + PbchNum;  // record row of UCI job 0
+  localparam int RecordRows = UciRowBase + UciNum;
   localparam logic [31:0] PbchFloorReset = 32'h0000_0360;
   localparam logic [31:0] PbchJobMask = 32'h03FF_7F7F;
   localparam logic [7:0] PbchA = 8'd32;
 
   function automatic bit pbch_row(int row);
-    return row >= PbchRowBase && row < RecordRows;
+    return row >= PbchRowBase && row < UciRowBase;
+  endfunction
+
+  function automatic bit uci_row(int row);
+    return row >= UciRowBase && row < RecordRows;
   endfunction
 
   // Entry field of the record and the status word at a record row
   function automatic int row_entry(int row);
-    return pbch_row(row) ? row - PbchRowBase : row;
+    return uci_row(row) ? row - UciRowBase : pbch_row(row) ? row - PbchRowBase : row;
   endfunction
 
   function automatic logic [31:0] pbch_job(bit enable, int lsize_code, bit lmax64, int phase,
@@ -117,6 +129,8 @@ package atl_tb_pkg;
   localparam int RecSeqLsb = 208;
   localparam int RecRntiLsb = 224;
   localparam int RecPbchBit = 140;
+  localparam int RecUciBit = 141;
+  localparam int RecLlrSumHiLsb = 216;
   localparam int RecLlrSumLsb = 240;
 
   localparam record_t RecCyclesMask = record_t'(16'hFFFF) << RecCyclesLsb;
@@ -141,8 +155,16 @@ package atl_tb_pkg;
     return record[RecPbchBit];
   endfunction
 
+  function automatic bit rec_uci(record_t record);
+    return record[RecUciBit];
+  endfunction
+
   function automatic logic [15:0] rec_llr_sum(record_t record);
     return record[RecLlrSumLsb+:16];
+  endfunction
+
+  function automatic logic [17:0] rec_uci_llr_sum(record_t record);
+    return {record[RecLlrSumHiLsb+:2], record[RecLlrSumLsb+:16]};
   endfunction
 
   function automatic logic [7:0] rec_seq(record_t record);
@@ -194,6 +216,33 @@ package atl_tb_pkg;
     desc.c_init = beat[62:32];
     desc.rnti_mask = beat[71:64];
     desc.ss = beat[75:72];
+    return desc;
+  endfunction
+
+  // UCI descriptors
+  typedef struct packed {
+    logic [6:0]  first_cce;
+    logic [13:0] e;
+    logic [7:0]  a;
+    logic [1:0]  lsize;
+  } uci_desc_t;
+
+  function automatic logic [127:0] pack_uci_desc(uci_desc_t desc);
+    logic [127:0] beat;
+    beat = '0;
+    beat[6:0] = desc.first_cce;
+    beat[21:8] = desc.e;
+    beat[31:24] = desc.a;
+    beat[33:32] = desc.lsize;
+    return beat;
+  endfunction
+
+  function automatic uci_desc_t unpack_uci_desc(logic [127:0] beat);
+    uci_desc_t desc;
+    desc.first_cce = beat[6:0];
+    desc.e = beat[21:8];
+    desc.a = beat[31:24];
+    desc.lsize = beat[33:32];
     return desc;
   endfunction
 
@@ -258,6 +307,7 @@ package atl_tb_pkg;
     case_mem_t mems[$];
     case_reg_t regs[$];
     case_expect_t expects[$];
+    logic [39:0] read_errors[$];  // descriptor beats answered with SLVERR
     string energy_set;  // measurement set of an energy slot, empty otherwise
     int energy_candidate;
     int energy_escalate;  // escalation predicted by the model
@@ -274,6 +324,14 @@ package atl_tb_pkg;
 
     function automatic logic [39:0] table_addr();
       return {reg_value(RegTableAddrHi, 0) [7:0], reg_value(RegTableAddrLo, 0)};
+    endfunction
+
+    function automatic logic [39:0] uci_addr();
+      return {reg_value(RegUciAddrHi, 0) [7:0], reg_value(RegUciAddrLo, 0)};
+    endfunction
+
+    function automatic int uci_count();
+      return int'(reg_value(RegUciCount, 0) [7:0]);
     endfunction
 
     function automatic logic [39:0] result_addr();
@@ -299,16 +357,21 @@ package atl_tb_pkg;
     function automatic void relocate(bit new_half, logic [39:0] offset);
       logic [39:0] table_base;
       logic [39:0] result_base;
+      logic [39:0] uci_base;
       table_base  = table_addr() + offset;
       result_base = result_addr() + offset;
+      uci_base = uci_addr() + offset;
       foreach (pkts[i]) pkts[i].half = new_half;
       foreach (mems[i]) mems[i].addr = mems[i].addr + offset;
+      foreach (read_errors[i]) read_errors[i] = read_errors[i] + offset;
       foreach (regs[i]) begin
         case (regs[i].offset)
           RegTableAddrLo: regs[i].value = table_base[31:0];
           RegTableAddrHi: regs[i].value = {24'd0, table_base[39:32]};
           RegResultAddrLo: regs[i].value = result_base[31:0];
           RegResultAddrHi: regs[i].value = {24'd0, result_base[39:32]};
+          RegUciAddrLo: regs[i].value = uci_base[31:0];
+          RegUciAddrHi: regs[i].value = {24'd0, uci_base[39:32]};
           RegSlotCfg: regs[i].value[0] = new_half;
           default: ;
         endcase
@@ -360,6 +423,11 @@ package atl_tb_pkg;
         "reg": begin
           code = $fscanf(fd, "%h %h", register.offset, register.value);
           if (current != null) current.regs.push_back(register);
+        end
+        "rderr": begin
+          logic [39:0] addr;
+          code = $fscanf(fd, "%h", addr);
+          if (current != null) current.read_errors.push_back(addr);
         end
         "expect": begin
           code = $fscanf(fd, "%d %h %h", expected.entry, expected.record, expected.mask);

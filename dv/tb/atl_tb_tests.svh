@@ -295,25 +295,18 @@ task automatic test_errors();
   // Status FIFO overflow
   counters_read(baseline);
   program_coresets();
-  plan.delete();
-  for (int i = 0; i < 64; i++) plan.push_back(invalid_entry(i));
-  program_plan(plan, ScratchTable, ScratchResult, 64, 1'b0, 1'b1, expects);
-  seq_first = seq;
-  finish_plan("status FIFO fill", ScratchResult, expects, seq, 1'b0);
-  reg_read(RegStatus, status);
-  note(status[14:8] == 7'd64, $sformatf("status FIFO level %0d, expected 64", status[14:8]));
+  words.delete();
+  fill_status_fifo(words);
   plan.delete();
   for (int i = 0; i < 3; i++) plan.push_back(invalid_entry(i));
-  program_plan(plan, ScratchTable + 40'h1000, ScratchResult + 40'h1000, 3, 1'b1, 1'b1,
+  program_plan(plan, ScratchTable + 40'h2000, ScratchResult + 40'h2000, 3, 1'b1, 1'b1,
                expects_more);
-  finish_plan("status FIFO overflow", ScratchResult + 40'h1000, expects_more, seq, 1'b0);
+  finish_plan("status FIFO overflow", ScratchResult + 40'h2000, expects_more, seq, 1'b0);
   changes.delete();
   changes[CNT_FIFO_OVERFLOW] = 3;
-  changes[CNT_INVALID] = 67;
+  changes[CNT_INVALID] = StatusFifoDepth + 3;
   counters_expect(baseline, changes, "status FIFO overflow");
   irq_expect(IrqFifoOverflow, "status FIFO overflow");
-  words.delete();
-  expect_words(expects, seq_first, words);
   check_status_words("status FIFO after overflow", words);
   reg_write(RegIrqStatus, IrqMask);
 
@@ -459,6 +452,9 @@ task automatic rw_registers(ref rw_reg_t list[$]);
     list.push_back('{RegCoresetShift + 12'(8 * c), 32'h0000_01FF});
   end
   for (int p = 0; p < PbchNum; p++) list.push_back('{RegPbchJob + 12'(4 * p), PbchJobMask});
+  list.push_back('{RegUciAddrLo, 32'hFFFF_FFFF});
+  list.push_back('{RegUciAddrHi, 32'h0000_00FF});
+  list.push_back('{RegUciCount, 32'h0000_00FF});
 endtask
 
 function automatic logic [31:0] strobe_mask(logic [3:0] strb);
@@ -540,9 +536,9 @@ task automatic test_registers();
       12'h13C,
       12'h160,
       12'h17C,
-      12'h1AC,
+      12'h1B8,
       12'h1FC,
-      12'h238,
+      12'h23C,
       12'h300,
       12'hFFC
   };
@@ -864,7 +860,7 @@ task automatic test_multi();
   // The pairs start from cleared counters
   counts_clear("counters cleared before the pairs");
 
-  // Pairs whose status words fit the 64-entry FIFO together
+  // Pairs whose status words fit the FIFO together
   for (int i = 0; i + 1 < cases.size(); i += 2) begin
     slot_case first;
     slot_case second;
@@ -872,7 +868,7 @@ task automatic test_multi();
     word_expect_t words[$];
     first  = cases[i];
     second = cases[i+1];
-    if (first.expects.size() + second.expects.size() > 64) continue;
+    if (first.expects.size() + second.expects.size() > StatusFifoDepth) continue;
     first.relocate(1'b0, 40'd0);
     second.relocate(1'b1, RelocateStep);
     mem.clear();
@@ -1044,8 +1040,8 @@ task automatic test_slot64();
   slot64_end   = -1;
   slot64_armed = 1'b1;
   program_slot(cases[0]);
-  // With PBCH records the slot has more status words than the FIFO holds
-  dropped = cases[0].expects.size() > 64 ? cases[0].expects.size() - 64 : 0;
+  dropped = cases[0].expects.size() > StatusFifoDepth ? cases[0].expects.size() - StatusFifoDepth
+      : 0;
   finish_slot(cases[0], seq, 1'b0, 1'b1, dropped);
   slot64_armed = 1'b0;
   counter_read(CNT_FIFO_OVERFLOW, overflows);

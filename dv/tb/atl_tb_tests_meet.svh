@@ -695,7 +695,7 @@ task automatic meet_clear_races();
 endtask
 
 // A POP OF A FULL STATUS FIFO AGAINST A PUSH
-// The FIFO holds 64 words and one more record is written, answered 20 cycles after its data.
+// The FIFO is full and one more record is written, answered 20 cycles after its data.
 // A pop moves a cycle at a time from the record's write address across the push that follows
 // the write response. Every word is either read once or dropped and counted, never both, and
 // a pop at or before the response edge leaves room for the push.
@@ -710,13 +710,13 @@ task automatic meet_full_fifo();
   logic [31:0] status;
   apb.max_gap = 0;
   program_coresets();
-  for (int i = 0; i < 64; i++) plan.push_back(invalid_entry(i));
   single.push_back(invalid_entry(4));
   foreach (PopGaps[g]) begin
     int gap;
     longint pop_edge;
     longint response_edge;
-    logic [7:0] full_seq;
+    logic [7:0] full_seqs[$];
+    word_expect_t fill_words[$];
     int overflow;
     int valid_words;
     bit seen[int];
@@ -724,13 +724,11 @@ task automatic meet_full_fifo();
     gap = PopGaps[g];
     mem.clear();
     reg_write(counter_addr(CNT_FIFO_OVERFLOW), 32'd0);
-    program_plan(plan, ScratchTable, ScratchResult, 64, 1'b0, 1'b1, expects);
-    full_seq = seq;
-    finish_plan("status FIFO fill", ScratchResult, expects, seq, 1'b0);
-    reg_read(RegStatus, status);
-    note(status[14:8] == 7'd64, $sformatf("status FIFO level %0d, expected 64", status[14:8]));
+    fill_status_fifo(fill_words);
+    foreach (fill_words[w]) full_seqs.push_back(fill_words[w].seq);
     apb.write(RegStatusPop, 32'hFFFF_FFFF, 4'hF, error);
-    reg_expect(RegStatus, 32'd64 << 8, 32'h0000_7F00, "status FIFO after a write to STATUS_POP");
+    reg_expect(RegStatus, 32'(StatusFifoDepth) << 8, 32'h0000_FF00,
+               "status FIFO after a write to STATUS_POP");
 
     meet_address_edge  = -1;
     meet_response_edge = -1;
@@ -749,13 +747,13 @@ task automatic meet_full_fifo();
       seen[int'({value[23:16], value[5:0]})] = 1'b1;
     end
     finish_plan("record meeting a pop", ScratchResult + 40'h1000, single_expects, seq, 1'b0);
-    for (int pops = 0; pops < 70; pops++) begin
+    for (int pops = 0; pops < StatusFifoDepth + 6; pops++) begin
       reg_read(RegStatusPop, value);
       if (!value[31]) break;
       note(!seen.exists(int'({value[23:16], value[5:0]})), $sformatf(
            "pop meeting a push: status word %h read twice", value));
       note(
-          value[23:16] == full_seq && value[9:6] == StInvalid ||
+          value[23:16] inside {full_seqs} && value[9:6] == StInvalid ||
            value[23:16] == seq && value[5:0] == 6'd0,
           $sformatf("pop meeting a push: status word %h belongs to no slot", value));
       seen[int'({value[23:16], value[5:0]})] = 1'b1;
@@ -768,11 +766,12 @@ task automatic meet_full_fifo();
          "pop %0d cycles before the write response of a record, its status word was dropped",
          response_edge - pop_edge
          ));
-    note(valid_words + overflow == 65 && overflow <= 1, $sformatf(
-         "pop %0d cycles after a push to a full FIFO: %0d words read, %0d dropped, expected 65 in all",
+    note(valid_words + overflow == StatusFifoDepth + 1 && overflow <= 1, $sformatf(
+         "pop %0d cycles after a push to a full FIFO: %0d words read, %0d dropped, expected %0d in all",
          gap,
          valid_words,
-         overflow
+         overflow,
+         StatusFifoDepth + 1
          ));
     overflow_at.push_back(overflow);
     reg_write(RegIrqStatus, IrqMask);

@@ -5,7 +5,7 @@ localparam int PbchLatencyTarget = 1400;
 
 function automatic slot_case named_case(input string id);
   foreach (cases[i]) if (cases[i].id == id) return cases[i];
-  note(0, $sformatf("pbch: no slot %s in the case file", id));
+  note(0, $sformatf("no slot %s in the case file", id));
   return null;
 endfunction
 

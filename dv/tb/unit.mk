@@ -2,7 +2,7 @@
 TB_BUILD := $(BUILD)/tb
 TB_SOURCES := $(shell cat dv/tb/atl_tb.f) dv/tb/atl_tb_tests.svh dv/tb/atl_tb_energy.svh \
   dv/tb/atl_tb_cover.svh dv/tb/atl_tb_tests_decode.svh dv/tb/atl_tb_tests_meet.svh \
-  dv/tb/atl_tb_tests_escslots.svh dv/tb/atl_tb_tests_pbch.svh
+  dv/tb/atl_tb_tests_escslots.svh dv/tb/atl_tb_tests_pbch.svh dv/tb/atl_tb_tests_uci.svh
 TB_SEED ?= 1
 # Single-candidate slots; CI runs 200 and the full bit-exact set is TB_COUNT=2000
 TB_COUNT ?= 200
@@ -20,7 +20,7 @@ TB_SIM := $(TB_BUILD)/obj/Vatl_tb
 TB_RUN_ARGS = +seed=$(TB_SEED) +latency_file=$(TB_BUILD)/latency.txt
 
 .PHONY: test-top build-top latency test-latency-target test-top-slot64 $(TB_TARGETS) \
-  $(TB_DECODE_TARGETS) test-top-slot64-pbch test-latency-pbch
+  $(TB_DECODE_TARGETS) test-top-slot64-pbch test-latency-pbch test-latency-uci
 
 TB_RTL := $(wildcard rtl/atl.f rtl/atl_chk.f $(shell cat rtl/atl.f rtl/atl_chk.f 2> /dev/null))
 
@@ -81,7 +81,7 @@ test-top: $(TB_TARGETS)
 build-top: $(TB_SIM) $(TB_CASES) $(TB_BITEXACT_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_CASES) \
   $(TB_SLOT64_CASES) $(TB_MIDRESET_CASES) $(TB_MERGERATE_CASES) $(TB_MEET_CASES) \
   $(TB_BUDGET_CASES) $(TB_ESCSLOTS_CASES) $(TB_PBCH_CASES) $(TB_PBCHCASES_CASES) \
-  $(TB_SLOT64PBCH_CASES)
+  $(TB_SLOT64PBCH_CASES) $(TB_UCI_CASES) $(TB_UCICASES_CASES)
 
 # DECODE TESTS
 # Early-termination pairs at the BLER 1e-2 and 1e-3 points and on noise. CI runs the default
@@ -90,8 +90,10 @@ build-top: $(TB_SIM) $(TB_CASES) $(TB_BITEXACT_CASES) $(TB_LATENCY_CASES) $(TB_M
 TB_ETINV_COUNT ?= 36
 # PBCH pairs on noise and near the decoding threshold, after the DCI candidates
 TB_ETINV_PBCH_COUNT ?= 12
+# UCI pairs on noise and near the decoding threshold, last
+TB_ETINV_UCI_COUNT ?= 12
 TB_ETINV_DERIVED := $(TB_BUILD)/etinv_derived.txt
-TB_ETINV_CASES := $(TB_BUILD)/etinv_$(TB_ETINV_COUNT)_$(TB_ETINV_PBCH_COUNT)_$(TB_SEED).txt
+TB_ETINV_CASES := $(TB_BUILD)/etinv_$(TB_ETINV_COUNT)_$(TB_ETINV_PBCH_COUNT)_$(TB_ETINV_UCI_COUNT)_$(TB_SEED).txt
 TB_MIDRESET_CASES := $(TB_BUILD)/midreset_$(TB_SEED).txt
 TB_MERGERATE_CASES := $(TB_BUILD)/mergerate_$(TB_SEED).txt
 # Slots for requests that meet on one address or resource
@@ -104,7 +106,12 @@ TB_PBCH_CASES := $(TB_BUILD)/pbch_$(TB_PBCH_COUNT)_$(TB_SEED).txt
 # Directed PBCH slots, by name (topcases.py pbchcases)
 TB_PBCHCASES_CASES := $(TB_BUILD)/pbchcases_$(TB_SEED).txt
 TB_SLOT64PBCH_CASES := $(TB_BUILD)/slot64pbch_$(TB_SEED).txt
-TB_DECODE_TESTS := etinv midreset mergerate meet escslots pbch pbchcases
+# Bit-exact UCI slots, at least TB_UCI_COUNT codewords
+TB_UCI_COUNT ?= 500
+TB_UCI_CASES := $(TB_BUILD)/uci_$(TB_UCI_COUNT)_$(TB_SEED).txt
+# Directed UCI slots, by name (topcases.py ucicases)
+TB_UCICASES_CASES := $(TB_BUILD)/ucicases_$(TB_SEED).txt
+TB_DECODE_TESTS := etinv midreset mergerate meet escslots pbch pbchcases uci ucicases
 TB_DECODE_TARGETS := $(addprefix test-top-,$(TB_DECODE_TESTS))
 TB_TOPCASES := PYTHONPATH=dv/model $(PYTHON) -m atl_model.topcases
 
@@ -115,7 +122,7 @@ $(TB_ETINV_DERIVED): $(filter-out %/topcases.py,$(wildcard dv/model/atl_model/*.
 $(TB_BUILD)/etinv_%.txt: $(TB_ETINV_DERIVED) $(wildcard dv/model/atl_model/*.py)
 	$(TB_TOPCASES) etinv --out $@ --derived $(TB_ETINV_DERIVED) \
 	  --count $(word 1,$(subst _, ,$*)) --pbch-count $(word 2,$(subst _, ,$*)) \
-	  --seed $(word 3,$(subst _, ,$*))
+	  --uci-count $(word 3,$(subst _, ,$*)) --seed $(word 4,$(subst _, ,$*))
 
 $(TB_BUILD)/midreset_%.txt: $(wildcard dv/model/atl_model/*.py)
 	mkdir -p $(TB_BUILD)
@@ -142,6 +149,15 @@ $(TB_BUILD)/slot64pbch_%.txt: $(wildcard dv/model/atl_model/*.py)
 	mkdir -p $(TB_BUILD)
 	$(TB_TOPCASES) slot64pbch --out $@ --seed $*
 
+$(TB_BUILD)/uci_%.txt: $(wildcard dv/model/atl_model/*.py)
+	mkdir -p $(TB_BUILD)
+	PYTHONPATH=dv/model $(PYTHON) -m atl_model.vectors top --kind uci --out $@ \
+	  --count $(word 1,$(subst _, ,$*)) --seed $(word 2,$(subst _, ,$*))
+
+$(TB_BUILD)/ucicases_%.txt: $(wildcard dv/model/atl_model/*.py)
+	mkdir -p $(TB_BUILD)
+	$(TB_TOPCASES) ucicases --out $@ --seed $*
+
 $(TB_BUILD)/escslots_%.txt: dv/tb/atl_tb_escslots.py $(wildcard dv/model/atl_model/*.py)
 	mkdir -p $(TB_BUILD)
 	PYTHONPATH=dv/model $(PYTHON) dv/tb/atl_tb_escslots.py --out $@ --seed $*
@@ -160,6 +176,10 @@ test-top-pbch: TB_DECODE_CASES = $(TB_PBCH_CASES)
 test-top-pbch: $(TB_PBCH_CASES)
 test-top-pbchcases: TB_DECODE_CASES = $(TB_PBCHCASES_CASES)
 test-top-pbchcases: $(TB_PBCHCASES_CASES)
+test-top-uci: TB_DECODE_CASES = $(TB_UCI_CASES)
+test-top-uci: $(TB_UCI_CASES)
+test-top-ucicases: TB_DECODE_CASES = $(TB_UCICASES_CASES)
+test-top-ucicases: $(TB_UCICASES_CASES)
 
 $(TB_DECODE_TARGETS): test-top-%: $(TB_SIM)
 	@$(TB_SIM) +test=$* +cases=$(TB_DECODE_CASES) $(TB_RUN_ARGS) $(call cov_file,$@) \
@@ -205,6 +225,19 @@ test-latency-pbch: $(TB_SIM) $(TB_PBCHCASES_CASES)
 	[ $$code -eq 0 ] && [ -n "$$summary" ] && figure=$$(cat $(TB_BUILD)/latency_pbch.txt) && \
 	echo "PBCH latency $$figure cycles, target 1400" && [ "$$figure" -le 1400 ]
 
+# One UCI job with A = 140, E = 576 at L = 8 from SLOT_START to its record's write response,
+# after a reset
+test-latency-uci: $(TB_SIM) $(TB_UCICASES_CASES)
+	@rm -f $(TB_BUILD)/latency_uci.txt; \
+	$(TB_SIM) +test=ucilatency +cases=$(TB_UCICASES_CASES) +seed=$(TB_SEED) \
+	  +latency_file=$(TB_BUILD)/latency_uci.txt $(call cov_file,$@) \
+	  > $(TB_BUILD)/ucilatency.log 2>&1; \
+	code=$$?; \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TB_BUILD)/ucilatency.log | tail -n 1); \
+	echo "top ucilatency: $${summary:-no summary} (exit $$code, log $(TB_BUILD)/ucilatency.log)"; \
+	[ $$code -eq 0 ] && [ -n "$$summary" ] && figure=$$(cat $(TB_BUILD)/latency_uci.txt) && \
+	echo "UCI latency $$figure cycles, target 1400" && [ "$$figure" -le 1400 ]
+
 # The single-candidate latency against its 1,400-cycle target
 test-latency-target: test-top-latency
 	@figure=$$(cat $(TB_BUILD)/latency.txt) && \
@@ -216,7 +249,7 @@ latency: $(TB_SIM) $(TB_LATENCY_CASES)
 	  echo "latency: no figure, see $(TB_BUILD)/latency.log"; exit $$code
 
 TESTS += $(TB_TARGETS) $(TB_DECODE_TARGETS) test-latency-target test-top-slot64 \
-  test-top-slot64-pbch test-latency-pbch
+  test-top-slot64-pbch test-latency-pbch test-latency-uci
 
 # ENERGY
 # The threshold and the BLER 1e-3 operating points come from the model (make energy-threshold),

@@ -150,3 +150,87 @@ def planted_code(rng, n_log2, a=None):
     for array in (frozen, info):
         array.setflags(write=False)
     return polar.Code(a, k, size, n_log2, polar.REPEAT, frozen, info, pi)
+
+
+# UCI STIMULUS
+
+UCI_E_MAX = 8192
+UCI_N_MAX_LOG2 = 10
+UCI_PC_K_MAX = 25
+UCI_WM_GAP = 192
+
+
+def uci_crc_width(a):
+    return 6 if a <= 19 else 11
+
+
+def uci_rate_matching(a, e):
+    """(n_log2, mode, n_pc, n_wm) of a UCI code from the uplink rule, written from the
+    specification apart from the model, so that the generators can aim at a mode and N."""
+    k = a + uci_crc_width(a)
+    n_pc = 3 if k <= UCI_PC_K_MAX else 0
+    n_wm = int(n_pc == 3 and e - k + 3 > UCI_WM_GAP)
+    ceil_e = int(np.ceil(np.log2(e)))
+    if 8 * e <= 9 * 2 ** (ceil_e - 1) and 16 * k < 9 * e:
+        n1 = ceil_e - 1
+    else:
+        n1 = ceil_e
+    n2 = int(np.ceil(np.log2(8 * k)))
+    n_log2 = max(min(n1, n2, UCI_N_MAX_LOG2), 5)
+    size = 1 << n_log2
+    if e >= size:
+        mode = "repetition"
+    elif 16 * k <= 7 * e:
+        mode = "puncturing"
+    else:
+        mode = "shortening"
+    return n_log2, mode, n_pc, n_wm
+
+
+def uci_valid(a, e):
+    if not 12 <= a <= 140 or e > UCI_E_MAX:
+        return False
+    n_log2, _, n_pc, _ = uci_rate_matching(a, e)
+    return e >= a + uci_crc_width(a) + n_pc and n_log2 < UCI_N_MAX_LOG2
+
+
+def uci_cces(e):
+    return -(-e // 108)
+
+
+def uci_stream(rng, bits, kind="awgn", snr_db=None):
+    """Stream LLRs of the E coded bits of one UCI job, already in channel-interleaver order."""
+    bits = np.asarray(bits, dtype=np.uint8)
+    if kind == "awgn":
+        received, _ = channel.qpsk_awgn(bits, snr_db, rng)
+        return channel.quantize(received)
+    if kind == "noiseless":
+        return np.where(bits != 0, -channel.NOISELESS_LLR, channel.NOISELESS_LLR).astype(np.int64)
+    if kind == "saturated":
+        return np.where(bits != 0, -tables.LLR_MAX, tables.LLR_MAX).astype(np.int64)
+    if kind == "positive":
+        return np.full(bits.shape, tables.LLR_MAX, dtype=np.int64)
+    if kind == "negative":
+        return np.full(bits.shape, -tables.LLR_MAX, dtype=np.int64)
+    if kind == "noise":
+        return np.clip(np.rint(rng.normal(0.0, 10.0, bits.shape)), -tables.LLR_MAX,
+                       tables.LLR_MAX).astype(np.int64)
+    if kind == "zero":
+        return np.zeros(bits.shape, dtype=np.int64)
+    raise ValueError(kind)
+
+
+def uci_packets(rng, half, first_cce, llrs):
+    """Packets (half, store CCE, 108 LLRs) of one UCI job. LLR 108m + t goes to position t of
+    packet m, and the rest of the last packet carries junk that the block must ignore."""
+    llrs = np.asarray(llrs, dtype=np.int64).reshape(-1)
+    count = uci_cces(llrs.size)
+    padded = rng.integers(-128, 128, 108 * count)
+    padded[: llrs.size] = llrs
+    return [(int(half), int(first_cce) + m, padded[108 * m : 108 * (m + 1)].copy())
+            for m in range(count)]
+
+
+def uci_reference_snr(a, e):
+    k = a + uci_crc_width(a)
+    return 1.5 + 10.0 * np.log10(2.0 * k / e)

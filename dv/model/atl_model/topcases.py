@@ -46,13 +46,7 @@ def candidate_case(rng, al_code, a, lsize, et, esc, threshold, snr, codeword):
 
 
 def records_of(cases, budget_stops=None):
-    slots = []
-    for case in cases:
-        store = slot.LlrStore()
-        for half, cce, llrs in case.packets:
-            store.write(half, cce, llrs)
-        slots.append((case.config, case.descriptors, store))
-    return slot.run_slots(slots, budget_stops)
+    return vectors.model_records(cases, budget_stops)
 
 
 def write_cases(path, command_line, cases, names, budget_stops=None):
@@ -143,6 +137,27 @@ def etinv(args):
         early.config.et = 1
         cases += [case, early]
         number = args.count + pair
+        names += [f"etinv{number}_{kind}_et0", f"etinv{number}_{kind}_et1"]
+        kinds.append(kind)
+
+    # UCI pairs last, because their slots write the UCI registers and the slots before them
+    # leave those at reset
+    uci_rng = np.random.default_rng([args.seed, 4])
+    for pair in range(args.uci_count):
+        lsize = LSIZE_CYCLE[pair % len(LSIZE_CYCLE)]
+        kind = ("ucinoise", "ucicode")[pair % 2]
+        case = vectors.empty_case(uci_rng)
+        a, e = uci_code(uci_rng)
+        first = int(uci_rng.integers(0, 128 - stimulus.uci_cces(e) + 1))
+        if kind == "ucinoise":
+            vectors.add_uci(uci_rng, case, first, a, e, slot.LSIZE_CODES[lsize], "noise")
+        else:
+            snr = stimulus.uci_reference_snr(a, e) + float(uci_rng.uniform(-3.0, 0.5))
+            vectors.add_uci(uci_rng, case, first, a, e, slot.LSIZE_CODES[lsize], "awgn", snr)
+        early = copy.deepcopy(case)
+        early.config.et = 1
+        cases += [case, early]
+        number = args.count + args.pbch_count + pair
         names += [f"etinv{number}_{kind}_et0", f"etinv{number}_{kind}_et1"]
         kinds.append(kind)
 
@@ -840,6 +855,273 @@ def pbchcases(args):
     return not failures
 
 
+# UCI JOBS
+# Directed slots for the top-level UCI tests. As for PBCH, the testbench picks its handling
+# from the slot name.
+UCI_READ_ERROR_JOBS = (0, 5, 9)
+
+
+def uci_code(rng, e_max=1200):
+    """A random valid UCI (A, E) with E up to e_max."""
+    while True:
+        a = int(rng.integers(12, 141))
+        e = int(rng.integers(a + stimulus.uci_crc_width(a), e_max + 1))
+        if stimulus.uci_valid(a, e):
+            return a, e
+
+
+def uci_jobs_case(rng, jobs, et=0):
+    """UCI jobs alone, (first CCE, A, E, list size code, channel kind) each, every codeword
+    sent noiselessly unless the kind says otherwise."""
+    case = vectors.empty_case(rng)
+    case.config.et = et
+    for first, a, e, lsize, kind in jobs:
+        send = kind != "unsent"
+        vectors.add_uci(rng, case, first, a, e, lsize, kind if send else "noiseless", send=send)
+    return case
+
+
+def code_check(failures, name, a, e, n_log2, mode):
+    got = stimulus.uci_rate_matching(a, e)[:2]
+    if got != (n_log2, mode):
+        failures.append(f"{name}: A = {a}, E = {e} gives N = {1 << got[0]} {got[1]}, "
+                        f"expected N = {1 << n_log2} {mode}")
+
+
+def uci_review_slots(rng, failures):
+    """Review rows U1 to U3."""
+    cases, names = [], []
+
+    # U1: the smallest E of N = 32 with repetition, K = 31 and 40 at the repetition start, and
+    # the largest E of N = 32, 64 and 128
+    u1 = [(12, 33, 5, "repetition"), (20, 70, 6, "repetition"), (29, 140, 7, "repetition"),
+          (12, 36, 5, "repetition"), (20, 72, 6, "repetition"), (29, 144, 7, "repetition")]
+    jobs, first = [], 0
+    for a, e, n_log2, mode in u1:
+        code_check(failures, "u1_edges", a, e, n_log2, mode)
+        jobs.append((first, a, e, int(rng.choice([0, 1, 2, 3])), "noiseless"))
+        first += stimulus.uci_cces(e)
+    cases.append(uci_jobs_case(rng, jobs))
+    names.append("u1_edges")
+    for a, n_log2 in ((20, 8), (40, 9)):
+        code_check(failures, f"u1_largest_n{1 << n_log2}", a, 8192, n_log2, "repetition")
+        cases.append(uci_jobs_case(rng, [(int(rng.integers(0, 53)), a, 8192, 3, "noiseless")]))
+        names.append(f"u1_largest_n{1 << n_log2}")
+
+    # U2: one below the smallest E (INVALID) and the smallest E, at K = 18, 25 and 31
+    for k, a, n_pc in ((18, 12, 3), (25, 19, 3), (31, 20, 0)):
+        e = k + n_pc
+        cases.append(uci_jobs_case(rng, [(0, a, e - 1, 3, "noiseless"),
+                                         (1, a, e, 3, "noiseless")]))
+        names.append(f"u2_k{k}")
+
+    # U3: repetition of more than five times N with saturated LLRs, the codeword (both signs)
+    # and all of one sign
+    for n_log2, codes in ((8, ((20, 1281, "saturated"), (20, 8192, "saturated"),
+                               (12, 1281, "positive"), (12, 1300, "negative"))),
+                          (9, ((40, 2561, "saturated"), (40, 8192, "saturated"),
+                               (33, 2600, "negative")))):
+        jobs, first = [], 0
+        for a, e, kind in codes:
+            code_check(failures, f"u3_n{1 << n_log2}", a, e, n_log2, "repetition")
+            jobs.append((first, a, e, int(rng.choice([1, 2, 3])), kind))
+            first += stimulus.uci_cces(e)
+        cases.append(uci_jobs_case(rng, jobs))
+        names.append(f"u3_n{1 << n_log2}")
+    return cases, names
+
+
+def uci_clamp_slots(rng):
+    """Review row U4: UCI counts of 17 and 255 with every descriptor in memory, and a start
+    whose table and UCI counts are both truncated."""
+    cases, names = [], []
+    for count in (17, 255):
+        jobs = [(u % 128, *uci_code(rng, 108), int(rng.integers(0, 4)), "awgn")
+                for u in range(min(count, 20))]
+        case = vectors.empty_case(rng)
+        for first, a, e, lsize, _ in jobs[:16]:
+            vectors.add_uci(rng, case, first, a, e, lsize, "awgn",
+                            stimulus.uci_reference_snr(a, e) + 2.0)
+        while len(case.uci) < count:
+            a, e = uci_code(rng, 108)
+            case.uci.append(vectors.UciDescriptor(int(rng.integers(0, 128)), e, a,
+                                                  int(rng.integers(0, 4))))
+        case.uci_count = count
+        cases.append(case)
+        names.append(f"u4_count{count}")
+
+    case = vectors.empty_case(rng)
+    case.config.coresets = [coreset.Coreset(0, 16, 1, 6, False, 2, 0)] + [coreset.Coreset()] * 3
+    case.descriptors = [slot.Descriptor(0, 0, 5, 40, 1, 0x01)] * 65
+    case.config.table_count = 65
+    for u in range(18):
+        a, e = uci_code(rng, 108)
+        if u < 16:
+            vectors.add_uci(rng, case, 16 + u, a, e, 3, "noiseless")
+        else:
+            case.uci.append(vectors.UciDescriptor(16 + u, e, a, 3))
+    case.uci_count = 18
+    cases.append(case)
+    names.append("u4_both_truncated")
+    return cases, names
+
+
+def uci_full_slot(rng, failures):
+    """Review row U5: 64 PDCCH candidates on CCEs 0 to 47, PBCH jobs on 48 to 63 and 16 UCI
+    jobs of four CCEs each on 64 to 127, every record and status word held for one drain."""
+    geometry = coreset.Coreset(0, 48, 1, 6, False, 2, 0)
+    descriptors = []
+    for entry in range(64):
+        if entry < 40:
+            al_code, position, a = 0, entry, 20 + entry % 30
+        elif entry < 56:
+            al_code, position, a = 1, 2 * (entry - 40), 60
+        else:
+            al_code, position, a = 2, 4 * (entry - 56), 60
+        descriptors.append(slot.Descriptor(0, position, al_code, a, 900 + entry, 1 << entry % 8,
+                                           entry % 16))
+    dcis = [(0, 0, 20, 900, 0), (8, 0, 28, 908, 0), (16, 2, 60, 960, 4)]
+    case = vectors.directed_slot(rng, geometry, dcis, descriptors, ss_lsize=[1] * 16)
+    case.config.et = 1
+    add_pbch(rng, case, 0, 48, int(rng.integers(0, 1008)), int(rng.integers(0, 8)), 0, LSIZE_L2)
+    add_pbch(rng, case, 1, 56, int(rng.integers(0, 1008)), int(rng.integers(0, 8)), 1, LSIZE_L4)
+    for u in range(16):
+        a, e = uci_code(rng, 432)
+        kind = "noise" if u % 4 == 3 else "awgn"
+        vectors.add_uci(rng, case, 64 + 4 * u, a, e, int(rng.integers(0, 4)), kind,
+                        stimulus.uci_reference_snr(a, e) + 3.0)
+    return case
+
+
+def uci_error_slots(rng):
+    """Descriptor read errors, INVALID and LLR_MISSING jobs, a count of 0 with a table in
+    memory, and jobs that share store CCEs with a PBCH job, a CORESET and each other."""
+    cases, names = [], []
+
+    # Read errors on two descriptors, one of them in a second burst past a 4 KB boundary
+    case = vectors.empty_case(rng)
+    for u in range(16):
+        a, e = uci_code(rng, 216)
+        vectors.add_uci(rng, case, 8 * u, a, e, 3, "noiseless")
+    case.uci_register = (case.table_register & ~0xFFFF) + 0xA000 - 16 * 6
+    for u in UCI_READ_ERROR_JOBS:
+        case.read_errors.append(case.uci_addr + 16 * u)
+    cases.append(case)
+    names.append("uci_desc_error")
+
+    # INVALID by A, by E, by N = 1024, by a run past CCE 127 and below K + n_PC, with and
+    # without their CCEs written, beside a valid job
+    jobs = [(0, 11, 100, 3, "noise"), (1, 141, 300, 3, "unsent"), (4, 20, 8193, 3, "unsent"),
+            (4, 20, 16383, 3, "unsent"), (10, 60, 600, 3, "noise"), (16, 40, 50, 3, "noise"),
+            (120, 30, 1000, 3, "unsent"), (117, 0, 200, 3, "unsent"),
+            (20, 25, 120, 3, "noiseless")]
+    cases.append(uci_jobs_case(rng, jobs))
+    names.append("uci_invalid")
+
+    # A CCE missing inside a job and at its end, beside a complete job
+    case = uci_jobs_case(rng, [(0, 50, 500, 2, "noiseless"), (10, 30, 300, 3, "noiseless"),
+                               (20, 80, 700, 1, "noiseless")])
+    case.packets = [packet for packet in case.packets if packet[1] not in (2, 26)]
+    cases.append(case)
+    names.append("uci_llr_missing")
+
+    # A UCI count of 0 with a UCI table in memory beside a table job
+    case = vectors.directed_slot(rng, coreset.Coreset(0, 16, 1, 6, False, 2, 0),
+                                 [(0, 2, 40, 77, 0)], [slot.Descriptor(0, 0, 2, 40, 77, 0x01)],
+                                 ss_lsize=[3] * 16)
+    vectors.add_uci(rng, case, 32, 40, 300, 3, "noiseless")
+    case.uci_count = 0
+    cases.append(case)
+    names.append("uci_count0")
+
+    # UCI jobs on the CCEs of a PBCH job, of a CORESET's candidate and of another UCI job
+    geometry = coreset.Coreset(0, 16, 1, 6, False, 2, 0)
+    case = vectors.directed_slot(rng, geometry, [(8, 3, 50, 55, 1)],
+                                 [slot.Descriptor(0, 8, 3, 50, 55, 0x02)], ss_lsize=[3] * 16)
+    add_pbch(rng, case, 0, 32, int(rng.integers(0, 1008)), int(rng.integers(0, 8)), 0, LSIZE_L8)
+    vectors.add_uci(rng, case, 36, 30, 400, 3, "noiseless")
+    vectors.add_uci(rng, case, 8, 30, 400, 3, "unsent")
+    vectors.add_uci(rng, case, 60, 60, 500, 3, "noiseless")
+    vectors.add_uci(rng, case, 60, 60, 500, 2, "unsent")
+    cases.append(case)
+    names.append("uci_overlap")
+    return cases, names
+
+
+def long_uci_slot(rng):
+    """UCI 0 with A = 140 and E = 576 at L = 8 and a shorter UCI 1, no early termination."""
+    return uci_jobs_case(rng, [(int(rng.integers(0, 40)), 140, 576, 3, "noiseless"),
+                               (int(rng.integers(50, 120)), 50, 300, 2, "noiseless")])
+
+
+def ucicases(args):
+    rng = np.random.default_rng(args.seed)
+    failures = []
+    cases, names = uci_review_slots(rng, failures)
+    more, more_names = uci_clamp_slots(rng)
+    cases += more
+    names += more_names
+    cases.append(uci_full_slot(rng, failures))
+    names.append("u5_full")
+    more, more_names = uci_error_slots(rng)
+    cases += more
+    names += more_names
+    for name in ("uci_budget", "uci_qchannel", "uci_reset"):
+        cases.append(long_uci_slot(rng))
+        names.append(name)
+    cases.append(uci_jobs_case(rng, [(int(rng.integers(0, 123)), 140, 576, 3, "noiseless")]))
+    names.append("uci_latency")
+    records = write_cases(args.out, args.command_line, cases, names)
+    vectors.check_uci_payloads(cases, records)
+
+    by_name = dict(zip(names, records))
+    base = vectors.UCI_ROW_BASE
+
+    def want(name, job, status):
+        record = by_name[name].get(base + job)
+        if record is None or record.status != status:
+            seen = None if record is None else record.status
+            failures.append(f"{name}: UCI {job} status {seen}, the case needs {status}")
+
+    for job in range(6):
+        want("u1_edges", job, slot.FOUND)
+    want("u1_largest_n256", 0, slot.FOUND)
+    want("u1_largest_n512", 0, slot.FOUND)
+    for name in ("u2_k18", "u2_k25", "u2_k31"):
+        want(name, 0, slot.INVALID)
+        want(name, 1, slot.FOUND)
+    for job in (0, 1):
+        want("u3_n256", job, slot.FOUND)
+        want("u3_n512", job, slot.FOUND)
+    for job in range(16):
+        want("u4_both_truncated", job, slot.FOUND)
+    for job in UCI_READ_ERROR_JOBS:
+        want("uci_desc_error", job, slot.DESC_ERROR)
+    want("uci_desc_error", 1, slot.FOUND)
+    for job in range(8):
+        want("uci_invalid", job, slot.INVALID)
+    want("uci_invalid", 8, slot.FOUND)
+    want("uci_llr_missing", 0, slot.LLR_MISSING)
+    want("uci_llr_missing", 1, slot.FOUND)
+    want("uci_llr_missing", 2, slot.LLR_MISSING)
+    want("uci_overlap", 0, slot.FOUND)
+    want("uci_overlap", 2, slot.FOUND)
+    want("uci_overlap", 3, slot.FOUND)
+    for name in ("uci_budget", "uci_qchannel", "uci_reset", "uci_latency"):
+        want(name, 0, slot.FOUND)
+    rows = {name: sorted(row for row in rows if row >= base) for name, rows in by_name.items()}
+    if len(rows["u4_count17"]) != 16 or len(rows["u4_count255"]) != 16:
+        failures.append("u4: a count above 16 must give 16 UCI records")
+    if rows["uci_count0"]:
+        failures.append("uci_count0: UCI records with a count of 0")
+    if len(by_name["u5_full"]) != 82:
+        failures.append(f"u5_full: {len(by_name['u5_full'])} records, the slot needs 82")
+    for line in failures:
+        print(line)
+    print(f"wrote {len(cases)} slots to {args.out}")
+    return not failures
+
+
 # COMMAND LINE
 
 def main(argv=None):
@@ -854,6 +1136,7 @@ def main(argv=None):
     command.add_argument("--accuracy-count", type=int, default=400)
     command.add_argument("--accuracy-seed", type=int, default=2024)
     command.add_argument("--pbch-count", type=int, default=12, help="PBCH pairs after the rest")
+    command.add_argument("--uci-count", type=int, default=0, help="UCI pairs after the PBCH pairs")
     command.set_defaults(handler=etinv)
 
     command = commands.add_parser("midreset", help="slots for resets in mid-decode")
@@ -880,6 +1163,11 @@ def main(argv=None):
     command.add_argument("--out", required=True)
     command.add_argument("--seed", type=int, default=1)
     command.set_defaults(handler=pbchcases)
+
+    command = commands.add_parser("ucicases", help="directed slots with UCI jobs")
+    command.add_argument("--out", required=True)
+    command.add_argument("--seed", type=int, default=1)
+    command.set_defaults(handler=ucicases)
 
     command = commands.add_parser("meet", help="slots for requests that meet")
     command.add_argument("--out", required=True)

@@ -236,6 +236,27 @@ REG_CORESET_GEOM = 0x180
 REG_CORESET_SHIFT = 0x184
 REG_PBCH_JOB = 0x1A0  # one word per PBCH job
 REG_PBCH_FLOOR = 0x1A8
+REG_UCI_ADDR_LO = 0x1AC
+REG_UCI_ADDR_HI = 0x1B0
+REG_UCI_COUNT = 0x1B4
+
+
+@dataclass
+class UciDescriptor:
+    first_cce: int
+    e: int
+    a: int
+    lsize: int = 0  # register code, 0 means L = 8
+
+    def pack(self):
+        return ((self.first_cce & 0x7F) | (self.e & 0x3FFF) << 8 | (self.a & 0xFF) << 24
+                | (self.lsize & 3) << 32)
+
+
+@dataclass
+class UciSent:
+    job: int
+    payload: np.ndarray  # None when no codeword was sent
 
 
 @dataclass
@@ -246,6 +267,15 @@ class SlotCase:
     table_register: int  # table address as written, low bits included
     result_register: int
     sent: list = field(default_factory=list)  # (RNTI, payload) of every DCI placed
+    uci: list = field(default_factory=list)  # UCI descriptors in memory, past the count too
+    uci_register: int = None  # UCI table address as written, None leaves the registers alone
+    uci_count: int = 0  # NS_UCI_COUNT as written
+    uci_sent: list = field(default_factory=list)
+    read_errors: list = field(default_factory=list)  # descriptor beats answered with SLVERR
+
+    @property
+    def uci_addr(self):
+        return (self.uci_register or 0) & ~0xF
 
 
 def random_geometry(rng, min_cces, max_cces=None, store_base=None, interleaved=None):
@@ -517,11 +547,19 @@ def directed_slot(rng, geometry, dcis, descriptors, expected=None, ss_lsize=None
     return case
 
 
+def model_records(cases, budget_stops=None):
+    """The model's records of each case, keyed by row."""
+    slots = []
+    for case in cases:
+        store = slot.LlrStore()
+        for half, cce, llrs in case.packets:
+            store.write(half, cce, llrs)
+        slots.append((case.config, case.descriptors, store))
+    return slot.run_slots(slots, budget_stops)
+
+
 def records_of(case):
-    store = slot.LlrStore()
-    for half, cce, llrs in case.packets:
-        store.write(half, cce, llrs)
-    return slot.run_slots([(case.config, case.descriptors, store)])[0]
+    return model_records([case])[0]
 
 
 def directed_slots(rng):
@@ -912,6 +950,174 @@ def generate_pbch(rng, count):
     return cases, sent
 
 
+# UCI SLOTS
+
+UCI_LSIZE_CODES = (0, 1, 2, 3)
+
+
+def uci_plan_codes(rng, count):
+    """(A, E) of count UCI codewords. The list starts with the corners (both CRC sizes, the
+    weight bit, the smallest E, every rate-matching mode at every N, the edges between
+    puncturing and shortening and the largest E) and fills up with random valid codes."""
+    corners = [(19, 60), (20, 60), (19, 200), (20, 200), (19, 214), (19, 215), (12, 21),
+               (19, 28), (20, 31), (13, 213), (13, 214), (140, 576), (140, 160), (64, 576),
+               (20, 8192), (40, 8192), (12, 8192), (64, 8192)]
+    by_mode = {}
+    for a in range(12, 141):
+        k = a + stimulus.uci_crc_width(a)
+        for e in range(k, 600):
+            if stimulus.uci_valid(a, e):
+                n_log2, mode, _, _ = stimulus.uci_rate_matching(a, e)
+                by_mode.setdefault((n_log2, mode), []).append((a, e))
+    for key in sorted(by_mode):
+        options = by_mode[key]
+        for index in rng.choice(len(options), min(3, len(options)), replace=False):
+            corners.append(options[int(index)])
+
+    # Puncturing from E0 = ceil(16K / 7), shortening at E0 - 1, both at one N
+    for n_log2 in range(6, 10):
+        edges = []
+        for a in range(12, 141):
+            k = a + stimulus.uci_crc_width(a)
+            e0 = -(-16 * k // 7)
+            if not (stimulus.uci_valid(a, e0) and stimulus.uci_valid(a, e0 - 1)):
+                continue
+            upper = stimulus.uci_rate_matching(a, e0)
+            lower = stimulus.uci_rate_matching(a, e0 - 1)
+            if upper[:2] == (n_log2, "puncturing") and lower[:2] == (n_log2, "shortening"):
+                edges.append(a)
+        for a in rng.choice(edges, min(2, len(edges)), replace=False):
+            k = int(a) + stimulus.uci_crc_width(int(a))
+            e0 = -(-16 * k // 7)
+            corners += [(int(a), e0 - 1), (int(a), e0)]
+
+    codes = list(corners)
+    while len(codes) < count:
+        a = int(rng.integers(12, 141))
+        if rng.random() < 0.2:
+            e = int(rng.integers(577, 8193))
+        else:
+            e = int(rng.integers(a + stimulus.uci_crc_width(a), 577))
+        if stimulus.uci_valid(a, e):
+            codes.append((a, e))
+    return codes[:max(count, len(corners))]
+
+
+def uci_channel(rng, a, e):
+    """Mostly AWGN around the code's reference Es/N0, so both outcomes occur."""
+    draw = rng.random()
+    if draw < 0.08:
+        return "noise", None
+    if draw < 0.12:
+        return "saturated", None
+    return "awgn", stimulus.uci_reference_snr(a, e) + float(rng.uniform(-3.0, 3.0))
+
+
+def add_uci(rng, case, first_cce, a, e, lsize, kind="awgn", snr=None, payload=None,
+            send=True):
+    """Appends UCI job u = len(case.uci) and sends its packets unless send is False."""
+    job = len(case.uci)
+    case.uci.append(UciDescriptor(first_cce, e, a, lsize))
+    case.uci_count = len(case.uci)
+    if case.uci_register is None:
+        case.uci_register = (case.table_register & ~0xFFFF) + 0x8000 + 16 * int(rng.integers(0, 64))
+    if not send:
+        case.uci_sent.append(UciSent(job, None))
+        return case
+    from . import uci
+
+    coded = kind in ("awgn", "saturated", "noiseless")
+    if payload is None and coded:
+        payload = stimulus.random_payload(rng, a)
+    bits = uci.encode(payload[None, :], e)[0] if coded else np.zeros(e, dtype=np.uint8)
+    llrs = stimulus.uci_stream(rng, bits, kind, snr)
+    case.packets += stimulus.uci_packets(rng, case.config.half, first_cce, llrs)
+    case.uci_sent.append(UciSent(job, payload if coded else None))
+    return case
+
+
+def empty_case(rng):
+    """A slot with no table entry and no CORESET."""
+    config = slot.SlotConfig()
+    config.half = int(rng.integers(0, 2))
+    config.rnti = stimulus.random_rntis(rng)
+    config.table_count = 0
+    case = finish_case(rng, config, [], [])
+    case.sent = []
+    return case
+
+
+def uci_slot(rng, codes, number):
+    """UCI jobs on disjoint store CCEs for the (A, E) codes in turn, sometimes beside a PBCH job
+    and DCI candidates. Returns the case and the number of codes placed."""
+    case = empty_case(rng)
+    config = case.config
+    config.et = int(rng.integers(0, 2))
+    config.esc = int(rng.integers(0, 2))
+    config.ss_lsize = list_size_codes(rng, "random")
+    free = np.ones(coreset.STORE_CCES, dtype=bool)
+    case.uci_register = (case.table_register & ~0xFFFF) + 0x8000 + 16 * int(rng.integers(0, 256))
+    if rng.random() < 0.05:
+        # A table that crosses a 4 KB boundary
+        case.uci_register = (case.table_register & ~0xFFFF) + 0x9000 - 16 * int(rng.integers(1, 16))
+
+    if rng.random() < 0.15:
+        first = int(rng.integers(0, slot.PBCH_FIRST_MAX + 1))
+        free[first : first + slot.PBCH_CCES] = False
+        cell_id = int(rng.integers(0, 1008))
+        phase, lmax64, coded, _ = pbch_codeword(rng, number, cell_id)
+        snr = stimulus.reference_snr(bch.pbch_code()) + float(rng.uniform(-2.0, 3.0))
+        config.pbch[0] = slot.PbchJob(1, first, cell_id, phase, lmax64, int(rng.integers(0, 4)))
+        case.packets += bch.pbch_packets(config.half, first, bch.pbch_llrs(rng, coded, cell_id,
+                                                                              phase, snr_db=snr))
+    if rng.random() < 0.1:
+        descriptors, packets, sent = pbch_dcis(rng, config, free)
+        case.descriptors = descriptors
+        config.table_count = len(descriptors)
+        case.packets += packets
+        case.sent = sent
+
+    limit = int(rng.integers(1, UCI_MAX + 1))
+    placed = 0
+    for a, e in codes:
+        if placed == limit:
+            break
+        cces = stimulus.uci_cces(e)
+        starts = [start for start in range(coreset.STORE_CCES - cces + 1)
+                  if free[start : start + cces].all()]
+        if not starts:
+            break
+        first = int(starts[0] if rng.random() < 0.5 else rng.choice(starts))
+        free[first : first + cces] = False
+        kind, snr = uci_channel(rng, a, e)
+        add_uci(rng, case, first, a, e, int(rng.choice(UCI_LSIZE_CODES)), kind, snr)
+        placed += 1
+    return case, placed
+
+
+def generate_uci(rng, count):
+    codes = uci_plan_codes(rng, count)
+    cases = []
+    number = 0
+    while number < len(codes):
+        case, placed = uci_slot(rng, codes[number:], number)
+        cases.append(case)
+        number += placed
+    return cases
+
+
+def check_uci_payloads(cases, records):
+    """A found UCI job must give the payload sent."""
+    for case, slot_records in zip(cases, records):
+        for item in case.uci_sent:
+            row = UCI_ROW_BASE + item.job
+            record = slot_records.get(row)
+            if record is None or record.status != slot.FOUND or item.payload is None:
+                continue
+            if not np.array_equal(np.asarray(record.payload)[: len(item.payload)], item.payload):
+                raise AssertionError(f"UCI row {row} found a payload that was not sent")
+
+
 def gate_slot(rng, number, al_code, args):
     """One DCI candidate at an AL code beside one PBCH job at L = 8 on store CCEs of its own.
     No RNTI expects a DCI count, so neither job is cut short by the early stop."""
@@ -990,6 +1196,10 @@ def register_writes(case):
     for index, job in enumerate(config.pbch):
         writes.append((REG_PBCH_JOB + 4 * index, job.register()))
     writes.append((REG_PBCH_FLOOR, config.pbch_floor & 0xFFFF))
+    if case.uci_register is not None:
+        writes.append((REG_UCI_ADDR_LO, case.uci_register & 0xFFFFFFFF))
+        writes.append((REG_UCI_ADDR_HI, case.uci_register >> 32 & 0xFF))
+        writes.append((REG_UCI_COUNT, case.uci_count & 0xFF))
     writes.append((REG_SLOT_START, 1))
     return writes
 
@@ -997,8 +1207,19 @@ def register_writes(case):
 # Event counters in register order from CNT_STREAM_ERR at 0x200
 COUNTERS = ("STREAM_ERR", "START_REFUSED", "HALF_REFUSED", "TABLE_OVERRUN", "DESC_ERR",
             "INVALID", "LLR_MISSING", "RESULT_ERR", "FIFO_OVERFLOW", "BUDGET", "ESCALATED",
-            "DCI_FOUND", "SLOTS_DONE", "PBCH_FOUND")
-STATUS_FIFO_DEPTH = 64
+            "DCI_FOUND", "SLOTS_DONE", "PBCH_FOUND", "UCI_FOUND")
+# The gate-level testbench reads the counters up to CNT_PBCH_FOUND
+GATE_COUNTERS = 14
+STATUS_FIFO_DEPTH = 128
+UCI_MAX = 16
+UCI_ROW_BASE = slot.PBCH_ROW_BASE + slot.PBCH_NUM
+
+
+def row_kind(record):
+    """0 for a table entry, 1 for a PBCH job and 2 for a UCI job."""
+    if getattr(record, "uci", 0):
+        return 2
+    return 1 if record.pbch else 0
 
 
 def slot_counts(case, records):
@@ -1011,13 +1232,14 @@ def slot_counts(case, records):
     for row, record in records.items():
         if record.escalated and record.status not in (slot.INVALID, slot.LLR_MISSING,
                                                       slot.DESC_ERROR):
-            if slot.is_pbch_row(row):
-                jobs.add(("pbch", row))
+            if row >= slot.PBCH_ROW_BASE:
+                jobs.add(("job", row))
             else:
                 jobs.add(slot.job_key(case.descriptors[row]))
-    found = [record.pbch for record in records.values() if record.status == slot.FOUND]
+    found = [row_kind(record) for record in records.values() if record.status == slot.FOUND]
     counts = dict.fromkeys(COUNTERS, 0)
-    counts["TABLE_OVERRUN"] = int((case.config.table_count & 0xFF) > slot.TABLE_MAX)
+    counts["TABLE_OVERRUN"] = int((case.config.table_count & 0xFF) > slot.TABLE_MAX
+                                  or (case.uci_count & 0xFF) > UCI_MAX)
     counts["DESC_ERR"] = statuses.count(slot.DESC_ERROR)
     counts["INVALID"] = statuses.count(slot.INVALID)
     counts["LLR_MISSING"] = statuses.count(slot.LLR_MISSING)
@@ -1027,6 +1249,7 @@ def slot_counts(case, records):
     counts["DCI_FOUND"] = found.count(0)
     counts["SLOTS_DONE"] = 1
     counts["PBCH_FOUND"] = found.count(1)
+    counts["UCI_FOUND"] = found.count(2)
     return [counts[name] for name in COUNTERS]
 
 
@@ -1037,6 +1260,10 @@ def write_slot(out, slot_id, case, records, counts=None):
         out.write(f"pkt {half} {cce} " + " ".join(str(int(value)) for value in llrs) + "\n")
     for entry, descriptor in enumerate(case.descriptors):
         out.write(f"mem {config.table_addr + 16 * entry:010x} {descriptor.pack():032x}\n")
+    for job, descriptor in enumerate(case.uci):
+        out.write(f"mem {case.uci_addr + 16 * job:010x} {descriptor.pack():032x}\n")
+    for address in case.read_errors:
+        out.write(f"rderr {address:010x}\n")
     for offset, value in register_writes(case):
         out.write(f"reg {offset:03x} {value:08x}\n")
     for entry in sorted(records):
@@ -1054,6 +1281,8 @@ def generate_top(args):
         cases, pbch_sent = generate_pbch(rng, args.count)
     if args.kind == "gate":
         cases, pbch_sent = generate_gate(rng, args)
+    if args.kind == "uci":
+        cases = generate_uci(rng, args.count)
     if args.kind in ("single", "mixed"):
         count = args.count if args.kind == "single" else args.count // 2
         for al_code, a in single_combinations(count, rng):
@@ -1073,13 +1302,8 @@ def generate_top(args):
 
     for number, case in enumerate(cases):
         case.config.seq = (args.first_seq + number) & 0xFF
-    slots = []
-    for case in cases:
-        store = slot.LlrStore()
-        for half, cce, llrs in case.packets:
-            store.write(half, cce, llrs)
-        slots.append((case.config, case.descriptors, store))
-    records = slot.run_slots(slots)
+    records = model_records(cases)
+    check_uci_payloads(cases, records)
     if pbch_sent is not None:
         check_pbch_payloads(cases, pbch_sent, records)
     if args.kind == "gate":
@@ -1088,8 +1312,10 @@ def generate_top(args):
     with open(args.out, "w") as out:
         out.write(f"# Generated by python3 -m atl_model.vectors {args.command_line}\n")
         for number, (case, slot_records) in enumerate(zip(cases, records)):
-            counted = args.kind in ("multi", "pbch", "gate")
+            counted = args.kind in ("multi", "pbch", "gate", "uci")
             counts = slot_counts(case, slot_records) if counted else None
+            if counts is not None and args.kind == "gate":
+                counts = counts[:GATE_COUNTERS]
             write_slot(out, number, case, slot_records, counts)
     statuses = np.bincount([record.status for slot_records in records
                             for record in slot_records.values()], minlength=7)
@@ -1098,9 +1324,14 @@ def generate_top(args):
     )
     print(f"wrote {len(cases)} slots to {args.out}, entry statuses {statuses.tolist()}, "
           f"escalated {escalated}")
+    if args.kind == "uci":
+        rows = [record for slot_records in records for row, record in slot_records.items()
+                if row >= UCI_ROW_BASE]
+        print(f"UCI jobs {len(rows)}, statuses "
+              f"{np.bincount([record.status for record in rows], minlength=7).tolist()}")
     if pbch_sent is not None:
         rows = [record for slot_records in records for row, record in slot_records.items()
-                if slot.is_pbch_row(row)]
+                if slot.PBCH_ROW_BASE <= row < UCI_ROW_BASE]
         below = sum(record.status == slot.NOT_FOUND and record.lsize == 0 for record in rows)
         print(f"PBCH jobs {len(rows)}, statuses "
               f"{np.bincount([record.status for record in rows], minlength=7).tolist()}, "
@@ -1135,7 +1366,8 @@ def main(argv=None):
     top.add_argument("--out", required=True)
     top.add_argument("--count", type=int, default=100)
     top.add_argument("--seed", type=int, default=1)
-    top.add_argument("--kind", choices=["single", "multi", "mixed", "slot64", "pbch", "gate"],
+    top.add_argument("--kind", choices=["single", "multi", "mixed", "slot64", "pbch", "gate",
+                                        "uci"],
                      default="single")
     top.add_argument("--al", type=int, choices=range(5), default=2,
                      help="AL code of the DCI candidate of the gate slots")
