@@ -865,6 +865,8 @@ def uci_code(rng, e_max=1200):
     """A random valid UCI (A, E) with E up to e_max."""
     while True:
         a = int(rng.integers(12, 141))
+        if a + stimulus.uci_crc_width(a) > e_max:
+            continue
         e = int(rng.integers(a + stimulus.uci_crc_width(a), e_max + 1))
         if stimulus.uci_valid(a, e):
             return a, e
@@ -911,7 +913,7 @@ def uci_review_slots(rng, failures):
     # U2: one below the smallest E (INVALID) and the smallest E, at K = 18, 25 and 31
     for k, a, n_pc in ((18, 12, 3), (25, 19, 3), (31, 20, 0)):
         e = k + n_pc
-        cases.append(uci_jobs_case(rng, [(0, a, e - 1, 3, "noiseless"),
+        cases.append(uci_jobs_case(rng, [(0, a, e - 1, 3, "noise"),
                                          (1, a, e, 3, "noiseless")]))
         names.append(f"u2_k{k}")
 
@@ -936,15 +938,14 @@ def uci_clamp_slots(rng):
     whose table and UCI counts are both truncated."""
     cases, names = [], []
     for count in (17, 255):
-        jobs = [(u % 128, *uci_code(rng, 108), int(rng.integers(0, 4)), "awgn")
-                for u in range(min(count, 20))]
         case = vectors.empty_case(rng)
-        for first, a, e, lsize, _ in jobs[:16]:
-            vectors.add_uci(rng, case, first, a, e, lsize, "awgn",
+        for u in range(16):
+            a, e = uci_code(rng, 108)
+            vectors.add_uci(rng, case, u, a, e, int(rng.integers(0, 4)), "awgn",
                             stimulus.uci_reference_snr(a, e) + 2.0)
         while len(case.uci) < count:
             a, e = uci_code(rng, 108)
-            case.uci.append(vectors.UciDescriptor(int(rng.integers(0, 128)), e, a,
+            case.uci.append(slot.UciDescriptor(int(rng.integers(0, 128)), e, a,
                                                   int(rng.integers(0, 4))))
         case.uci_count = count
         cases.append(case)
@@ -959,7 +960,7 @@ def uci_clamp_slots(rng):
         if u < 16:
             vectors.add_uci(rng, case, 16 + u, a, e, 3, "noiseless")
         else:
-            case.uci.append(vectors.UciDescriptor(16 + u, e, a, 3))
+            case.uci.append(slot.UciDescriptor(16 + u, e, a, 3))
     case.uci_count = 18
     cases.append(case)
     names.append("u4_both_truncated")
@@ -1020,7 +1021,7 @@ def uci_error_slots(rng):
 
     # A CCE missing inside a job and at its end, beside a complete job
     case = uci_jobs_case(rng, [(0, 50, 500, 2, "noiseless"), (10, 30, 300, 3, "noiseless"),
-                               (20, 80, 700, 1, "noiseless")])
+                               (20, 40, 700, 1, "noiseless")])
     case.packets = [packet for packet in case.packets if packet[1] not in (2, 26)]
     cases.append(case)
     names.append("uci_llr_missing")
@@ -1040,9 +1041,9 @@ def uci_error_slots(rng):
                                  [slot.Descriptor(0, 8, 3, 50, 55, 0x02)], ss_lsize=[3] * 16)
     add_pbch(rng, case, 0, 32, int(rng.integers(0, 1008)), int(rng.integers(0, 8)), 0, LSIZE_L8)
     vectors.add_uci(rng, case, 36, 30, 400, 3, "noiseless")
-    vectors.add_uci(rng, case, 8, 30, 400, 3, "unsent")
+    vectors.add_uci(rng, case, 8, 30, 400, 3, send=False)
     vectors.add_uci(rng, case, 60, 60, 500, 3, "noiseless")
-    vectors.add_uci(rng, case, 60, 60, 500, 2, "unsent")
+    vectors.add_uci(rng, case, 60, 60, 500, 2, send=False)
     cases.append(case)
     names.append("uci_overlap")
     return cases, names

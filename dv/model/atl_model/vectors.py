@@ -242,21 +242,10 @@ REG_UCI_COUNT = 0x1B4
 
 
 @dataclass
-class UciDescriptor:
-    first_cce: int
-    e: int
-    a: int
-    lsize: int = 0  # register code, 0 means L = 8
-
-    def pack(self):
-        return ((self.first_cce & 0x7F) | (self.e & 0x3FFF) << 8 | (self.a & 0xFF) << 24
-                | (self.lsize & 3) << 32)
-
-
-@dataclass
 class UciSent:
     job: int
     payload: np.ndarray  # None when no codeword was sent
+    kind: str = "awgn"
 
 
 @dataclass
@@ -551,6 +540,12 @@ def model_records(cases, budget_stops=None):
     """The model's records of each case, keyed by row."""
     slots = []
     for case in cases:
+        config = case.config
+        config.uci = list(case.uci)
+        config.uci_count = case.uci_count
+        config.uci_addr = case.uci_addr
+        config.uci_desc_error = {(address - case.uci_addr) // 16 for address in case.read_errors
+                                 if 0 <= address - case.uci_addr < 16 * len(case.uci)}
         store = slot.LlrStore()
         for half, cce, llrs in case.packets:
             store.write(half, cce, llrs)
@@ -961,7 +956,7 @@ def uci_plan_codes(rng, count):
     puncturing and shortening and the largest E) and fills up with random valid codes."""
     corners = [(19, 60), (20, 60), (19, 200), (20, 200), (19, 214), (19, 215), (12, 21),
                (19, 28), (20, 31), (13, 213), (13, 214), (140, 576), (140, 160), (64, 576),
-               (20, 8192), (40, 8192), (12, 8192), (64, 8192)]
+               (20, 8192), (40, 8192), (12, 8192), (53, 8192), (54, 576)]
     by_mode = {}
     for a in range(12, 141):
         k = a + stimulus.uci_crc_width(a)
@@ -991,6 +986,9 @@ def uci_plan_codes(rng, count):
             e0 = -(-16 * k // 7)
             corners += [(int(a), e0 - 1), (int(a), e0)]
 
+    for a, e in corners:
+        if not stimulus.uci_valid(a, e):
+            raise ValueError(f"corner A = {a}, E = {e} is not a valid UCI code")
     codes = list(corners)
     while len(codes) < count:
         a = int(rng.integers(12, 141))
@@ -1017,12 +1015,12 @@ def add_uci(rng, case, first_cce, a, e, lsize, kind="awgn", snr=None, payload=No
             send=True):
     """Appends UCI job u = len(case.uci) and sends its packets unless send is False."""
     job = len(case.uci)
-    case.uci.append(UciDescriptor(first_cce, e, a, lsize))
+    case.uci.append(slot.UciDescriptor(first_cce, e, a, lsize))
     case.uci_count = len(case.uci)
     if case.uci_register is None:
         case.uci_register = (case.table_register & ~0xFFFF) + 0x8000 + 16 * int(rng.integers(0, 64))
     if not send:
-        case.uci_sent.append(UciSent(job, None))
+        case.uci_sent.append(UciSent(job, None, kind))
         return case
     from . import uci
 
@@ -1032,7 +1030,7 @@ def add_uci(rng, case, first_cce, a, e, lsize, kind="awgn", snr=None, payload=No
     bits = uci.encode(payload[None, :], e)[0] if coded else np.zeros(e, dtype=np.uint8)
     llrs = stimulus.uci_stream(rng, bits, kind, snr)
     case.packets += stimulus.uci_packets(rng, case.config.half, first_cce, llrs)
-    case.uci_sent.append(UciSent(job, payload if coded else None))
+    case.uci_sent.append(UciSent(job, payload if coded else None, kind))
     return case
 
 
@@ -1107,15 +1105,21 @@ def generate_uci(rng, count):
 
 
 def check_uci_payloads(cases, records):
-    """A found UCI job must give the payload sent."""
+    """A found UCI job sent without noise must give the payload sent. Under noise a short CRC
+    passes a wrong codeword now and then, so those are counted and returned."""
+    wrong = 0
     for case, slot_records in zip(cases, records):
         for item in case.uci_sent:
             row = UCI_ROW_BASE + item.job
             record = slot_records.get(row)
             if record is None or record.status != slot.FOUND or item.payload is None:
                 continue
-            if not np.array_equal(np.asarray(record.payload)[: len(item.payload)], item.payload):
+            if np.array_equal(np.asarray(record.payload)[: len(item.payload)], item.payload):
+                continue
+            if item.kind in ("noiseless", "saturated"):
                 raise AssertionError(f"UCI row {row} found a payload that was not sent")
+            wrong += 1
+    return wrong
 
 
 def gate_slot(rng, number, al_code, args):
@@ -1211,15 +1215,13 @@ COUNTERS = ("STREAM_ERR", "START_REFUSED", "HALF_REFUSED", "TABLE_OVERRUN", "DES
 # The gate-level testbench reads the counters up to CNT_PBCH_FOUND
 GATE_COUNTERS = 14
 STATUS_FIFO_DEPTH = 128
-UCI_MAX = 16
-UCI_ROW_BASE = slot.PBCH_ROW_BASE + slot.PBCH_NUM
+UCI_MAX = slot.UCI_NUM
+UCI_ROW_BASE = slot.UCI_ROW_BASE
 
 
 def row_kind(record):
     """0 for a table entry, 1 for a PBCH job and 2 for a UCI job."""
-    if getattr(record, "uci", 0):
-        return 2
-    return 1 if record.pbch else 0
+    return 2 if record.uci else 1 if record.pbch else 0
 
 
 def slot_counts(case, records):
@@ -1303,7 +1305,7 @@ def generate_top(args):
     for number, case in enumerate(cases):
         case.config.seq = (args.first_seq + number) & 0xFF
     records = model_records(cases)
-    check_uci_payloads(cases, records)
+    wrong_uci = check_uci_payloads(cases, records)
     if pbch_sent is not None:
         check_pbch_payloads(cases, pbch_sent, records)
     if args.kind == "gate":
@@ -1328,7 +1330,8 @@ def generate_top(args):
         rows = [record for slot_records in records for row, record in slot_records.items()
                 if row >= UCI_ROW_BASE]
         print(f"UCI jobs {len(rows)}, statuses "
-              f"{np.bincount([record.status for record in rows], minlength=7).tolist()}")
+              f"{np.bincount([record.status for record in rows], minlength=7).tolist()}, "
+              f"found with another payload under noise {wrong_uci}")
     if pbch_sent is not None:
         rows = [record for slot_records in records for row, record in slot_records.items()
                 if slot.PBCH_ROW_BASE <= row < UCI_ROW_BASE]
