@@ -200,7 +200,7 @@ section of the interface specification gives (control outputs low, ``qaccept_n``
 PBCH jobs
 ~~~~~~~~~
 
-Every PBCH slot is checked against the model on every record, status word and all 14 counters,
+Every PBCH slot is checked against the model on every record, status word and all 15 counters,
 and the ``DCI_FOUND`` and ``PBCH_FOUND`` causes must each be set exactly when a ``FOUND`` record
 of that kind exists.
 
@@ -222,12 +222,95 @@ of that kind exists.
   and PBCH jobs on a CORESET's CCEs and on each other's CCEs. The generator fails when the
   model does not give the outcome a case relies on.
 - ``test-top-slot64-pbch`` decodes the 64-candidate table of ``test-top-slot64`` with both
-  PBCH jobs enabled (review row PB2). The 66 status words overflow the 64-word FIFO, so exactly
-  two words must be missing and ``CNT_FIFO_OVERFLOW`` must read 2. Its cycle figure is printed
+  PBCH jobs enabled (review row PB2). The 66 status words fit the 128-word FIFO, so none may be
+  missing and ``CNT_FIFO_OVERFLOW`` must read 0. Its cycle figure is printed
   beside the 95,000-cycle target of the table alone and does not gate the target.
 - ``test-latency-pbch`` measures one PBCH job at L = 8 after a reset, with an empty
   construction cache, from the edge that completes the ``SLOT_START`` write to its record's
   write response, and fails above 1,400 cycles.
+
+UCI jobs
+~~~~~~~~
+
+Every UCI slot runs alone on an idle block and is checked against the model on every record,
+status word and all 15 counters. The ``DCI_FOUND``, ``PBCH_FOUND`` and ``UCI_FOUND`` causes must
+each be set exactly when a ``FOUND`` record of that kind exists, and ``TABLE_OVERRUN`` exactly
+when the table count or the UCI count was truncated. The memory model logs every read burst. In
+each slot the log must read every UCI descriptor up to the clamped count exactly once, all of
+them before the first candidate descriptor, every candidate descriptor exactly once, nothing
+outside the two tables, and no burst over 16 beats or across 4 KB. A slot whose two tables
+share addresses is left to its records.
+
+- ``test-top-uci`` runs bit-exact slots from ``atl_model.vectors top --kind uci`` until
+  ``TB_UCI_COUNT`` UCI codewords (500 in CI) are placed, 1 to 16 jobs a slot on disjoint store
+  CCEs. The codes start with the corners: A = 19 and 20 (CRC6 and CRC11), K = 25 at E = 214
+  and 215 (without and with the weight bit), the smallest E at K = 18, 25 and 31, E = 8,192 at
+  N = 256 and 512, and K = 64 at E = 8,192. Three codes follow for every rate-matching mode at
+  every N, and a pair at the edge between puncturing and shortening (E = ceil(16K/7) and one
+  less, at one N) for each N from 64 to 512. Random codes with A from 12 to 140 and E up to
+  8,192 fill the rest. The channel is AWGN from 3 dB below to 3 dB above the code's reference
+  Es/N0, with 8% of the jobs on noise alone and 4% saturated. About 15% of the slots also hold
+  a PBCH job, 10% hold DCI candidates and 5% have a UCI table that crosses 4 KB. The list size
+  and early termination are drawn per job and per slot.
+- ``test-top-ucicases`` runs the directed slots of ``atl_model.topcases ucicases`` (table
+  below). The generator fails when the model does not give the outcome a slot relies on, and
+  the rate-matching rule that the generators aim with must agree with the model's
+  ``uci.code_params`` for every job.
+- ``test-latency-uci`` measures one UCI job with A = 140, E = 576 at L = 8 after a reset, with
+  an empty construction cache, from the edge that completes the ``SLOT_START`` write to its
+  record's write response, and fails above 1,400 cycles.
+
+N = 32 has no puncturing, because K is at least 18 and puncturing needs 16K <= 7E, so E above
+32. Every other mode exists at every N from 32 to 512.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Review row
+     - Slots
+     - What must hold
+   * - U1
+     - ``u1_edges``, ``u1_largest_n256``, ``u1_largest_n512``
+     - K = 18 with E = 33 (N = 32), K = 31 with E = 70, K = 40 with E = 140, and the largest E of
+       every N (36, 72, 144 and 8,192 twice) decode ``FOUND`` with the payload sent
+   * - U2
+     - ``u2_k18``, ``u2_k25``, ``u2_k31``
+     - E = K + n_PC - 1 is ``INVALID`` with its CCEs written, and E = K + n_PC decodes
+       ``FOUND``, at K = 18, 25 and 31
+   * - U3
+     - ``u3_n256``, ``u3_n512``
+     - E = 5N + 1 and E = 8,192 with saturated codeword LLRs of both signs decode ``FOUND``,
+       beside jobs whose LLRs are all +127 or all -127
+   * - U4
+     - ``u4_count17``, ``u4_count255``, ``u4_both_truncated``
+     - 16 records, one ``CNT_TABLE_OVERRUN`` count and the cause, no descriptor past the
+       sixteenth read, and one count when the table count of 65 is truncated too
+   * - U5
+     - ``u5_full``
+     - 64 candidates, both PBCH jobs and 16 UCI jobs. After the slot end ``STATUS[15:8]`` reads
+       82, one drain through ``STATUS_POP`` gives every word once, ``CNT_FIFO_OVERFLOW`` stays
+       0, and every record equals the model's
+
+The other directed slots are:
+
+- ``uci_desc_error``: read errors on UCI descriptors 0, 5 and 9 of 16, in a table that crosses
+  4 KB after descriptor 5, so that descriptor 9 is in the second burst.
+- ``uci_invalid``: A of 11, 141 and 0, E of 8,193 and 16,383, N = 1,024 (A = 60, E = 600), E
+  below K and a run of CCEs past 127, some with their CCEs written and some without, beside a
+  job that decodes.
+- ``uci_llr_missing``: a CCE missing inside one job and at the end of another.
+- ``uci_count0``: a UCI count of 0 with a UCI table in memory beside a table job.
+- ``uci_overlap``: UCI jobs on a PBCH job's CCEs, on a candidate's CCEs and two on the same CCEs.
+- ``uci_budget``: a budget half way through UCI 0, measured from a whole run of the slot. UCI 0
+  must report ``BUDGET`` with its list size and fewer cycles than the whole decode, UCI 1
+  ``BUDGET`` undecoded, ``CNT_BUDGET`` one and the cause set.
+- ``uci_qchannel``: a request a third into UCI 0, denied with ``CTRL[0] = 1`` and accepted after
+  a drain with ``CTRL[0] = 0``. Both runs must give the model's records.
+- ``uci_reset``: resets at the UCI descriptor burst, two cycles before the decode starts, at
+  30, 60 and 90% of the decode and at the record's write address. After each, an APB read of
+  ``ID`` and a stream beat come in the first cycle after reset, the registers (the UCI table
+  registers included) and counters must read their reset values, and the slot runs again in
+  full against the model.
 
 Early-termination invariant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -248,9 +331,12 @@ and in every field but the cycles of a FOUND record, and both slots are checked 
 model. The test takes the escalation rule only from the model's records, and the generator fails
 when those records break the invariant. CI runs 36 pairs, and
 ``make test-top-etinv TB_ETINV_COUNT=1000`` runs 1,000. ``TB_ETINV_PBCH_COUNT`` (12 by default)
-PBCH pairs follow, on noise and on codewords near the decoding threshold. On ``f62385f``,
-whose RTL is this tree's, that run checked 1,012 pairs (657 found, 151 escalated) with 31,018
-checks and no difference between the modes.
+PBCH pairs follow, on noise and on codewords near the decoding threshold, and then
+``TB_ETINV_UCI_COUNT`` (12 by default) UCI pairs, one job a slot with A and E drawn at random
+(E up to 1,200), on noise and on codewords from 3 dB below to 0.5 dB above the code's reference
+Es/N0. A found UCI record must be the same in both modes. On ``f62385f``, whose RTL was that of
+the tree before UCI jobs, the run without UCI pairs checked 1,012 pairs (657 found, 151
+escalated) with 31,018 checks and no difference between the modes.
 
 Resets in mid-decode
 ~~~~~~~~~~~~~~~~~~~~
@@ -805,7 +891,8 @@ covergroups, which are sampled from the records that the scoreboard matched, the
 the slot, ``IRQ_STATUS`` reads, the path enables and the Q-channel ports. The bin
 ``not_taken_failed`` of the top-level ``cg_escalation`` is reached by ``test-top-etinv`` and by
 the threshold slot of ``test-top-mergerate``, and the scheduler's descriptor rules by the
-directed CORESET cases of ``test-sched``.
+directed CORESET cases of ``test-sched``. The four UCI covergroups and the ``uci_found`` bin of
+``cg_irq_cause`` came after that run, so these counts leave them out.
 
 .. table:: Top-level covergroups
 
@@ -824,9 +911,19 @@ directed CORESET cases of ``test-sched``.
    ``cg_irq_cause``   Every interrupt cause                                           ``IRQ_STATUS`` reads
    ``cg_qchannel``    Accepted or denied, crossed with idle or mid-decode at the      Every ``qaccept_n`` fall and ``qdeny`` rise
                       request
-   ``cg_reset``       Stream packet, descriptor burst, record write, tree walk,       Each reset of ``test-top-reset`` and
-                      escalated decode, drain                                         ``test-top-midreset`` whose phase the ports and
-                                                                                      enables confirm
+   ``cg_reset``       Stream packet, descriptor burst, record write, tree walk,       Each reset of ``test-top-reset``,
+                      escalated decode, drain                                         ``test-top-midreset`` and ``test-top-ucicases``
+                                                                                      whose phase the ports and enables confirm
+   ``cg_uci_code``    Rate-matching mode at each N (the 14 that exist), PC bits       Every decoded UCI record
+                      (none, three without and with the weight bit), CRC6 and CRC11,
+                      list size, found or not, with the crosses of the PC and CRC
+                      classes and the outcome
+   ``cg_uci_outcome`` Every UCI record status (``SKIPPED`` cannot occur)              Every checked UCI record
+   ``cg_uci_slot``    UCI count clamped, 16 UCI jobs, UCI jobs beside a PBCH job      Every checked slot with UCI records
+                      and beside table entries
+   ``cg_uci_event``   Q-channel drain in a UCI decode, reset at the UCI descriptor    The directed UCI slots
+                      read, before the decode, in the tree walk and at the record
+                      write
    =================  ==============================================================  ===================================================
 
 .. table:: Unit covergroups

@@ -369,6 +369,22 @@ task automatic uci_reset(input slot_case slot);
   reset_and_rerun(slot, what);
 endtask
 
+// E = 8,192 FROM THE PORTS
+// The time from SLOT_START to the decode start holds the descriptor read, the rate recovery and
+// the construction. It is printed for information, with the construction cache cold and warm.
+task automatic uci_largest(input slot_case slot);
+  window_t window;
+  run_uci(slot);
+  quiet_profile();
+  apply_reset(4);
+  release_reset();
+  for (int pass = 0; pass < 2; pass++) begin
+    uci_window(slot, window);
+    $display("slot %s: %0d cycles from SLOT_START to the decode start of E = 8192, construction cache %s",
+             slot.id, window.from_start, pass == 0 ? "empty" : "warm");
+  end
+endtask
+
 // Slots that the directed test must find, so a case file that lost one fails
 localparam string UciCaseNames[12] = '{
     "u1_edges",
@@ -397,8 +413,9 @@ task automatic test_ucicases();
     apb.max_gap = 2;
     mem.set_profile(0, 20, 70, 20);
     $display("cycle %0d: slot %s", cycle, id);
-    if (id.len() > 9 && id.substr(0, 8) == "u4_count") uci_count_clamp(cases[i]);
+    if (id.len() > 3 && id.substr(0, 2) == "u4_") uci_count_clamp(cases[i]);
     else if (id == "u5_full") uci_full_slot(cases[i]);
+    else if (id.len() > 12 && id.substr(0, 11) == "u1_largest_") uci_largest(cases[i]);
     else if (id == "uci_budget") uci_budget(cases[i]);
     else if (id == "uci_qchannel") uci_qchannel(cases[i]);
     else if (id == "uci_reset") uci_reset(cases[i]);

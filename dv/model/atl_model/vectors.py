@@ -1024,6 +1024,14 @@ def add_uci(rng, case, first_cce, a, e, lsize, kind="awgn", snr=None, payload=No
         return case
     from . import uci
 
+    # The generators aim at modes and sizes with their own copy of the rate-matching rule,
+    # which must agree with the model's
+    code = uci.code_params(a, e)
+    modes = {polar.REPEAT: "repetition", polar.PUNCTURE: "puncturing",
+             polar.SHORTEN: "shortening"}
+    if not code.invalid and stimulus.uci_rate_matching(a, e) != (
+            code.n_log2, modes[code.mode], code.n_pc, code.n_wm):
+        raise AssertionError(f"A = {a}, E = {e}: rate matching differs from the model's")
     coded = kind in ("awgn", "saturated", "noiseless")
     if payload is None and coded:
         payload = stimulus.random_payload(rng, a)
