@@ -492,9 +492,12 @@ section 5.3.1 with ``n_max = 9`` (``n_max = 10`` for a UCI job)::
 The mode is repetition when ``E >= N``, puncturing when ``E < N`` and ``16K <= 7E``, and
 shortening otherwise. A vector ``y(0)`` to ``y(N-1)`` of 8-bit values is built:
 
-- Repetition: ``y(n)`` is the exact sum of ``s(i)`` over every ``i`` with ``i mod N = n``,
-  clamped to +-127 once the sum is complete. A UCI position gets up to 32 terms (``N = 256``,
-  ``E = 8,192``). A DCI or PBCH sum never passes 124, so only UCI sums are clamped.
+- Repetition: ``y(n)`` is the exact sum of ``s(i)`` over every ``i`` with ``i mod N = n``.
+  A DCI or PBCH sum has at most four terms and is used as it is. A UCI sum has up to
+  ``r = ceil(E / N)`` terms (32 at ``N = 256`` and ``E = 8,192``) and is rounded to ``w``
+  fewer bits, ``y(n) = floor((sum + 2^(w-1)) / 2^w)`` with ``w = ceil(log2 r)`` (no change
+  for ``w = 0``), so ``y`` stays within +-31. Since the sum is exact before it is rounded,
+  the order of the terms does not matter.
 - Puncturing: ``y(n) = 0`` for ``n < N - E`` and ``y(i + N - E) = s(i)``.
 - Shortening: ``y(i) = s(i)`` for ``i < E`` and ``y(n) = +127`` for ``n >= E``.
 
