@@ -213,6 +213,19 @@ def llr_sum(llrs):
     return np.abs(np.atleast_2d(np.asarray(llrs, dtype=np.int64))).sum(axis=1)
 
 
+def repeat_shift(e, size):
+    """Bits dropped from a UCI repetition sum: ceil(log2(ceil(E / N)))."""
+    rounds = -(-e // size)
+    return (rounds - 1).bit_length()
+
+
+def round_shift(total, shift):
+    """Sum rounded to shift fewer bits, halves upwards, so it stays within +-31."""
+    if shift == 0:
+        return total
+    return (total + (1 << (shift - 1))) >> shift
+
+
 def recover(llrs, code):
     """Channel LLRs d(0) .. d(N-1) and the LLR magnitude sum from the stream-order LLRs.
 
@@ -230,8 +243,7 @@ def recover(llrs, code):
         rounds = -(-e // size)
         padded = np.zeros((batch, rounds * size), dtype=np.int64)
         padded[:, :e] = s
-        y = np.clip(padded.reshape(batch, rounds, size).sum(axis=1),
-                    -tables.LLR_MAX, tables.LLR_MAX)
+        y = round_shift(padded.reshape(batch, rounds, size).sum(axis=1), repeat_shift(e, size))
     elif code.mode == polar.PUNCTURE:
         y = np.zeros((batch, size), dtype=np.int64)
         y[:, size - e :] = s

@@ -257,19 +257,19 @@ def test_channel_order_against_nested_loops(e):
 
 # RATE RECOVERY
 
-def test_recover_repetition_sums_are_exact_then_clamped():
+def test_recover_repetition_sums_are_exact_then_rounded():
     code = uci.code_params(12, 1792)  # K = 18, N = 256, seven rounds
     assert (code.size, code.mode) == (256, polar.REPEAT)
     s = np.zeros(1792, dtype=np.int64)
     s[np.arange(7) * 256] = [31, 31, 31, 31, 31, -31, -31]  # partial sums pass 127
-    s[np.arange(7) * 256 + 1] = 31  # 217 clamps to 127
+    s[np.arange(7) * 256 + 1] = 31  # 217, seven rounds drop three bits
     s[np.arange(7) * 256 + 2] = -31
     s[np.arange(4) * 256 + 3] = [-20, 5, 7, -1]
     stream = np.empty_like(s)
     stream[np.arange(1792)] = s[uci.channel_order(1792)]
     d, total = uci.recover(stream[None, :], code)
     y = d[0, polar.tables.subblock_pattern(256)]
-    assert list(y[:4]) == [93, 127, -127, -9]
+    assert list(y[:4]) == [12, 27, -27, -1]
     assert not y[4:].any()
     assert total[0] == 31 * 21 + 33
 
@@ -284,6 +284,7 @@ def test_recover_one_repeated_llr():
     y = d[0, polar.tables.subblock_pattern(32)]
     expected = (np.arange(32) - 16).astype(np.int64)
     expected[0] += 9
+    expected = (expected + 1) >> 1  # two rounds drop one bit
     assert np.array_equal(y, expected)
     assert total[0] == np.abs(s).sum()
 
@@ -301,6 +302,14 @@ def test_recover_puncture_and_shorten(a, e):
     else:
         assert code.mode == polar.SHORTEN
         assert np.array_equal(y, np.concatenate([s, np.full(size - e, 127)]))
+
+
+@pytest.mark.parametrize("e, size, shift", [(32, 32, 0), (33, 32, 1), (64, 32, 1), (65, 32, 2),
+                                             (2000, 512, 2), (8192, 256, 5), (8192, 512, 4)])
+def test_repeat_shift(e, size, shift):
+    assert uci.repeat_shift(e, size) == shift
+    assert uci.round_shift(np.array([31 * -(-e // size)]), shift)[0] <= 31
+    assert uci.round_shift(np.array([-31 * -(-e // size)]), shift)[0] >= -31
 
 
 def test_llr_sum_is_18_bits_and_store_saturated():
