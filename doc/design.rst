@@ -210,9 +210,10 @@ Units
      - One ``fakeram7_128x64`` macro for the entries of both contexts. Per context the
        merge keys, job summaries, member chains and list links in flops
    * - ``atl_rrec``
-     - REG order rebuild, PBCH gather, descrambling, LLR magnitude sum, rate recovery,
-       sub-block deinterleaving
-     - Two N_MAX x 8-bit channel halves in flops (512 entries at full size)
+     - REG order rebuild, PBCH and UCI gather, UCI channel deinterleaver, descrambling, LLR
+       magnitude sum, rate recovery, sub-block deinterleaving
+     - Two N_MAX x 11-bit channel halves in flops, one array per decoder group. Two 18 x 18
+       tiles and eighteen kept REG words in flops
    * - ``atl_cons``
      - Construction cache of four entries keyed by (K, E)
      - Frozen maps and node classes in two ``fakeregfile_64x64`` macros, interleaver
@@ -238,11 +239,12 @@ Units
      - Clock enables, list size and escalation decisions, Q-channel
      - Flops
 
-Every array is at most 4,096 bits, with three exceptions. The LLR store and the candidate
+Every array is at most 4,096 bits, with two exceptions. The LLR store and the candidate
 entries sit in one-port macros behind ``atl_ram_1p``. The construction cache entries sit in
 register-file macros behind ``atl_ram_1r1w``, which has a read and a write port, because a
 build writes one entry while the decoder reads another. The channel halves of ``atl_rrec``
-(8,192 bits at full size) stay in flops, because the fill writes eighteen entries per cycle.
+(11,264 bits at full size) stay in flops, because the fill writes eighteen entries per cycle,
+and are split into one array of 352 bits per decoder group.
 
 LLR store
 ~~~~~~~~~
@@ -264,9 +266,48 @@ sequence starts from a state advanced 1600 steps by a constant GF(2) matrix and 
 eighteen bits per cycle. A job takes 5 cycles of setup, one cycle per bundle, 6 x AL reads
 and about four cycles to drain, which is 17 to 19 cycles at AL 1 and 122 to 154 at AL 16.
 
-The channel halves are the unit's only array over 4,096 bits. They are written eighteen
-entries per cycle and read two groups at a time, so they stay in flops. The bundle ranking
-holds 48 positions and indices (720 bits) and needs every entry at once.
+The channel halves are written eighteen entries per cycle and read two groups at a time, so
+they stay in flops. Each decoder group of sixteen entries of both halves is its own array of
+352 bits. The bundle ranking holds 48 positions and indices (720 bits) and needs every entry
+at once.
+
+A UCI job is gathered from ``ceil(E/108)`` store CCEs from its first CCE. The written-map
+check uses a mask with bit m set for 108m < E, registered at acceptance, so no division is
+needed. The LLRs are not descrambled. ``atl_rrec_tile`` undoes the channel interleaver
+through 18 x 18 tiles of the triangle. A column of the triangle is a run of consecutive
+stream LLRs, so its part inside a tile lies in at most two consecutive REG words. A row holds
+consecutive positions of e, so each tile row enters the bit-selection recovery with its own
+starting position and lane count, where a DCI word takes the running position.
+
+- Setup. T comes from a seven-step binary search over a constant table of triangle numbers,
+  and a four-step search over the same table gives the number m of empty rows at the end.
+  The last row R = T - 1 - m holds c cells and every row above it is full, so column j holds
+  min(R + 1, T - j) cells below c and min(R, T - j) from c on. Setup takes 14 cycles.
+- Walk. The tiles are taken in bands of eighteen columns from the left, and within a band
+  from the top. The stream start of a column is kept as a REG word and an offset in it, and
+  on the first tile of a band it is stepped by the column length held in the same form, so
+  the walk needs adders and compares only.
+- Fill. A tile fills one column per cycle. The REG word holding the end of a column's run
+  also holds the start of its run in the next tile, so it is kept for each of the eighteen
+  columns and later tiles read one word per column or none. On the first tile of a band a
+  column whose run starts inside a word takes two reads. The two words are shifted by the
+  run's offset into the tile column.
+- Drain. The other tile drains one row per cycle while the next one fills. The row's
+  position in e is a running sum of the row lengths.
+- Sum. The magnitude sum takes the drained rows, which hold each LLR once, and not the
+  store words, some of which are read twice.
+
+At E = 8,192 (T = 128, 35 tiles) a job reads 583 REG words and takes 787 cycles from its
+acceptance to ``rrec_done``. The target is 1,100 cycles, and ``make test-rrec`` fails a job of
+E = 8,192 that takes longer.
+
+Repetition is combined at every N from 32 to 512, with up to 32 terms at N = 256. The tiles
+deliver the repeats of a position out of e order, and a sum that saturates at each add
+depends on that order. So every entry keeps its exact sum in 11 bits and adds its new term
+to its own stored value, and the decoder's read port clamps the sum to +-127. Eighteen
+consecutive positions never meet the same entry, since N is at least 32, and consecutive
+rows are combined in consecutive cycles from the registered values. DCI and PBCH sums never
+pass 124, so their channel LLRs are unchanged.
 
 .. list-table::
    :header-rows: 1

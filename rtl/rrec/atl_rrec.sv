@@ -87,8 +87,9 @@ module atl_rrec
   logic [StoreCces-1:0] uci_cces;
 
   always_comb begin
-    for (int m = 0; m < StoreCces; m++)
-    uci_cces[m] = (EWidth + 1)'(m * LlrsPerCce) < (EWidth + 1)'(job.job.e);
+    for (int m = 0; m < StoreCces; m++) begin
+      uci_cces[m] = (EWidth + 1)'(m * LlrsPerCce) < (EWidth + 1)'(job.job.e);
+    end
   end
 
   always_comb begin
@@ -165,13 +166,12 @@ module atl_rrec
   end
 
   // WRITTEN MAP CHECK
+  logic [StoreCces-1:0] al_mask;
   logic [StoreCces-1:0] candidate_mask;
   logic missing;
 
-  assign candidate_mask = job_uci ? job_uci_cces << start_cce
-      : StoreCces'((StoreCces'(1) << al_cces(
-      job_al
-  )) - 1'b1) << start_cce;
+  assign al_mask = StoreCces'((StoreCces'(1) << al_cces(job_al)) - 1'b1);
+  assign candidate_mask = (job_uci ? job_uci_cces : al_mask) << start_cce;
   assign missing = |(candidate_mask & ~llr.written[job_half]);
 
   // INTERLEAVER SETUP
@@ -414,7 +414,7 @@ module atl_rrec
     sum_word = llr.rdata;
     if (job_uci) begin
       for (int j = 0; j < LlrsPerReg; j++) begin
-        sum_word[j*ChLlrWidth+:ChLlrWidth] = (5'(j) < row_count) ? row_llr[j] : '0;
+        sum_word[j*ChLlrWidth+:ChLlrWidth] = (RowCountWidth'(j) < row_count) ? row_llr[j] : '0;
       end
     end
   end

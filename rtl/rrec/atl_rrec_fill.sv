@@ -2,7 +2,8 @@
 module atl_rrec_fill
   import atl_pkg::*;
 #(
-    parameter int unsigned N_MAX = 512
+    parameter int unsigned N_MAX = 512,
+    localparam int unsigned CountWidth = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,7 +22,7 @@ module atl_rrec_fill
     input logic word_valid,
     input reg_word_t word,
     input logic [NMaxLog2-1:0] row_pos,  // position in e of lane 0, modulo 512
-    input logic [4:0] row_count,  // lanes in use from lane 0
+    input logic [CountWidth-1:0] row_count,  // lanes in use from lane 0
     input logic flush,
     output logic busy,
 
@@ -42,7 +43,6 @@ module atl_rrec_fill
   localparam int unsigned GoldWidth = 31;
   localparam int unsigned NOptions = NMaxLog2 - NMinLog2 + 1;
   localparam int unsigned PosWidth = NMaxLog2;
-  localparam int unsigned CountWidth = 5;
 
   typedef logic signed [ChSumWidth-1:0] ch_sum_t;
 
@@ -212,7 +212,15 @@ module atl_rrec_fill
   // decoder's read, because UCI tiles deliver the repeats of a position out of e order.
   localparam int unsigned Groups = N_MAX / PeNum;
 
+  // An entry as the decoder reads it, the low byte and its clamp flags
+  typedef struct packed {
+    logic above;  // sum above +127
+    logic below;  // sum below -127
+    llr_t low;
+  } read_view_t;
+
   ch_sum_t [Groups-1:0][1:0][PeNum-1:0] stored;
+  read_view_t [Groups-1:0][1:0][PeNum-1:0] readable;
   logic [NOptions-1:0] size_hot;  // one-hot N = 32 to 512
   logic fill_half_q;
   logic init_q;
@@ -274,34 +282,51 @@ module atl_rrec_fill
     end
 
     assign stored[g] = bank;
+
+    for (genvar h = 0; h < 2; h++) begin : g_view
+      for (genvar i = 0; i < PeNum; i++) begin : g_lane
+        assign readable[g][h][i] = '{
+                above: bank[h][i] > ch_sum_t'(LlrMax),
+                below: bank[h][i] < -ch_sum_t'(LlrMax),
+                low: llr_t'(bank[h][i])
+            };
+      end
+    end
   end
 
   assign busy = s1_valid || s2_valid;
 
   // DECODER READ PORT
-  function automatic llr_t saturate(ch_sum_t value);
-    if (value > ch_sum_t'(LlrMax)) return llr_t'(LlrMax);
-    if (value < -ch_sum_t'(LlrMax)) return -llr_t'(LlrMax);
-    return llr_t'(value);
+  // The clamp flags of every entry are formed ahead of the read select, which arrives late
+  // from the decoder. The group is selected in both halves before the half, so the half
+  // select drives one group per port and not every entry.
+  function automatic llr_t clamp(read_view_t view);
+    if (view.above) return llr_t'(LlrMax);
+    if (view.below) return -llr_t'(LlrMax);
+    return view.low;
   endfunction
 
-  ch_sum_t [PeNum-1:0] group_a;
-  ch_sum_t [PeNum-1:0] group_b;
+  read_view_t [1:0][PeNum-1:0] pair_a;
+  read_view_t [1:0][PeNum-1:0] pair_b;
+  read_view_t [PeNum-1:0] group_a;
+  read_view_t [PeNum-1:0] group_b;
 
   always_comb begin
-    group_a = '0;
-    group_b = '0;
+    pair_a = '0;
+    pair_b = '0;
     for (int g = 0; g < Groups; g++) begin
-      if (chan_addr_a == 5'(g)) group_a = stored[g][chan_half];
-      if (chan_addr_b == 5'(g)) group_b = stored[g][chan_half];
+      if (chan_addr_a == 5'(g)) pair_a = readable[g];
+      if (chan_addr_b == 5'(g)) pair_b = readable[g];
     end
+    group_a = pair_a[chan_half];
+    group_b = pair_b[chan_half];
   end
 
   always_ff @(posedge clk) begin
     if (chan_en) begin
       for (int i = 0; i < PeNum; i++) begin
-        chan_data_a[i] <= saturate(group_a[i]);
-        chan_data_b[i] <= saturate(group_b[i]);
+        chan_data_a[i] <= clamp(group_a[i]);
+        chan_data_b[i] <= clamp(group_b[i]);
       end
     end
   end

@@ -257,11 +257,13 @@ module atl_rrec_tile
       walk_offset <= '0;
     end else if (fire && column_end && (tile == '0)) begin
       logic [OffsetWidth:0] offset_sum;
+      logic [OffsetWidth:0] offset_wrap;
       logic carry;
       offset_sum = {1'b0, walk_offset} + {1'b0, walk_rest};
+      offset_wrap = offset_sum - (OffsetWidth + 1)'(Lanes);
       carry = offset_sum >= (OffsetWidth + 1)'(Lanes);
-      walk_offset <= carry ? offset_t'(offset_sum - (OffsetWidth + 1)'(Lanes)) : offset_t'(offset_sum);
-      walk_word <= walk_word + store_addr_t'(walk_words) + store_addr_t'(carry);
+      walk_offset <= offset_t'(carry ? offset_wrap : offset_sum);
+      walk_word   <= walk_word + store_addr_t'(walk_words) + store_addr_t'(carry);
 
       if (walk_next != walk_length) begin
         walk_length <= walk_next;
@@ -333,7 +335,7 @@ module atl_rrec_tile
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n || flush || (phase != PH_RUN)) begin
       pending <= '0;
     end else begin
       for (int s = 0; s < Slots; s++) begin
@@ -430,7 +432,7 @@ module atl_rrec_tile
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n || flush || (phase != PH_RUN)) begin
       full <= '0;
     end else begin
       for (int s = 0; s < Slots; s++) begin

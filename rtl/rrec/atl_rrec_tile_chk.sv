@@ -69,6 +69,7 @@ module atl_rrec_tile_chk
       row_valid |-> (row_count >= 5'd1) && (row_count <= 5'(Lanes)));
 
   a_done_after_reads :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) done |-> issue_done && (full == '0));
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      done |-> issue_done && (full == '0) && (pending == '0));
 
 endmodule

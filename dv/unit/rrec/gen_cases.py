@@ -488,6 +488,8 @@ def make_uci_case(rng, a, e, llrs="random", missing=False, cancel=0, first_cce=N
 
     llrs is "random", "saturated" (both signs), "positive" or "negative".
     """
+    if not uci_valid(a, e):
+        raise ValueError(f"A {a} with E {e} is not a UCI job the block decodes")
     k = uci_k(a)
     cces = -(-e // LLRS_PER_CCE)
     if first_cce is None:
@@ -570,20 +572,19 @@ def build_uci_cases(rng):
         cases.append(make_uci_case(rng, a, e, name=f"uci-small-repetition-a{a}-e{e}"))
 
     # Saturated LLRs with at least six terms per position, where the order of the sum matters
-    for a, e in [(16, 5 * 256 + 1), (20, 8192), (12, 8192), (40, 5 * 512 + 1), (60, 8192)]:
+    for a, e in [(16, 5 * 256 + 1), (20, 8192), (12, 8192), (40, 5 * 512 + 1), (50, 8192)]:
         for llrs in ["saturated", "positive", "negative"]:
             cases.append(make_uci_case(rng, a, e, llrs=llrs, name=f"uci-{llrs}-a{a}-e{e}"))
 
     # Preparation time of the largest job, at N = 256 and 512, at both ends of the store
-    for a, first in [(20, 0), (40, 128 - 76), (64, 17), (13, 31)]:
+    for a, first in [(20, 0), (40, 128 - 76), (33, 17), (13, 31)]:
         cases.append(make_uci_case(rng, a, UCI_E_MAX, first_cce=first, limit=PREP_CYCLES_TARGET,
                                    name=f"uci-prep-a{a}-e8192"))
 
     # E around multiples of 108 and of a triangle row, the smallest E of a few A
-    for a, e in [(12, 21), (12, 108), (12, 109), (19, 216), (20, 215), (140, 144), (64, 8191),
-                 (25, 28), (26, 37), (100, 576), (140, 576)]:
-        if uci_valid(a, e):
-            cases.append(make_uci_case(rng, a, e, name=f"uci-edge-a{a}-e{e}"))
+    for a, e in [(12, 21), (12, 108), (12, 109), (19, 216), (20, 215), (140, 151), (50, 8191),
+                 (14, 23), (26, 37), (100, 576), (140, 576)]:
+        cases.append(make_uci_case(rng, a, e, name=f"uci-edge-a{a}-e{e}"))
 
     # Unwritten CCE, abandoned preparation and reset mid-job
     for a, e in [(12, 40), (40, 8192), (100, 300)]:
