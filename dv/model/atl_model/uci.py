@@ -15,10 +15,9 @@ N_MAX_LOG2 = 10
 PC_K_MAX = 25
 PC_COUNT = 3
 WM_GAP = 192
-PC_REG_WIDTH = 5
+PC_REG_WIDTH = decoder.PC_REG_WIDTH
 LLR_SUM_WIDTH = 18
 LLRS_PER_CCE = 108
-STORE_CCES = 128
 
 
 # CODE PARAMETERS
@@ -214,6 +213,19 @@ def llr_sum(llrs):
     return np.abs(np.atleast_2d(np.asarray(llrs, dtype=np.int64))).sum(axis=1)
 
 
+def repeat_shift(e, size):
+    """Bits dropped from a UCI repetition sum: ceil(log2(ceil(E / N)))."""
+    rounds = -(-e // size)
+    return (rounds - 1).bit_length()
+
+
+def round_shift(total, shift):
+    """Sum rounded to shift fewer bits, halves upwards, so it stays within +-31."""
+    if shift == 0:
+        return total
+    return (total + (1 << (shift - 1))) >> shift
+
+
 def recover(llrs, code):
     """Channel LLRs d(0) .. d(N-1) and the LLR magnitude sum from the stream-order LLRs.
 
@@ -231,8 +243,7 @@ def recover(llrs, code):
         rounds = -(-e // size)
         padded = np.zeros((batch, rounds * size), dtype=np.int64)
         padded[:, :e] = s
-        y = np.clip(padded.reshape(batch, rounds, size).sum(axis=1),
-                    -tables.LLR_MAX, tables.LLR_MAX)
+        y = round_shift(padded.reshape(batch, rounds, size).sum(axis=1), repeat_shift(e, size))
     elif code.mode == polar.PUNCTURE:
         y = np.zeros((batch, size), dtype=np.int64)
         y[:, size - e :] = s
@@ -243,6 +254,29 @@ def recover(llrs, code):
     d = np.zeros_like(y)
     d[:, tables.subblock_pattern(size)] = y
     return d, np.abs(r).sum(axis=1)
+
+
+def float_recover(llrs, code, shortened=1e3):
+    """Floating-point rate recovery for the peer, with no saturation."""
+    r = np.atleast_2d(np.asarray(llrs, dtype=np.float64))
+    batch, e = r.shape
+    size = code.size
+    s = np.empty_like(r)
+    s[:, channel_order(e)] = r
+    if e >= size:
+        rounds = -(-e // size)
+        padded = np.zeros((batch, rounds * size))
+        padded[:, :e] = s
+        y = padded.reshape(batch, rounds, size).sum(axis=1)
+    elif code.mode == polar.PUNCTURE:
+        y = np.zeros((batch, size))
+        y[:, size - e :] = s
+    else:
+        y = np.full((batch, size), shortened)
+        y[:, :e] = s
+    d = np.zeros_like(y)
+    d[:, tables.subblock_pattern(size)] = y
+    return d
 
 
 # DECODER
