@@ -151,13 +151,36 @@ def uci_cases():
 def model_uci():
     root = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
     sys.path.insert(0, os.path.join(root, "dv", "model"))
-    from atl_model import uci
-    return uci
+    from atl_model import decoder, uci
+    return uci, decoder
+
+
+def model_class_words(decoder, code, cons):
+    """Node words from the classes that the model decoder walks with, PC leaves included."""
+    size = code.size
+    coded = np.full((1, size), -1, dtype=np.int64)
+    coded[0, cons.info] = np.arange(cons.info.size)
+    walker = decoder.ListDecoder(
+        np.zeros((1, size), dtype=np.int16), cons.frozen[None, :], coded, [code.a], [8],
+        np.zeros((1, decoder.SLOTS), dtype=np.int64), [1], uci_crc=[code.crc_width],
+        pc=cons.pc[None, :])
+    words = []
+    for group in range(size // WORD_BITS):
+        word = 0
+        shift = 0
+        for level in range(1, 5):
+            per_group = WORD_BITS >> level
+            for node in range(per_group):
+                word |= int(walker.classes[level][0, group * per_group + node]) << shift
+                shift += 3
+        words.append(word)
+    return words
 
 
 def write_uci(path, node_words):
-    """UCI constructions from the reference model, cross-checked with the local one."""
-    uci = model_uci()
+    """UCI constructions and node classes from the reference model, cross-checked with the
+    local ones."""
+    uci, decoder = model_uci()
     lines = []
     mismatches = 0
     seen_sizes = set()
@@ -186,7 +209,10 @@ def write_uci(path, node_words):
         if code.n_pc:
             seen_weight.add(code.n_wm)
         plain = [int(w) for w in node_words(np.array(frozen[:size]))]
-        classes = split_pc(plain, pc[:size])
+        classes = model_class_words(decoder, code, cons)
+        if classes != split_pc(plain, pc[:size]):
+            print(f"UCI A = {a}, E = {e}: model and local node classes differ")
+            mismatches += 1
         split_cases += int(classes != plain)
         classes += [0] * (FROZEN_WORDS - len(classes))
         fields = [a, code.k, e, code.n_log2, code.mode, code.n_pc, code.n_wm]
@@ -212,8 +238,8 @@ def write_uci(path, node_words):
         handle.write(f"{len(lines)}\n")
         handle.write("\n".join(lines) + "\n")
     print(f"{len(lines)} UCI construction cases written to {path} from the reference model, "
-          f"{mismatches} differences from the local construction, {split_cases} with a fast node "
-          f"split by a PC leaf")
+          f"{mismatches} differences from the local construction and classes, "
+          f"{split_cases} with a fast node split by a PC leaf")
     return mismatches + len(missing)
 
 
