@@ -26,9 +26,12 @@ PBCH_KINDS = ("clean", "error", "masked", "lost", "zero", "noise", "partial", "c
 PBCH_A = 32
 PBCH_EVERY = 4  # one PBCH job after every fourth DCI job
 # UCI jobs take the 6-bit CRC up to A = 19 and the 11-bit one above, with no RNTI and no
-# interleaver. The first ones sit at both sides of that edge and at both ends of A.
+# interleaver. The first ones sit at both sides of that edge and at both ends of A, each once
+# clean and once damaged.
 UCI_KINDS = ("clean", "error", "lost", "noise", "partial", "zero", "clean")
-UCI_EDGES = (19, 20, 12, 140, 18, 21, 13, 139)
+UCI_EDGES = ((19, "clean"), (20, "clean"), (12, "clean"), (140, "clean"),
+             (19, "error"), (20, "error"), (12, "noise"), (140, "error"))
+UCI_EDGE_SIZES = (12, 19, 20, 140)
 UCI_EVERY = 4  # one UCI job after every fourth DCI job, two after the PBCH ones
 UCI_SHORT_A_MAX = 19
 PC_WIDTH = 5
@@ -462,13 +465,13 @@ def main():
                                      pbch_rng.random() < 0.5, pbch=True))
                 pbch_jobs += 1
             if n % UCI_EVERY == 1:
+                kind = UCI_KINDS[uci_jobs % len(UCI_KINDS)]
                 if uci_jobs < len(UCI_EDGES):
-                    uci_a = UCI_EDGES[uci_jobs]
+                    uci_a, kind = UCI_EDGES[uci_jobs]
                 elif uci_rng.random() < 0.5:
                     uci_a = uci_rng.randrange(A_MIN, 31)
                 else:
                     uci_a = uci_rng.randrange(A_MIN, A_MAX + 1)
-                kind = UCI_KINDS[uci_jobs % len(UCI_KINDS)]
                 jobs.append(make_job(uci_rng, uci_a, uci_rng.choice(sizes), kind,
                                      uci_rng.random() < 0.5, uci=True))
                 uci_jobs += 1
@@ -478,9 +481,12 @@ def main():
                 label = prefix + ("found" if job["found"] else "not found")
                 counts[label] = counts.get(label, 0) + 1
                 if job["uci"]:
-                    label = "UCI CRC%d %s" % (job["k"] - job["a"],
-                                              "found" if job["found"] else "not found")
+                    outcome = "found" if job["found"] else "not found"
+                    label = "UCI CRC%d %s" % (job["k"] - job["a"], outcome)
                     counts[label] = counts.get(label, 0) + 1
+                    if job["a"] in UCI_EDGE_SIZES:
+                        label = "UCI A=%d %s" % (job["a"], outcome)
+                        counts[label] = counts.get(label, 0) + 1
                 if job["pbch"]:
                     label = "PBCH %s %s" % (job["kind"], "found" if job["found"] else "not found")
                     counts[label] = counts.get(label, 0) + 1
@@ -511,6 +517,8 @@ def main():
     # UCI cases the run must reach
     needed = ("UCI CRC6 found", "UCI CRC6 not found", "UCI CRC11 found", "UCI CRC11 not found",
               "UCI escalation growth")
+    needed += tuple("UCI A=%d %s" % (a, outcome) for a in UCI_EDGE_SIZES
+                    for outcome in ("found", "not found"))
     missing = [label for label in needed if not counts.get(label)]
     if missing:
         sys.exit("crc vectors: no %s" % ", no ".join(missing))
