@@ -129,8 +129,9 @@ module atl_sc
   node_word_t node_word;
   logic frozen_valid;
   logic frozen_capture;
+  logic early_capture;  // the read data can be used in its own cycle
+  logic [PeNum-1:0] read_pc;
   logic [PeNum-1:0] group_frozen;
-  logic [PeNum-1:0] group_pc;
   node_word_t group_nodes;
   logic group_valid;
 
@@ -212,16 +213,18 @@ module atl_sc
   end
 
   // A PC leaf is walked as an information leaf, so that it waits for the parity registers
-  // and commits its partial sum after its step, and the node datapath gives its value.
-  assign group_pc = frozen_capture ? cons_frozen.pc_data & {PeNum{uci}} : pc_word;
-  assign group_frozen = frozen_capture ? cons_frozen.frozen_data & ~group_pc : frozen_word;
+  // and commits its partial sum after its step, and the node datapath gives its value. Its
+  // frozen bit is cleared as the word is stored. A UCI decode waits for the stored word, so
+  // the PC map stays off the path from the read data to the commit strobe.
+  assign read_pc = cons_frozen.pc_data & {PeNum{uci}};
+  assign group_frozen = frozen_capture ? cons_frozen.frozen_data : frozen_word;
   assign group_nodes = frozen_capture ? cons_frozen.node_data : node_word;
-  assign group_valid = frozen_valid || frozen_capture;
+  assign group_valid = frozen_valid || early_capture;
 
   // The child that the next operation computes stops the walk when it is a leaf or a fast node
   assign child_stage = op_stage - stage_t'(1);
   assign child_class = node_class(group_nodes, group_frozen, child_stage, walk_leaf[PeNumLog2-1:0]);
-  assign child_pc = child_stage == '0 && group_pc[walk_leaf[PeNumLog2-1:0]];
+  assign child_pc = uci && child_stage == '0 && pc_word[walk_leaf[PeNumLog2-1:0]];
   assign child_node = child_stage <= stage_t'(NodeMaxLog2) &&
       (child_stage == '0 || child_class != NODE_SPLIT);
 
@@ -320,6 +323,7 @@ module atl_sc
       node_word <= '0;
       frozen_valid <= 1'b0;
       frozen_capture <= 1'b0;
+      early_capture <= 1'b0;
       in_flight <= 1'b0;
       crc_pending <= 1'b0;
       done <= 1'b0;
@@ -331,9 +335,10 @@ module atl_sc
 
       // Frozen map and node classes, one cycle after the read
       frozen_capture <= cons_frozen.frozen_en;
+      early_capture <= cons_frozen.frozen_en && !uci;
       if (frozen_capture) begin
-        frozen_word  <= group_frozen;
-        pc_word      <= group_pc;
+        frozen_word  <= cons_frozen.frozen_data & ~read_pc;
+        pc_word      <= read_pc;
         node_word    <= cons_frozen.node_data;
         frozen_valid <= 1'b1;
       end
