@@ -434,7 +434,7 @@ operation that computes the next node input, the two pipeline stages of the node
 the step. Rate-0 nodes mostly overlap the walk.
 
 A UCI decode (``dec.uci``) changes the CRC rule and adds PC leaves. The core passes the flag to
-``atl_crc`` and to ``atl_sc``, and everything else in the walk is the same as for a DCI.
+``atl_crc`` and to ``atl_sc``. The path manager and the partial sums work as for a DCI.
 
 ``atl_crc`` keeps the UCI remainder in the low 6 or 11 bits of the remainder register, with
 the CRC6 and CRC11 columns of the generated table package. The remainder starts at zero and
@@ -469,8 +469,12 @@ updated when the walk advances. The leaf index is folded on 16 = 1 mod 5, which 
 small adders and no divider.
 
 ``atl_sc`` walks a PC leaf as an information leaf. It clears the PC bits from the frozen word
-as the word is read, so the leaf goes through the node datapath and the walk holds until its
-partial sum is committed. There the leaf loads its step only when no CRC commit is owed
+as the word is stored, so the leaf goes through the node datapath and the walk holds until its
+partial sum is committed. A DCI decode can take the first node of a group from the read data
+in the cycle of the read. A UCI decode waits one cycle for the stored word, to keep the PC map
+off the path from the construction read register to the commit strobe.
+
+In the node datapath the PC leaf loads its step only when no CRC commit is owed
 (``pc_ready``), because the commit of the node before it can toggle the bit that it reads:
 
 - A PC leaf ``m`` right after an information node that holds leaf ``m - 5`` reads a bit that
