@@ -523,16 +523,12 @@ module atl_sched
       report_entry = prep_job.entry;
       report_a = prep_job.a;
       report_status = prep_status;
-    end else if (pbch_ready) begin
-      report_pbch = 1'b1;
-      report_entry = pbch_job.entry;
-      report_a = pbch_job.a;
-      report_status = pbch_status;
-    end else if (uci_ready) begin
-      report_uci = 1'b1;
-      report_entry = uci_job.entry;
-      report_a = uci_job.a;
-      report_status = uci_status;
+    end else if (prep_other) begin
+      report_pbch = pbch_ready;
+      report_uci = !pbch_ready;
+      report_entry = other_job.entry;
+      report_a = other_job.a;
+      report_status = pbch_ready ? pbch_status : uci_status;
     end else begin
       report_entry  = cand_entry;
       report_a      = cand.a;
