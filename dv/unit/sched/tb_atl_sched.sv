@@ -2923,6 +2923,52 @@ module tb_atl_sched;
     finish_case($sformatf("%0d random slots with UCI jobs", n));
   endtask
 
+  // Hold from the slot start: no UCI descriptor is requested and no UCI job prepared until it
+  // falls. Then a reset in the middle of a UCI table abandons the slot, and the next one runs.
+  task automatic case_uci_hold_reset();
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    cfg = uci_cfg(10, UciNum, 0, 44);
+    for (int i = 0; i < 10; i++) plan[i] = make_plan(make_good_desc(cfg));
+    pbch_plans();
+    for (int u = 0; u < UciNum; u++) uci_desc_next[u] = make_uci_desc();
+    uci_plans();
+    fork
+      add_slot(cfg, plan, 0);
+      begin
+        @(posedge clk);
+        hold <= 1'b1;
+        repeat (300) @(posedge clk);
+        if (slots[slots.size()-1].uci_beats_seen != 0 ||
+            slots[slots.size()-1].uci_prepared != '{default: 0})
+          fail("UCI descriptor read or UCI job prepared under hold");
+        hold <= 1'b0;
+      end
+    join
+    wait_slots_done("UCI under hold");
+
+    cfg = uci_cfg(20, UciNum, 1, 45);
+    for (int i = 0; i < 20; i++) plan[i] = make_plan(make_good_desc(cfg));
+    for (int u = 0; u < UciNum; u++) uci_desc_next[u] = make_uci_desc();
+    uci_plans();
+    add_slot(cfg, plan, 0);
+    repeat (rnd_range(20, 400)) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+    head_slot = slots.size();
+    order_al  = -1;
+    for (int i = 0; i < RowNum; i++) decode_count[i] = 0;
+    @(posedge clk);
+    cfg = uci_cfg(8, 5, 0, 46);
+    for (int i = 0; i < 8; i++) plan[i] = make_plan(make_good_desc(cfg));
+    for (int u = 0; u < UciNum; u++) uci_desc_next[u] = make_uci_desc();
+    uci_plans();
+    add_slot(cfg, plan, 0);
+    wait_slots_done("UCI after reset");
+    finish_case("hold stops UCI fetch and preparation, reset in a UCI table");
+  endtask
+
   // PBCH JOBS
   // Decode plans of both PBCH jobs for the next slot, with their LLR magnitude sums
   function automatic void pbch_plans(int sum_0 = 5000, int sum_1 = 5000);
@@ -3311,6 +3357,7 @@ module tb_atl_sched;
     case_uci_validation();
     case_uci_budget();
     case_uci_no_escalation();
+    case_uci_hold_reset();
     case_uci_random(16);
     if (starts_held == 0) begin
       fail("no slot start had to wait for the scheduler clock");
