@@ -3,6 +3,7 @@ module atl_formal_sched
   import atl_pkg::*;
 #(
     parameter int unsigned TableCountMax = 4,
+    parameter int unsigned UciCountMax = 0,
     parameter bit Fair = 1'b0,  // bounded stalls and no drain, for the progress check
     parameter int unsigned StallMax = 1,
     parameter int unsigned GapCyclesMax = 24,
@@ -127,7 +128,10 @@ module atl_formal_sched
   assign shown = pending_q & ~slot.ctx_busy;
 
   always_comb begin
-    if (start_request) assume (ctx_next.table_count <= 7'(TableCountMax));
+    if (start_request) begin
+      assume (ctx_next.table_count <= 7'(TableCountMax));
+      assume (ctx_next.uci_count <= 5'(UciCountMax));
+    end
   end
 
   assign slot.start = shown != '0;
@@ -245,6 +249,7 @@ module atl_formal_sched
   logic [CtxNum-1:0] busy_left;
   logic head_q;
   logic [6:0] head_count;
+  logic [UciCountWidth-1:0] head_uci_count;
 
   always_comb begin
     busy_left = busy_q;
@@ -267,10 +272,12 @@ module atl_formal_sched
   end
 
   assign head_count = ctx_q[head_q].table_count;
+  assign head_uci_count = ctx_q[head_q].uci_count;
 
   // RECORD BOOKKEEPING
-  // Row r holds the record of table entry r, and rows 64 and 65 those of the PBCH jobs.
-  localparam int unsigned RowNum = CandMax + PbchNum;
+  // Row r holds the record of table entry r, rows 64 and 65 those of the PBCH jobs and rows
+  // 66 to 81 those of the UCI jobs.
+  localparam int unsigned RowNum = CandMax + PbchNum + UciNum;
 
   logic [RowNum-1:0] written_q;
   logic [RowNum-1:0] expected;
@@ -281,11 +288,19 @@ module atl_formal_sched
 
   assign head_pbch = ctx_q[head_q].pbch;
   assign record_take = res.valid && res.ready;
-  assign record_row = res.tail.pbch ? 7'(PbchRecordBase) + 7'(res.tail.entry[0]) :
-      7'(res.tail.entry);
-  assign record_known = res.tail.pbch ?
-      res.tail.entry < entry_t'(PbchNum) && head_pbch[res.tail.entry[0]].enable :
-      7'(res.tail.entry) < head_count;
+
+  always_comb begin
+    if (res.tail.uci) begin
+      record_row = 7'(UciRecordBase) + 7'(res.tail.entry[UciIdxWidth-1:0]);
+      record_known = !res.tail.pbch && 7'(res.tail.entry) < 7'(head_uci_count);
+    end else if (res.tail.pbch) begin
+      record_row = 7'(PbchRecordBase) + 7'(res.tail.entry[0]);
+      record_known = res.tail.entry < entry_t'(PbchNum) && head_pbch[res.tail.entry[0]].enable;
+    end else begin
+      record_row = 7'(res.tail.entry);
+      record_known = 7'(res.tail.entry) < head_count;
+    end
+  end
 
   for (genvar i = 0; i < CandMax; i++) begin : g_expected
     assign expected[i] = 7'(i) < head_count;
@@ -295,13 +310,17 @@ module atl_formal_sched
     assign expected[CandMax+p] = head_pbch[p].enable;
   end
 
+  for (genvar u = 0; u < UciNum; u++) begin : g_expected_uci
+    assign expected[UciRecordBase+u] = 5'(u) < head_uci_count;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) written_q <= '0;
     else if (slot.release_valid) written_q <= '0;
     else if (record_take) written_q[record_row] <= 1'b1;
   end
 
-  // ONE RECORD PER ENTRY AND ENABLED PBCH JOB
+  // ONE RECORD PER ENTRY, ENABLED PBCH JOB AND UCI JOB
   always_comb begin
     if (rst_n) begin
       if (record_take) begin
@@ -330,6 +349,8 @@ module atl_formal_sched
       c_two_slots : cover (slot.release_valid && released_q == 2'd1 && head_count != '0);
       c_pbch_slot : cover (slot.release_valid && head_pbch[0].enable &&
                            head_pbch[1].enable);
+      c_uci_slot : cover (slot.release_valid && head_uci_count != '0);
+      c_uci_decode : cover (dec.start && dec.uci);
     end
   end
 

@@ -20,10 +20,10 @@ timeout 1200
 smtbmc bitwuzla
 
 [script]
-safe: read_slang --top atl_formal_sched -G TableCountMax=4 -G Fair=0 -f atl_formal_sched.f
-live: read_slang --top atl_formal_sched -G TableCountMax=1 -G Fair=1 -G StallMax=0 -G GapCyclesMax=14 -f atl_formal_sched.f
-safe_two: read_slang --top atl_formal_sched -G TableCountMax=2 -G Fair=0 -f atl_formal_sched.f
-reach: read_slang --top atl_formal_sched -G TableCountMax=2 -G Fair=1 -G StallMax=0 -G GapCyclesMax=14 -f atl_formal_sched.f
+safe: read_slang --top atl_formal_sched -G TableCountMax=4 -G UciCountMax=2 -G Fair=0 -f atl_formal_sched.f
+live: read_slang --top atl_formal_sched -G TableCountMax=1 -G UciCountMax=1 -G Fair=1 -G StallMax=0 -G GapCyclesMax=14 -f atl_formal_sched.f
+safe_two: read_slang --top atl_formal_sched -G TableCountMax=2 -G UciCountMax=1 -G Fair=0 -f atl_formal_sched.f
+reach: read_slang --top atl_formal_sched -G TableCountMax=2 -G UciCountMax=1 -G Fair=1 -G StallMax=0 -G GapCyclesMax=14 -f atl_formal_sched.f
 prep -top atl_formal_sched
 
 [files]
