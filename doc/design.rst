@@ -40,8 +40,8 @@ stages, each holding at most one job:
 
 The scheduler derives the channel-half owner and the cache locks from its stage
 registers, so a prepared job's entry is never replaced. A slot is released only when every
-entry has its record, every write response is back and no preparation for the slot is
-running.
+entry, enabled PBCH job and UCI job has its record, every write response is back and no
+preparation for the slot is running.
 
 Slot starts wait in ``atl_regs`` until the scheduler shows the context busy. The register
 file tells the power unit that a start waits (``start_waiting``, from its pending flags), and
@@ -189,6 +189,75 @@ The constant tables (``GOLD_X1_PBCH``, ``GOLD_X2_PBCH``, ``PBCH_SCRAMBLE_X1``,
 38.212 Table 7.1.1-1, typed into the generator and checked by the model tests against
 py3gpp's ``nrBCH``.
 
+UCI jobs in the scheduler
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A UCI job runs through the same three stages as a PBCH job. The scheduler fetches and checks
+its descriptor, holds the job until its turn and writes its record. The scheduler is split
+into the modules below, so that ``atl_sched`` itself keeps only the slot contexts, the
+budget, the job and record selects and the release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``atl_sched_fetch``
+     - Descriptor reads of both tables and validation of candidate descriptors
+   * - ``atl_sched_table``
+     - Candidate macro, merge keys, job summaries and dispatch lists
+   * - ``atl_sched_dispatch``
+     - Walk of the dispatch lists and the table candidate
+   * - ``atl_sched_pbch``
+     - PBCH candidate and the settling of the written map
+   * - ``atl_sched_uci``
+     - UCI descriptor checks, UCI job state of both contexts and the UCI candidate
+   * - ``atl_sched_prep``
+     - Preparation handshakes with rate recovery and construction
+   * - ``atl_sched_dec``
+     - Decode, escalation, found map and early stop
+   * - ``atl_sched_report``
+     - Record walk
+
+We handle UCI jobs as follows:
+
+- Fetch. Each context reads its UCI table first and then its candidate table, each with its
+  own issue and receive counters, under the same burst rules. A beat goes to the UCI checks
+  while the UCI receive counter of its context is below the UCI count, and to the candidate
+  validation after that.
+- Checks. The first register stage takes K, n_PC, the range of A, ``E <= 8192`` and the CCE
+  run. The run is checked as ``E + 108 x first_cce <= 13824``, which is
+  ``first_cce + ceil(E/108) <= 128`` without a divider. The second stage takes N from
+  ``rm_params_nmax`` with ``n_max`` = 10 and checks ``E >= K + n_PC`` and N below 1024. The
+  INVALID pulse of a candidate descriptor is delayed by one cycle into the same stage as the
+  UCI pulse, so the two never meet.
+- Job state. The outcome (checked, INVALID or DESC_ERROR) and the fields of the job (first
+  CCE, E, A, K, N and mode, list size) take 47 bits, kept in flops for 16 jobs per context
+  beside the candidate table, with one bit per job that marks its descriptor as checked. UCI
+  jobs never enter the merge keys, the found map or the expected counts.
+- Dispatch. The UCI candidate takes the head slot's jobs in UCI table order, once the PBCH
+  jobs have left and the job's own descriptor is checked, and not before the written map has
+  settled (``PBCH_SETTLE``). One cycle after the load it reads the written map over the job's
+  CCEs, a mask of 76 constant compares on E shifted by the first CCE, and decides
+  ``DESC_ERROR``, ``INVALID``, ``LLR_MISSING`` and ``BUDGET`` in that order. Table dispatch
+  waits until the UCI jobs have left as well.
+- Decode. A UCI job starts at the list size of its descriptor. The decode stage never
+  escalates it, whatever the power unit answers, and the job reaches the power unit with its
+  L = 2 flag low.
+- Records. UCI job u is written at row 66 + u with the UCI flag and the 18-bit magnitude sum.
+  The walker counts the head slot's UCI records, and the slot is released only when the count
+  equals the slot's UCI count.
+
+PBCH and UCI jobs carry a zero CCE window in the preparation and decode registers. Before,
+a PBCH job kept the window of the previous table job there, which every user masked.
+
+No synthesis or layout has been run on the UCI logic yet. The checks, the job state and the
+UCI candidate are registered on both sides. The preparation load and the record select take
+a PBCH or UCI job from one select ahead of the table candidate, so the table candidate's
+paths gain only an OR of two flops on the select. The descriptor request now selects
+between the UCI and candidate table addresses and counts, which adds a multiplexer behind
+the address adders.
+
 Units
 -----
 
@@ -205,10 +274,10 @@ Units
      - Stream input, 6-bit saturation, REG word assembly, sealing and written maps
      - Three ``fakeram_256x128`` macros per half
    * - ``atl_sched``
-     - Slot contexts, descriptor fetch and validation, merging, PBCH jobs, job pipeline,
-       found map and early stop, records, budget
+     - Slot contexts, descriptor fetch and validation, merging, PBCH and UCI jobs, job
+       pipeline, found map and early stop, records, budget
      - One ``fakeram7_128x64`` macro for the entries of both contexts. Per context the
-       merge keys, job summaries, member chains and list links in flops
+       merge keys, job summaries, member chains, list links and 16 UCI jobs in flops
    * - ``atl_rrec``
      - REG order rebuild, PBCH gather, descrambling, LLR magnitude sum, rate recovery,
        sub-block deinterleaving
