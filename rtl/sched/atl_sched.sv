@@ -226,8 +226,8 @@ module atl_sched
   logic uci_open;
 
   assign hold = pwr.hold;
-  assign dispatch_walk = busy_q[head_q] && merged[head_q] && !release_q && !hold && !pbch_open &&
-      !uci_open;
+  assign dispatch_walk = busy_q[head_q] && merged[head_q] && !release_q && !hold && !uci_open &&
+      !pbch_open;
   assign earlier_open = prep_open || dec_open;
 
   atl_sched_dispatch u_dispatch (
