@@ -7,6 +7,7 @@ module atl_formal_sched
     parameter bit Fair = 1'b0,  // bounded stalls and no drain, for the progress check
     parameter int unsigned StallMax = 1,
     parameter int unsigned GapCyclesMax = 24,
+    parameter int unsigned ReleaseCyclesMax = 6,
     // The written map is free here, so the wait for it only delays the PBCH jobs.
     parameter int unsigned PbchSettle = 1
 ) (
@@ -425,6 +426,20 @@ module atl_formal_sched
     // The bound is nearly met, so the check is not vacuous at the proof's depth
     always_comb begin
       if (rst_n) c_gap_near : cover (gap_q == GapWidth'(GapCyclesMax - 2));
+    end
+
+    // RELEASE
+    // Once every record of the busy head slot is taken, the slot ends within ReleaseCyclesMax
+    // cycles, so no job of the slot is left without a record.
+    logic [GapWidth-1:0] done_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !busy_q[head_q] || written_q != expected || slot.release_valid) done_q <= '0;
+      else if (done_q != '1) done_q <= done_q + 1'b1;
+    end
+
+    always_comb begin
+      if (rst_n) a_release_prompt : assert (done_q < GapWidth'(ReleaseCyclesMax));
     end
   end
 

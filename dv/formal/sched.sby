@@ -2,6 +2,7 @@
 safe
 safe_two
 live
+live_uci
 reach
 
 [options]
@@ -11,6 +12,8 @@ safe_two: mode bmc
 safe_two: depth 19
 live: mode bmc
 live: depth 21
+live_uci: mode bmc
+live_uci: depth 21
 reach: mode cover
 reach: depth 24
 reach: vcd off
@@ -22,6 +25,7 @@ smtbmc bitwuzla
 [script]
 safe: read_slang --top atl_formal_sched -G TableCountMax=4 -G UciCountMax=2 -G Fair=0 -f atl_formal_sched.f
 live: read_slang --top atl_formal_sched -G TableCountMax=1 -G UciCountMax=1 -G Fair=1 -G StallMax=0 -G GapCyclesMax=14 -f atl_formal_sched.f
+live_uci: read_slang --top atl_formal_sched -G TableCountMax=0 -G UciCountMax=2 -G Fair=1 -G StallMax=0 -G GapCyclesMax=10 -f atl_formal_sched.f
 safe_two: read_slang --top atl_formal_sched -G TableCountMax=2 -G UciCountMax=1 -G Fair=0 -f atl_formal_sched.f
 reach: read_slang --top atl_formal_sched -G TableCountMax=2 -G UciCountMax=1 -G Fair=1 -G StallMax=0 -G GapCyclesMax=14 -f atl_formal_sched.f
 prep -top atl_formal_sched

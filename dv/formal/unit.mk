@@ -2,7 +2,7 @@
 # One sby task per proof, each in its own folder. FORMAL_JOBS proofs run at a time.
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 FORMAL_DIR := $(abspath dv/formal)
-FORMAL_PROOFS := sched-safe sched-safe_two sched-live sched-reach \
+FORMAL_PROOFS := sched-safe sched-safe_two sched-live sched-live_uci sched-reach \
   core-prove_l4_n32 core-prove_l2_n64 core-reach \
   out-safe out-live out-reach out-reach_fair
 FORMAL_RUNS := $(addprefix formal-,$(FORMAL_PROOFS))

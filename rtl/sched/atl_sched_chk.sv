@@ -519,4 +519,18 @@ module atl_sched_chk
   a_head_progress :
   assert property (@(posedge clk) disable iff (!rst_n) gap < GapWidth'(GapCyclesMax));
 
+  // A busy head whose records are all taken ends within the same gap.
+  logic [GapWidth-1:0] done_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || release_valid || hold || !order_busy[order_head] || written != expected) begin
+      done_wait <= '0;
+    end else if (done_wait != GapWidth'(GapCyclesMax)) begin
+      done_wait <= done_wait + 1'b1;
+    end
+  end
+
+  a_release_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n) done_wait < GapWidth'(GapCyclesMax));
+
 endmodule
