@@ -226,8 +226,8 @@ module atl_sched
   logic uci_open;
 
   assign hold = pwr.hold;
-  assign dispatch_walk = busy_q[head_q] && merged[head_q] && !release_q && !hold && !pbch_open &&
-      !uci_open;
+  assign dispatch_walk = busy_q[head_q] && merged[head_q] && !release_q && !hold && !uci_open &&
+      !pbch_open;
   assign earlier_open = prep_open || dec_open;
 
   atl_sched_dispatch u_dispatch (
@@ -523,16 +523,12 @@ module atl_sched
       report_entry = prep_job.entry;
       report_a = prep_job.a;
       report_status = prep_status;
-    end else if (pbch_ready) begin
-      report_pbch = 1'b1;
-      report_entry = pbch_job.entry;
-      report_a = pbch_job.a;
-      report_status = pbch_status;
-    end else if (uci_ready) begin
-      report_uci = 1'b1;
-      report_entry = uci_job.entry;
-      report_a = uci_job.a;
-      report_status = uci_status;
+    end else if (prep_other) begin
+      report_pbch = pbch_ready;
+      report_uci = !pbch_ready;
+      report_entry = other_job.entry;
+      report_a = other_job.a;
+      report_status = pbch_ready ? pbch_status : uci_status;
     end else begin
       report_entry  = cand_entry;
       report_a      = cand.a;
