@@ -948,6 +948,9 @@ def uci_clamp_slots(rng):
             case.uci.append(slot.UciDescriptor(int(rng.integers(0, 128)), e, a,
                                                   int(rng.integers(0, 4))))
         case.uci_count = count
+        if count == 255:
+            # One error among the first sixteen, and one past them that is never read
+            case.read_errors += [case.uci_addr + 16 * 7, case.uci_addr + 16 * 20]
         cases.append(case)
         names.append(f"u4_count{count}")
 
@@ -1046,7 +1049,36 @@ def uci_error_slots(rng):
     vectors.add_uci(rng, case, 60, 60, 500, 2, send=False)
     cases.append(case)
     names.append("uci_overlap")
+
+    cases.append(table_overlap_slot(rng))
+    names.append("uci_table_overlap")
     return cases, names
+
+
+@dataclass
+class SharedUciDescriptor(slot.UciDescriptor):
+    """A UCI descriptor that is also a candidate descriptor, read from the same beat."""
+    beat: int = 0
+
+    def pack(self):
+        return self.beat
+
+
+def table_overlap_slot(rng):
+    """The UCI table at the candidate table's address. The AL 8 candidate at CCE 0 of CORESET 0
+    reads as a UCI job on store CCE 0 with A = 40 and E = 256 x 3 = 768, so both decode the
+    DCI's LLRs."""
+    geometry = coreset.Coreset(0, 16, 1, 6, False, 2, 0)
+    descriptor = slot.Descriptor(0, 0, 3, 40, 4444, 0x01)
+    case = vectors.directed_slot(rng, geometry, [(0, 3, 40, 4444, 0)], [descriptor],
+                                 ss_lsize=[3] * 16)
+    beat = descriptor.pack()
+    case.uci = [SharedUciDescriptor(beat & 0x7F, beat >> 8 & 0x3FFF, beat >> 24 & 0xFF,
+                                    beat >> 32 & 0x3, beat)]
+    case.uci_count = 1
+    case.uci_register = case.table_register
+    case.uci_sent = []
+    return case
 
 
 def long_uci_slot(rng):
@@ -1105,7 +1137,11 @@ def ucicases(args):
     want("uci_llr_missing", 0, slot.LLR_MISSING)
     want("uci_llr_missing", 1, slot.FOUND)
     want("uci_llr_missing", 2, slot.LLR_MISSING)
+    want("u4_count255", 7, slot.DESC_ERROR)
     want("uci_overlap", 0, slot.FOUND)
+    if by_name["uci_table_overlap"][0].status != slot.FOUND or \
+            by_name["uci_table_overlap"][base].status not in (slot.FOUND, slot.NOT_FOUND):
+        failures.append("uci_table_overlap: the DCI must be found and the UCI job decoded")
     want("uci_overlap", 2, slot.FOUND)
     want("uci_overlap", 3, slot.FOUND)
     for name in ("uci_budget", "uci_qchannel", "uci_reset", "uci_latency"):
