@@ -214,7 +214,7 @@ Units
        sub-block deinterleaving
      - Two N_MAX x 8-bit channel halves in flops (512 entries at full size)
    * - ``atl_cons``
-     - Construction cache of four entries keyed by (K, E)
+     - Construction cache of four entries keyed by (link, K, E)
      - Frozen maps and node classes in two ``fakeregfile_64x64`` macros, interleaver
        sequences in one ``fakeregfile_128x64``, tags and the first chunk and word of every
        entry in flops
@@ -229,7 +229,7 @@ Units
      - Partial sums per path and stage with pointer rows
      - Per path 511 bits in flops
    * - ``atl_crc``
-     - Per-path payload bits, remainder, pass flag, RNTI mask, final check
+     - Per-path payload bits, remainder, pass flag, RNTI mask, parity register, final check
      - Flops
    * - ``atl_out``
      - Record writes, up to four outstanding, PBCH payload recovery, status FIFO
@@ -288,10 +288,11 @@ Code construction
 ~~~~~~~~~~~~~~~~~
 
 A hit answers in two cycles. A miss rebuilds the least recently used unlocked entry in 45
-cycles. The first pass scans the reliability sequence 32 entries per cycle from the
-reliable end and counts the usable positions, the second writes the frozen map 32 positions
-per cycle by comparing ranks with the threshold found, and the interleaver compaction runs
-beside them.
+cycles. The key holds the link direction with K and the 14-bit E, and a UCI entry never
+serves a DCI or PBCH job of the same K and E, or the reverse. The first pass scans the
+reliability sequence 32 entries per cycle from the reliable end and counts the usable
+positions, the second writes the frozen map 32 positions per cycle by comparing ranks with the
+threshold found, and the interleaver compaction runs beside them.
 
 The fast-node classes of both sixteen-leaf groups of a map write are derived from the written
 bits in the same cycle and stored beside them, one 45-bit word per group. Every node of 2 to 16
@@ -319,8 +320,39 @@ the time the decoder can reach it. A chunk holds two groups, so reads in consecu
 are covered. A read that breaks this order would return wrong data, and the checker flags it,
 as well as a macro read of the row being written.
 
-Synthesized alone (``make synth synth-report SYN_TOP=atl_cons_syn``), the unit maps to 19,081
-cells and the three macros.
+Synthesized alone (``make synth synth-report SYN_TOP=atl_cons_syn``), the unit maps to 27,738
+cells and the three macros, with 790 ps of register-to-register slack at the slow corner. The
+same run on the unit without UCI support gives 19,121 cells and 2,545 flops, against 3,122
+flops now.
+
+UCI entries
+^^^^^^^^^^^
+
+A UCI build takes the job's N and mode as they come (the scheduler applies ``n_max = 10``) and
+uses the downlink pre-frozen set. We find the PC positions beside the first pass, so a UCI
+build takes the same 45 cycles with or without PC bits:
+
+- ``atl_cons_pc`` follows the scan with three stages. It numbers the usable positions in scan
+  order, records the ranks of positions K + 1 to K + 3, and keeps the lightest row (fewest
+  ones in the index) among the first K, the earlier one on a tie. Its last stage ends in the
+  cycle in which the threshold is chosen, and the checker asserts that it is empty then.
+- With PC bits (K up to 25) the threshold of the map pass is the rank of position K + 3.
+  Positions K + 2 and K + 3 are PC. So is position K + 1, or the lightest row when
+  ``n_wm = 1``, in which case position K + 1 carries information.
+- The map pass compares the rank of each position with the three PC ranks. A PC leaf is
+  written as frozen, and every class field over it is forced to ``NODE_SPLIT`` before the class
+  word is stored.
+- The three PC positions of an entry are kept in flops with a flag (112 bits for the cache) and
+  decoded into ``pc_data`` on each frozen read. The class macros have only three spare bits per
+  word, so a second map does not fit beside the first.
+- The interleaver sequence of a UCI entry is the identity. It goes through the same packing as
+  the downlink pattern, so the read port does not change.
+
+``make test-cons`` checks 3,358 UCI constructions from the reference model against the frozen,
+PC and class words and the sequence read back, beside the 589 DCI constructions. They cover
+every N from 32 to 512, the three modes, both sides of the puncturing and shortening rule and
+of the weight-bit rule for K = 18 and 25, and 308 codes in which a PC leaf splits a fast
+node. Pairs of DCI and UCI jobs with equal K and E are checked to use separate entries.
 
 Decoder core
 ~~~~~~~~~~~~
@@ -432,6 +464,57 @@ Its 119 forks take six cycles each from step to step, about 710 in all. An infor
 adds six cycles from its last map to its first step: the commit, the two cycles of the g
 operation that computes the next node input, the two pipeline stages of the node datapath and
 the step. Rate-0 nodes mostly overlap the walk.
+
+A UCI decode (``dec.uci``) changes the CRC rule and adds PC leaves. The core passes the flag to
+``atl_crc`` and to ``atl_sc``, and everything else in the walk is the same as for a DCI.
+
+``atl_crc`` keeps the UCI remainder in the low 6 or 11 bits of the remainder register, with
+the CRC6 and CRC11 columns of the generated table package. The remainder starts at zero and
+the RNTI mask is cleared at the start, so every CRC bit goes to the pass flag and the winner
+reports RNTI index 0. The window, the partial checks and early termination work as for a DCI.
+
+Each slot of ``atl_crc`` also holds a five-bit parity register. We hold the register in place
+instead of shifting it, so an information leaf ``n`` toggles bit ``(n + 1) mod 5`` and a PC
+leaf ``n`` reads that same bit. The register is copied on every information map and updated
+by the node commit, like the remainder, and it stays at zero outside UCI decodes. The commit
+carries these extra signals:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``commit_leaf_bits``
+     - SC to CRC
+     - The node's information bits in leaf order, zero on frozen leaves
+   * - ``commit_phase``
+     - SC to CRC
+     - ``(n + 1) mod 5`` of the node's first leaf ``n``
+   * - ``pc_reg``
+     - CRC to SC
+     - Parity register of every slot, from flops
+
+The CRC unit folds the sixteen leaf bits into five groups by position mod 5 and rotates the
+groups by the phase. The SC controller keeps the phase of the walk leaf in a flop that is
+updated when the walk advances. The leaf index is folded on 16 = 1 mod 5, which takes two
+small adders and no divider.
+
+``atl_sc`` walks a PC leaf as an information leaf. It clears the PC bits from the frozen word
+as the word is read, so the leaf goes through the node datapath and the walk holds until its
+partial sum is committed. There the leaf loads its step only when no CRC commit is owed
+(``pc_ready``), because the commit of the node before it can toggle the bit that it reads:
+
+- A PC leaf ``m`` right after an information node that holds leaf ``m - 5`` reads a bit that
+  the node's commit may still have to toggle.
+- That commit waits for ``crc.ready``, which can stay low for up to eighteen cycles after a
+  commit of sixteen bits, longer than the walk takes to reach the PC leaf.
+
+The step is a metric step with cost ``|lambda|`` on the slots whose parity bit differs from
+the hard decision, and that bit is the leaf's partial sum. A PC leaf has no information bit,
+so it owes no CRC commit. Because it holds the walk like an information leaf, a PC leaf takes
+a few cycles more than a frozen leaf, which overlaps the walk. DCI and PBCH decodes never see
+a PC leaf and take the same steps and cycles as before.
 
 Power
 ~~~~~

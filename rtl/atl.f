@@ -36,12 +36,18 @@ rtl/sched/atl_sched_fetch.sv
 rtl/sched/atl_sched_table.sv
 rtl/sched/atl_sched_report.sv
 rtl/sched/atl_sched_pbch.sv
+rtl/sched/atl_sched_uci.sv
+rtl/sched/atl_sched_dispatch.sv
+rtl/sched/atl_sched_prep.sv
 rtl/sched/atl_sched_dec.sv
 rtl/sched/atl_sched.sv
 rtl/rrec/atl_rrec_fill.sv
+rtl/rrec/atl_rrec_tile.sv
 rtl/rrec/atl_rrec.sv
 rtl/cons/atl_cons_node.sv
 rtl/cons/atl_cons_store.sv
+rtl/cons/atl_cons_pc.sv
+rtl/cons/atl_cons_pi.sv
 rtl/cons/atl_cons.sv
 rtl/sc/atl_sc_pe.sv
 rtl/sc/atl_sc_mem.sv

@@ -15,10 +15,9 @@ N_MAX_LOG2 = 10
 PC_K_MAX = 25
 PC_COUNT = 3
 WM_GAP = 192
-PC_REG_WIDTH = 5
+PC_REG_WIDTH = decoder.PC_REG_WIDTH
 LLR_SUM_WIDTH = 18
 LLRS_PER_CCE = 108
-STORE_CCES = 128
 
 
 # CODE PARAMETERS
@@ -243,6 +242,29 @@ def recover(llrs, code):
     d = np.zeros_like(y)
     d[:, tables.subblock_pattern(size)] = y
     return d, np.abs(r).sum(axis=1)
+
+
+def float_recover(llrs, code, shortened=1e3):
+    """Floating-point rate recovery for the peer, with no saturation."""
+    r = np.atleast_2d(np.asarray(llrs, dtype=np.float64))
+    batch, e = r.shape
+    size = code.size
+    s = np.empty_like(r)
+    s[:, channel_order(e)] = r
+    if e >= size:
+        rounds = -(-e // size)
+        padded = np.zeros((batch, rounds * size))
+        padded[:, :e] = s
+        y = padded.reshape(batch, rounds, size).sum(axis=1)
+    elif code.mode == polar.PUNCTURE:
+        y = np.zeros((batch, size))
+        y[:, size - e :] = s
+    else:
+        y = np.full((batch, size), shortened)
+        y[:, :e] = s
+    d = np.zeros_like(y)
+    d[:, tables.subblock_pattern(size)] = y
+    return d
 
 
 # DECODER
