@@ -306,11 +306,11 @@ The other directed slots are:
   ``BUDGET`` undecoded, ``CNT_BUDGET`` one and the cause set.
 - ``uci_qchannel``: a request a third into UCI 0, denied with ``CTRL[0] = 1`` and accepted after
   a drain with ``CTRL[0] = 0``. Both runs must give the model's records.
-- ``uci_reset``: resets at the UCI descriptor burst, two cycles before the decode starts, at
-  30, 60 and 90% of the decode and at the record's write address. After each, an APB read of
-  ``ID`` and a stream beat come in the first cycle after reset, the registers (the UCI table
-  registers included) and counters must read their reset values, and the slot runs again in
-  full against the model.
+- ``uci_reset``: resets at the UCI descriptor burst, half way from the last descriptor beat to
+  the decode start, at 30, 60 and 90% of the decode and at the record's write address. After
+  each, an APB read of ``ID`` and a stream beat come in the first cycle after reset, the
+  registers (the UCI table registers included) and counters must read their reset values, and
+  the slot runs again in full against the model.
 
 Early-termination invariant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -163,7 +163,7 @@ task automatic uci_window(input slot_case slot, output window_t window);
   record = checked_record(UciRowBase);
   window.cycles = int'(record[RecCyclesLsb+:16]);
   window.from_start = record_cycle - longint'(window.cycles) - start_cycle;
-  window.lead = 0;
+  window.lead = record_cycle - longint'(window.cycles) - desc_done_cycle;
   note(start_cycle >= 0 && record_cycle >= 0 && window.cycles > 0 && window.from_start > 0,
        $sformatf("slot %s: no UCI decode window (start %0d, record %0d, %0d cycles)", slot.id,
                  start_cycle, record_cycle, window.cycles));
@@ -337,10 +337,11 @@ task automatic uci_reset(input slot_case slot);
   cover_uci_event(UCI_EVENT_RESET_FETCH);
   reset_and_rerun(slot, what);
 
-  // After the descriptor, before the decode starts
-  what = $sformatf("reset %0d cycles after SLOT_START, before the UCI decode", window.from_start - 2);
+  // Half way from the last descriptor beat to the decode start
+  what = $sformatf("reset %0d cycles after the UCI descriptor, %0d before the decode",
+                   window.lead / 2, window.lead - window.lead / 2);
   start_timed(slot);
-  wait_after_start(window.from_start - 2);
+  wait_decode_offset(window, -window.lead / 2, what);
   note(paths_enabled() == 0, $sformatf("%s: a path is enabled", what));
   cover_uci_event(UCI_EVENT_RESET_PREPARE);
   reset_and_rerun(slot, what);
@@ -415,7 +416,7 @@ task automatic test_ucicases();
     $display("cycle %0d: slot %s", cycle, id);
     if (id.len() > 3 && id.substr(0, 2) == "u4_") uci_count_clamp(cases[i]);
     else if (id == "u5_full") uci_full_slot(cases[i]);
-    else if (id.len() > 12 && id.substr(0, 11) == "u1_largest_") uci_largest(cases[i]);
+    else if (id.len() > 11 && id.substr(0, 10) == "u1_largest_") uci_largest(cases[i]);
     else if (id == "uci_budget") uci_budget(cases[i]);
     else if (id == "uci_qchannel") uci_qchannel(cases[i]);
     else if (id == "uci_reset") uci_reset(cases[i]);
