@@ -346,7 +346,9 @@ module atl_rrec_tile
   end
 
   // READ DATA
-  // Step fields travel with the request and meet the data two cycles later.
+  // Step fields travel with the request and meet the data two cycles later. The data is
+  // registered as it lands, because it comes from the store macros through a select and its
+  // port budget leaves no room for the word shift behind it.
   typedef struct packed {
     logic read_high;
     logic use_kept;
@@ -359,8 +361,10 @@ module atl_rrec_tile
   } step_t;
 
   step_t step_now;
-  step_t [1:0] step_pipe;
-  logic [1:0] step_valid;
+  step_t [2:0] step_pipe;
+  logic [2:0] step_valid;
+  reg_word_t landed_word;
+  logic word_landed;
 
   assign step_now = '{
           read_high: read_high,
@@ -374,12 +378,18 @@ module atl_rrec_tile
       };
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) step_valid <= '0;
-    else step_valid <= {step_valid[0], fire};
+    if (!rst_n || flush) begin
+      step_valid  <= '0;
+      word_landed <= 1'b0;
+    end else begin
+      step_valid  <= {step_valid[1:0], fire};
+      word_landed <= read_valid;
+    end
   end
 
   always_ff @(posedge clk) begin
-    step_pipe <= {step_pipe[0], step_now};
+    step_pipe <= {step_pipe[1:0], step_now};
+    if (read_valid) landed_word <= read_data;
   end
 
   // The word that holds the end of a column run is the start of its run in the next tile,
@@ -391,14 +401,14 @@ module atl_rrec_tile
   ch_llr_t [2*Lanes-1:0] joined;
   ch_llr_t [Lanes-1:0] run;
 
-  assign landed = step_pipe[1];
+  assign landed = step_pipe[2];
 
   always_comb begin
     if (landed.use_kept) low_word = kept[landed.column];
     else if (landed.from_previous) low_word = previous;
-    else low_word = read_data;
+    else low_word = landed_word;
 
-    joined = {read_data, low_word};
+    joined = {landed_word, low_word};
     run = '0;
     for (int a = 0; a < Lanes; a++) begin
       for (int o = 0; o < Lanes; o++) begin
@@ -408,8 +418,8 @@ module atl_rrec_tile
   end
 
   always_ff @(posedge clk) begin
-    if (read_valid) previous <= read_data;
-    if (read_valid && landed.read_high) kept[landed.column] <= read_data;
+    if (word_landed) previous <= landed_word;
+    if (word_landed && landed.read_high) kept[landed.column] <= landed_word;
   end
 
   // TILE BUFFERS
@@ -423,7 +433,7 @@ module atl_rrec_tile
     ch_llr_t [Lanes-1:0][Lanes-1:0] cells;  // row, column
 
     always_ff @(posedge clk) begin
-      if (step_valid[1] && landed.column_end && (landed.slot == 1'(s))) begin
+      if (step_valid[2] && landed.column_end && (landed.slot == 1'(s))) begin
         for (int a = 0; a < Lanes; a++) cells[a][landed.column] <= run[a];
       end
     end
@@ -436,7 +446,7 @@ module atl_rrec_tile
       full <= '0;
     end else begin
       for (int s = 0; s < Slots; s++) begin
-        if (step_valid[1] && landed.tile_end && (landed.slot == 1'(s))) full[s] <= 1'b1;
+        if (step_valid[2] && landed.tile_end && (landed.slot == 1'(s))) full[s] <= 1'b1;
         else if (drain_release[s]) full[s] <= 1'b0;
       end
     end

@@ -16,7 +16,7 @@ module atl_rrec_tile_chk
     input logic read_valid,
     input logic step_landed,
     input logic step_read_high,
-    input logic step_column_end,
+    input logic step_write,
     input logic step_slot,
     input logic [1:0] full,
     input logic [1:0] pending,
@@ -58,7 +58,7 @@ module atl_rrec_tile_chk
 
   a_fill_free_tile :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      step_landed && step_column_end |-> pending[step_slot] && !full[step_slot]);
+      step_write |-> pending[step_slot] && !full[step_slot]);
 
   a_no_read_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n || flush) read_req |-> running);
