@@ -29,5 +29,6 @@ bind atl_rrec atl_rrec_chk #(
     .pbch_floor(job_floor),
     .row_valid(row_valid),
     .row_pos(row_pos),
-    .row_count(row_count)
+    .row_count(row_count),
+    .stage_busy(tile_busy || fill_busy || mag_valid || word_sum_valid)
 );

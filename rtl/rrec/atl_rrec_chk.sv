@@ -37,7 +37,8 @@ module atl_rrec_chk
 
     input logic row_valid,
     input e_t row_pos,
-    input logic [4:0] row_count
+    input logic [4:0] row_count,
+    input logic stage_busy
 );
 
   logic accept;
@@ -59,6 +60,10 @@ module atl_rrec_chk
 
   a_done_after_busy :
   assert property (@(posedge clk) disable iff (!rst_n) rrec_done |-> $past(rrec_busy));
+
+  // The power unit gates the clock on rrec_busy alone
+  a_busy_covers_stages :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_busy |-> rrec_busy);
 
   a_missing_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) rrec_llr_missing |-> rrec_done);

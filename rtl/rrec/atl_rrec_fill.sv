@@ -299,7 +299,8 @@ module atl_rrec_fill
   // DECODER READ PORT
   // The clamp flags of every entry are formed ahead of the read select, which arrives late
   // from the decoder. The group is selected in both halves before the half, so the half
-  // select drives one group per port and not every entry.
+  // select drives one group per port and not every entry. The group select is an OR of
+  // decoded terms and not a priority chain, so synthesis can balance it.
   function automatic llr_t clamp(read_view_t view);
     if (view.above) return llr_t'(LlrMax);
     if (view.below) return -llr_t'(LlrMax);
@@ -315,8 +316,8 @@ module atl_rrec_fill
     pair_a = '0;
     pair_b = '0;
     for (int g = 0; g < Groups; g++) begin
-      if (chan_addr_a == 5'(g)) pair_a = readable[g];
-      if (chan_addr_b == 5'(g)) pair_b = readable[g];
+      pair_a = pair_a | ((chan_addr_a == 5'(g)) ? readable[g] : '0);
+      pair_b = pair_b | ((chan_addr_b == 5'(g)) ? readable[g] : '0);
     end
     group_a = pair_a[chan_half];
     group_b = pair_b[chan_half];
