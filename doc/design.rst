@@ -272,42 +272,45 @@ they stay in flops. Each decoder group of sixteen entries of both halves is its 
 at once.
 
 A UCI job is gathered from ``ceil(E/108)`` store CCEs from its first CCE. The written-map
-check uses a mask with bit m set for 108m < E, registered at acceptance, so no division is
-needed. The LLRs are not descrambled. ``atl_rrec_tile`` undoes the channel interleaver
+check takes a mask with bit m set for 108m < E, registered at acceptance, which needs no
+division. The LLRs are not descrambled. ``atl_rrec_tile`` undoes the channel interleaver
 through 18 x 18 tiles of the triangle. A column of the triangle is a run of consecutive
-stream LLRs, so its part inside a tile lies in at most two consecutive REG words. A row holds
-consecutive positions of e, so each tile row enters the bit-selection recovery with its own
-starting position and lane count, where a DCI word takes the running position.
+stream LLRs, and its part inside a tile lies in at most two consecutive REG words. A row
+holds consecutive positions of e. Each tile row therefore enters the bit-selection recovery
+with its own starting position and lane count, where a DCI word takes the running position.
 
 - Setup. T comes from a seven-step binary search over a constant table of triangle numbers,
   and a four-step search over the same table gives the number m of empty rows at the end.
-  The last row R = T - 1 - m holds c cells and every row above it is full, so column j holds
-  min(R + 1, T - j) cells below c and min(R, T - j) from c on. Setup takes 14 cycles.
+  The last row R = T - 1 - m holds c cells and every row above it is full. Column j then
+  holds min(R + 1, T - j) cells below c and min(R, T - j) from c on. Setup takes 14 cycles.
 - Walk. The tiles are taken in bands of eighteen columns from the left, and within a band
-  from the top. The stream start of a column is kept as a REG word and an offset in it, and
-  on the first tile of a band it is stepped by the column length held in the same form, so
-  the walk needs adders and compares only.
+  from the top. The stream start of a column is kept as a REG word and an offset in it. On
+  the first tile of a band it is stepped by the column length, held in the same form, with
+  adders and compares only.
 - Fill. A tile fills one column per cycle. The REG word holding the end of a column's run
-  also holds the start of its run in the next tile, so it is kept for each of the eighteen
-  columns and later tiles read one word per column or none. On the first tile of a band a
-  column whose run starts inside a word takes two reads. The two words are shifted by the
-  run's offset into the tile column.
+  also holds the start of its run in the next tile. It is kept for each of the eighteen
+  columns, and later tiles read one word per column or none. On the first tile of a band a
+  column whose run starts inside a word takes two reads. Each word is registered as it
+  arrives, because the read data port leaves no time for the shift, and the two words are
+  then shifted by the run's offset into the tile column.
 - Drain. The other tile drains one row per cycle while the next one fills. The row's
   position in e is a running sum of the row lengths.
 - Sum. The magnitude sum takes the drained rows, which hold each LLR once, and not the
   store words, some of which are read twice.
 
-At E = 8,192 (T = 128, 35 tiles) a job reads 583 REG words and takes 787 cycles from its
+At E = 8,192 (T = 128, 35 tiles) a job reads 583 REG words and takes 803 cycles from its
 acceptance to ``rrec_done``. The target is 1,100 cycles, and ``make test-rrec`` fails a job of
 E = 8,192 that takes longer.
 
 Repetition is combined at every N from 32 to 512, with up to 32 terms at N = 256. The tiles
 deliver the repeats of a position out of e order, and a sum that saturates at each add
-depends on that order. So every entry keeps its exact sum in 11 bits and adds its new term
-to its own stored value, and the decoder's read port clamps the sum to +-127. Eighteen
-consecutive positions never meet the same entry, since N is at least 32, and consecutive
-rows are combined in consecutive cycles from the registered values. DCI and PBCH sums never
-pass 124, so their channel LLRs are unchanged.
+depends on that order. Every entry therefore keeps its exact sum in 11 bits and adds its new
+term to its own stored value, and the decoder's read port clamps the sum to +-127. The clamp
+flags of every entry are formed from the stored sums ahead of the read select, which comes
+late from the decoder, and the half is selected after the group. Eighteen consecutive
+positions never meet the same entry, since N is at least 32, and consecutive rows are
+combined in consecutive cycles from the registered values. DCI and PBCH sums never pass 124,
+and their channel LLRs are unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -321,9 +324,36 @@ pass 124, so their channel LLRs are unchanged.
 
 A build with N_MAX below 512 takes only jobs with N up to N_MAX. It exists so that the unit
 can be laid out alone (``atl_rrec_syn``), and ``make test-rrec`` runs it at N_MAX = 256 and
-128 on the cases it can take. The unit fits one layout run of 40,000 cells only at
-N_MAX = 128, where ``make synth synth-report SYN_TOP=atl_rrec_syn SYN_PARAMS="N_MAX=128"``
-maps it to 33,554 cells.
+128 on the cases it can take. Before UCI jobs the unit fitted one layout run of 40,000 cells
+at N_MAX = 128, where ``make synth synth-report SYN_TOP=atl_rrec_syn SYN_PARAMS="N_MAX=128"``
+mapped it to 33,554 cells. The tile deinterleaver does not shrink with N_MAX, and the
+channel entries grew to 11 bits with an adder each. The unit no longer fits one run at
+either size below (``make synth synth-report SYN_TOP=atl_rrec_syn``, with
+``SYN_PARAMS="N_MAX=128"`` for the reduced build):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Flops
+     - Area (um2)
+     - Worst slack, slow corner (ps)
+   * - N_MAX = 128
+     - 90,597
+     - 11,807
+     - 11,694.7
+     - +184.2 (``rrec_busy`` port)
+   * - N_MAX = 512
+     - 175,775
+     - 20,281
+     - 22,388.7
+     - +139.8 (``rrec_busy`` port)
+
+At N_MAX = 512 the decoder's read port path from ``chan_addr_b`` has +175.3 ps under its
+budget of half the period, and the worst register-to-register path +330.7 ps. Under the
+same flow the unit before UCI jobs mapped to 88,386 cells at N_MAX = 512, with -161.5 ps on
+that port path, whose group select was a priority chain of 32 selects.
 
 Code construction
 ~~~~~~~~~~~~~~~~~
