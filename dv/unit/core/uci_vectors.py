@@ -8,7 +8,7 @@ from atl_model import decoder, fastnode, polar, uci, vectors
 LSIZES = (2, 4, 8)
 SIZES = (32, 64, 128, 256, 512)
 E_LIMIT = 1200  # longer repetitions give the same mother code
-# K = 25 with the weight-bit PC position, whose third PC leaf follows an information leaf
+# K = 25 with the weight-bit PC position, where two of the PC leaves follow information leaves
 WEIGHT_CASE = (19, 300)
 
 
