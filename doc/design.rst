@@ -133,7 +133,8 @@ block uses 64. A reduced build is for layout only and must not be given a table 
 ``CAND_MAX``. Most of the unit's flops are the per-entry arrays above, which scale with
 ``CAND_MAX``. At ``CAND_MAX`` = 32 the unit is still over the 40,000 cells of one layout run,
 so the layout size is 16. At that size ``make synth synth-report SYN_TOP=atl_sched_syn
-SYN_PARAMS="CAND_MAX=16"`` maps the unit to 27,570 cells and the macro.
+SYN_PARAMS="CAND_MAX=16"`` maps the unit to 40,946 cells and the macro with the UCI jobs
+(see UCI jobs in the scheduler).
 
 PBCH jobs
 ~~~~~~~~~
@@ -251,12 +252,40 @@ We handle UCI jobs as follows:
 PBCH and UCI jobs carry a zero CCE window in the preparation and decode registers. Before,
 a PBCH job kept the window of the previous table job there, which every user masked.
 
-No synthesis or layout has been run on the UCI logic yet. The checks, the job state and the
-UCI candidate are registered on both sides. The preparation load and the record select take
-a PBCH or UCI job from one select ahead of the table candidate, so the table candidate's
-paths gain only an OR of two flops on the select. The descriptor request now selects
-between the UCI and candidate table addresses and counts, which adds a multiplexer behind
-the address adders.
+The checks, the job state and the UCI candidate are registered on both sides. The
+preparation load and the record select take a PBCH or UCI job from one select ahead of the
+table candidate, so the table candidate's paths gain only an OR of two flops on the select.
+The descriptor request now selects between the UCI and candidate table addresses and
+counts, which adds a multiplexer behind the address adders.
+
+The unit has been synthesized with the UCI logic but not laid out. ``make synth
+synth-report SYN_TOP=atl_sched_syn SYN_PARAMS="CAND_MAX=16"`` gives the figures below, with
+the same run on the tree before the UCI logic for comparison. The worst path at the ports
+is the existing one from ``head_q`` to ``dec_et_enable`` through the buffer tree of
+``head_q``, which the UCI job select loads further. The worst path between registers is the second UCI check stage. The cell
+count is now above the 40,000 cells of one layout run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before UCI
+     - With UCI
+   * - Cells
+     - 28,924
+     - 40,946
+   * - Flops
+     - 4,721
+     - 6,415
+   * - Area
+     - 4,302.9 um2
+     - 5,867.9 um2
+   * - Worst slack, ports (slow corner, 575 MHz)
+     - -89.8 ps
+     - -125.4 ps
+   * - Worst slack, register to register
+     - +739.5 ps
+     - +430.5 ps
 
 Units
 -----
