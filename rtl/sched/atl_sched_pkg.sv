@@ -29,8 +29,6 @@ package atl_sched_pkg;
     cce_t first_cce;
     e_t e;
     a_t a;  // zero after a descriptor error
-    k_t k;
-    rm_param_t rm;
     lsize_e lsize;  // code 0 already taken as L = 8
   } uci_job_t;
 

@@ -43,8 +43,8 @@ module atl_sched_uci
   localparam logic [NLog2Width-1:0] NLog2Over = NLog2Width'(UciNMaxLog2);
 
   // CHECK STAGE
-  // The first stage registers the CRC length, K and the checks on single fields. The second
-  // takes the code size and writes the outcome into the job state.
+  // The first stage registers K, n_PC and the checks on single fields. The second takes the
+  // code size and writes the outcome into the job state.
   logic check_valid_q;
   logic check_ctx_q;
   uci_idx_t check_index_q;
@@ -56,6 +56,9 @@ module atl_sched_uci
   logic [1:0] check_pc_q;
   lsize_e check_lsize_q;
   logic check_field_bad_q;  // A out of range, E above 8,192 or CCEs past CCE 127
+  logic desc_fits;
+
+  assign desc_fits = uci_cces_fit(desc.first_cce, desc.e);
 
   always_ff @(posedge clk) begin
     if (!rst_n) check_valid_q <= 1'b0;
@@ -74,13 +77,13 @@ module atl_sched_uci
       check_pc_q <= uci_pc_count(uci_k(desc.a));
       check_lsize_q <= lsize_of(desc.lsize);
       check_field_bad_q <= desc.a < a_t'(AMin) || desc.a > a_t'(AMax) || desc.e > ELimit ||
-          !uci_cces_fit(
-          desc.first_cce, desc.e
-      );
+          !desc_fits;
     end
   end
 
+  /* verilator lint_off UNUSEDSIGNAL */  // only the code size is checked here
   rm_param_t check_rm;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic check_invalid;
   uci_job_t checked;
 
@@ -95,8 +98,6 @@ module atl_sched_uci
     checked.first_cce = check_first_cce_q;
     checked.e = check_e_q;
     checked.a = check_err_q ? '0 : check_a_q;
-    checked.k = check_k_q;
-    checked.rm = check_rm;
     checked.lsize = check_lsize_q;
   end
 
@@ -106,7 +107,8 @@ module atl_sched_uci
   end
 
   // JOB STATE
-  // Sixteen jobs per context in flops, each marked once its descriptor is checked.
+  // Sixteen jobs per context in flops, each marked once its descriptor is checked. K and the
+  // code size are taken again for the candidate, which costs less than keeping them here.
   uci_job_t [CtxNum-1:0][UciNum-1:0] jobs_q;
   logic [CtxNum-1:0][UciNum-1:0] known_q;
 
@@ -160,6 +162,8 @@ module atl_sched_uci
   logic ctx_q;
   logic half_q;
   logic missing_q;
+  k_t k_q;
+  rm_param_t rm_q;
 
   always_ff @(posedge clk) begin
     if (step) begin
@@ -174,6 +178,8 @@ module atl_sched_uci
   always_ff @(posedge clk) begin
     if (valid_q && !looked_q) begin
       missing_q <= (uci_cce_window(cand_q.first_cce, cand_q.e) & ~written[half_q]) != '0;
+      k_q <= uci_k(cand_q.a);
+      rm_q <= rm_params_nmax(uci_k(cand_q.a), cand_q.e, 1'b1);
     end
   end
 
@@ -197,9 +203,9 @@ module atl_sched_uci
     job.first_cce = cand_q.first_cce;
     job.al = AL_1;
     job.a = cand_q.a;
-    job.k = cand_q.k;
+    job.k = k_q;
     job.e = cand_q.e;
-    job.rm = cand_q.rm;
+    job.rm = rm_q;
     job.lsize = cand_q.lsize;
   end
 
