@@ -133,7 +133,7 @@ block uses 64. A reduced build is for layout only and must not be given a table 
 ``CAND_MAX``. Most of the unit's flops are the per-entry arrays above, which scale with
 ``CAND_MAX``. At ``CAND_MAX`` = 32 the unit is still over the 40,000 cells of one layout run,
 so the layout size is 16. At that size ``make synth synth-report SYN_TOP=atl_sched_syn
-SYN_PARAMS="CAND_MAX=16"`` maps the unit to 40,946 cells and the macro with the UCI jobs
+SYN_PARAMS="CAND_MAX=16"`` maps the unit to 38,492 cells and the macro with the UCI jobs
 (see UCI jobs in the scheduler).
 
 PBCH jobs
@@ -232,16 +232,18 @@ We handle UCI jobs as follows:
   ``rm_params_nmax`` with ``n_max`` = 10 and checks ``E >= K + n_PC`` and N below 1024. The
   INVALID pulse of a candidate descriptor is delayed by one cycle into the same stage as the
   UCI pulse, so the two never meet.
-- Job state. The outcome (checked, INVALID or DESC_ERROR) and the fields of the job (first
-  CCE, E, A, K, N and mode, list size) take 47 bits, kept in flops for 16 jobs per context
-  beside the candidate table, with one bit per job that marks its descriptor as checked. UCI
-  jobs never enter the merge keys, the found map or the expected counts.
+- Job state. The outcome (checked, INVALID or DESC_ERROR) and the descriptor fields (first
+  CCE, E, A, list size) take 33 bits, kept in flops for 16 jobs per context beside the
+  candidate table, with one bit per job that marks its descriptor as checked. K, N and the
+  mode are taken again for the candidate, because keeping them for every job cost 2,454
+  cells more in the synthesis below. UCI jobs never enter the merge keys, the found map or
+  the expected counts.
 - Dispatch. The UCI candidate takes the head slot's jobs in UCI table order, once the PBCH
   jobs have left and the job's own descriptor is checked, and not before the written map has
   settled (``PBCH_SETTLE``). One cycle after the load it reads the written map over the job's
-  CCEs, a mask of 76 constant compares on E shifted by the first CCE, and decides
-  ``DESC_ERROR``, ``INVALID``, ``LLR_MISSING`` and ``BUDGET`` in that order. Table dispatch
-  waits until the UCI jobs have left as well.
+  CCEs, a mask of 76 constant compares on E shifted by the first CCE, registers K, N and the
+  mode, and decides ``DESC_ERROR``, ``INVALID``, ``LLR_MISSING`` and ``BUDGET`` in that
+  order. Table dispatch waits until the UCI jobs have left as well.
 - Decode. A UCI job starts at the list size of its descriptor. The decode stage never
   escalates it, whatever the power unit answers, and the job reaches the power unit with its
   L = 2 flag low.
@@ -262,8 +264,9 @@ The unit has been synthesized with the UCI logic but not laid out. ``make synth
 synth-report SYN_TOP=atl_sched_syn SYN_PARAMS="CAND_MAX=16"`` gives the figures below, with
 the same run on the tree before the UCI logic for comparison. The worst path at the ports
 is the existing one from ``head_q`` to ``dec_et_enable`` through the buffer tree of
-``head_q``, which the UCI job select loads further. The worst path between registers is the second UCI check stage. The cell
-count is now above the 40,000 cells of one layout run.
+``head_q``, which the UCI job select loads further. The worst path between registers is now
+the descriptor request, from the UCI issue counter to the candidate issue counter. The cell
+count stays below the 40,000 cells of one layout run.
 
 .. list-table::
    :header-rows: 1
@@ -273,19 +276,19 @@ count is now above the 40,000 cells of one layout run.
      - With UCI
    * - Cells
      - 28,924
-     - 40,946
+     - 38,492
    * - Flops
      - 4,721
-     - 6,415
+     - 5,967
    * - Area
      - 4,302.9 um2
-     - 5,867.9 um2
+     - 5,523.4 um2
    * - Worst slack, ports (slow corner, 575 MHz)
      - -89.8 ps
-     - -125.4 ps
+     - -101.7 ps
    * - Worst slack, register to register
      - +739.5 ps
-     - +430.5 ps
+     - +612.7 ps
 
 Units
 -----
