@@ -153,7 +153,8 @@ module atl_sched_report
   end
 
   // PBCH rows follow the 64 table rows, and UCI rows the two PBCH rows
-  assign record_offset = walk_uci_q ? UciRow + RowWidth'(walk_entry_q) : {walk_pbch_q, walk_entry_q};
+  assign record_offset = walk_uci_q ? UciRow + RowWidth'(walk_entry_q) :
+      {walk_pbch_q, walk_entry_q};
   assign record_row = result_row + (AxiAddrWidth - 5)'(record_offset);
 
   always_ff @(posedge clk) begin

@@ -1026,8 +1026,8 @@ module tb_atl_sched;
               dec.et_enable != s.cfg.et_enable)
             fail($sformatf("decode parameters of UCI %0d", dec_entry - UciRow));
         end else if (dec_entry >= CandMax) begin
-          if (dec.uci || !dec.pbch || dec.a != 8'd32 || int'(dec.k) != 56 || int'(dec.n_log2) != 9 ||
-              dec.rnti_mask != 0 || dec.et_enable != s.cfg.et_enable)
+          if (dec.uci || !dec.pbch || dec.a != 8'd32 || int'(dec.k) != 56 ||
+              int'(dec.n_log2) != 9 || dec.rnti_mask != 0 || dec.et_enable != s.cfg.et_enable)
             fail($sformatf("decode parameters of PBCH %0d", dec_entry - CandMax));
         end else begin
           if (dec.pbch || dec.uci || dec.a != p.desc.a || int'(dec.k) != int'(p.desc.a) + 24 ||
