@@ -551,8 +551,9 @@ task automatic test_registers();
   end
   foreach (list[i]) reg_expect(list[i].offset, shadow[list[i].offset], '1, "after unmapped writes");
 
-  // The slots below have no PBCH job
+  // The slots below have no PBCH or UCI job
   for (int p = 0; p < PbchNum; p++) reg_write(RegPbchJob + 12'(4 * p), 32'd0);
+  reg_write(RegUciCount, 32'd0);
 
   // Counters clear on any write
   reg_write(RegIrqStatus, IrqMask);

@@ -49,6 +49,8 @@ task automatic test_etinv();
   int found;
   int escalated;
   int differing;
+  int uci_pairs;
+  int uci_found;
   read_cases(2);
   note(cases.size() % 2 == 0, $sformatf("etinv: %0d slots do not form pairs", cases.size()));
   axis.gap_percent = 20;
@@ -57,6 +59,8 @@ task automatic test_etinv();
   found = 0;
   escalated = 0;
   differing = 0;
+  uci_pairs = 0;
+  uci_found = 0;
 
   for (int i = 0; i + 1 < cases.size(); i += 2) begin
     record_t full[int];
@@ -104,12 +108,15 @@ task automatic test_etinv();
           full[entry][RecLsizeLsb+:2] != early[entry][RecLsizeLsb+:2];
       found += int'(status == StFound);
       escalated += int'(full[entry][RecEscalatedBit]);
+      uci_pairs += int'(uci_row(entry));
+      uci_found += int'(uci_row(entry) && status == StFound);
     end
     differing += int'(differs);
     pairs++;
   end
   $display("etinv: %0d candidate pairs, %0d found, %0d escalated, %0d differing between the modes",
            pairs, found, escalated, differing);
+  $display("etinv: %0d UCI pairs, %0d found", uci_pairs, uci_found);
 endtask
 
 // RESETS IN MID-DECODE
