@@ -40,8 +40,8 @@ stages, each holding at most one job:
 
 The scheduler derives the channel-half owner and the cache locks from its stage
 registers, so a prepared job's entry is never replaced. A slot is released only when every
-entry has its record, every write response is back and no preparation for the slot is
-running.
+entry, enabled PBCH job and UCI job has its record, every write response is back and no
+preparation for the slot is running.
 
 Slot starts wait in ``atl_regs`` until the scheduler shows the context busy. The register
 file tells the power unit that a start waits (``start_waiting``, from its pending flags), and
@@ -189,6 +189,75 @@ The constant tables (``GOLD_X1_PBCH``, ``GOLD_X2_PBCH``, ``PBCH_SCRAMBLE_X1``,
 38.212 Table 7.1.1-1, typed into the generator and checked by the model tests against
 py3gpp's ``nrBCH``.
 
+UCI jobs in the scheduler
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A UCI job runs through the same three stages as a PBCH job. The scheduler fetches and checks
+its descriptor, holds the job until its turn and writes its record. The scheduler is split
+into the modules below, so that ``atl_sched`` itself keeps only the slot contexts, the
+budget, the job and record selects and the release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``atl_sched_fetch``
+     - Descriptor reads of both tables and validation of candidate descriptors
+   * - ``atl_sched_table``
+     - Candidate macro, merge keys, job summaries and dispatch lists
+   * - ``atl_sched_dispatch``
+     - Walk of the dispatch lists and the table candidate
+   * - ``atl_sched_pbch``
+     - PBCH candidate and the settling of the written map
+   * - ``atl_sched_uci``
+     - UCI descriptor checks, UCI job state of both contexts and the UCI candidate
+   * - ``atl_sched_prep``
+     - Preparation handshakes with rate recovery and construction
+   * - ``atl_sched_dec``
+     - Decode, escalation, found map and early stop
+   * - ``atl_sched_report``
+     - Record walk
+
+We handle UCI jobs as follows:
+
+- Fetch. Each context reads its UCI table first and then its candidate table, each with its
+  own issue and receive counters, under the same burst rules. A beat goes to the UCI checks
+  while the UCI receive counter of its context is below the UCI count, and to the candidate
+  validation after that.
+- Checks. The first register stage takes K, n_PC, the range of A, ``E <= 8192`` and the CCE
+  run. The run is checked as ``E + 108 x first_cce <= 13824``, which is
+  ``first_cce + ceil(E/108) <= 128`` without a divider. The second stage takes N from
+  ``rm_params_nmax`` with ``n_max`` = 10 and checks ``E >= K + n_PC`` and N below 1024. The
+  INVALID pulse of a candidate descriptor is delayed by one cycle into the same stage as the
+  UCI pulse, so the two never meet.
+- Job state. The outcome (checked, INVALID or DESC_ERROR) and the fields of the job (first
+  CCE, E, A, K, N and mode, list size) take 47 bits, kept in flops for 16 jobs per context
+  beside the candidate table, with one bit per job that marks its descriptor as checked. UCI
+  jobs never enter the merge keys, the found map or the expected counts.
+- Dispatch. The UCI candidate takes the head slot's jobs in UCI table order, once the PBCH
+  jobs have left and the job's own descriptor is checked, and not before the written map has
+  settled (``PBCH_SETTLE``). One cycle after the load it reads the written map over the job's
+  CCEs, a mask of 76 constant compares on E shifted by the first CCE, and decides
+  ``DESC_ERROR``, ``INVALID``, ``LLR_MISSING`` and ``BUDGET`` in that order. Table dispatch
+  waits until the UCI jobs have left as well.
+- Decode. A UCI job starts at the list size of its descriptor. The decode stage never
+  escalates it, whatever the power unit answers, and the job reaches the power unit with its
+  L = 2 flag low.
+- Records. UCI job u is written at row 66 + u with the UCI flag and the 18-bit magnitude sum.
+  The walker counts the head slot's UCI records, and the slot is released only when the count
+  equals the slot's UCI count.
+
+PBCH and UCI jobs carry a zero CCE window in the preparation and decode registers. Before,
+a PBCH job kept the window of the previous table job there, which every user masked.
+
+No synthesis or layout has been run on the UCI logic yet. The checks, the job state and the
+UCI candidate are registered on both sides. The preparation load and the record select take
+a PBCH or UCI job from one select ahead of the table candidate, so the table candidate's
+paths gain only an OR of two flops on the select. The descriptor request now selects
+between the UCI and candidate table addresses and counts, which adds a multiplexer behind
+the address adders.
+
 Units
 -----
 
@@ -205,14 +274,15 @@ Units
      - Stream input, 6-bit saturation, REG word assembly, sealing and written maps
      - Three ``fakeram_256x128`` macros per half
    * - ``atl_sched``
-     - Slot contexts, descriptor fetch and validation, merging, PBCH jobs, job pipeline,
-       found map and early stop, records, budget
+     - Slot contexts, descriptor fetch and validation, merging, PBCH and UCI jobs, job
+       pipeline, found map and early stop, records, budget
      - One ``fakeram7_128x64`` macro for the entries of both contexts. Per context the
-       merge keys, job summaries, member chains and list links in flops
+       merge keys, job summaries, member chains, list links and 16 UCI jobs in flops
    * - ``atl_rrec``
-     - REG order rebuild, PBCH gather, descrambling, LLR magnitude sum, rate recovery,
-       sub-block deinterleaving
-     - Two N_MAX x 8-bit channel halves in flops (512 entries at full size)
+     - REG order rebuild, PBCH and UCI gather, UCI channel deinterleaver, descrambling, LLR
+       magnitude sum, rate recovery, sub-block deinterleaving
+     - Two N_MAX x 11-bit channel halves in flops, one array per decoder group. Two 18 x 18
+       tiles and eighteen kept REG words in flops
    * - ``atl_cons``
      - Construction cache of four entries keyed by (link, K, E)
      - Frozen maps and node classes in two ``fakeregfile_64x64`` macros, interleaver
@@ -238,11 +308,12 @@ Units
      - Clock enables, list size and escalation decisions, Q-channel
      - Flops
 
-Every array is at most 4,096 bits, with three exceptions. The LLR store and the candidate
+Every array is at most 4,096 bits, with two exceptions. The LLR store and the candidate
 entries sit in one-port macros behind ``atl_ram_1p``. The construction cache entries sit in
 register-file macros behind ``atl_ram_1r1w``, which has a read and a write port, because a
 build writes one entry while the decoder reads another. The channel halves of ``atl_rrec``
-(8,192 bits at full size) stay in flops, because the fill writes eighteen entries per cycle.
+(11,264 bits at full size) stay in flops, because the fill writes eighteen entries per cycle,
+and are split into one array of 352 bits per decoder group.
 
 LLR store
 ~~~~~~~~~
@@ -264,9 +335,48 @@ sequence starts from a state advanced 1600 steps by a constant GF(2) matrix and 
 eighteen bits per cycle. A job takes 5 cycles of setup, one cycle per bundle, 6 x AL reads
 and about four cycles to drain, which is 17 to 19 cycles at AL 1 and 122 to 154 at AL 16.
 
-The channel halves are the unit's only array over 4,096 bits. They are written eighteen
-entries per cycle and read two groups at a time, so they stay in flops. The bundle ranking
-holds 48 positions and indices (720 bits) and needs every entry at once.
+The channel halves are written eighteen entries per cycle and read two groups at a time, so
+they stay in flops. Each decoder group of sixteen entries of both halves is its own array of
+352 bits. The bundle ranking holds 48 positions and indices (720 bits) and needs every entry
+at once.
+
+A UCI job is gathered from ``ceil(E/108)`` store CCEs from its first CCE. The written-map
+check uses a mask with bit m set for 108m < E, registered at acceptance, so no division is
+needed. The LLRs are not descrambled. ``atl_rrec_tile`` undoes the channel interleaver
+through 18 x 18 tiles of the triangle. A column of the triangle is a run of consecutive
+stream LLRs, so its part inside a tile lies in at most two consecutive REG words. A row holds
+consecutive positions of e, so each tile row enters the bit-selection recovery with its own
+starting position and lane count, where a DCI word takes the running position.
+
+- Setup. T comes from a seven-step binary search over a constant table of triangle numbers,
+  and a four-step search over the same table gives the number m of empty rows at the end.
+  The last row R = T - 1 - m holds c cells and every row above it is full, so column j holds
+  min(R + 1, T - j) cells below c and min(R, T - j) from c on. Setup takes 14 cycles.
+- Walk. The tiles are taken in bands of eighteen columns from the left, and within a band
+  from the top. The stream start of a column is kept as a REG word and an offset in it, and
+  on the first tile of a band it is stepped by the column length held in the same form, so
+  the walk needs adders and compares only.
+- Fill. A tile fills one column per cycle. The REG word holding the end of a column's run
+  also holds the start of its run in the next tile, so it is kept for each of the eighteen
+  columns and later tiles read one word per column or none. On the first tile of a band a
+  column whose run starts inside a word takes two reads. The two words are shifted by the
+  run's offset into the tile column.
+- Drain. The other tile drains one row per cycle while the next one fills. The row's
+  position in e is a running sum of the row lengths.
+- Sum. The magnitude sum takes the drained rows, which hold each LLR once, and not the
+  store words, some of which are read twice.
+
+At E = 8,192 (T = 128, 35 tiles) a job reads 583 REG words and takes 787 cycles from its
+acceptance to ``rrec_done``. The target is 1,100 cycles, and ``make test-rrec`` fails a job of
+E = 8,192 that takes longer.
+
+Repetition is combined at every N from 32 to 512, with up to 32 terms at N = 256. The tiles
+deliver the repeats of a position out of e order, and a sum that saturates at each add
+depends on that order. So every entry keeps its exact sum in 11 bits and adds its new term
+to its own stored value, and the decoder's read port clamps the sum to +-127. Eighteen
+consecutive positions never meet the same entry, since N is at least 32, and consecutive
+rows are combined in consecutive cycles from the registered values. DCI and PBCH sums never
+pass 124, so their channel LLRs are unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -466,7 +576,7 @@ operation that computes the next node input, the two pipeline stages of the node
 the step. Rate-0 nodes mostly overlap the walk.
 
 A UCI decode (``dec.uci``) changes the CRC rule and adds PC leaves. The core passes the flag to
-``atl_crc`` and to ``atl_sc``, and everything else in the walk is the same as for a DCI.
+``atl_crc`` and to ``atl_sc``. The path manager and the partial sums work as for a DCI.
 
 ``atl_crc`` keeps the UCI remainder in the low 6 or 11 bits of the remainder register, with
 the CRC6 and CRC11 columns of the generated table package. The remainder starts at zero and
@@ -501,8 +611,12 @@ updated when the walk advances. The leaf index is folded on 16 = 1 mod 5, which 
 small adders and no divider.
 
 ``atl_sc`` walks a PC leaf as an information leaf. It clears the PC bits from the frozen word
-as the word is read, so the leaf goes through the node datapath and the walk holds until its
-partial sum is committed. There the leaf loads its step only when no CRC commit is owed
+as the word is stored, so the leaf goes through the node datapath and the walk holds until its
+partial sum is committed. A DCI decode can take the first node of a group from the read data
+in the cycle of the read. A UCI decode waits one cycle for the stored word, to keep the PC map
+off the path from the construction read register to the commit strobe.
+
+In the node datapath the PC leaf loads its step only when no CRC commit is owed
 (``pc_ready``), because the commit of the node before it can toggle the bit that it reads:
 
 - A PC leaf ``m`` right after an information node that holds leaf ``m - 5`` reads a bit that
