@@ -256,9 +256,10 @@ share addresses is left to its records.
   below). The generator fails when the model does not give the outcome a slot relies on, and
   the rate-matching rule that the generators aim with must agree with the model's
   ``uci.code_params`` for every job.
-- ``test-latency-uci`` measures one UCI job with A = 140, E = 576 at L = 8 after a reset, with
-  an empty construction cache, from the edge that completes the ``SLOT_START`` write to its
-  record's write response, and fails above 1,400 cycles.
+- ``test-top-latency-uci`` measures one UCI job with A = 140, E = 576 at L = 8 after a reset,
+  with an empty construction cache, from the edge that completes the ``SLOT_START`` write to its
+  record's write response, and fails above 1,400 cycles. Its name starts with ``test-top-`` so
+  that ``.ci/run`` starts it after the testbench build, as it does the other top-level tests.
 
 N = 32 has no puncturing, because K is at least 18 and puncturing needs 16K <= 7E, so E above
 32. Every other mode exists at every N from 32 to 512.

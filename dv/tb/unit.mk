@@ -20,7 +20,7 @@ TB_SIM := $(TB_BUILD)/obj/Vatl_tb
 TB_RUN_ARGS = +seed=$(TB_SEED) +latency_file=$(TB_BUILD)/latency.txt
 
 .PHONY: test-top build-top latency test-latency-target test-top-slot64 $(TB_TARGETS) \
-  $(TB_DECODE_TARGETS) test-top-slot64-pbch test-latency-pbch test-latency-uci
+  $(TB_DECODE_TARGETS) test-top-slot64-pbch test-latency-pbch test-top-latency-uci
 
 TB_RTL := $(wildcard rtl/atl.f rtl/atl_chk.f $(shell cat rtl/atl.f rtl/atl_chk.f 2> /dev/null))
 
@@ -227,7 +227,7 @@ test-latency-pbch: $(TB_SIM) $(TB_PBCHCASES_CASES)
 
 # One UCI job with A = 140, E = 576 at L = 8 from SLOT_START to its record's write response,
 # after a reset
-test-latency-uci: $(TB_SIM) $(TB_UCICASES_CASES)
+test-top-latency-uci: $(TB_SIM) $(TB_UCICASES_CASES)
 	@rm -f $(TB_BUILD)/latency_uci.txt; \
 	$(TB_SIM) +test=ucilatency +cases=$(TB_UCICASES_CASES) +seed=$(TB_SEED) \
 	  +latency_file=$(TB_BUILD)/latency_uci.txt $(call cov_file,$@) \
@@ -249,7 +249,7 @@ latency: $(TB_SIM) $(TB_LATENCY_CASES)
 	  echo "latency: no figure, see $(TB_BUILD)/latency.log"; exit $$code
 
 TESTS += $(TB_TARGETS) $(TB_DECODE_TARGETS) test-latency-target test-top-slot64 \
-  test-top-slot64-pbch test-latency-pbch test-latency-uci
+  test-top-slot64-pbch test-latency-pbch test-top-latency-uci
 
 # ENERGY
 # The threshold and the BLER 1e-3 operating points come from the model (make energy-threshold),
