@@ -380,9 +380,12 @@ task automatic uci_largest(input slot_case slot);
   apply_reset(4);
   release_reset();
   for (int pass = 0; pass < 2; pass++) begin
+    string cache;
+    if (pass == 0) cache = "empty";
+    else cache = "warm";
     uci_window(slot, window);
     $display("slot %s: %0d cycles from SLOT_START to the decode start of E = 8192, construction cache %s",
-             slot.id, window.from_start, pass == 0 ? "empty" : "warm");
+             slot.id, window.from_start, cache);
   end
 endtask
 
