@@ -223,6 +223,76 @@ M and the offset 864v) were checked against py3gpp.
      - ``make test-top-pbchcases`` (a found PBCH and a found DCI for RNTI index 0, status
        words checked against the model), ``make test-regs``
 
+UCI review
+----------
+
+UCI decoding changed the architecture again, so its plan got the same review. One reviewer
+who had no part in it read the requirements and the whole plan and worked the rate matching
+of every valid (K, E) pair. Row U7 was not found by the review. The accuracy run of the
+bit-exact model found it after the plan's datapath was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - The plan had repetition only at N = 256 and 512. K = 18 with E = 33 gives N = 32 with
+       one repeated LLR, K = 31 with E = 70 gives N = 64 and K = 40 with E = 140 gives N = 128,
+       and 1,004 valid pairs below N = 256 repeat.
+     - high
+     - Repetition combining at every N from 32 to 512, in the RTL and in the model's encoder.
+     - ``make test-top-ucicases`` (slots ``u1_edges``, ``u1_largest_n256`` and
+       ``u1_largest_n512``), ``make test-rrec``, ``make test-model``
+   * - U2
+     - K = 18 with E = 18 to 20 passes "E at least K", but K + 3 positions cannot be placed in
+       E free positions, so the construction has no threshold and the decoder hangs or decodes
+       garbage.
+     - medium
+     - A UCI job with E below K + n_PC reports ``INVALID``.
+     - ``make test-top-ucicases`` (slots ``u2_k18``, ``u2_k25`` and ``u2_k31``),
+       ``make test-sched``
+   * - U3
+     - At N = 256 and E = 8,192 a position gets 32 terms, and the tiles deliver them out of e
+       order, so sequential adds saturating at +-127 give another value than the model's
+       (terms of -31, -31 and thirty of +31 give 96 in tile order against 65 in e order).
+     - medium
+     - The channel memory accumulates without saturation in 11 bits and the value is reduced
+       only when the decoder reads it, so DCI and PBCH results are unchanged.
+     - ``make test-top-ucicases`` (slots ``u3_n256`` and ``u3_n512``), ``make test-rrec``
+   * - U4
+     - A UCI count of 17 fetched 16 jobs, but the slot waited for a record of job 16.
+     - low
+     - The count is clamped to 16 in the slot context, with ``TABLE_OVERRUN``.
+     - ``make test-top-ucicases`` (slots ``u4_count17``, ``u4_count255`` and
+       ``u4_both_truncated``), ``make test-regs``
+   * - U5
+     - 64 entries, two PBCH jobs and 16 UCI jobs push 82 words into a 64-word status FIFO,
+       which release 1.0 software drains once per slot.
+     - low
+     - The FIFO holds 128 words.
+     - ``make test-top-ucicases`` (slot ``u5_full``), ``make test-out``
+   * - U6
+     - py3gpp's construction ignores puncturing and shortening, so its ``nrPolarEncode`` is a
+       valid cross-check only at N = 512 with E at least 512.
+     - low
+     - The cross-check is limited to those cases, and the model's own encoder is checked
+       against a scalar reference written from 3GPP TS 38.212 elsewhere.
+     - ``make test-model`` (the UCI encoder tests name the cases compared with py3gpp)
+   * - U7
+     - With the repetition sum only clamped to +-127, A = 40 with E = 2,000 lost to
+       saturation in the decoder's 8-bit ``g``, because about four large LLRs are summed per
+       position. The bit-exact model gave BLER 8.78e-2 where the floating-point peer gives
+       1e-2.
+     - high
+     - A UCI repetition sum is rounded by ``ceil(log2(ceil(E / N)))`` bits when the decoder
+       reads it, which keeps every channel LLR within +-31.
+     - ``make accuracy-uci`` (outside CI), ``make test-rrec``, ``make test-model``
+
 Code review
 -----------
 
