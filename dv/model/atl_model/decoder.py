@@ -125,6 +125,7 @@ class ListDecoder:
             uci_crc = np.zeros(self.batch, dtype=np.int64)
         self.uci_crc = np.broadcast_to(np.asarray(uci_crc, dtype=np.int64), (self.batch,))
         self.uci = self.uci_crc > 0
+        self.has_uci = bool(self.uci.any())
         self.crc_width = np.where(self.uci, self.uci_crc, tables.CRC_WIDTH)
         if pc is None:
             pc = np.zeros(self.frozen.shape, dtype=bool)
@@ -154,7 +155,8 @@ class ListDecoder:
         self.offset = np.zeros(batch, dtype=np.int64)
         self.remainder = np.zeros((batch, SLOTS), dtype=np.int64)
         for a in np.unique(self.a):
-            self.remainder[(self.a == a) & ~self.pbch & ~self.uci] = tables.crc_generator(int(a))[3]
+            leading = (self.a == a) & ~self.pbch & ~self.uci
+            self.remainder[leading] = tables.crc_generator(int(a))[3]
         self.flag = np.ones((batch, SLOTS), dtype=bool)
         self.register = np.zeros((batch, SLOTS), dtype=np.int64)  # PC register, bit i = R(i)
         # A PBCH or UCI row has no RNTI, so its mask holds RNTI index 0 alone and never changes
@@ -348,7 +350,7 @@ class ListDecoder:
             return
         remainders = tables.monomial_remainders()
         contribution = remainders[self.a[rows] + 23 - coded[rows]]
-        for width in np.unique(self.uci_crc[rows]):
+        for width in np.unique(self.uci_crc[rows]) if self.has_uci else ():
             if width:
                 group = self.uci_crc[rows] == width
                 table = tables.uci_monomial_remainders(int(width))
