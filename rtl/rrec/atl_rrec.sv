@@ -19,6 +19,7 @@ module atl_rrec
   localparam int unsigned ShiftStepsPerCycle = 3;
   localparam int unsigned SetupLast = 3;
   localparam int unsigned OutstandingWidth = 3;
+  localparam int unsigned RoundWidth = 3;  // w up to 5
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -460,6 +461,14 @@ module atl_rrec
   assign below_floor = job_pbch && (llr_sum < job_floor);
   assign job.rrec_llr_sum = llr_sum;
 
+  // ROUNDING OF UCI REPETITION SUMS
+  // w = ceil(log2(ceil(E/N))) is taken as ceil(log2 E) - n, which is the same for E >= N and
+  // needs no division. It comes from the job registers, a cycle after acceptance.
+  logic [RoundWidth-1:0] round_bits;
+
+  assign round_bits = (job_uci && (job_rm.mode == RM_REPEAT))
+      ? RoundWidth'(ceil_log2_e(job_e) - job_rm.n_log2) : '0;
+
   // CONTROL
   logic fill_busy;
   logic fill_init;
@@ -568,6 +577,7 @@ module atl_rrec
       .pbch(job_pbch),
       .phase(job_phase),
       .uci(job_uci),
+      .round_bits(round_bits),
       .word_valid(word_valid || row_valid),
       .word(job_uci ? row_llr : llr.rdata),
       .row_pos(row_pos[NMaxLog2-1:0]),

@@ -30,5 +30,11 @@ bind atl_rrec atl_rrec_chk #(
     .row_valid(row_valid),
     .row_pos(row_pos),
     .row_count(row_count),
-    .stage_busy(tile_busy || fill_busy || mag_valid || word_sum_valid)
+    .stage_busy(tile_busy || fill_busy || mag_valid || word_sum_valid),
+    .fill_init(fill_init),
+    .round_bits(round_bits),
+    .read_a(u_fill.group_a),
+    .read_b(u_fill.group_b),
+    .chan_data_a(chan.data_a),
+    .chan_data_b(chan.data_b)
 );

@@ -38,7 +38,14 @@ module atl_rrec_chk
     input logic row_valid,
     input e_t row_pos,
     input logic [4:0] row_count,
-    input logic stage_busy
+    input logic stage_busy,
+
+    input logic fill_init,
+    input logic [2:0] round_bits,
+    input logic [PeNum-1:0][ChSumWidth-1:0] read_a,  // rounded sums at the read select
+    input logic [PeNum-1:0][ChSumWidth-1:0] read_b,
+    input llr_t [PeNum-1:0] chan_data_a,
+    input llr_t [PeNum-1:0] chan_data_b
 );
 
   logic accept;
@@ -205,5 +212,76 @@ module atl_rrec_chk
   a_uci_sum_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       rrec_done && uci_q |-> int'(llr_sum) <= int'(uci_e) * ChLlrMax);
+
+  // ROUNDING OF REPETITION SUMS
+  localparam int unsigned RoundMax = 5;  // 32 terms
+
+  logic repeat_q;
+  logic [NLog2Width-1:0] n_log2_q;
+  logic [1:0] half_filled;  // initialized since reset
+  logic [1:0] half_rounded;  // holds a UCI repetition
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      repeat_q <= 1'b0;
+      n_log2_q <= '0;
+    end else if (accept) begin
+      repeat_q <= job.rm.mode == RM_REPEAT;
+      n_log2_q <= job.rm.n_log2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      half_filled  <= '0;
+      half_rounded <= '0;
+    end else if (fill_init) begin
+      half_filled[job_chan_half]  <= 1'b1;
+      half_rounded[job_chan_half] <= uci_q && repeat_q;
+    end
+  end
+
+  // The least w with E <= 2^w N
+  function automatic int rounding(int e, int n_log2);
+    int w;
+    w = 0;
+    while (e > ((1 << n_log2) << w)) w++;
+    return w;
+  endfunction
+
+  function automatic bit sums_within(logic [PeNum-1:0][ChSumWidth-1:0] value, int limit);
+    for (int i = 0; i < PeNum; i++) begin
+      if ((int'($signed(value[i])) > limit) || (int'($signed(value[i])) < -limit)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit llrs_within(llr_t [PeNum-1:0] value, int limit);
+    for (int i = 0; i < PeNum; i++) begin
+      if ((int'(value[i]) > limit) || (int'(value[i]) < -limit)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_uci_repeat_terms :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && job.uci && (job.rm.mode == RM_REPEAT)
+      |-> rounding(int'(job.e), int'(job.rm.n_log2)) <= RoundMax);
+
+  a_round_bits_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_init |-> int'(round_bits) == ((uci_q && repeat_q)
+      ? rounding(int'(uci_e), int'(n_log2_q)) : 0));
+
+  // The read port keeps the low byte with no clamp, so the rounded value must fit it.
+  a_read_fits_byte :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_en && half_filled[chan_half]
+      |-> sums_within(read_a, LlrMax) && sums_within(read_b, LlrMax));
+
+  a_uci_repeat_read_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_en && half_filled[chan_half] && half_rounded[chan_half]
+      |=> llrs_within(chan_data_a, ChLlrMax) && llrs_within(chan_data_b, ChLlrMax));
 
 endmodule

@@ -3,7 +3,8 @@ module atl_rrec_fill
   import atl_pkg::*;
 #(
     parameter int unsigned N_MAX = 512,
-    localparam int unsigned CountWidth = 5
+    localparam int unsigned CountWidth = 5,
+    localparam int unsigned RoundWidth = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,6 +18,7 @@ module atl_rrec_fill
     input logic pbch,
     input logic [2:0] phase,  // v of a PBCH job
     input logic uci,  // rows placed by position, no descrambling
+    input logic [RoundWidth-1:0] round_bits,  // w of a UCI repetition, else 0
 
     // REG words in gather order, or tile rows of a UCI job
     input logic word_valid,
@@ -208,30 +210,33 @@ module atl_rrec_fill
   end
 
   // STAGE 3, COMBINE AND WRITE
-  // The channel entries hold exact repetition sums of up to 32 terms and saturate only on the
-  // decoder's read, because UCI tiles deliver the repeats of a position out of e order.
+  // The channel entries hold exact repetition sums of up to 32 terms and are rounded only on
+  // the decoder's read, because UCI tiles deliver the repeats of a position out of e order.
+  // A UCI repetition entry starts at the rounding offset 2^(w-1) instead of 0, so the read
+  // needs only an arithmetic shift by w.
   localparam int unsigned Groups = N_MAX / PeNum;
 
-  // An entry as the decoder reads it, the low byte and its clamp flags
-  typedef struct packed {
-    logic above;  // sum above +127
-    logic below;  // sum below -127
-    llr_t low;
-  } read_view_t;
-
   ch_sum_t [Groups-1:0][1:0][PeNum-1:0] stored;
-  read_view_t [Groups-1:0][1:0][PeNum-1:0] readable;
   logic [NOptions-1:0] size_hot;  // one-hot N = 32 to 512
   logic fill_half_q;
   logic init_q;
   ch_sum_t init_value;
+  logic [1:0][RoundWidth-1:0] half_round;  // w of the job in each half
 
   always_ff @(posedge clk) begin
     if (init) begin
       fill_half_q <= fill_half;
-      init_value <= (rm.mode == RM_SHORTEN) ? ch_sum_t'(LlrMax) : '0;
       size_hot <= NOptions'(1) << (rm.n_log2 - NLog2Width'(NMinLog2));
+      if (rm.mode == RM_SHORTEN) init_value <= ch_sum_t'(LlrMax);
+      else if (round_bits != '0) init_value <= ch_sum_t'(1) << (round_bits - 1'b1);
+      else init_value <= '0;
     end
+  end
+
+  // The decoder reads one half while the other fills, so w is kept per half and not per job.
+  always_ff @(posedge clk) begin
+    if (!rst_n) half_round <= '0;
+    else if (init) half_round[fill_half] <= round_bits;
   end
 
   always_ff @(posedge clk) begin
@@ -282,52 +287,48 @@ module atl_rrec_fill
     end
 
     assign stored[g] = bank;
-
-    for (genvar h = 0; h < 2; h++) begin : g_view
-      for (genvar i = 0; i < PeNum; i++) begin : g_lane
-        assign readable[g][h][i] = '{
-                above: bank[h][i] > ch_sum_t'(LlrMax),
-                below: bank[h][i] < -ch_sum_t'(LlrMax),
-                low: llr_t'(bank[h][i])
-            };
-      end
-    end
   end
 
   assign busy = s1_valid || s2_valid;
 
   // DECODER READ PORT
-  // The clamp flags of every entry are formed ahead of the read select, which arrives late
-  // from the decoder. The group is selected in both halves before the half, so the half
-  // select drives one group per port and not every entry. The group select is an OR of
-  // decoded terms and not a priority chain, so synthesis can balance it.
-  function automatic llr_t clamp(read_view_t view);
-    if (view.above) return llr_t'(LlrMax);
-    if (view.below) return -llr_t'(LlrMax);
-    return view.low;
-  endfunction
-
-  read_view_t [1:0][PeNum-1:0] pair_a;
-  read_view_t [1:0][PeNum-1:0] pair_b;
-  read_view_t [PeNum-1:0] group_a;
-  read_view_t [PeNum-1:0] group_b;
+  // The read select arrives late from the decoder. The group is selected in both halves, each
+  // half is shifted by its own w, and the half is selected last, so the half select drives one
+  // group per port and not every entry. The group select is an OR of decoded terms and not a
+  // priority chain, so synthesis can balance it.
+  // No clamp follows the shift. A UCI repetition value is within +-31, and a DCI or PBCH sum
+  // has at most four terms of +-31, so the low byte is the whole value.
+  ch_sum_t [1:0][PeNum-1:0] pair_a;
+  ch_sum_t [1:0][PeNum-1:0] pair_b;
+  ch_sum_t [1:0][PeNum-1:0] rounded_a;
+  ch_sum_t [1:0][PeNum-1:0] rounded_b;
+  ch_sum_t [PeNum-1:0] group_a;
+  ch_sum_t [PeNum-1:0] group_b;
 
   always_comb begin
     pair_a = '0;
     pair_b = '0;
     for (int g = 0; g < Groups; g++) begin
-      pair_a = pair_a | ((chan_addr_a == 5'(g)) ? readable[g] : '0);
-      pair_b = pair_b | ((chan_addr_b == 5'(g)) ? readable[g] : '0);
+      pair_a = pair_a | ((chan_addr_a == 5'(g)) ? stored[g] : '0);
+      pair_b = pair_b | ((chan_addr_b == 5'(g)) ? stored[g] : '0);
     end
-    group_a = pair_a[chan_half];
-    group_b = pair_b[chan_half];
+
+    for (int h = 0; h < 2; h++) begin
+      for (int i = 0; i < PeNum; i++) begin
+        rounded_a[h][i] = $signed(pair_a[h][i]) >>> half_round[h];
+        rounded_b[h][i] = $signed(pair_b[h][i]) >>> half_round[h];
+      end
+    end
+
+    group_a = rounded_a[chan_half];
+    group_b = rounded_b[chan_half];
   end
 
   always_ff @(posedge clk) begin
     if (chan_en) begin
       for (int i = 0; i < PeNum; i++) begin
-        chan_data_a[i] <= clamp(group_a[i]);
-        chan_data_b[i] <= clamp(group_b[i]);
+        chan_data_a[i] <= llr_t'(group_a[i]);
+        chan_data_b[i] <= llr_t'(group_b[i]);
       end
     end
   end

@@ -427,8 +427,16 @@ def channel_order(e):
     return np.array(order, dtype=np.int64)
 
 
+def repetition_rounding(e, size):
+    """Bits w dropped from a UCI repetition sum, the least w with E <= 2^w N."""
+    w = 0
+    while e > size << w:
+        w += 1
+    return w
+
+
 def uci_recover(r, k):
-    """Channel deinterleaving, exact repetition sums clamped once, sub-block deinterleaving."""
+    """Channel deinterleaving, exact repetition sums rounded once, sub-block deinterleaving."""
     e = len(r)
     n_log2, mode = rm_params(k, e, 10)
     size = 1 << n_log2
@@ -437,7 +445,9 @@ def uci_recover(r, k):
     y = np.zeros(size, dtype=np.int64)
     if mode == REPEAT:
         np.add.at(y, np.arange(e) % size, s)
-        y = np.clip(y, -LLR_MAX, LLR_MAX)
+        w = repetition_rounding(e, size)
+        if w > 0:
+            y = np.array([(int(v) + (1 << (w - 1))) // (1 << w) for v in y], dtype=np.int64)
     elif mode == PUNCTURE:
         y[size - e:] = s
     else:
@@ -486,7 +496,8 @@ def make_uci_case(rng, a, e, llrs="random", missing=False, cancel=0, first_cce=N
                   limit=0, name=""):
     """UCI job on ceil(E/108) store CCEs from first_cce, LLR 108m + t in packet m at t.
 
-    llrs is "random", "saturated" (both signs), "positive" or "negative".
+    llrs is "random", "saturated" (both signs), "positive", "negative" or "halves" (-1, 0 and
+    +1, so that many sums land on a rounding tie).
     """
     if not uci_valid(a, e):
         raise ValueError(f"A {a} with E {e} is not a UCI job the block decodes")
@@ -500,6 +511,8 @@ def make_uci_case(rng, a, e, llrs="random", missing=False, cancel=0, first_cce=N
         r = np.full(e, CH_LLR_MAX, dtype=np.int64)
     elif llrs == "negative":
         r = np.full(e, -CH_LLR_MAX, dtype=np.int64)
+    elif llrs == "halves":
+        r = rng.choice([-1, 0, 1], size=e)
     else:
         r = rng.integers(-CH_LLR_MAX, CH_LLR_MAX + 1, size=e)
     r = np.asarray(r, dtype=np.int64)
@@ -575,6 +588,12 @@ def build_uci_cases(rng):
     for a, e in [(16, 5 * 256 + 1), (20, 8192), (12, 8192), (40, 5 * 512 + 1), (50, 8192)]:
         for llrs in ["saturated", "positive", "negative"]:
             cases.append(make_uci_case(rng, a, e, llrs=llrs, name=f"uci-{llrs}-a{a}-e{e}"))
+
+    # Repetition rounding at every w, with r a power of two and one above it
+    for a, e in [(12, 256), (12, 512), (12, 1024), (12, 1025), (16, 2048), (16, 2049), (20, 4096),
+                 (20, 4097)]:
+        for llrs in ["random", "halves"]:
+            cases.append(make_uci_case(rng, a, e, llrs=llrs, name=f"uci-round-{llrs}-a{a}-e{e}"))
 
     # Preparation time of the largest job, at N = 256 and 512, at both ends of the store
     for a, first in [(20, 0), (40, 128 - 76), (33, 17), (13, 31)]:
