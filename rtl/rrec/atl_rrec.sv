@@ -464,10 +464,12 @@ module atl_rrec
   // ROUNDING OF UCI REPETITION SUMS
   // w = ceil(log2(ceil(E/N))) is taken as ceil(log2 E) - n, which is the same for E >= N and
   // needs no division. It comes from the job registers, a cycle after acceptance.
+  logic [NLog2Width-1:0] log2_e;
   logic [RoundWidth-1:0] round_bits;
 
+  assign log2_e = ceil_log2_e(job_e);
   assign round_bits = (job_uci && (job_rm.mode == RM_REPEAT))
-      ? RoundWidth'(ceil_log2_e(job_e) - job_rm.n_log2) : '0;
+      ? RoundWidth'(log2_e - job_rm.n_log2) : '0;
 
   // CONTROL
   logic fill_busy;

@@ -263,25 +263,31 @@ module atl_rrec_chk
     return 1'b1;
   endfunction
 
+  int   job_rounding;
+  int   held_rounding;
+  logic read_fits;
+  logic data_within;
+
+  assign job_rounding = rounding(int'(job.e), int'(job.rm.n_log2));
+  assign held_rounding = (uci_q && repeat_q) ? rounding(int'(uci_e), int'(n_log2_q)) : 0;
+  assign read_fits = sums_within(read_a, LlrMax) && sums_within(read_b, LlrMax);
+  assign data_within = llrs_within(chan_data_a, ChLlrMax) && llrs_within(chan_data_b, ChLlrMax);
+
   a_uci_repeat_terms :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept && job.uci && (job.rm.mode == RM_REPEAT)
-      |-> rounding(int'(job.e), int'(job.rm.n_log2)) <= RoundMax);
+      accept && job.uci && (job.rm.mode == RM_REPEAT) |-> job_rounding <= RoundMax);
 
   a_round_bits_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_init |-> int'(round_bits) == ((uci_q && repeat_q)
-      ? rounding(int'(uci_e), int'(n_log2_q)) : 0));
+      fill_init |-> int'(round_bits) == held_rounding);
 
   // The read port keeps the low byte with no clamp, so the rounded value must fit it.
   a_read_fits_byte :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chan_en && half_filled[chan_half]
-      |-> sums_within(read_a, LlrMax) && sums_within(read_b, LlrMax));
+      chan_en && half_filled[chan_half] |-> read_fits);
 
   a_uci_repeat_read_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chan_en && half_filled[chan_half] && half_rounded[chan_half]
-      |=> llrs_within(chan_data_a, ChLlrMax) && llrs_within(chan_data_b, ChLlrMax));
+      chan_en && half_filled[chan_half] && half_rounded[chan_half] |=> data_within);
 
 endmodule
