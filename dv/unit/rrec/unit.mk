@@ -5,6 +5,7 @@ UNIT_FILES_rrec := rtl/pkg/atl_pkg.sv rtl/pkg/atl_tables_pkg.sv rtl/if/atl_job_i
 CHK_FILES_rrec := rtl/rrec/atl_rrec_chk.sv rtl/rrec/atl_rrec_bind.sv \
   rtl/rrec/atl_rrec_tile_chk.sv rtl/rrec/atl_rrec_tile_bind.sv
 TB_FILES_rrec := dv/unit/rrec/tb_atl_rrec.sv
+MODEL_FILES_rrec := $(wildcard dv/model/atl_model/*.py)
 
 TESTS += test-rrec
 .PHONY: test-rrec
@@ -22,11 +23,11 @@ $(RREC_BUILD)/n%/Vtb_atl_rrec: $(UNIT_FILES_rrec) $(CHK_FILES_rrec) $(TB_FILES_r
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -j 2 --top-module tb_atl_rrec -GN_MAX=$* \
 	  --Mdir $(RREC_BUILD)/n$* -o Vtb_atl_rrec $(UNIT_FILES_rrec) $(CHK_FILES_rrec) $(TB_FILES_rrec)
 
-$(RREC_BUILD)/cases.txt: dv/unit/rrec/gen_cases.py
+$(RREC_BUILD)/cases.txt: dv/unit/rrec/gen_cases.py $(MODEL_FILES_rrec)
 	mkdir -p $(RREC_BUILD)
 	$(PYTHON) dv/unit/rrec/gen_cases.py --out $@
 
-$(RREC_BUILD)/cases_n%.txt: dv/unit/rrec/gen_cases.py
+$(RREC_BUILD)/cases_n%.txt: dv/unit/rrec/gen_cases.py $(MODEL_FILES_rrec)
 	mkdir -p $(RREC_BUILD)
 	$(PYTHON) dv/unit/rrec/gen_cases.py --n-max $* --out $@
 
