@@ -303,14 +303,30 @@ acceptance to ``rrec_done``. The target is 1,100 cycles, and ``make test-rrec`` 
 E = 8,192 that takes longer.
 
 Repetition is combined at every N from 32 to 512, with up to 32 terms at N = 256. The tiles
-deliver the repeats of a position out of e order, and a sum that saturates at each add
-depends on that order. Every entry therefore keeps its exact sum in 11 bits and adds its new
-term to its own stored value, and the decoder's read port clamps the sum to +-127. The clamp
-flags of every entry are formed from the stored sums ahead of the read select, which comes
-late from the decoder, and the half is selected after the group. Eighteen consecutive
-positions never meet the same entry, since N is at least 32, and consecutive rows are
-combined in consecutive cycles from the registered values. DCI and PBCH sums never pass 124,
-and their channel LLRs are unchanged.
+deliver the repeats of a position out of e order, and a sum that is rounded or saturated
+before it is complete depends on that order. Every entry therefore keeps its exact sum in 11
+bits and adds its new term to its own stored value. Eighteen consecutive positions never
+meet the same entry, since N is at least 32, and consecutive rows are combined in
+consecutive cycles from the registered values.
+
+A UCI repetition sum is rounded by w bits when the decoder reads it, and we fold the rounding
+into the fill and the read:
+
+- Every entry of the half starts at 2^(w-1) instead of 0, so the stored value is the sum
+  plus the rounding offset, and the read is an arithmetic shift right by w.
+- w is taken as ceil(log2 E) - n, which equals ceil(log2(ceil(E/N))) for E >= N and needs
+  no division. It is formed from the job registers in the cycle after acceptance.
+- w is held per channel half and set when the half is initialized. The decoder reads one
+  half while the other fills with a job that can have another w, so the shift takes the w
+  of the half being read.
+- DCI and PBCH jobs and UCI jobs that puncture or shorten have w = 0.
+
+The read port selects the group in both halves, shifts each half by its own w and selects
+the half last, because the group address and the half both arrive late from the decoder.
+The port keeps the low byte with no clamp. A rounded UCI value is within +-31, and a DCI or
+PBCH sum has at most four terms of +-31, so it never passes 124. The checker asserts on every
+read of an initialized half that the shifted value fits +-127, and that a UCI repetition
+value is within +-31.
 
 .. list-table::
    :header-rows: 1
