@@ -126,7 +126,7 @@ the macro and not in flops, because the path from ``head_q`` through a 64-way re
 in flops and the CORESET base add to the candidate CCE register does not fit the cycle at
 575 MHz. That path starts at the macro output instead. The macro read adds a cycle to each
 dispatch, which is hidden behind the decode, except once per slot. ``make test-top-slot64``
-gives 77,059 cycles and ``make test-latency-target`` 1,337 cycles.
+gives 77,060 cycles and ``make test-latency-target`` 1,337 cycles.
 
 ``CAND_MAX`` sets the table depth per context, so that the unit fits one layout run. The
 block uses 64. A reduced build is for layout only and must not be given a table longer than
