@@ -133,7 +133,7 @@ def test_release_registers_program_pbch_off():
     case = vectors.SlotCase(slot.SlotConfig(), [], [], 0x1000, 0x8000)
     writes = vectors.register_writes(case)
     assert writes[-4:] == [(0x1A0, 0), (0x1A4, 0), (0x1A8, 864), (0x00C, 1)]
-    assert vectors.COUNTERS[-2:] == ("SLOTS_DONE", "PBCH_FOUND")
+    assert vectors.COUNTERS[-3:] == ("SLOTS_DONE", "PBCH_FOUND", "UCI_FOUND")
 
 
 # RECEIVER STEPS
@@ -480,7 +480,7 @@ def test_pbch_escalation():
     assert (records[64].status, records[64].lsize, records[64].escalated) == (slot.BUDGET, 3, 1)
 
 
-def test_fifo_overflow_counts_pbch_words():
+def test_status_fifo_holds_pbch_words():
     invalid = slot.Descriptor(0, 0, 5, 40, 1, 0x01)
     config = slot.SlotConfig(table_count=64)
     config.pbch[0] = slot.PbchJob(1, 125)
@@ -488,7 +488,7 @@ def test_fifo_overflow_counts_pbch_words():
     records = run_one(config, slot.LlrStore(), [invalid] * 64)
     counts = dict(zip(vectors.COUNTERS, vectors.slot_counts(
         vectors.SlotCase(config, [invalid] * 64, [], 0, 0), records)))
-    assert counts["FIFO_OVERFLOW"] == 2
+    assert counts["FIFO_OVERFLOW"] == 0  # 66 words in the 128-word FIFO
     assert counts["INVALID"] == 65 and counts["LLR_MISSING"] == 1
 
 
