@@ -4,7 +4,8 @@ module atl_rrec_fill
 #(
     parameter int unsigned N_MAX = 512,
     localparam int unsigned CountWidth = 5,
-    localparam int unsigned RoundWidth = 3
+    localparam int unsigned RoundWidth = 3,
+    localparam int unsigned RoundOptions = 6  // w = 0 to 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -221,7 +222,7 @@ module atl_rrec_fill
   logic fill_half_q;
   logic init_q;
   ch_sum_t init_value;
-  logic [1:0][RoundWidth-1:0] half_round;  // w of the job in each half
+  logic [1:0][RoundOptions-1:0] half_round;  // one-hot w of the job in each half
 
   always_ff @(posedge clk) begin
     if (init) begin
@@ -235,8 +236,8 @@ module atl_rrec_fill
 
   // The decoder reads one half while the other fills, so w is kept per half and not per job.
   always_ff @(posedge clk) begin
-    if (!rst_n) half_round <= '0;
-    else if (init) half_round[fill_half] <= round_bits;
+    if (!rst_n) half_round <= {2{RoundOptions'(1)}};
+    else if (init) half_round[fill_half] <= RoundOptions'(1) << round_bits;
   end
 
   always_ff @(posedge clk) begin
@@ -292,16 +293,20 @@ module atl_rrec_fill
   assign busy = s1_valid || s2_valid;
 
   // DECODER READ PORT
-  // The read select arrives late from the decoder. The group is selected in both halves, each
-  // half is shifted by its own w, and the half is selected last, so the half select drives one
-  // group per port and not every entry. The group select is an OR of decoded terms and not a
-  // priority chain, so synthesis can balance it.
+  // The read select arrives late from the decoder. The group is selected in both halves, and
+  // the half and its w are then taken together as one of twelve fixed shifts. The half select
+  // and the one-hot w settle while the group select is still running, so the shift adds one
+  // AND-OR level after it and not a shifter. The group select is an OR of decoded terms and
+  // not a priority chain, so synthesis can balance it.
   // No clamp follows the shift. A UCI repetition value is within +-31, and a DCI or PBCH sum
   // has at most four terms of +-31, so the low byte is the whole value.
+  function automatic ch_sum_t shift_right(ch_sum_t value, int unsigned amount);
+    return value >>> amount;
+  endfunction
+
   ch_sum_t [1:0][PeNum-1:0] pair_a;
   ch_sum_t [1:0][PeNum-1:0] pair_b;
-  ch_sum_t [1:0][PeNum-1:0] rounded_a;
-  ch_sum_t [1:0][PeNum-1:0] rounded_b;
+  logic [1:0][RoundOptions-1:0] read_pick;
   ch_sum_t [PeNum-1:0] group_a;
   ch_sum_t [PeNum-1:0] group_b;
 
@@ -314,14 +319,19 @@ module atl_rrec_fill
     end
 
     for (int h = 0; h < 2; h++) begin
-      for (int i = 0; i < PeNum; i++) begin
-        rounded_a[h][i] = $signed(pair_a[h][i]) >>> half_round[h];
-        rounded_b[h][i] = $signed(pair_b[h][i]) >>> half_round[h];
-      end
+      read_pick[h] = (chan_half == 1'(h)) ? half_round[h] : '0;
     end
 
-    group_a = rounded_a[chan_half];
-    group_b = rounded_b[chan_half];
+    group_a = '0;
+    group_b = '0;
+    for (int h = 0; h < 2; h++) begin
+      for (int w = 0; w < RoundOptions; w++) begin
+        for (int i = 0; i < PeNum; i++) begin
+          group_a[i] = group_a[i] | (read_pick[h][w] ? shift_right(pair_a[h][i], w) : '0);
+          group_b[i] = group_b[i] | (read_pick[h][w] ? shift_right(pair_b[h][i], w) : '0);
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
