@@ -316,17 +316,21 @@ into the fill and the read:
   plus the rounding offset, and the read is an arithmetic shift right by w.
 - w is taken as ceil(log2 E) - n, which equals ceil(log2(ceil(E/N))) for E >= N and needs
   no division. It is formed from the job registers in the cycle after acceptance.
-- w is held per channel half and set when the half is initialized. The decoder reads one
-  half while the other fills with a job that can have another w, so the shift takes the w
-  of the half being read.
+- w is held per channel half, one-hot, and set when the half is initialized. The decoder
+  reads one half while the other fills with a job that can have another w, so the shift
+  takes the w of the half being read.
 - DCI and PBCH jobs and UCI jobs that puncture or shorten have w = 0.
 
-The read port selects the group in both halves, shifts each half by its own w and selects
-the half last, because the group address and the half both arrive late from the decoder.
+The read port selects the group in both halves and then takes the half and its w together
+as one of twelve fixed shifts. The one-hot w of each half is a register, and the half select
+settles while the group select is still running, so the shift adds one AND-OR level after
+the group select. A shifter per half after the group select missed the ``chan_addr_a``
+budget by 6 ps.
+
 The port keeps the low byte with no clamp. A rounded UCI value is within +-31, and a DCI or
-PBCH sum has at most four terms of +-31, so it never passes 124. The checker asserts on every
-read of an initialized half that the shifted value fits +-127, and that a UCI repetition
-value is within +-31.
+PBCH sum has at most four terms of +-31, so it never passes 124. The checker asserts on
+every read of an initialized half that the shifted value fits +-127, and that a UCI
+repetition value is within +-31.
 
 .. list-table::
    :header-rows: 1
@@ -361,15 +365,18 @@ either size below (``make synth synth-report SYN_TOP=atl_rrec_syn``, with
      - 11,694.7
      - +184.2 (``rrec_busy`` port)
    * - N_MAX = 512
-     - 175,775
-     - 20,281
-     - 22,388.7
-     - +139.8 (``rrec_busy`` port)
+     - 172,514
+     - 20,300
+     - 22,207.2
+     - +70.8 (``chan_addr_b`` to ``chan_data_b``)
 
-At N_MAX = 512 the decoder's read port path from ``chan_addr_b`` has +175.3 ps under its
-budget of half the period, and the worst register-to-register path +330.7 ps. Under the
-same flow the unit before UCI jobs mapped to 88,386 cells at N_MAX = 512, with -161.5 ps on
-that port path, whose group select was a priority chain of 32 selects.
+The N_MAX = 512 row includes the rounding of UCI repetition sums, which replaced the clamp of
+the read port. With the clamp the unit mapped to 175,775 cells, and the read port path had
++175.3 ps. The N_MAX = 128 row was measured with the clamp and has not been run again. At
+N_MAX = 512 the ``rrec_busy`` port has +184.2 ps and the worst register-to-register path
++315.9 ps. Under
+the same flow the unit before UCI jobs mapped to 88,386 cells at N_MAX = 512, with -161.5 ps
+on the read port path, whose group select was a priority chain of 32 selects.
 
 Code construction
 ~~~~~~~~~~~~~~~~~
