@@ -327,16 +327,16 @@ while every other UCI record, status word, counter, cause and descriptor read ag
    * - ``test-top-uci``
      - 7,442 passed, 147 failed. The 138 records that differ are all of the 148 jobs with
        E >= 2N but 10, and the other failures are their status words, causes and counters.
-     - 500 UCI jobs in 72 slots (356 ``FOUND`` and 144 ``NOT_FOUND`` in the model), 385,708
+     - 500 UCI jobs in 72 slots (356 ``FOUND`` and 144 ``NOT_FOUND`` in the model), 386,414
        cycles
    * - ``test-top-ucicases``
      - 3,819 passed, 4 failed, on the records of three jobs of ``u5_full`` and the UCI job of
        ``uci_table_overlap``, all four with E = 2N to 3N - 1
-     - 22 slots, 118,022 cycles. E = 8,192 starts its decode 808 cycles after ``SLOT_START`` at
+     - 22 slots, 118,052 cycles. E = 8,192 starts its decode 824 cycles after ``SLOT_START`` at
        N = 256 and 512, with the construction cache empty and warm
    * - ``test-top-latency-uci``
      - 16 passed, 0 failed
-     - 1,298 cycles, target 1,400
+     - 1,300 cycles, target 1,400
    * - ``test-top-etinv``
      - 1,818 passed, 12 failed, on the records of the 12 UCI slots whose jobs have E >= 2N
      - 60 pairs, 12 of them UCI, no pair differing between the modes
