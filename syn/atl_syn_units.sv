@@ -845,13 +845,14 @@ module atl_regs_syn
     input logic evt_escalated,
     input logic evt_dci_found,
     input logic evt_pbch_found,
+    input logic evt_uci_found,
     input logic evt_result_err,
     input logic evt_fifo_overflow,
 
     output logic               stat_pop,
     input  status_word_t       stat_data,
     input  logic               stat_empty,
-    input  logic         [6:0] stat_level,
+    input  logic         [StatusLevelWidth-1:0] stat_level,
 
     input  logic core_busy,
     output logic policy_deny,
@@ -893,6 +894,7 @@ module atl_regs_syn
   assign evt.escalated = evt_escalated;
   assign evt.dci_found = evt_dci_found;
   assign evt.pbch_found = evt_pbch_found;
+  assign evt.uci_found = evt_uci_found;
   assign evt.result_err = evt_result_err;
   assign evt.fifo_overflow = evt_fifo_overflow;
 
@@ -953,10 +955,11 @@ module atl_out_syn
     input  logic               stat_pop,
     output status_word_t       stat_data,
     output logic               stat_empty,
-    output logic         [6:0] stat_level,
+    output logic         [StatusLevelWidth-1:0] stat_level,
 
     output logic evt_dci_found,
     output logic evt_pbch_found,
+    output logic evt_uci_found,
     output logic evt_result_err,
     output logic evt_fifo_overflow,
 
@@ -1004,6 +1007,7 @@ module atl_out_syn
 
   assign evt_dci_found = evt.dci_found;
   assign evt_pbch_found = evt.pbch_found;
+  assign evt_uci_found = evt.uci_found;
   assign evt_result_err = evt.result_err;
   assign evt_fifo_overflow = evt.fifo_overflow;
 
