@@ -360,21 +360,21 @@ either size below (``make synth synth-report SYN_TOP=atl_rrec_syn``, with
      - Area (um2)
      - Worst slack, slow corner (ps)
    * - N_MAX = 128
-     - 90,597
-     - 11,807
-     - 11,694.7
-     - +184.2 (``rrec_busy`` port)
+     - 91,295
+     - 11,826
+     - 11,845.1
+     - +143.7 (``rrec_busy`` port)
    * - N_MAX = 512
      - 172,514
      - 20,300
      - 22,207.2
      - +70.8 (``chan_addr_b`` to ``chan_data_b``)
 
-The N_MAX = 512 row includes the rounding of UCI repetition sums, which replaced the clamp of
-the read port. With the clamp the unit mapped to 175,775 cells, and the read port path had
-+175.3 ps. The N_MAX = 128 row was measured with the clamp and has not been run again. At
-N_MAX = 512 the ``rrec_busy`` port has +184.2 ps and the worst register-to-register path
-+315.9 ps. Under
+Both rows include the rounding of UCI repetition sums, which replaced the clamp of the read
+port. With the clamp the unit mapped to 90,597 cells at N_MAX = 128 and 175,775 cells at
+N_MAX = 512, where the read port path had +175.3 ps. At N_MAX = 512 the ``rrec_busy`` port
+now has +184.2 ps and the worst register-to-register path +315.9 ps. At N_MAX = 128 the read
+port path has +258.2 ps. Under
 the same flow the unit before UCI jobs mapped to 88,386 cells at N_MAX = 512, with -161.5 ps
 on the read port path, whose group select was a priority chain of 32 selects.
 
