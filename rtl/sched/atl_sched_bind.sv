@@ -60,6 +60,8 @@ bind atl_sched atl_sched_chk u_atl_sched_chk (
     .prep_single(prep_job.pbch || prep_job.uci),
     .pbch_invalid_record(pbch_invalid_record),
     .pbch_invalid_owed_full(u_pbch.owed_q == '1),
+    .uci_desc_valid(u_uci.desc_valid),
+    .uci_check_valid(u_uci.check_valid_q),
     .cand_valid(cand_valid),
     .pbch_ready(pbch_ready),
     .uci_ready(uci_ready),

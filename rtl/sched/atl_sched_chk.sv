@@ -78,6 +78,10 @@ module atl_sched_chk
     input logic pbch_invalid_record,
     input logic pbch_invalid_owed_full,
 
+    // UCI descriptor check stage
+    input logic uci_desc_valid,
+    input logic uci_check_valid,
+
     // Candidate stage
     input logic cand_valid,
     input logic pbch_ready,
@@ -295,6 +299,11 @@ module atl_sched_chk
 
   a_uci_count_clamped :
   assert property (@(posedge clk) disable iff (!rst_n) head_uci_count <= 5'(UciNum));
+
+  // The check stage holds only a descriptor that arrived in the cycle before, also right
+  // after reset, because a stale check would write a job and could raise INVALID.
+  a_uci_check_follows_desc :
+  assert property (@(posedge clk) disable iff (!rst_n) uci_check_valid |-> $past(uci_desc_valid));
 
   // PBCH JOBS AHEAD OF TABLE JOBS
   // A PBCH job has passed once rate recovery took it or its record was taken.
