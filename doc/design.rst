@@ -1065,8 +1065,10 @@ the worst setup and hold slack and the clock insertion delay at WC and BC, the r
 the peak memory, and fails the run on any miss. Each slack is the smallest of three figures:
 the corner timed alone, both corners timed in one session as the flow does, and the worst
 path that the flow's final report gives for that corner, if any. A corner timed alone came
-out 1.7 ps above the flow on BC hold of a small test design. Every reduced size of the plan is under 40,000
-cells, ``atl_sc`` only just. Detailed routing takes 8 to 12 GB for the runs over 25,000 cells,
+out 1.7 ps above the flow on BC hold of a small test design. Before UCI decoding every reduced size of the plan was
+under 40,000 cells, ``atl_sc`` only just. ``atl_rrec`` at N_MAX = 128 is now far over it (see
+Rate recovery), and the scheduler at CAND_MAX = 16 only just under it, so the plan needs a
+new reduced size or split for the rate recovery before its next layout. Detailed routing takes 8 to 12 GB for the runs over 25,000 cells,
 so a machine of 24 GB routes at most two of them at once.
 
 The reduced runs leave out what only the full size has:

@@ -837,7 +837,14 @@ Mutants
 lines, each with the test that must catch it, and six more drawn with ``scripts/mutants.py draw
 --since`` on the lines that PBCH decoding added (rows 35 to 40, three on control lines). Rows
 41 and 42 were drawn the same way on the registered write data beats of the result writer,
-one on a control line. ``make mutants`` applies each row of the units
+one on a control line. Rows 43 to 52 were drawn the same way on the lines that UCI decoding
+added, ten over seven units and five on control lines. Row 37 moved to its line's new text
+when UCI decoding added the UCI rule to the CRC flag, with the same operator. Row 44 set the
+reset value of the scheduler's UCI check stage to 1, which writes a stale job and can raise a
+spurious ``INVALID``. ``test-sched`` missed it until the checker gained
+``a_uci_check_follows_desc``. Row 48 runs the loop that splits node classes over PC leaves
+one step past the eight classes of a stage, which writes no class, and eqy proves it
+equivalent. ``make mutants`` applies each row of the units
 listed in ``dv/mutant_units.txt`` (all eleven) to a copy of the tree and runs that test,
 ``JOBS`` rows at a time. A row that no longer elaborates in Verilator or slang, whose line is gone or whose test
 times out fails, because none of these is a kill. A survivor needs a new test or an equivalence proof.
@@ -852,7 +859,7 @@ its test passed, but slang refuses it, so it left the table and row 40 was drawn
 An equivalence proof runs only on a row that its test did not kill. It runs eqy with the ``sat``
 strategy at depth 5 on the unit's instance in the original tree against the same instance in the
 mutated copy, and needs ``FLOW_HOME`` for the macro views. ``dv/mutant_equivalent.tsv`` names
-the instance for rows 2, 21, 23 and 30 and can give eqy ``collect`` lines. Row 23 is killed by
+the instance for rows 2, 21, 23, 30 and 48 and can give eqy ``collect`` lines. Row 23 is killed by
 its test on this tree, so its proof does not run. Row 30 joins the bits
 of each net (``join *``), because eqy by default proves every bit on its own and splits
 ``atl_psum`` into far too many partitions.
