@@ -3079,17 +3079,20 @@ module tb_atl_sched;
 
   // INVALID and LLR_MISSING PBCH jobs, each counted once. The third slot reads 64 invalid
   // descriptors from a memory without wait states, so the descriptor checks raise their
-  // event in the cycles where the PBCH records are written.
+  // event in the cycles where the PBCH records are written. A random table entry of the first
+  // slot can cover the PBCH job's unwritten CCE, so the reference outcomes give the count.
   task automatic case_pbch_fixed();
     plan_t plan[CandMax];
     int invalid_before;
     int llr_before;
     int invalid_records;
     int llr_records;
+    int llr_expected;
     invalid_before = invalid_pulses;
     llr_before = llr_missing_pulses;
     invalid_records = status_seen[ST_INVALID];
     llr_records = status_seen[ST_LLR_MISSING];
+    llr_expected = 0;
     for (int round = 0; round < 3; round++) begin
       slot_ctx_t cfg;
       int count;
@@ -3120,15 +3123,21 @@ module tb_atl_sched;
       add_slot(cfg, plan, 0);
       wait_slots_done("INVALID and LLR_MISSING PBCH jobs");
       memory_fast = 0;
+      for (int row = 0; row < RowNum; row++) begin
+        if ((row < count || row == CandMax || row == CandMax + 1) &&
+            slots[slots.size()-1].x_tail[row].status == ST_LLR_MISSING)
+          llr_expected++;
+      end
     end
     invalid_records = status_seen[ST_INVALID] - invalid_records;
     llr_records = status_seen[ST_LLR_MISSING] - llr_records;
     if (invalid_records != 68 || invalid_pulses - invalid_before != invalid_records)
       fail($sformatf("%0d INVALID events for %0d records, expected 68", invalid_pulses -
                      invalid_before, invalid_records));
-    if (llr_records != 2 || llr_missing_pulses - llr_before != llr_records)
-      fail($sformatf("%0d LLR_MISSING events for %0d records, expected 2", llr_missing_pulses -
-                     llr_before, llr_records));
+    if (llr_expected < 2 || llr_records != llr_expected ||
+        llr_missing_pulses - llr_before != llr_records)
+      fail($sformatf("%0d LLR_MISSING events for %0d records, expected %0d (at least 2)",
+                     llr_missing_pulses - llr_before, llr_records, llr_expected));
     finish_case("INVALID and LLR_MISSING PBCH jobs and their events");
   endtask
 
