@@ -4,7 +4,9 @@ Antlia-SCL is a 5G NR downlink control (PDCCH) blind decoder. It decodes the can
 slot with CRC-aided successive-cancellation list decoding at list size 2, 4 or 8 for polar
 codes up to N = 512, checks every candidate against up to eight RNTIs, and writes one
 result record per table entry over AXI. It also decodes up to two PBCH jobs per slot and
-reports the 32-bit PBCH payload. It targets ASAP7 at 575 MHz on one clock.
+reports the 32-bit PBCH payload, and up to sixteen UCI jobs per slot, which decode the
+uplink control information of 3GPP TS 38.212 section 6.3.1 from a UCI table in memory. It
+targets ASAP7 at 575 MHz on one clock.
 
 ```
                APB4                          AXI4 master (128 bit)
@@ -29,7 +31,7 @@ reports the 32-bit PBCH payload. It targets ASAP7 at 575 MHz on one clock.
 ## Features
 
 - APB4 registers with two shadowed slot contexts (the next slot is programmed while the current
-  one decodes), error counters, interrupt causes and a 64-entry status FIFO.
+  one decodes), error counters, interrupt causes and a 128-entry status FIFO.
 - LLR store of 2 x 128 CCEs at 6 bits per LLR in ASAP7 SRAM macros, filled over AXI4-Stream
   while the other half is decoded, with the stream ready from flops.
 - Descriptor fetch over AXI4 in bursts that never cross 4 KB, with validation of every
@@ -61,6 +63,21 @@ reports the 32-bit PBCH payload. It targets ASAP7 at 575 MHz on one clock.
   and 65 of the result area, carries the payload before interleaving and scrambling, the
   magnitude sum and a PBCH flag, which the status word also carries. Found PBCHs have their own
   interrupt cause and counter.
+- UCI decoding (3GPP TS 38.212 sections 6.3.1.2 to 6.3.1.4) of up to sixteen jobs per slot,
+  for A from 12 to 140 and E up to 8,192. The jobs come from a UCI table in memory whose
+  address and count are next-slot registers, so release 1.0 and 1.1 software and descriptors
+  keep their meaning. Each descriptor is validated as it arrives, and the jobs are decoded
+  after the PBCH jobs and ahead of the table jobs. Rate recovery gathers the job's store CCEs,
+  undoes the triangular channel interleaver through 18 x 18 tiles, and combines repetitions at
+  every N from 32 to 512 in exact sums that are rounded when the decoder reads them. The
+  construction places the parity-check (PC) bits with the weight bit, and the decoder gives
+  PC leaves the value of each path's five-bit parity register. The CRC6 and CRC11 checks feed
+  the early termination. The record, at rows 66 to 81 of the result area, carries the
+  payload, the metric, the 18-bit LLR magnitude sum and a UCI flag, which the status word also
+  carries. Found UCIs have their own interrupt cause and counter.
+- Not decoded: a UCI job whose code needs N = 1024 under the uplink rule (K above 64 with E
+  above 576) is outside the block's code range, and a job with E below K + n_PC has no
+  construction. Both report `INVALID`.
 
 The interface specification, the design notes, the verification notes and the design
 review are in `doc/`.
@@ -77,10 +94,12 @@ make formal        # SymbiYosys proofs of the scheduler, the decoder core and th
 make mutants       # the mutant table, each row on a copy of the tree
 make accuracy      # bit-exact model against the floating-point CA-SCL peer, DCI and PBCH (about seven minutes)
 make accuracy-pbch # the PBCH point alone (about three minutes)
+make accuracy-uci  # the three UCI points (about two minutes)
 make energy        # both energy figures at the top level and in the model, per AL for information
 make energy-distributions  # the share of failed L = 2 decodes that escalate, per population
 make test-top-etinv TB_ETINV_COUNT=1000  # the early-termination invariant on 1,000 pairs
 make test-top-pbch TB_PBCH_COUNT=500     # at least 500 PBCH codewords against the model
+make test-top-uci TB_UCI_COUNT=500       # UCI codewords against the model (500 in CI)
 make synth         # OpenROAD flow synthesis of SYN_TOP (atl_top or a wrapper such as atl_sc_syn) at SYN_PARAMS
 make synth-report  # cells, flops, macros, area and slow-corner slack per unit of that netlist
 make pnr           # layout of every run in syn/pnr_plan.txt (make pnr-unit runs one)
@@ -106,19 +125,23 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Single candidate, N = 512, K = 164, L = 8, descriptor fetch to result | 1,400 cycles | 1,337 cycles | `make test-latency-target` |
+| Single candidate, N = 512, K = 164, L = 8, descriptor fetch to result | 1,400 cycles | 1,338 cycles | `make test-latency-target` |
 | Decode alone, N = 512, K = 164, L = 8 | | 1,189 cycles | `make test-core` |
-| 64 candidates at N = 512, L = 8, no early termination, first fetch to last record | 95,000 cycles | 77,059 cycles | `make test-top-slot64` |
-| The same 64 candidates with both PBCH jobs, first fetch to last record | reported beside 95,000 | 78,297 cycles, every record equal to the model | `make test-top-slot64-pbch` |
-| One PBCH job at L = 8, `SLOT_START` on an idle block to its record | 1,400 cycles | 767 cycles | `make test-latency-pbch` |
+| 64 candidates at N = 512, L = 8, no early termination, first fetch to last record | 95,000 cycles | 77,060 cycles | `make test-top-slot64` |
+| The same 64 candidates with both PBCH jobs, first fetch to last record | reported beside 95,000 | 78,298 cycles, every record equal to the model | `make test-top-slot64-pbch` |
+| One PBCH job at L = 8, `SLOT_START` on an idle block to its record | 1,400 cycles | 768 cycles | `make test-latency-pbch` |
 | Fork at L = 2, 4, 8 | at most 5 cycles at L = 8 | 3, 4, 5 cycles | `make test-path` |
-| Construction cache miss | about 100 cycles | 45 cycles | `make test-cons` |
+| One UCI job, A = 140, E = 576 (N = 512), L = 8, `SLOT_START` on an idle block with an empty construction cache to its record | 1,400 cycles | 1,300 cycles | `make test-top-latency-uci` |
+| Preparation of a UCI job with E = 8,192, acceptance to the end of rate recovery | 1,100 cycles | 803 cycles (24 jobs at N = 256 and 512) | `make test-rrec` |
+| Construction cache miss | about 100 cycles | 45 cycles, DCI and UCI entries alike | `make test-cons` |
 | Bit-exact against the model, single candidates | 2,000 codewords | 2,000 slots, every record equal (every AL, A from 12 to 140, random list size, early termination and escalation), 200 per CI run | `make test-top-bitexact TB_COUNT=2000` |
 | Multi-candidate slots against the model | 64 candidates, zero to four DCIs | 8,761 checks, every record and event counter equal | `make test-top-multi` |
 | Bit-exact PBCH against the model | at least 500 codewords | 514 PBCH jobs in 309 slots (every v, both L_max classes, N_ID^cell 0 to 1007 and 1023), every record, status word and counter equal, 40 codewords per CI run | `make test-top-pbch TB_PBCH_COUNT=500` |
+| Bit-exact UCI against the model | at least 500 codewords | 500 UCI jobs in 72 slots (356 found) over A from 12 to 140 and E up to 8,192, every rate-matching mode at every N, both edges between puncturing and shortening, the CRC6/CRC11 edge and K = 25 with and without the weight bit, every record, status word and counter equal | `make test-top-uci` |
+| UCI directed cases | review rows U1 to U5, read errors, INVALID and LLR_MISSING, budget, Q-channel, resets | 3,823 checks against the model, including the slot of 64 candidates, both PBCH jobs and 16 UCI jobs drained once (82 status words, no overflow) | `make test-top-ucicases` |
 | PBCH directed cases | review rows PB1 to PB5, budget, Q-channel, reset, INVALID, LLR_MISSING, table count 0 | 3,344 checks against the model | `make test-top-pbchcases` |
 | Merges at full descriptor rate | | jobs of 3 to 12 back-to-back entries, every record equal to the model | `make test-top-mergerate`, `make test-sched` |
-| Early termination never changes a successful result | invariant | no difference in 1,012 candidate pairs (1,000 DCI pairs, noise-only, BLER 1e-2 and 1e-3, and 12 PBCH pairs, 31,018 checks) on `4819651`, whose RTL is this tree's, 36 DCI and 12 PBCH pairs per CI run | `make test-top-etinv TB_ETINV_COUNT=1000` |
+| Early termination never changes a successful result | invariant | no difference in 1,024 candidate pairs (1,000 DCI pairs, noise-only, BLER 1e-2 and 1e-3, 12 PBCH pairs and 12 UCI pairs, 31,381 checks, 660 found) on `4c43876`, whose design RTL is this tree's (later commits add one checker assertion), 36 DCI, 12 PBCH and 12 UCI pairs per CI run | `make test-top-etinv TB_ETINV_COUNT=1000` |
 | Requests that meet on one address or resource | outcome given for each | 12,025 checks against the specification or the model | `make test-top-meet` |
 | Escalated job stopped by the budget | record fields specified | stops at 2%, 50% and 95% of the second decode and 33 budgets across the first, every record equal to the model | `make test-top-budget` |
 | Reset in mid-decode | each reset alone, in mid-traffic, access in the first cycle after it | resets in an L = 8 tree walk, an escalated decode and a Q-channel drain, each slot equal to the model | `make test-top-midreset`, `make test-top-reset` |
@@ -127,44 +150,53 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Same, A = 40, AL 4 | at most 1.5e-2 | 1.17e-2 | `make accuracy` |
 | Same, A = 100, AL 8 | at most 1.5e-2 | 9.9e-3 | `make accuracy` |
 | Same, PBCH (A = 32, K = 56, E = 864) | at most 1.5e-2 | 1.21e-2 at -7.98 dB | `make accuracy`, `make accuracy-pbch` |
+| Same, UCI A = 16, E = 432 (N = 256, PC bits with the weight bit) | at most 1.5e-2 | 9.6e-3 at -8.74 dB | `make accuracy-uci` |
+| Same, UCI A = 40, E = 2,000 (N = 512, repetition) | at most 1.5e-2 | 1.09e-2 at -11.93 dB | `make accuracy-uci` |
+| Same, UCI A = 100, E = 480 (N = 512, puncturing) | at most 1.5e-2 | 1.08e-2 at -2.27 dB | `make accuracy-uci` |
 | Noise-only SC-datapath enabled cycles against a full decode | at most 50% | 41.8% at the top level (1,000 candidates), 39.4% in the model (5,000), over all ALs | `make energy` |
 | Escalation to L = 8 at the BLER 1e-3 SNR, A = 40 AL 1, A = 40 AL 4, A = 100 AL 8 | at most 10% | 0, 0 and 0 of 1,000 at the top level, 0, 5 and 34 of 20,000 in the model | `make energy` |
-| Scheduler records, path-memory ownership and result writer AXI writes | proved | 11 of 11 proofs pass: core ownership and the four result writer proofs unbounded, scheduler safety to depth 17 and 19 and progress to depth 21, with both PBCH jobs of a slot in the scheduler proofs | `make formal` |
-| Line and branch coverage per unit | 90% each | at least 94.7% of lines and 95.6% of branches in every unit, 188 of 189 cover-point bins hit (every PBCH bin) | `make coverage` |
-| Mutants | 30 rows, 6 on the PBCH lines and 2 on the registered write data beats, each killed or proved equivalent, at most two waived | 33 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met, worst slack +290.9 ps (679,898 cells, 10 macros) on `191a547`, whose synthesized RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
-| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 10 of 10 pass on this tree's RTL, each with every net routed and no DRC violation, WC setup and BC hold in ps: `atl_path` (+140.9, +17.5), `atl_regs` (+10.2, +17.1), `atl_out` (+4.2, +18.3), `atl_llrbuf` (+129.2, +8.0), `atl_cons` (+15.3, +14.5), `atl_rrec` (+24.8, +13.4), `atl_sched` (+11.3, +0.4), `atl_crc` (+8.1, +12.4), `atl_psum` (+7.9, +11.3), `atl_sc` (+13.7, +13.6). Commits and SDC hashes are in the design notes | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
-| Gate level, full-size netlist | one slot with a DCI candidate and a PBCH job equal to the model, reset from X | on the netlist of `191a547`, whose synthesized RTL is this tree's, with this tree's testbench: `gate-reset` passes (every register reads its specified reset value with no X or Z, and no X or Z in 847 samples of the control outputs). `gate-test` passes, 25 checks: both records (AL 4 at N = 512, L = 8, and the PBCH job), both bursts and every counter equal the model's | `make gate-synth gate-reset gate-test` |
-| CI | about 30 minutes on eight cores | 14 minutes (847 s) on eight cores, 49 checks passed, 0 failed, on `353ede2`. On two cores 42 minutes (2,545 s), 49 passed, 0 failed, on `c284db1`, whose code is that of `353ede2` but for one comment (later commits change documents only) | `.ci/run` |
+| Scheduler records, path-memory ownership and result writer AXI writes | proved | 12 of 12 sby tasks pass: core ownership and the four result writer tasks unbounded, scheduler safety to depth 17 and 19 and progress to depth 21 (one task of table, PBCH and UCI jobs, one of UCI jobs alone), with both PBCH jobs and up to two UCI jobs of a slot in the scheduler proofs, and the covers of a UCI decode and of a slot end after UCI records reached | `make formal` |
+| Line and branch coverage per unit | 90% each | at least 96.8% of lines and 96.4% of branches in every unit, 244 of 245 cover-point bins hit (every PBCH and UCI bin), on `a376ac1` | `make coverage` |
+| Mutants | 30 rows, 6 on the PBCH lines, 2 on the registered write data beats and 10 on the UCI lines, each killed or proved equivalent, at most two waived | 42 killed, 4 proved equivalent, 2 waived, on `a376ac1` | `make mutants` |
+| Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met, worst slack +290.9 ps (679,898 cells, 10 macros) on `191a547`, the release 1.1 RTL. Not repeated with UCI decoding | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
+| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 10 of 10 pass on the release 1.1 RTL, each with every net routed and no DRC violation, WC setup and BC hold in ps: `atl_path` (+140.9, +17.5), `atl_regs` (+10.2, +17.1), `atl_out` (+4.2, +18.3), `atl_llrbuf` (+129.2, +8.0), `atl_cons` (+15.3, +14.5), `atl_rrec` (+24.8, +13.4), `atl_sched` (+11.3, +0.4), `atl_crc` (+8.1, +12.4), `atl_psum` (+7.9, +11.3), `atl_sc` (+13.7, +13.6). Commits and SDC hashes are in the design notes. Not repeated with UCI decoding, which changes seven of these units | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
+| Gate level, full-size netlist | one slot with a DCI candidate and a PBCH job equal to the model, reset from X | on the netlist of `191a547`, the release 1.1 RTL, with the release 1.1 testbench: `gate-reset` passes (every register reads its specified reset value with no X or Z, and no X or Z in 847 samples of the control outputs). `gate-test` passes, 25 checks: both records (AL 4 at N = 512, L = 8, and the PBCH job), both bursts and every counter equal the model's. Not repeated with UCI decoding | `make gate-synth gate-reset gate-test` |
+| CI | about 30 minutes on eight cores | 25 minutes (1,495 s) on eight cores, 52 checks passed, 0 failed, on `a376ac1` (later commits change documents only). Not timed on two cores with UCI decoding. The release 1.1 tree took 42 minutes there | `.ci/run` |
 
-The accuracy figures come from the bit-exact model on 4,000 codewords per point. The accuracy
+The energy figures were measured again with UCI decoding on `4c43876` and are unchanged. The
+accuracy figures come from the bit-exact model on 4,000 codewords per point. The accuracy
 run does not simulate the RTL, which matches the model on every vector tested.
 
 ## Release status
 
-This tree is release 1.1: release 1.0 with PBCH decoding. PBCH decoding is complete in the
-RTL, the model and the tests, and `.ci/run` passes. Every run of the layout plan passes on
-this tree's RTL, the full-size synthesis meets 575 MHz before placement, and on the full-size
-netlist `gate-reset` passes from X and `gate-test` decodes a DCI candidate beside a PBCH job
-with both records equal to the model's. The figures are in the table above, and the layout
-runs with their commits and SDC hashes in the design notes.
+This tree is not a release. It is release 1.1 with UCI decoding added, complete in the RTL,
+the model and the tests, and `.ci/run` passes on it. What stands between this tree and
+release 1.2:
 
-The energy and early-termination figures above were measured on `4819651`, whose RTL is this
-tree's. The accuracy figures come from the bit-exact model, whose decoder is unchanged since
-they were measured on `f62385f`. The open escalation review rows E6, E7 and E8 are weaknesses
-of the escalation rule, listed below with their figures.
+- The layouts of the units whose RTL changed (`atl_regs`, `atl_out`, `atl_sched`, `atl_rrec`,
+  `atl_cons`, `atl_crc` and `atl_sc`) have not been run again. `atl_rrec` at N_MAX = 128 is
+  now about 91,000 cells, far over one layout run, so the layout plan needs a new reduced
+  size or split for it.
+- The full-size synthesis and the gate-level runs have not been repeated, and the gate
+  testbench has no UCI job yet.
+
+The layout, full-size synthesis and gate-level rows of the table above come from the release
+1.1 RTL, as they say.
 
 ## Known issues
 
+- UCI decoding is not laid out, synthesized at full size or run at gate level (see Release status). Unit synthesis before placement (`make synth synth-report SYN_TOP=...`) gives `atl_rrec` 172,514 cells at N_MAX = 512 (88,386 before UCI decoding) and 91,295 at N_MAX = 128, over one layout run of 40,000 cells. `atl_sched` at CAND_MAX = 16 is 38,492 cells, just under it, and its worst port path (`head_q` to `dec_et_enable`) is -101.7 ps against the port budget before placement, 11.9 ps worse than before UCI decoding, where the layout passed with +11.3 ps of WC setup. `atl_out` grew from 12,328 to 21,222 cells with the 128-word status FIFO, and its last layout passed WC setup by only +4.2 ps.
+- The gate testbench reads 14 counters and no UCI register, and runs no UCI job.
+- The new flat ports of the unit wrappers (the UCI found event, the parity register and commit ports between `atl_sc` and `atl_crc`, the PC map of the construction) take the default port share of the SDC, because listing them as flop ports would ease their constraint. The next layouts will show whether they need it.
+- A UCI job waits the eight-cycle `PBCH_SETTLE` before the scheduler reads the written map for its CCEs, as a PBCH job does, so that an unwritten CCE reports `LLR_MISSING` even when the budget runs out first. The scheduler proofs run with a wait of one cycle.
+- Release 1.1 software that masks `STATUS` with 0x7F00 for the status FIFO level reads a level of 128 as 0. The level only reaches 128 when software leaves more than 127 words unpopped.
 - The `atl_sched` layout (CAND_MAX = 16) passes BC hold by only 0.4 ps, on a write data pin of the candidate macro. The macro's clock arrives about 10 ps before the entry flops', and its Liberty view asks for 50 ps of hold. In the run before, detailed routing took 20.5 ps from such a path after hold repair had met its 20 ps margin at global routing. The write data is gated by the write enable, which added about 30 ps to each path (review row T18). The assembled block's clock tree decides this margin, and no run checks it.
 - Synthesis may fold a synchronous reset into next-state logic that reads the flop's own output in both polarities, which a gate-level simulation from X never resolves (review row T19). The counters now take their next value from a kept net, and `gate-reset` reads every register after reset, but state that no register, output or record shows is not checked from X on the netlist.
-- A PBCH job carries the CCE window of the table job before it (X after reset) in the scheduler's preparation and decode registers. Every user of that window masks it with the PBCH flag, so no outcome changes, but a gate-level PBCH run from reset reads an X window there.
 - Each gate-level run decodes one DCI candidate and at most one PBCH job, so no multi-candidate slot, error, Q-channel handshake or reset under traffic has run on a netlist.
 - A PBCH job reads the LLR store's written map eight cycles after its slot starts (`PBCH_SETTLE`), because the store marks a CCE written only after its six word writes. The scheduler proofs run with a wait of one cycle, because their written map is a free input.
-- The `formal-sched-reach` proof takes about 13 minutes with PBCH jobs (10 before), against its 20-minute limit.
+- The `formal-sched-reach` proof is the longest CI job, 577 s in the last `.ci/run` with PBCH and UCI jobs, against the 20-minute timeout of its sby task.
 - Only the model's own round trip checks the PBCH payload recovery at `L_max` 64 and with nonzero values of the three bits after the half-frame bit, because py3gpp's `nrBCH` leaves those bits at zero and its `nrBCHDecode` assumes `L_max` 8.
 - The CRC does not cover the `L_max` class, so a PBCH job programmed with the wrong class still reports `FOUND`, with a payload descrambled with the wrong M.
-- `atl_sched.sv` has grown to about 700 lines with the PBCH wiring, past the guide of about 600 for one module.
 - `atl_llrbuf` needs the hold-repair buffer limit of `syn/hold_repair.tcl`, because its 3,802 hold buffers pass the flow's 20% of the instances.
 - The 60 ps skew allowance of the port delays is a requirement on the assembled block's clock tree, which no run checks, because the block is laid out unit by unit.
 - ABC maps without a delay target, because the SDC gives the clock period through a Tcl variable, where the flow does not find it. A fix changes every netlist and layout run.
@@ -179,4 +211,5 @@ of the escalation rule, listed below with their figures.
 - The node cover bin `spc_2` is never hit, because single-parity-check nodes start at four leaves.
 - The CRC compare reads the information bits of the window past the commit, which are not reset, and relies on the interleaver order to keep them from every compared remainder bit (`make test-model` checks that order).
 - The register test links the header's field names to the register map's words for them through a list in its table script, so a field added to the specification fails the test until it gets a name there.
-- Mutant row 12 is waived as an unobservable reset value, and row 38 as a read past the end of N_ID^cell that no simulation can see and eqy cannot prove. Rows 2, 21 and 30 are proved equivalent.
+- Mutant row 12 is waived as an unobservable reset value, and row 38 as a read past the end of N_ID^cell that no simulation can see and eqy cannot prove. Rows 2, 21, 30 and 48 are proved equivalent.
+- `.ci/run` has not been timed on two cores since UCI decoding added its tests. On eight cores it grew from 14 to 25 minutes.
