@@ -893,9 +893,10 @@ have no points. A line is hit when a block over it ran in any instance, and a br
 state cases stay counted as missed.
 
 Every exclusion is a row of ``dv/coverage/exclusions.tsv`` (file, line or range, reason), and a
-row that matches no point fails the report. Only code that cannot run is excluded. The one row
-holds the sub-block permutation functions of ``atl_rrec_fill``, which are called only in
-``localparam`` declarations and so run at elaboration.
+row that matches no point fails the report. Only code that cannot run is excluded. The rows hold the
+sub-block permutation functions of ``atl_rrec_fill``, the triangle table of ``atl_rrec_tile``
+and the constant function of ``atl_out_pbch``, which are called only in ``localparam``
+declarations and so run at elaboration.
 
 Verilator 5.052 never counts a block whose only statement is ``return``, although the block
 runs. We keep such blocks as missed rather than exclude them, and write functions with one exit
@@ -911,28 +912,28 @@ the vectors and seeds of CI.
    ==================  =================  =================  ===============
    Unit                Lines              Branches           Excluded points
    ==================  =================  =================  ===============
-   cons                205/206 (99.5%)    130/136 (95.6%)    0
-   crc                 123/123 (100%)     81/82 (98.8%)      0
+   cons                326/327 (99.7%)    189/196 (96.4%)    0
+   crc                 151/151 (100%)     93/94 (98.9%)      0
    lib                 15/15 (100%)       35/36 (97.2%)      0
    llrbuf              36/36 (100%)       54/56 (96.4%)      0
-   out                 12/12 (100%)       10/10 (100%)       0
+   out                 36/36 (100%)       24/24 (100%)       9
    path                182/182 (100%)     48/48 (100%)       0
-   psum                25/25 (100%)       20/20 (100%)       0
+   psum                27/27 (100%)       22/22 (100%)       0
    pwr                 34/35 (97.1%)      22/22 (100%)       0
-   regs                125/126 (99.2%)    48/48 (100%)       0
-   rrec                134/142 (94.4%)    100/100 (100%)     11
-   sc                  261/268 (97.4%)    178/178 (100%)     0
-   sched               223/223 (100%)     179/182 (98.4%)    0
+   regs                146/147 (99.3%)    54/54 (100%)       0
+   rrec                274/283 (96.8%)    214/214 (100%)     13
+   sc                  285/292 (97.6%)    191/194 (98.5%)    0
+   sched               330/330 (100%)     245/248 (98.8%)    0
    core, if, pkg, top  no points          no points
    ==================  =================  =================  ===============
 
-Of the 164 covergroup bins, 163 are hit. The CI set hits all 77 bins of the top-level
+Of the 245 covergroup bins, 244 are hit (every bin but ``spc_2`` of ``cg_node``). The CI set hits every bin of the top-level
 covergroups, which are sampled from the records that the scoreboard matched, the case data of
 the slot, ``IRQ_STATUS`` reads, the path enables and the Q-channel ports. The bin
 ``not_taken_failed`` of the top-level ``cg_escalation`` is reached by ``test-top-etinv`` and by
 the threshold slot of ``test-top-mergerate``, and the scheduler's descriptor rules by the
-directed CORESET cases of ``test-sched``. The four UCI covergroups and the ``uci_found`` bin of
-``cg_irq_cause`` came after that run, so these counts leave them out.
+directed CORESET cases of ``test-sched``. The counts include the four UCI covergroups and the ``uci_found`` bin of
+``cg_irq_cause``.
 
 .. table:: Top-level covergroups
 
