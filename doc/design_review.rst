@@ -227,9 +227,9 @@ UCI review
 ----------
 
 UCI decoding changed the architecture again, so its plan got the same review. One reviewer
-who had no part in it read the requirements and the whole plan and worked the rate matching
-of every valid (K, E) pair. Row U7 was not found by the review. The accuracy run of the
-bit-exact model found it after the plan's datapath was built.
+who had no part in it read the requirements and the plan with its uplink control section.
+Row U7 was not found by the review. The accuracy run of the bit-exact model found it after
+the plan's datapath was built.
 
 .. list-table::
    :header-rows: 1
