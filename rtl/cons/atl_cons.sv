@@ -58,14 +58,6 @@ module atl_cons
     return 6'(half[0]) + 6'(half[1]);
   endfunction
 
-  function automatic logic [3:0] popcount8(logic [7:0] bits);
-    logic [2:0] low;
-    logic [2:0] high;
-    low  = 3'(bits[0]) + 3'(bits[1]) + 3'(bits[2]) + 3'(bits[3]);
-    high = 3'(bits[4]) + 3'(bits[5]) + 3'(bits[6]) + 3'(bits[7]);
-    return 4'(low) + 4'(high);
-  endfunction
-
   // A node over a PC leaf is never a fast node
   function automatic node_word_t split_pc(node_word_t node, logic [NodeMax-1:0] pc);
     node_word_t result;

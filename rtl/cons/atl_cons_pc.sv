@@ -40,14 +40,6 @@ module atl_cons_pc
     logic [LaneWidth-1:0] lane;
   } pick_t;
 
-  function automatic logic [3:0] popcount8(logic [7:0] bits);
-    logic [2:0] low;
-    logic [2:0] high;
-    low  = 3'(bits[0]) + 3'(bits[1]) + 3'(bits[2]) + 3'(bits[3]);
-    high = 3'(bits[4]) + 3'(bits[5]) + 3'(bits[6]) + 3'(bits[7]);
-    return 4'(low) + 4'(high);
-  endfunction
-
   // Ones in the index of the position at a scan lane
   function automatic weight_t index_weight(logic [ChunkWidth-1:0] chunk,
                                            logic [LaneWidth-1:0] lane);

@@ -22,14 +22,6 @@ module atl_cons_pi
 
   localparam int unsigned PiLaneWidth = $clog2(PiLanes);
 
-  function automatic logic [3:0] popcount8(logic [7:0] bits);
-    logic [2:0] low;
-    logic [2:0] high;
-    low  = 3'(bits[0]) + 3'(bits[1]) + 3'(bits[2]) + 3'(bits[3]);
-    high = 3'(bits[4]) + 3'(bits[5]) + 3'(bits[6]) + 3'(bits[7]);
-    return 4'(low) + 4'(high);
-  endfunction
-
   logic identity;
   k_t pi_base;  // 164 - K, zero for UCI
   logic [KWidth:0] pi_limit;  // values taken from the pattern, K for UCI

@@ -364,6 +364,14 @@ package atl_pkg;
   localparam int unsigned CAUSE_UCI_FOUND = 11;
 
   // FUNCTIONS
+  function automatic logic [3:0] popcount8(logic [7:0] bits);
+    logic [2:0] low;
+    logic [2:0] high;
+    low  = 3'(bits[0]) + 3'(bits[1]) + 3'(bits[2]) + 3'(bits[3]);
+    high = 3'(bits[4]) + 3'(bits[5]) + 3'(bits[6]) + 3'(bits[7]);
+    return 4'(low) + 4'(high);
+  endfunction
+
   function automatic int unsigned al_cces(al_e al);
     return 1 << al;
   endfunction
