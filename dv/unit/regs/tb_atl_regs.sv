@@ -445,6 +445,21 @@ module tb_atl_regs;
           "write 0x%03h pslverr %0b, expected %0b", addr, err, expect_err));
   endtask
 
+  // An event pulse in the cycle in which an APB write takes effect
+  task automatic event_meets_write(int ev, logic [11:0] addr, logic [31:0] data,
+                                   logic [3:0] strb = 4'hF);
+    fork
+      apb_write(addr, data, strb);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        event_drive[ev] = 1'b1;
+        @(negedge clk);
+        event_drive[ev] = 1'b0;
+      end
+    join
+  endtask
+
   task automatic apb_read(logic [11:0] addr, output logic [31:0] data,
                           input logic expect_err = 1'b0);
     logic err;
@@ -835,29 +850,11 @@ module tb_atl_regs;
     @(negedge clk);
     check(irq == 1'b0, "PBCH_FOUND needs its own enable");
 
-    fork
-      apb_write(reg_addr("IRQ_STATUS"), 32'h0000_0400);
-      begin
-        @(negedge clk);
-        @(negedge clk);
-        event_drive[EV_PBCH_FOUND] = 1'b1;
-        @(negedge clk);
-        event_drive[EV_PBCH_FOUND] = 1'b0;
-      end
-    join
+    event_meets_write(EV_PBCH_FOUND, reg_addr("IRQ_STATUS"), 32'h0000_0400);
     expected_counter["CNT_PBCH_FOUND"]++;
     check_counters("PBCH_FOUND set wins over W1C");
 
-    fork
-      apb_write(reg_addr("CNT_PBCH_FOUND"), 32'h0, 4'h0);
-      begin
-        @(negedge clk);
-        @(negedge clk);
-        event_drive[EV_PBCH_FOUND] = 1'b1;
-        @(negedge clk);
-        event_drive[EV_PBCH_FOUND] = 1'b0;
-      end
-    join
+    event_meets_write(EV_PBCH_FOUND, reg_addr("CNT_PBCH_FOUND"), 32'h0, 4'h0);
     expected_counter["CNT_PBCH_FOUND"] = 0;
     check_counters("PBCH increment meets clear");
 
@@ -1016,30 +1013,12 @@ module tb_atl_regs;
     @(negedge clk);
     check(irq == 1'b0, "clearing UCI_FOUND drops irq");
 
-    fork
-      apb_write(12'h010, 32'h0000_0800);
-      begin
-        @(negedge clk);
-        @(negedge clk);
-        event_drive[EV_UCI_FOUND] = 1'b1;
-        @(negedge clk);
-        event_drive[EV_UCI_FOUND] = 1'b0;
-      end
-    join
+    event_meets_write(EV_UCI_FOUND, 12'h010, 32'h0000_0800);
     expected_counter["CNT_UCI_FOUND"]++;
     expected_irq |= cause_bit("UCI_FOUND");
     check_counters("UCI_FOUND set wins over W1C");
 
-    fork
-      apb_write(12'h238, 32'h0, 4'h0);
-      begin
-        @(negedge clk);
-        @(negedge clk);
-        event_drive[EV_UCI_FOUND] = 1'b1;
-        @(negedge clk);
-        event_drive[EV_UCI_FOUND] = 1'b0;
-      end
-    join
+    event_meets_write(EV_UCI_FOUND, 12'h238, 32'h0, 4'h0);
     expected_counter["CNT_UCI_FOUND"] = 0;
     check_counters("UCI increment meets clear");
 
@@ -1459,31 +1438,13 @@ module tb_atl_regs;
     check(irq == 1'b0, "clearing the cause drops irq");
 
     // Set wins over a clearing write in the same cycle
-    fork
-      apb_write(reg_addr("IRQ_STATUS"), cause_bit("SLOT_DONE"));
-      begin
-        @(negedge clk);
-        @(negedge clk);
-        event_drive[EV_SLOT_DONE] = 1'b1;
-        @(negedge clk);
-        event_drive[EV_SLOT_DONE] = 1'b0;
-      end
-    join
+    event_meets_write(EV_SLOT_DONE, reg_addr("IRQ_STATUS"), cause_bit("SLOT_DONE"));
     expected_counter["CNT_SLOTS_DONE"]++;
     expected_irq |= cause_bit("SLOT_DONE");
     read_expect(reg_addr("IRQ_STATUS"), expected_irq, "set wins over W1C");
 
     // Increment and clearing write in the same cycle
-    fork
-      apb_write(reg_addr("CNT_DCI_FOUND"), 32'h0);
-      begin
-        @(negedge clk);
-        @(negedge clk);
-        event_drive[EV_DCI_FOUND] = 1'b1;
-        @(negedge clk);
-        event_drive[EV_DCI_FOUND] = 1'b0;
-      end
-    join
+    event_meets_write(EV_DCI_FOUND, reg_addr("CNT_DCI_FOUND"), 32'h0);
     expected_counter["CNT_DCI_FOUND"] = 0;
     expected_irq |= cause_bit("DCI_FOUND");
     check_counters("increment meets clear");
