@@ -93,16 +93,23 @@ def recover(r, c, k):
     if mode == REPEAT:
         for i in range(e):
             y[i % size] = np.clip(y[i % size] + s[i], -LLR_MAX, LLR_MAX)
-    elif mode == PUNCTURE:
+    return n_log2, mode, s, select_and_deinterleave(y, s, mode)
+
+
+def select_and_deinterleave(y, s, mode):
+    """Punctured or shortened positions around s in y, then sub-block deinterleaving."""
+    e = len(s)
+    size = len(y)
+    if mode == PUNCTURE:
         y[size - e :] = s
-    else:
+    elif mode == SHORTEN:
         y[:e] = s
         y[e:] = LLR_MAX
     d = np.zeros(size, dtype=np.int64)
     sub = size // 32
     for n in range(size):
         d[SUBBLOCK_PERM[32 * n // size] * sub + n % sub] = y[n]
-    return n_log2, mode, s, d
+    return d
 
 
 def model_coreset(geo):
@@ -448,16 +455,7 @@ def uci_recover(r, k):
         w = repetition_rounding(e, size)
         if w > 0:
             y = np.array([(int(v) + (1 << (w - 1))) // (1 << w) for v in y], dtype=np.int64)
-    elif mode == PUNCTURE:
-        y[size - e:] = s
-    else:
-        y[:e] = s
-        y[e:] = LLR_MAX
-    d = np.zeros(size, dtype=np.int64)
-    sub = size // 32
-    for n in range(size):
-        d[SUBBLOCK_PERM[32 * n // size] * sub + n % sub] = y[n]
-    return n_log2, mode, s, d
+    return n_log2, mode, s, select_and_deinterleave(y, s, mode)
 
 
 def model_mode(value):
