@@ -8,7 +8,7 @@ module atl_gate_tb;
   localparam int MaxRegs = 64;
   localparam int MaxExpects = 8;
   localparam int MaxRecords = 8;
-  localparam int CounterCount = 14;
+  localparam int CounterCount = 15;
   localparam int LlrsPerCce = 108;
   localparam int ResetCycles = 8;
   localparam int ResetWatchCycles = 256;  // cycles of the X check after reset
@@ -16,16 +16,32 @@ module atl_gate_tb;
   localparam logic [11:0] RegId = 12'h000;
   localparam logic [11:0] RegStatus = 12'h008;
   localparam logic [11:0] RegSlotStart = 12'h00C;
+  localparam logic [11:0] RegIrqStatus = 12'h010;
   localparam logic [11:0] RegIrqEnable = 12'h014;
+  localparam logic [11:0] RegStatusPop = 12'h018;
   localparam logic [11:0] RegResultAddrLo = 12'h10C;
   localparam logic [11:0] RegResultAddrHi = 12'h110;
   localparam logic [11:0] RegPbchJob = 12'h1A0;
+  localparam logic [11:0] RegUciAddrLo = 12'h1AC;
+  localparam logic [11:0] RegUciAddrHi = 12'h1B0;
+  localparam logic [11:0] RegUciCount = 12'h1B4;
   localparam logic [11:0] RegCounters = 12'h200;
   localparam logic [11:0] RegSlotsDone = 12'h230;
   localparam logic [31:0] IdValue = 32'h4154_4C01;
+  localparam logic [31:0] IrqCauses = 32'h0000_0FFF;
+  localparam int IrqSlotDone = 0;
+  localparam int IrqDciFound = 1;
+  localparam int IrqStatusAvail = 2;
+  localparam int IrqPbchFound = 10;
+  localparam int IrqUciFound = 11;
   localparam logic [3:0] StFound = 4'd1;
   localparam int PbchRowBase = 64;
+  localparam int UciRowBase = 66;
+  localparam int RecPbchBit = 140;
+  localparam int RecUciBit = 141;
   localparam int RecStatusLsb = 144;
+  localparam int RecRntiIdxLsb = 148;
+  localparam int RecEntryLsb = 154;
   localparam int RecCyclesLsb = 176;
   localparam int RecSeqLsb = 208;
 
@@ -266,8 +282,9 @@ module atl_gate_tb;
   endtask
 
   // CASE FILE
-  // One slot is kept: the first with a single descriptor at the given AL code and the given
-  // number of PBCH jobs, whose records the model all expects as found.
+  // One slot is kept: the first with a single table entry at the given AL code and the given
+  // numbers of PBCH and UCI jobs, whose records the model all expects as found. The table
+  // descriptor comes first among the memory lines and the UCI descriptors follow it.
   int pkt_count;
   bit pkt_half[MaxPackets];
   int pkt_cce[MaxPackets];
@@ -287,19 +304,22 @@ module atl_gate_tb;
   bit slot_overflow;
   string slot_id;
 
-  function automatic bit slot_fits(input int al_code, input int pbch_jobs);
+  function automatic bit slot_fits(input int al_code, input int pbch_jobs, input int uci_jobs);
     int table_rows;
     int pbch_rows;
-    if (slot_overflow || mem_count != 1 || expect_count > MaxExpects) return 0;
+    int uci_rows;
+    if (slot_overflow || mem_count != 1 + uci_jobs || expect_count > MaxExpects) return 0;
     if (int'(mem_data[0][18:16]) != al_code) return 0;
     table_rows = 0;
     pbch_rows  = 0;
+    uci_rows   = 0;
     for (int e = 0; e < expect_count; e++) begin
       if (expect_record[e][RecStatusLsb+:4] != StFound) return 0;
-      if (expect_entry[e] >= PbchRowBase) pbch_rows++;
+      if (expect_entry[e] >= UciRowBase) uci_rows++;
+      else if (expect_entry[e] >= PbchRowBase) pbch_rows++;
       else table_rows++;
     end
-    return table_rows == 1 && pbch_rows == pbch_jobs;
+    return table_rows == 1 && pbch_rows == pbch_jobs && uci_rows == uci_jobs;
   endfunction
 
   function automatic bit array_full(input string token);
@@ -311,7 +331,7 @@ module atl_gate_tb;
   endfunction
 
   task automatic read_case_file(input string path, input int al_code, input int pbch_jobs,
-                                output bit found);
+                                input int uci_jobs, output bit found);
     int fd;
     int code;
     int value;
@@ -364,7 +384,7 @@ module atl_gate_tb;
           if (code != 1) has_counts = 0;
         end
         if (!has_counts) note(0, $sformatf("case file %s: short counters line", path));
-      end else if (token == "end") found = slot_fits(al_code, pbch_jobs);
+      end else if (token == "end") found = slot_fits(al_code, pbch_jobs, uci_jobs);
       else begin
         note(0, $sformatf("case file %s: unexpected token '%s'", path, token));
         break;
@@ -526,7 +546,8 @@ module atl_gate_tb;
     if (index == 10) return "CNT_ESCALATED";
     if (index == 11) return "CNT_DCI_FOUND";
     if (index == 12) return "CNT_SLOTS_DONE";
-    return "CNT_PBCH_FOUND";
+    if (index == 13) return "CNT_PBCH_FOUND";
+    return "CNT_UCI_FOUND";
   endfunction
 
   task automatic check_reset_value(input string name, input logic [11:0] addr,
@@ -573,20 +594,26 @@ module atl_gate_tb;
     for (int p = 0; p < 2; p++)
     check_reset_value($sformatf("NS_PBCH_JOB[%0d]", p), RegPbchJob + 12'(4 * p), '0);
     check_reset_value("NS_PBCH_FLOOR", 12'h1A8, 32'h0000_0360);
+    check_reset_value("NS_UCI_ADDR_LO", RegUciAddrLo, '0);
+    check_reset_value("NS_UCI_ADDR_HI", RegUciAddrHi, '0);
+    check_reset_value("NS_UCI_COUNT", RegUciCount, '0);
     for (int i = 0; i < CounterCount; i++)
     check_reset_value(counter_name(i), RegCounters + 12'(4 * i), '0);
 
     // A pop of the empty FIFO reads zero and must leave STATUS as it was, so STATUS_POP is
     // read last and STATUS once more after it.
-    check_reset_value("STATUS_POP", 12'h018, '0);
+    check_reset_value("STATUS_POP", RegStatusPop, '0);
     check_reset_value("STATUS after STATUS_POP", RegStatus, '0);
     $display("%0d register reads after reset", reset_reads);
 
     // Controls after reset
-    reg_write(RegIrqEnable, 32'h0000_07FF);
+    // All ones are written, so the enable of every cause, UCI_FOUND included, must read back
+    // and the reserved bits must read zero.
+    reg_write(RegIrqEnable, '1);
     reg_read(RegIrqEnable, value);
-    note(value === 32'h0000_07FF, $sformatf("IRQ_ENABLE reads %h, expected 7ff", value));
+    note(value === IrqCauses, $sformatf("IRQ_ENABLE reads %h, expected %h", value, IrqCauses));
     repeat (ResetWatchCycles) @(posedge clk);
+    note(irq === 1'b0, $sformatf("irq %b with every cause enabled and none raised", irq));
     note(unknown_samples == 0, $sformatf(
          "control outputs unknown in %0d of %0d samples after reset", unknown_samples, samples));
     $display("control outputs sampled %0d times after reset", samples);
@@ -601,10 +628,77 @@ module atl_gate_tb;
     return index;
   endfunction
 
+  // Status word of an expected record, in the slot of sequence number 1
+  function automatic logic [31:0] status_word(input logic [255:0] record);
+    logic [31:0] word;
+    word = '0;
+    word[5:0] = record[RecEntryLsb+:6];
+    word[9:6] = record[RecStatusLsb+:4];
+    word[12:10] = record[RecRntiIdxLsb+:3];
+    word[13] = record[RecPbchBit];
+    word[14] = record[RecUciBit];
+    word[23:16] = 8'd1;
+    word[31] = 1'b1;
+    return word;
+  endfunction
+
+  task automatic check_status_words();
+    logic [31:0] value;
+    logic [31:0] expected_words[MaxExpects];
+    bit seen[MaxExpects];
+    int match;
+
+    reg_read(RegStatus, value);
+    note(value === {8'd0, 8'd1, 8'(expect_count), 8'd0}, $sformatf(
+         "STATUS reads %h after the slot, expected sequence 1, FIFO level %0d and no busy bit",
+         value, expect_count));
+    for (int e = 0; e < expect_count; e++) begin
+      expected_words[e] = status_word(expect_record[e]);
+      seen[e] = 1'b0;
+    end
+
+    // The order of the words is free, so each must match one expected word not yet seen
+    for (int pop = 0; pop < expect_count; pop++) begin
+      reg_read(RegStatusPop, value);
+      match = -1;
+      for (int e = 0; e < expect_count; e++)
+      if (!seen[e] && value === expected_words[e] && match < 0) match = e;
+      note(match >= 0, $sformatf("status word %h matches no expected word", value));
+      if (match >= 0) begin
+        seen[match] = 1'b1;
+        $display("row %0d: status word %h", expect_entry[match], value);
+      end
+    end
+    for (int e = 0; e < expect_count; e++)
+    note(seen[e], $sformatf("row %0d: no status word %h", expect_entry[e], expected_words[e]));
+    reg_read(RegStatusPop, value);
+    note(value === '0, $sformatf("STATUS_POP reads %h after the last word, expected 0", value));
+    reg_read(RegStatus, value);
+    note(value === {8'd0, 8'd1, 16'd0}, $sformatf(
+         "STATUS reads %h after the FIFO was drained, expected 00010000", value));
+  endtask
+
+  task automatic check_irq_status();
+    logic [31:0] value;
+    logic [31:0] expected;
+    expected = '0;
+    expected[IrqSlotDone] = 1'b1;
+    expected[IrqStatusAvail] = expect_count > 0;
+    for (int e = 0; e < expect_count; e++)
+    if (expect_record[e][RecStatusLsb+:4] == StFound) begin
+      if (expect_record[e][RecUciBit]) expected[IrqUciFound] = 1'b1;
+      else if (expect_record[e][RecPbchBit]) expected[IrqPbchFound] = 1'b1;
+      else expected[IrqDciFound] = 1'b1;
+    end
+    reg_read(RegIrqStatus, value);
+    note(value === expected, $sformatf("IRQ_STATUS reads %h, expected %h", value, expected));
+  endtask
+
   task automatic test_record();
     string path;
     int al_code;
     int pbch_jobs;
+    int uci_jobs;
     bit found;
     logic [39:0] result_base;
     logic [39:0] address;
@@ -620,19 +714,23 @@ module atl_gate_tb;
     end
     if (!$value$plusargs("al=%d", al_code)) al_code = 2;
     if (!$value$plusargs("pbch=%d", pbch_jobs)) pbch_jobs = 1;
-    read_case_file(path, al_code, pbch_jobs, found);
+    if (!$value$plusargs("uci=%d", uci_jobs)) uci_jobs = 1;
+    read_case_file(path, al_code, pbch_jobs, uci_jobs, found);
     if (!found) begin
-      note(0, $sformatf("%s holds no slot of one found DCI at AL code %0d and %0d found PBCH jobs",
-                        path, al_code, pbch_jobs));
+      note(0, $sformatf("%s holds no slot of found jobs: a DCI at AL code %0d, %0d PBCH, %0d UCI",
+                        path, al_code, pbch_jobs, uci_jobs));
       return;
     end
-    $display("case file %s: slot %s, AL code %0d, A %0d, %0d PBCH jobs", path, slot_id,
-             mem_data[0][18:16], mem_data[0][31:24], pbch_jobs);
+    $display("case file %s: slot %s, AL code %0d, A %0d, %0d PBCH jobs, %0d UCI jobs", path,
+             slot_id, mem_data[0][18:16], mem_data[0][31:24], pbch_jobs, uci_jobs);
     for (int i = 0; i < reg_count; i++)
     if ((reg_offset[i] == RegPbchJob || reg_offset[i] == RegPbchJob + 12'd4) && reg_value[i][0])
       $display("PBCH job %0d: v %0d, N_ID^cell %0d, first CCE %0d, L_max class %0d, L code %0d",
                reg_offset[i][2], reg_value[i][6:4], reg_value[i][25:16], reg_value[i][14:8],
                reg_value[i][3], reg_value[i][2:1]);
+    for (int u = 0; u < uci_jobs; u++)
+    $display("UCI job %0d: A %0d, E %0d, first CCE %0d, L code %0d", u, mem_data[1+u][31:24],
+             mem_data[1+u][21:8], mem_data[1+u][6:0], mem_data[1+u][33:32]);
 
     reset_block();
     for (int i = 0; i < pkt_count; i++) send_packet(pkt_half[i], pkt_cce[i], pkt_llrs[i]);
@@ -666,7 +764,8 @@ module atl_gate_tb;
              "%s at %h reads %0d, the model expects %0d", counter_name(i),
              RegCounters + 12'(4 * i), value, expect_counts[i]));
       end
-    end else note(pbch_jobs == 0, "the case file gives no counter values for the slot");
+    end else note(pbch_jobs == 0 && uci_jobs == 0,
+                  "the case file gives no counter values for the slot");
 
     // Records
     // The slot is the first started after reset, so its sequence number is 1 whatever number
@@ -700,6 +799,8 @@ module atl_gate_tb;
       $display("row %0d: record %h, write %0d of %0d", expect_entry[e], record_data[index],
                index + 1, records_seen);
     end
+    check_status_words();
+    check_irq_status();
     note(unloaded_reads == 0, $sformatf("%0d reads of unloaded addresses", unloaded_reads));
     note(unknown_samples == 0, $sformatf(
          "control outputs unknown in %0d of %0d samples after reset", unknown_samples, samples));

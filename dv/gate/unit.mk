@@ -14,15 +14,17 @@ GATE_MACROS = $(wildcard rtl/lib/atl_fake*.sv)
 # reduced netlist at L_MAX=2 N_MAX=256 takes GATE_AL=1 GATE_LSIZE=2 (AL 2, N = 256).
 GATE_AL ?= 2
 GATE_LSIZE ?= 8
-# One PBCH job at L = 8 beside the DCI candidate. A PBCH decodes at N = 512, so the reduced
-# netlist takes GATE_PBCH=0 and the single-candidate slots instead.
+# One PBCH job at L = 8 and one UCI job beside the DCI candidate. A PBCH decodes at N = 512,
+# so the reduced netlist takes GATE_PBCH=0 and the single-candidate slots instead, which hold
+# no UCI job either.
 GATE_PBCH ?= 1
 GATE_KIND := $(if $(filter 0,$(GATE_PBCH)),single,gate)
+GATE_UCI := $(if $(filter 0,$(GATE_PBCH)),0,1)
 GATE_CASES := $(GATE_BUILD)/cases_$(GATE_KIND)_al$(GATE_AL)_l$(GATE_LSIZE).txt
 GATE_TIMEOUT ?= 3600
 GATE_SYN_CORES ?= 2
 
-.PHONY: gate-synth gate-build gate-reset gate-test
+.PHONY: gate-synth gate-build gate-reset gate-test gate-rtl-reset gate-rtl-test
 
 gate-synth:
 	@test -n "$(FLOW_HOME)" || { echo "gate synth: FAIL, FLOW_HOME is not set"; exit 1; }
@@ -80,21 +82,40 @@ $(GATE_CASES): $(wildcard dv/model/atl_model/*.py)
 	test -s $@.part
 	mv $@.part $@
 
-# Runs one test of the gate testbench under a wall-clock limit: $1 test, $2 extra arguments
+# Runs one test of the gate testbench under a wall-clock limit: $1 test, $2 extra arguments,
+# $3 simulation command, $4 log folder
 define GATE_RUN
 	@start=$$(date +%s); \
-	timeout $(GATE_TIMEOUT) vvp -n $(GATE_SIM) +test=$1 $2 > $(GATE_BUILD)/$1.log 2>&1; \
+	timeout $(GATE_TIMEOUT) $3 +test=$1 $2 > $4/$1.log 2>&1; \
 	code=$$?; seconds=$$(( $$(date +%s) - start )); \
-	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(GATE_BUILD)/$1.log | tail -n 1); \
-	verdict=$$(grep -E '^gate $1: PASS$$' $(GATE_BUILD)/$1.log); \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $4/$1.log | tail -n 1); \
+	verdict=$$(grep -E '^gate $1: PASS$$' $4/$1.log); \
 	[ $$code -eq 124 ] && summary="time-out after $(GATE_TIMEOUT) s"; \
 	if [ $$code -eq 0 ] && [ -n "$$verdict" ]; then result=PASS; else result=FAIL; fi; \
-	echo "gate $1: $$result, $${summary:-no summary} (exit $$code, $$seconds s, log $(GATE_BUILD)/$1.log)"; \
+	echo "gate $1: $$result, $${summary:-no summary} (exit $$code, $$seconds s, log $4/$1.log)"; \
 	[ $$result = PASS ]
 endef
 
+GATE_RECORD_ARGS = +cases=$(GATE_CASES) +al=$(GATE_AL) +pbch=$(GATE_PBCH) +uci=$(GATE_UCI)
+
 gate-reset: $(GATE_SIM)
-	$(call GATE_RUN,reset,)
+	$(call GATE_RUN,reset,,vvp -n $(GATE_SIM),$(GATE_BUILD))
 
 gate-test: $(GATE_SIM) $(GATE_CASES)
-	$(call GATE_RUN,record,+cases=$(GATE_CASES) +al=$(GATE_AL) +pbch=$(GATE_PBCH))
+	$(call GATE_RUN,record,$(GATE_RECORD_ARGS),vvp -n $(GATE_SIM),$(GATE_BUILD))
+
+# The same testbench on the RTL at its default size, which proves the testbench before a
+# netlist exists. Verilator has two-state logic, so the X checks cannot fail here.
+GATE_RTL_BUILD := $(BUILD)/gate_rtl
+GATE_RTL_SIM := $(GATE_RTL_BUILD)/obj/Vatl_gate_tb
+
+$(GATE_RTL_SIM): dv/gate/atl_gate_tb.sv $(TB_RTL)
+	mkdir -p $(GATE_RTL_BUILD)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --timescale 1ns/1ps -j $(JOBS) --top-module atl_gate_tb \
+	  -Mdir $(GATE_RTL_BUILD)/obj -f rtl/atl.f -f rtl/atl_chk.f dv/gate/atl_gate_tb.sv
+
+gate-rtl-reset: $(GATE_RTL_SIM)
+	$(call GATE_RUN,reset,,$(GATE_RTL_SIM),$(GATE_RTL_BUILD))
+
+gate-rtl-test: $(GATE_RTL_SIM) $(GATE_CASES)
+	$(call GATE_RUN,record,$(GATE_RECORD_ARGS),$(GATE_RTL_SIM),$(GATE_RTL_BUILD))

@@ -1,7 +1,7 @@
 import numpy as np
 import pytest
 
-from atl_model import slot, vectors
+from atl_model import slot, uci, vectors
 
 
 def read_blocks(path, opener):
@@ -165,7 +165,7 @@ def test_gate_file(tmp_path):
     assert len(blocks) == 4
     for block in blocks:
         descriptors = [int(tokens[2], 16) for tokens in block if tokens[0] == "mem"]
-        assert len(descriptors) == 1 and descriptors[0] >> 16 & 7 == 2
+        assert len(descriptors) == 2 and descriptors[0] >> 16 & 7 == 2
         values = {tokens[1]: int(tokens[2], 16) for tokens in block if tokens[0] == "reg"}
         assert values["114"] & 0x6 == 0 and values["120"] == 0xFFFFFFFF
         assert all(values[f"{0x140 + 4 * k:03x}"] >> 24 == 0 for k in range(8))
@@ -176,6 +176,22 @@ def test_gate_file(tmp_path):
         geometry = values[f"{0x180 + 8 * (descriptors[0] & 3):03x}"]
         store = set(range(geometry & 0x7F, (geometry & 0x7F) + (geometry >> 8 & 0xFF)))
         assert not store & set(range(job >> 8 & 0x7F, (job >> 8 & 0x7F) + 8))
+
+        # UCI job: CRC6 with three PC bits and the weight bit, repeated, on CCEs of its own
+        assert values["1b4"] == 1
+        uci_addr = (values["1b0"] << 32 | values["1ac"]) & ~0xF
+        assert [int(tokens[1], 16) for tokens in block if tokens[0] == "mem"][1] == uci_addr
+        uci_first = descriptors[1] & 0x7F
+        e, a = descriptors[1] >> 8 & 0x3FFF, descriptors[1] >> 24 & 0xFF
+        assert descriptors[1] >> 32 & 3 == slot.LSIZE_CODES[8]
+        code = uci.code_params(a, e)
+        assert 12 <= a <= 19 and code.n_pc == 3 and code.n_wm == 1 and e >= code.size
+        uci_cces = set(range(uci_first, uci_first + code.cces))
+        assert not uci_cces & (store | set(range(job >> 8 & 0x7F, (job >> 8 & 0x7F) + 8)))
+        packets = {int(tokens[2]) for tokens in block if tokens[0] == "pkt"}
+        assert uci_cces <= packets
+
         rows = [int(tokens[1]) for tokens in block if tokens[0] == "expect"]
-        assert rows == [0, 64 + enabled[0]]
-        assert [tokens[0] for tokens in block][-2] == "counters"
+        assert rows == [0, 64 + enabled[0], 66]
+        counters = [tokens for tokens in block if tokens[0] == "counters"]
+        assert [tokens[0] for tokens in block][-2] == "counters" and len(counters[0]) == 16
