@@ -1033,15 +1033,18 @@ targets are run by hand, outside ``make test`` and CI.
   fails when the netlist, a cell model or a macro model is missing, when the netlist or a macro
   model holds an initial value, or when a port width of the testbench and the netlist differs.
 - ``gate-reset`` starts from X, holds ``rst_n`` low for eight cycles and releases it. It then
-  reads every register of the register map once, the 14 counters included, and each read must
-  be free of X and Z and equal the reset value of the interface specification (the identifier
-  for ``ID``, 0x360 for ``NS_PBCH_FLOOR`` and zero for every other register). ``SLOT_START``
-  reads zero. ``STATUS_POP`` is read last, when the FIFO is empty, and ``STATUS`` is read once
-  more after it, because a pop of the empty FIFO must change nothing. The slot contexts have no
-  register of their own, so only the busy bits of ``STATUS`` show them. The test then writes and
-  reads back ``IRQ_ENABLE`` and waits 256 more cycles.
-- ``gate-test`` decodes one slot of a DCI candidate beside a PBCH job and compares both records
-  and the counters with the model's.
+  reads each of the 57 registers of the register map once, and each read must be free of X and
+  Z and equal the reset value of the interface specification (the identifier for ``ID``, 0x360
+  for ``NS_PBCH_FLOOR`` and zero for every other register, ``NS_UCI_ADDR_LO``,
+  ``NS_UCI_ADDR_HI``, ``NS_UCI_COUNT`` and all 15 counters included). ``SLOT_START`` reads
+  zero. ``STATUS_POP`` is read last, when the FIFO is empty, and ``STATUS`` is read once more
+  after it, because a pop of the empty FIFO must change nothing. The slot contexts have no
+  register of their own, so only the busy bits of ``STATUS`` show them. The test then writes all
+  ones to ``IRQ_ENABLE``, which must read back 0xFFF (the 12 causes up to ``UCI_FOUND``, and
+  zero in the reserved bits), waits 256 more cycles and requires ``irq`` low.
+- ``gate-test`` decodes one slot of a DCI candidate, a PBCH job and a UCI job. The three
+  records, the status words, ``STATUS``, ``IRQ_STATUS`` and all 15 counters must equal the
+  model's.
 
 Nothing in the simulation has an initial value. Every flop, clock-gate latch and macro word
 starts at X, and only the testbench drives the ports. Both tests sample ``pready``, ``pslverr``,
@@ -1051,31 +1054,100 @@ clock edge from the release of reset, and one X or Z fails the test.
 
 ``gate-test`` generates 12 slots with ``atl_model.vectors top --kind gate`` (seed 1). Each
 holds one descriptor at AL code ``GATE_AL``, with every search space at list size
-``GATE_LSIZE``, and one PBCH job at L = 8 on eight store CCEs outside the CORESET. Early
-termination and escalation are off and no RNTI expects a DCI count, so both jobs decode to the
-end. The generator checks that a found DCI and a found PBCH carry the payloads sent. The
-testbench takes the first slot whose DCI record and PBCH record the model both expects as
-found, and fails when there is none. It streams the LLR packets of both jobs, writes the slot's
-registers (the PBCH job and floor registers included) with ``SLOT_START`` last, serves the
-descriptor read and answers the record writes in order. Each expected row (the entry, and
-64 or 65 for the PBCH job) must get exactly one burst of two beats at result address
-+ 32 x row, with the ID, size, burst type, cache, prot and strobes of the specification. Its
-record must equal the model's under the model's compare mask, with sequence number 1 because
-the slot is the first started after reset. No other record may be written. The order of the
-two writes is not checked, because the specification leaves it free. ``CNT_SLOTS_DONE`` must
-read 1 and every counter the model's count for the slot. The make target adds a wall-clock
-limit (``GATE_TIMEOUT``, one hour).
+``GATE_LSIZE``, one PBCH job at L = 8 and one UCI job at list size ``GATE_LSIZE``, each on store
+CCEs of its own. The UCI job has the following code:
+
+- A from 12 to 19, so a 6-bit CRC, K from 18 to 25 and three PC bits.
+- E from 256 to 768 with E - K + 3 above 192, so one of the PC bits is the weight bit.
+- N = 256, so E >= N and the LLRs are repeated through the channel interleaver. Above E = 256
+  the repetition sums have two or three terms and are rounded by one or two bits.
+
+The UCI descriptor is the only one of a UCI table in the testbench memory, and the job's LLRs
+are sent in channel-interleaver order to its store CCEs, LLR 108m + t at position t of packet
+m, with junk after LLR E - 1 in the last packet. Early termination and escalation are off and
+no RNTI expects a DCI count, so every job decodes to the end. The generator checks that a found
+DCI, PBCH or UCI job carries the payload sent.
+
+The testbench takes the first slot whose three records the model all expects as found, and
+fails when there is none. It streams the LLR packets of all three jobs, writes the slot's
+registers (the PBCH and UCI table registers included) with ``SLOT_START`` last, serves both
+descriptor reads and answers the record writes in order. Every read must hit a descriptor the
+case file loads. Each expected row (the entry, 64 or 65 for the PBCH job and 66 for the UCI
+job) must get exactly one burst of two beats at result address + 32 x row, with the ID, size,
+burst type, cache, prot and strobes of the specification. Its record must equal the model's
+under the model's compare mask, with sequence number 1 because the slot is the first started
+after reset. No other record may be written. The order of the writes is not checked, because
+the specification leaves it free. After the slot the test checks the following:
+
+- ``CNT_SLOTS_DONE`` reads 1 and every counter the model's count for the slot, ``CNT_UCI_FOUND``
+  included.
+- ``STATUS`` shows sequence number 1, a FIFO level of one word per record and no busy context,
+  sealed half or busy decoder.
+- Each pop of ``STATUS_POP`` returns the status word of one expected record, in any order, each
+  word exactly once. The expected words are packed from the model's records (entry, status,
+  RNTI index, the PBCH and UCI bits and sequence number 1, valid set). The next pop reads zero
+  and ``STATUS`` then shows an empty FIFO.
+- ``IRQ_STATUS`` holds exactly ``SLOT_DONE``, ``STATUS_AVAIL`` and the found cause of each kind
+  of record the model expects as found (``DCI_FOUND``, ``PBCH_FOUND`` and ``UCI_FOUND``).
+
+The make target adds a wall-clock limit (``GATE_TIMEOUT``, one hour).
 
 The default netlist is the full-size one with an AL 4 candidate (``GATE_AL=2``, N = 512, L = 8).
 The reduced netlist at L_MAX = 2 and N_MAX = 256 takes
 ``GATE_PARAMS="L_MAX=2 N_MAX=256" GATE_AL=1 GATE_LSIZE=2 GATE_PBCH=0``, an AL 2 candidate at
 N = 256 and L = 2. A PBCH needs N = 512, so ``GATE_PBCH=0`` decodes a single-candidate slot of
-``--kind single`` instead, whose case file gives no counts, and then only ``CNT_SLOTS_DONE`` is
-read.
+``--kind single`` instead, with no PBCH or UCI job. Its case file gives no counts, so only
+``CNT_SLOTS_DONE`` is read, and the record, its status word, ``STATUS`` and ``IRQ_STATUS`` are
+checked as above.
 
-We ran both tests on the full-size netlist of this tree's RTL (synthesized on ``191a547``,
-whose synthesized RTL is this tree's) with the testbench of this tree. The times are those of
-the result lines, and the testbench build took 54 s more.
+Testbench on the RTL
+~~~~~~~~~~~~~~~~~~~~
+
+``make gate-rtl-reset`` and ``make gate-rtl-test`` build the same testbench with the RTL of
+``rtl/atl.f`` and the checkers of ``rtl/atl_chk.f`` in Verilator at the default size, with the
+simulation flags of the other testbenches, and run the two tests with the case file of
+``gate-test``. Icarus 13 stops on the unpacked array parameters of the table package, so it
+cannot take the RTL. The targets prove the testbench before a netlist exists and stay outside
+``make test`` and CI like the netlist targets. Verilator has two-state logic, so the X and Z
+checks cannot fail there and only the values are checked.
+
+We ran them on this tree with ``JOBS=2``. The build took 58 s and each test under a second.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``gate-rtl-reset``
+     - Pass, 61 checks: 58 register reads with their reset values, the ``IRQ_ENABLE`` read back,
+       ``irq`` low, and 871 samples over 443 cycles
+   * - ``gate-rtl-test``
+     - Pass, 39 checks: the three records and bursts, all 15 counters, three status words,
+       ``STATUS`` before and after the drain, ``IRQ_STATUS`` and the reads
+   * - ``gate-rtl-test GATE_PBCH=0 GATE_AL=1 GATE_LSIZE=2``
+     - Pass, 15 checks on slot 2, an AL 2 candidate at A = 70
+
+``gate-rtl-test`` used slot 0: an AL 4 candidate at A = 73, PBCH job 1 (row 65) with v = 0
+and N_ID^cell = 600 on store CCEs 25 to 32, and UCI job 0 (row 66) with A = 19 and E = 503 at
+L = 8 on store CCEs 2 to 6 (K = 25, N = 256 and two repetitions). All three are found.
+
+Each of three changes, made on a copy of the tree, fails a test:
+
+- With the floor's reset value in ``atl_pkg`` changed from 864 to 865, ``gate-rtl-reset`` fails
+  on exactly the ``NS_PBCH_FLOOR`` read (60 passed, 1 failed).
+- With the CRC6 limit of ``atl_pkg`` moved from A = 19 to A = 18, the UCI job reports
+  ``NOT_FOUND`` and ``gate-rtl-test`` fails on ``CNT_UCI_FOUND``, the UCI record, its status
+  word (reported both as unmatched and as missing) and ``IRQ_STATUS`` (34 passed, 5 failed).
+- With the ``uci`` bit cleared in the expected UCI record of the case file, the test fails on
+  that record, its status word twice and ``IRQ_STATUS`` (35 passed, 4 failed).
+
+Netlist runs
+~~~~~~~~~~~~
+
+The present testbench has not run on a netlist yet. Before UCI decoding, the reset test of
+that time (54 register reads, 14 counters) and a record test of a DCI candidate beside a PBCH
+job passed on the full-size netlist synthesized on ``191a547``. The times are those of the
+result lines, and the testbench build took 54 s more.
 
 .. list-table::
    :header-rows: 1
@@ -1091,12 +1163,12 @@ the result lines, and the testbench build took 54 s more.
      - Pass, 25 checks: both records, both bursts and every counter equal the model's
      - 288 s
 
-``gate-test`` used slot 0, an AL 4 candidate at A = 73 beside PBCH job 1 (row 65) with v = 0
-and N_ID^cell = 600. Both records equal the model's, both bursts and addresses are right, and
-every counter reads the model's count. On the netlist of ``f62385f``, before the counters took
-their next value from a kept net (design review row T19), ``gate-test`` failed on X in bit 1
-of ``CNT_START_REFUSED``, ``CNT_HALF_REFUSED`` and ``CNT_TABLE_OVERRUN``, and the present
-``gate-reset`` fails on that netlist on exactly those three reads (53 passed, 3 failed).
+That ``gate-test`` used the same DCI candidate and PBCH job as slot 0 above. Both records
+equal the model's, both bursts and addresses are right, and every counter reads the model's
+count. On the netlist of ``f62385f``, before the counters took their next value from a kept net
+(design review row T19), ``gate-test`` failed on X in bit 1 of ``CNT_START_REFUSED``,
+``CNT_HALF_REFUSED`` and ``CNT_TABLE_OVERRUN``, and the reset test of that time fails on that
+netlist on exactly those three reads (53 passed, 3 failed).
 
 The same DCI-only test passed on ``a0c7371`` (470 s) and on the release 1.0 RTL
 (``5003826``). Before the partial sums below a fast node were cleared in reset, ``gate-test``
@@ -1112,8 +1184,8 @@ Limits
 - With one threshold per AL, most of the failures at the BLER 1e-3 points that L = 8 decodes do
   not escalate at AL 1 and AL 4 (see the failures table under Energy). No measure we compared
   reaches most AL 4 failures.
-- Each gate-level run decodes one DCI candidate and at most one PBCH job, so no
-  multi-candidate slot, error case or Q-channel handshake is run on a netlist.
+- Each gate-level run decodes one DCI candidate, at most one PBCH job and at most one UCI job,
+  so no multi-candidate slot, error case or Q-channel handshake is run on a netlist.
 - The register test ties the header's field names to the register map's words for them
   through a list in its table script, so a field added to the specification fails the test
   until it gets a name there.
