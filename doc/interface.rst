@@ -201,7 +201,7 @@ For example, a one-symbol CORESET of 48 REGs with ``B = 2``, ``R = 2`` and shift
 ``f(0) = 0``, ``f(1) = 12`` and ``f(2) = 1``. CCE 0 is sent as REGs 0, 1, 24, 25, 2 and 3.
 
 A PBCH uses eight consecutive store CCEs of a half, and a UCI job ``ceil(E / 108)`` of them
-(see UCI jobs). Its 864 LLRs are in the bit order of
+(see UCI jobs). The PBCH's 864 LLRs are in the bit order of
 3GPP TS 38.211 section 7.4.3.1.3 (the 432 QPSK symbols on the data resource elements of the
 SS/PBCH block's symbols 1 to 3, subcarrier first, two LLRs per symbol). LLR ``108m + t`` is
 sent at position ``t`` of packet ``m``, to store CCE ``first + m``, where position ``t`` is LLR
@@ -816,7 +816,7 @@ list size, flag and cycles.
        not decoded
    * - 159:154
      - ``entry``
-     - Table entry index
+     - Table entry index, or p of PBCH job p, or u of UCI job u
    * - 175:160
      - ``metric``
      - Metric of the job's decode: the winner's absolute metric when the job found a DCI,
