@@ -937,35 +937,35 @@ directed CORESET cases of ``test-sched``. The counts include the four UCI coverg
 
 .. table:: Top-level covergroups
 
-   =================  ==============================================================  ===================================================
-   Covergroup         Bins                                                            Sampled
-   =================  ==============================================================  ===================================================
-   ``cg_outcome``     Every record status of the specification                        Every checked record
-   ``cg_decode``      AL, list size and their cross, early termination on or off      Every decoded entry
-                      crossed with found or not
-   ``cg_escalation``  Taken, not taken and found, not taken and failed                Entries of jobs starting at L = 2 with escalation on
-   ``cg_job``         One, two, three to eight and more entries per job, one outcome  Every decoded job
-                      or found and not found in one job
-   ``cg_skip``        Found map, early stop                                           Every ``SKIPPED`` record
-   ``cg_slot_stop``   Expected counts met or open, budget abort in a decode or        Slots with expected counts or ``BUDGET`` records
-                      before any decode
-   ``cg_irq_cause``   Every interrupt cause                                           ``IRQ_STATUS`` reads
-   ``cg_qchannel``    Accepted or denied, crossed with idle or mid-decode at the      Every ``qaccept_n`` fall and ``qdeny`` rise
-                      request
-   ``cg_reset``       Stream packet, descriptor burst, record write, tree walk,       Each reset of ``test-top-reset``,
-                      escalated decode, drain                                         ``test-top-midreset`` and ``test-top-ucicases``
-                                                                                      whose phase the ports and enables confirm
-   ``cg_uci_code``    Rate-matching mode at each N (the 14 that exist), PC bits       Every decoded UCI record
-                      (none, three without and with the weight bit), CRC6 and CRC11,
-                      list size, found or not, with the crosses of the PC and CRC
-                      classes and the outcome
-   ``cg_uci_outcome`` Every UCI record status (``SKIPPED`` cannot occur)              Every checked UCI record
-   ``cg_uci_slot``    UCI count clamped, 16 UCI jobs, UCI jobs beside a PBCH job      Every checked slot with UCI records
-                      and beside table entries
-   ``cg_uci_event``   Q-channel drain in a UCI decode, reset at the UCI descriptor    The directed UCI slots
-                      read, before the decode, in the tree walk and at the record
-                      write
-   =================  ==============================================================  ===================================================
+   ==================  ==============================================================  ===================================================
+   Covergroup          Bins                                                            Sampled
+   ==================  ==============================================================  ===================================================
+   ``cg_outcome``      Every record status of the specification                        Every checked record
+   ``cg_decode``       AL, list size and their cross, early termination on or off      Every decoded entry
+                       crossed with found or not
+   ``cg_escalation``   Taken, not taken and found, not taken and failed                Entries of jobs starting at L = 2 with escalation on
+   ``cg_job``          One, two, three to eight and more entries per job, one outcome  Every decoded job
+                       or found and not found in one job
+   ``cg_skip``         Found map, early stop                                           Every ``SKIPPED`` record
+   ``cg_slot_stop``    Expected counts met or open, budget abort in a decode or        Slots with expected counts or ``BUDGET`` records
+                       before any decode
+   ``cg_irq_cause``    Every interrupt cause                                           ``IRQ_STATUS`` reads
+   ``cg_qchannel``     Accepted or denied, crossed with idle or mid-decode at the      Every ``qaccept_n`` fall and ``qdeny`` rise
+                       request
+   ``cg_reset``        Stream packet, descriptor burst, record write, tree walk,       Each reset of ``test-top-reset``,
+                       escalated decode, drain                                         ``test-top-midreset`` and ``test-top-ucicases``
+                                                                                       whose phase the ports and enables confirm
+   ``cg_uci_code``     Rate-matching mode at each N (the 14 that exist), PC bits       Every decoded UCI record
+                       (none, three without and with the weight bit), CRC6 and CRC11,
+                       list size, found or not, with the crosses of the PC and CRC
+                       classes and the outcome
+   ``cg_uci_outcome``  Every UCI record status (``SKIPPED`` cannot occur)              Every checked UCI record
+   ``cg_uci_slot``     UCI count clamped, 16 UCI jobs, UCI jobs beside a PBCH job      Every checked slot with UCI records
+                       and beside table entries
+   ``cg_uci_event``    Q-channel drain in a UCI decode, reset at the UCI descriptor    The directed UCI slots
+                       read, before the decode, in the tree walk and at the record
+                       write
+   ==================  ==============================================================  ===================================================
 
 .. table:: Unit covergroups
 
