@@ -69,7 +69,34 @@ unit targets are described here and the top-level ones under Top level and Energ
   at N_ID^cell 0, 1007, 1023 and a random value, first store CCEs 0, 120 and random, all-zero,
   saturated and all-31 inputs, the floor at, above and below the sum, a missing CCE, cancel and
   reset mid-job. Their expected channel LLRs and sums come from ``nrPBCHPRBS`` and the
-  generator's own gather.
+  generator's own gather. UCI jobs take theirs from the model's ``uci.recover``, after its
+  channel order and rounding are checked against the generator's own.
+
+  The generator counts each run of LLRs that the fill takes at once (a REG word of a DCI or
+  PBCH job, a row of an 18 x 18 tile of a UCI job) by its first code position modulo 32 and its
+  length, and marks a run that wraps past the end of y in repetition. It adds UCI jobs, the one
+  with the most new runs first, until every run that some valid job of each code size and mode
+  can produce has been seen at N up to the build's N_MAX, and it writes no case file when one
+  is missing. A DCI word can only start at an even position, and all 16 are reached at
+  N = 512. Further UCI cases cover:
+
+  - the largest E of every w at every N, with random saturated LLRs, all +31, all -31 and
+    rounding ties, which includes E = 8,192 at N = 256 (w = 5) and at N = 512 (w = 4)
+  - E at a triangle number, one above and one below it, and with a last row of one cell, for T
+    from 6 (the smallest) to 128, multiples of 18 included
+  - back-to-back repetition jobs in alternating halves that take every ordered pair of distinct
+    w, with a DCI and a PBCH job among them
+  - jobs dropped by cancel (3 to 700 cycles in) or by reset, each followed in the same half by
+    a job of another kind, w or size, which starts within four cycles of the cancel
+
+  While a job fills, the testbench reads the other half every cycle, one group on port a and
+  another on port b, and in the chain every group of that half's code must be read on both
+  ports before ``rrec_done``. After ``rrec_done`` it reads every group of the new half on both
+  ports. Every read is compared with the model on every entry of the code. Each job must give
+  exactly one ``rrec_done`` and a dropped job none, the magnitude sum is checked on every job
+  with all CCEs written, and a UCI job fails when it takes more than 1,100 cycles from
+  acceptance to ``rrec_done``, the target at E = 8,192. The three builds run 751, 467 and 211
+  cases.
 - ``test-llrbuf`` checks saturation, every malformed packet kind, sealing and release, gaps,
   back-pressure, reset mid-packet and a beat in the first cycle after reset against a
   behavioural store.

@@ -7,6 +7,7 @@ uci.recover(), after checking its channel_order() and recover() against the func
 
 import argparse
 import sys
+from functools import lru_cache
 from pathlib import Path
 
 import numpy as np
@@ -33,6 +34,9 @@ UCI_A_MIN, UCI_A_MAX = 12, 140
 UCI_E_MAX = 8192
 UCI_N_MAX_LOG2 = 9  # the block's largest code, N = 1024 is INVALID
 PREP_CYCLES_TARGET = 1100  # acceptance to rrec_done at E = 8,192
+WINDOW = 32  # code positions of one window
+LANES = 18  # LLRs of a REG word and of a tile row
+ROUNDING_MAX = 5
 SUBBLOCK_PERM = [int(p) for p in subblock_interleaving(np.arange(32))]
 
 
@@ -491,7 +495,7 @@ def uci_model_expect(case):
 
 
 def make_uci_case(rng, a, e, llrs="random", missing=False, cancel=0, first_cce=None,
-                  limit=0, name=""):
+                  limit=PREP_CYCLES_TARGET, name=""):
     """UCI job on ceil(E/108) store CCEs from first_cce, LLR 108m + t in packet m at t.
 
     llrs is "random", "saturated" (both signs), "positive", "negative" or "halves" (-1, 0 and
@@ -550,6 +554,7 @@ def make_uci_case(rng, a, e, llrs="random", missing=False, cancel=0, first_cce=N
     }
 
 
+@lru_cache(maxsize=None)
 def uci_pairs():
     """Every valid (A, E) by (n, mode), and the largest E of each n."""
     by_code = {}
@@ -627,6 +632,251 @@ def build_uci_cases(rng):
     return mixed
 
 
+# WINDOW, TILE AND ROUNDING CASES
+# A bin is a run of LLRs that enters rate recovery at once, a REG word of a DCI or PBCH job or a
+# tile row of a UCI job, by its first position in y modulo 32 and its length. One more bin marks
+# a run that wraps past the end of y in repetition.
+BIN_LENGTHS = LANES + 1
+BIN_COUNT = WINDOW * BIN_LENGTHS + 1
+WRAP_BIN = BIN_COUNT - 1
+ABANDON_LATE = 700  # cycles into a job of E = 8,192, before its rrec_done
+
+
+@lru_cache(maxsize=None)
+def tile_rows(e):
+    """First position in e and length of every row of the 18 x 18 tiles, in bands of columns."""
+    side = triangle_side(e)
+    row = np.arange(side)
+    first = row * side - row * (row - 1) // 2
+    starts, lengths = [], []
+    for band in range(0, side, LANES):
+        rows = row[: side - band]
+        start = first[rows] + band
+        length = np.minimum(np.minimum(LANES, side - rows - band), e - start)
+        starts.append(start[length > 0])
+        lengths.append(length[length > 0])
+    return np.concatenate(starts), np.concatenate(lengths)
+
+
+def run_bins(mode, size, e, starts, lengths):
+    if mode == REPEAT:
+        position = starts % size
+    elif mode == PUNCTURE:
+        position = starts + size - e
+    else:
+        position = starts
+    bins = np.zeros(BIN_COUNT, dtype=bool)
+    bins[(position % WINDOW) * BIN_LENGTHS + lengths] = True
+    bins[WRAP_BIN] = mode == REPEAT and bool(np.any(position + lengths > size))
+    return bins
+
+
+def code_bins(uci, mode, size, e):
+    if uci:
+        return run_bins(mode, size, e, *tile_rows(e))
+    starts = np.arange(0, e, LANES)
+    return run_bins(mode, size, e, starts, np.full(len(starts), LANES))
+
+
+def code_key(case):
+    return ("UCI" if case.get("uci") else "DCI/PBCH", 1 << case["n_log2"], case["mode"])
+
+
+def covered_bins(cases):
+    """Bins of the jobs that fill their half, by code."""
+    covered = {}
+    for case in cases:
+        if case["missing"] or case.get("abandon", 0):
+            continue
+        key = code_key(case)
+        bins = code_bins(case.get("uci"), case["mode"], key[1], case["e"])
+        covered[key] = covered.get(key, np.zeros(BIN_COUNT, dtype=bool)) | bins
+    return covered
+
+
+def reachable_bins(n_max):
+    """Every bin that some valid job of each code can produce, at N up to n_max."""
+    reachable = {}
+    for al in AL_CODES:
+        e = LLRS_PER_CCE * al
+        for a in range(12, min(140, e - 24) + 1):
+            n_log2, mode = rm_params(a + 24, e)
+            key = ("DCI/PBCH", 1 << n_log2, mode)
+            if key[1] <= n_max and key not in reachable:
+                reachable[key] = code_bins(False, mode, key[1], e)
+    for (n_log2, mode), pairs in uci_pairs()[0].items():
+        if (1 << n_log2) <= n_max:
+            bins = np.zeros(BIN_COUNT, dtype=bool)
+            for e in sorted({e for _, e in pairs}):
+                bins |= code_bins(True, mode, 1 << n_log2, e)
+            reachable[("UCI", 1 << n_log2, mode)] = bins
+    return reachable
+
+
+def window_cases(rng, cases, n_max):
+    """UCI jobs that reach the bins left, the job with the most new bins first."""
+    covered = covered_bins(cases)
+    added = []
+    for (n_log2, mode), pairs in sorted(uci_pairs()[0].items()):
+        size = 1 << n_log2
+        if size > n_max:
+            continue
+        payloads = {}
+        for a, e in pairs:
+            payloads.setdefault(e, []).append(a)
+        lengths = sorted(payloads)
+        table = np.array([code_bins(True, mode, size, e) for e in lengths])
+        have = covered.get(("UCI", size, mode), np.zeros(BIN_COUNT, dtype=bool)).copy()
+        while True:
+            gain = (table & ~have).sum(axis=1)
+            if gain.max() == 0:
+                break
+            choice = int(rng.choice(np.flatnonzero(gain == gain.max())))
+            e = lengths[choice]
+            a = int(rng.choice(payloads[e]))
+            added.append(make_uci_case(rng, a, e, name=f"uci-window-n{size}-{MODE_NAMES[mode]}"))
+            have |= table[choice]
+    return added
+
+
+def repetition_pairs(n_max, smallest=32):
+    """Valid (A, E) of UCI repetition by w, at N from smallest to n_max."""
+    by_rounding = {}
+    for (n_log2, mode), pairs in sorted(uci_pairs()[0].items()):
+        if mode == REPEAT and smallest <= (1 << n_log2) <= n_max:
+            for a, e in pairs:
+                w = repetition_rounding(e, 1 << n_log2)
+                by_rounding.setdefault(w, []).append((a, e, 1 << n_log2))
+    return by_rounding
+
+
+def rounding_cases(rng, n_max):
+    """The largest E of every w at every N, saturated of both signs and on rounding ties."""
+    largest = {}
+    for w, pairs in repetition_pairs(n_max).items():
+        for a, e, size in pairs:
+            best = largest.setdefault((size, w), [0, []])
+            if e > best[0]:
+                best[:] = [e, []]
+            if e == best[0]:
+                best[1].append(a)
+    cases = []
+    for (size, w), (e, payloads) in sorted(largest.items()):
+        for llrs in ["saturated", "positive", "negative", "halves"]:
+            a = int(rng.choice(payloads))
+            cases.append(make_uci_case(rng, a, e, llrs=llrs, name=f"uci-w{w}-n{size}-{llrs}"))
+    return cases
+
+
+def triangle_cases(rng, n_max):
+    """E at a triangle number, one above, with a last row of one cell, for T from 6 to 128."""
+    lengths = set()
+    for side in [6, 7, 17, 18, 19, 20, 35, 36, 37, 54, 55, 90, 91, 126, 127, 128]:
+        low = side * (side - 1) // 2 + 1
+        high = min(side * (side + 1) // 2, UCI_E_MAX)
+        row = np.arange(side)
+        single = [int(q) + 1 for q in row * side - row * (row - 1) // 2 if low <= q + 1 <= high]
+        lengths |= {low, high, high - 1, min(single), max(single)}
+    cases = []
+    for e in sorted(lengths):
+        payloads = [a for a in range(UCI_A_MIN, UCI_A_MAX + 1)
+                    if uci_valid(a, e) and (1 << rm_params(uci_k(a), e, 10)[0]) <= n_max]
+        if payloads:
+            a = int(rng.choice(payloads))
+            cases.append(make_uci_case(rng, a, e, name=f"uci-triangle-t{triangle_side(e)}-e{e}"))
+    return cases
+
+
+def pair_walk(values):
+    """A walk that takes every ordered pair of distinct values once (Hierholzer)."""
+    unused = {v: [u for u in values if u != v] for v in values}
+    stack, walk = [values[0]], []
+    while stack:
+        if unused[stack[-1]]:
+            stack.append(unused[stack[-1]].pop())
+        else:
+            walk.append(stack.pop())
+    return walk[::-1]
+
+
+def rounding_chain(rng, n_max):
+    """Back-to-back UCI repetition jobs, each w after every other w, a DCI and a PBCH job among
+    them. Each job after the first must see the other half read in full during its fill."""
+    by_rounding = repetition_pairs(n_max, smallest=min(256, n_max))
+    cases = []
+    for w in pair_walk(sorted(by_rounding)):
+        a, e, size = by_rounding[w][int(rng.integers(len(by_rounding[w])))]
+        cases.append(make_uci_case(rng, a, e, name=f"uci-chain-w{w}-n{size}"))
+        if n_max >= 512 and w == ROUNDING_MAX and not any(c["pbch"] for c in cases):
+            cases.append(make_pbch_case(rng, int(rng.integers(0, 8)), int(rng.integers(0, 1008)),
+                                        int(rng.integers(0, 121)), name="pbch-chain"))
+        if n_max >= 512 and w == ROUNDING_MAX - 1 and not any(c["al"] == 16 for c in cases
+                                                              if not c.get("uci")):
+            dci = make_case(rng, fit_geometry(rng, 16), 16, random_a(rng, 16))
+            add_sums(rng, [dci])
+            cases.append(dci)
+    for case in cases[1:]:
+        case["full_read"] = True
+    return cases
+
+
+def abandon_cases(rng, n_max):
+    """Preparations dropped part way by cancel or by reset, each followed by a clean job of
+    another kind, w or N in the same half."""
+    def uci(a, e):
+        return lambda: make_uci_case(rng, a, e)
+
+    def dci(al):
+        def make():
+            case = make_case(rng, fit_geometry(rng, al), al, random_a(rng, al))
+            add_sums(rng, [case])
+            return case
+        return make
+
+    def pbch():
+        return make_pbch_case(rng, int(rng.integers(0, 8)), int(rng.integers(0, 1008)),
+                              int(rng.integers(0, 121)))
+
+    plan = [
+        (uci(12, 8192), 3, uci(40, 1000)),
+        (uci(20, 8192), 200, dci(1)),
+        (uci(12, 8192), ABANDON_LATE, uci(12, 25)),
+        (uci(50, 8192), 500, uci(12, 1000)),
+        (dci(16), 60, uci(16, 2000)),
+        (pbch, 30, uci(30, 600)),
+        (uci(12, 50), 10, dci(1)),
+        (uci(12, 130), 20, uci(12, 32)),
+        (uci(12, 8192), -400, uci(12, 256)),
+        (dci(8), -20, uci(16, 2000)),
+        (uci(12, 100), -15, dci(1)),
+    ]
+    cases = []
+    for first, cycles, second in plan:
+        pair = [first(), second()]
+        if all((1 << case["n_log2"]) <= n_max for case in pair):
+            pair[0]["abandon"] = cycles
+            if pair[0].get("uci") or pair[0]["pbch"]:
+                pair[0]["name"] = "abandon-" + ("uci" if pair[0].get("uci") else "pbch")
+            cases += pair
+    return cases
+
+
+def check_coverage(cases, n_max):
+    """Names of the codes whose reachable bins the cases leave out, with the number left."""
+    covered = covered_bins(cases)
+    short = []
+    for key, bins in sorted(reachable_bins(n_max).items()):
+        left = int((bins & ~covered.get(key, np.zeros(BIN_COUNT, dtype=bool))).sum())
+        if left:
+            short.append(f"{key[0]} N {key[1]} {MODE_NAMES[key[2]]}: {left} bins")
+    rounding = set(repetition_pairs(n_max))
+    seen = {repetition_rounding(c["e"], 1 << c["n_log2"]) for c in cases
+            if c.get("uci") and c["mode"] == REPEAT and not c["missing"]}
+    if rounding - seen:
+        short.append(f"w {sorted(rounding - seen)}")
+    return short
+
+
 def write_cases(cases, path):
     with open(path, "w") as out:
         out.write(f"# {len(cases)} cases\n")
@@ -647,6 +897,7 @@ def write_cases(cases, path):
                 f"{int(case['below'])}\n"
             )
             out.write(f"uci {int(case.get('uci', False))} {case.get('limit', 0)}\n")
+            out.write(f"flow {case.get('abandon', 0)} {int(case.get('full_read', False))}\n")
             out.write(f"words {len(case['addresses'])}\n")
             for address, word in zip(case["addresses"], case["words"]):
                 out.write(f"{address} " + " ".join(str(int(v)) for v in word) + "\n")
@@ -675,6 +926,14 @@ def main():
     cases += build_uci_cases(uci_rng)
     cases = [c for c in cases if (1 << c["n_log2"]) <= args.n_max]
 
+    # A fourth generator for the window, tile and rounding cases, which follow the build's N_MAX
+    extra_rng = np.random.default_rng(args.seed + 3)
+    cases += rounding_cases(extra_rng, args.n_max)
+    cases += triangle_cases(extra_rng, args.n_max)
+    cases += rounding_chain(extra_rng, args.n_max)
+    cases += abandon_cases(extra_rng, args.n_max)
+    cases += window_cases(extra_rng, cases, args.n_max)
+
     downlink = [case for case in cases if not case.get("uci")]
     mismatches = sum(not model_check(case) for case in downlink)
     if mismatches:
@@ -693,6 +952,11 @@ def main():
                  and model_coreset(case["geo"]).valid_geometry() == bool(case["name"])]
     if misplaced:
         print(f"gen_cases: cases {misplaced} have the wrong geometry validity", file=sys.stderr)
+        return 1
+
+    short = check_coverage(cases, args.n_max)
+    if short:
+        print(f"gen_cases: bins not reached, {'; '.join(short)}", file=sys.stderr)
         return 1
 
     write_cases(cases, args.out)

@@ -49,9 +49,15 @@ module tb_atl_rrec
   // CHANNEL MEMORY MODEL
   // Known contents of each half, -1000 where the design is free.
   int expected_chan[2][NMax];
+  int known_groups[2] = '{0, 0};  // groups of the code last filled in each half
   int chan_errors = 0;
   logic background_en = 1'b0;
   logic background_half;
+
+  task automatic forget_half(input logic half);
+    for (int i = 0; i < NMax; i++) expected_chan[half][i] = -1000;
+    known_groups[half] = 0;
+  endtask
 
   task automatic check_group(input logic half, input int group, input llr_t data[PeNum],
                              input string what);
@@ -68,35 +74,81 @@ module tb_atl_rrec
     end
   endtask
 
-  // Random decoder reads of the half that is not being filled
+  // Rate recovery works on a job from its acceptance to rrec_done
+  logic filling = 1'b0;
+  int   done_pulses = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || job.cancel || job.rrec_done) filling <= 1'b0;
+    else if (job.rrec_valid && job.rrec_ready) filling <= 1'b1;
+    if (rst_n && job.rrec_done) done_pulses <= done_pulses + 1;
+  end
+
+  // Decoder reads of the half that is not being filled, one read a cycle. A sweep takes
+  // every group of the half's code on port a and, at a random offset, on port b.
+  bit swept_a[NMax/PeNum];
+  bit swept_b[NMax/PeNum];
+
+  task automatic clear_sweep();
+    for (int g = 0; g < NMax / PeNum; g++) begin
+      swept_a[g] = 1'b0;
+      swept_b[g] = 1'b0;
+    end
+  endtask
+
+  function automatic bit swept_in_full(input logic half);
+    if (known_groups[half] == 0) return 0;
+    for (int g = 0; g < known_groups[half]; g++) if (!swept_a[g] || !swept_b[g]) return 0;
+    return 1;
+  endfunction
+
   initial begin
+    bit   reading = 0;
+    bit   read_filling;
+    logic read_half;
+    int   read_a;
+    int   read_b;
+    int   step = 0;
+    int   offset = 0;
     chan.en = 1'b0;
     chan.half = 1'b0;
     chan.addr_a = '0;
     chan.addr_b = '0;
     forever begin
       @(negedge clk);
-      if (background_en && ($urandom_range(0, 1) == 1)) begin
-        logic [4:0] addr_a;
-        logic [4:0] addr_b;
-        logic half;
+      if (reading) begin
         llr_t data_a[PeNum];
         llr_t data_b[PeNum];
-        addr_a = 5'($urandom_range(0, Groups - 1));
-        addr_b = 5'($urandom_range(0, Groups - 1));
-        half = background_half;
-        chan.en = 1'b1;
-        chan.half = half;
-        chan.addr_a = addr_a;
-        chan.addr_b = addr_b;
-        @(negedge clk);
-        chan.en = 1'b0;
         for (int i = 0; i < PeNum; i++) begin
           data_a[i] = chan.data_a[i];
           data_b[i] = chan.data_b[i];
         end
-        check_group(half, int'(addr_a), data_a, "background");
-        check_group(half, int'(addr_b), data_b, "background");
+        check_group(read_half, read_a, data_a, "background a");
+        check_group(read_half, read_b, data_b, "background b");
+        if (read_filling && filling) begin
+          swept_a[read_a] = 1'b1;
+          swept_b[read_b] = 1'b1;
+        end
+        chan.en = 1'b0;
+        reading = 0;
+      end
+      if (background_en) begin
+        int groups;
+        groups = (known_groups[background_half] != 0) ? known_groups[background_half] : Groups;
+        if (step >= groups) begin
+          step   = 0;
+          offset = $urandom_range(0, groups - 1);
+        end
+        read_half = background_half;
+        read_a = step;
+        read_b = (step + offset) % groups;
+        read_filling = filling;
+        chan.en = 1'b1;
+        chan.half = read_half;
+        chan.addr_a = 5'(read_a);
+        chan.addr_b = 5'(read_b);
+        reading = 1;
+        step++;
       end
     end
   end
@@ -127,6 +179,8 @@ module tb_atl_rrec
     bit below;
     bit uci;
     int limit;  // preparation cycles, 0 for none
+    int abandon;  // cancel after this many cycles, reset if negative, 0 for a clean job
+    bit full_read;  // the other half must be read in full on both ports during the fill
     int word_count;
     int address[StoreWords];
     int llrs[StoreWords][LlrsPerReg];
@@ -181,6 +235,9 @@ module tb_atl_rrec
     void'($fscanf(fd, "%s", token));
     c.uci   = 1'(read_int());
     c.limit = read_int();
+    void'($fscanf(fd, "%s", token));
+    c.abandon   = read_int();
+    c.full_read = 1'(read_int());
     void'($fscanf(fd, "%s", token));
     c.word_count = read_int();
     for (int w = 0; w < c.word_count; w++) begin
@@ -303,23 +360,26 @@ module tb_atl_rrec
     end
   endtask
 
+  // Every group of the code on both ports, a upwards and b downwards
   task automatic read_back(ref case_t c, input logic half);
-    for (int g = 0; g < c.n / PeNum; g += 2) begin
+    int groups;
+    groups = c.n / PeNum;
+    for (int g = 0; g < groups; g++) begin
       llr_t data_a[PeNum];
       llr_t data_b[PeNum];
       @(negedge clk);
       chan.en = 1'b1;
       chan.half = half;
       chan.addr_a = 5'(g);
-      chan.addr_b = 5'(g + 1);
+      chan.addr_b = 5'(groups - 1 - g);
       @(negedge clk);
       chan.en = 1'b0;
       for (int i = 0; i < PeNum; i++) begin
         data_a[i] = chan.data_a[i];
         data_b[i] = chan.data_b[i];
       end
-      check_group(half, g, data_a, "read back");
-      check_group(half, g + 1, data_b, "read back");
+      check_group(half, g, data_a, "read back a");
+      check_group(half, groups - 1 - g, data_b, "read back b");
     end
   endtask
 
@@ -382,17 +442,28 @@ module tb_atl_rrec
       repeat (3) @(negedge clk);
       rst_n = 1'b1;
       reads_before = reads;
+      forget_half(!chan_half);
+      clear_sweep();
+      done_pulses = 0;
       drive_job(c, chan_half, 1);
     end else begin
       background_half = !chan_half;
       @(negedge clk);
       background_en = 1'b1;
+      clear_sweep();
+      done_pulses = 0;
       drive_job(c, chan_half);
     end
     wait_done(done, missing, llr_sum, below, cycles);
     @(negedge clk);
     background_en = 1'b0;
     repeat (2) @(negedge clk);
+
+    if (c.full_read && !swept_in_full(!chan_half)) begin
+      $display("  case %0d: half %0d not read in full on both ports during the fill", c.index,
+               !chan_half);
+      ok = 0;
+    end
 
     if (!done) begin
       $display("  case %0d: no done within %0d cycles", c.index, JobTimeout);
@@ -416,7 +487,13 @@ module tb_atl_rrec
         ok = 0;
       end
       for (int i = 0; i < NMax; i++) expected_chan[chan_half][i] = (i < c.n) ? c.d[i] : -1000;
+      known_groups[chan_half] = c.n / PeNum;
       read_back(c, chan_half);
+    end
+
+    if (done_pulses != 1) begin
+      $display("  case %0d: %0d done pulses", c.index, done_pulses);
+      ok = 0;
     end
 
     if (c.uci && !c.missing && (c.limit != 0) && (done_cycle - accept_cycle > c.limit)) begin
@@ -458,6 +535,56 @@ module tb_atl_rrec
     end
   endtask
 
+  // A job dropped part way, by cancel or by reset. The next job fills the same half, after a
+  // cancel within four cycles, so a row still in flight must not reach it.
+  task automatic abandon_case(ref case_t c, input logic chan_half);
+    string label;
+    bit ok;
+    ok = 1;
+    label = (c.name == "") ? $sformatf("%0d", c.index) : $sformatf("%0d %s", c.index, c.name);
+    load_store(c);
+    chan_errors = 0;
+    background_half = !chan_half;
+    @(negedge clk);
+    background_en = 1'b1;
+    done_pulses   = 0;
+    drive_job(c, chan_half);
+    if (c.abandon > 0) begin
+      repeat (c.abandon) @(negedge clk);
+      job.cancel = 1'b1;
+      @(negedge clk);
+      job.cancel = 1'b0;
+      background_en = 1'b0;
+    end else begin
+      repeat (-c.abandon - 1) @(negedge clk);
+      background_en = 1'b0;
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      forget_half(!chan_half);
+    end
+    forget_half(chan_half);
+    if (done_pulses != 0) begin
+      $display("  case %0d: %0d done pulses for a dropped job", c.index, done_pulses);
+      ok = 0;
+    end
+    if (chan_errors != 0) begin
+      $display("  case %0d: %0d channel entries differ", c.index, chan_errors);
+      ok = 0;
+    end
+    chan_errors = 0;
+    if (ok) passed++;
+    else begin
+      failed++;
+      $display("FAIL case %s: %s after %0d cycles", label, (c.abandon > 0) ? "cancel" : "reset",
+               (c.abandon > 0) ? c.abandon : -c.abandon);
+    end
+    $display("case %s: %s after %0d cycles, N %0d mode %0d", label,
+             (c.abandon > 0) ? "cancel" : "reset", (c.abandon > 0) ? c.abandon : -c.abandon, c.n,
+             c.mode);
+  endtask
+
   // MAIN
   initial begin
     string path;
@@ -488,8 +615,11 @@ module tb_atl_rrec
     while (read_case(
         c
     )) begin
-      run_case(c, chan_half);
-      chan_half = !chan_half;
+      if (c.abandon != 0) abandon_case(c, chan_half);
+      else begin
+        run_case(c, chan_half);
+        chan_half = !chan_half;
+      end
     end
 
     $display("%0d passed, %0d failed", passed, failed);
