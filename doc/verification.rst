@@ -894,7 +894,7 @@ state cases stay counted as missed.
 
 Every exclusion is a row of ``dv/coverage/exclusions.tsv`` (file, line or range, reason), and a
 row that matches no point fails the report. Only code that cannot run is excluded. The rows hold the
-sub-block permutation functions of ``atl_rrec_fill``, the triangle table of ``atl_rrec_tile``
+sub-block permutation functions of ``atl_rrec_fill_select``, the triangle table of ``atl_rrec_tile``
 and the constant function of ``atl_out_pbch``, which are called only in ``localparam``
 declarations and so run at elaboration.
 

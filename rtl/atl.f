@@ -41,6 +41,10 @@ rtl/sched/atl_sched_dispatch.sv
 rtl/sched/atl_sched_prep.sv
 rtl/sched/atl_sched_dec.sv
 rtl/sched/atl_sched.sv
+rtl/rrec/atl_rrec_fill_window.sv
+rtl/rrec/atl_rrec_fill_select.sv
+rtl/rrec/atl_rrec_fill_store.sv
+rtl/rrec/atl_rrec_fill_read.sv
 rtl/rrec/atl_rrec_fill.sv
 rtl/rrec/atl_rrec_tile.sv
 rtl/rrec/atl_rrec.sv

@@ -174,6 +174,7 @@ package atl_pkg;
 
   typedef logic [UciIdxWidth-1:0] uci_idx_t;
   typedef logic [PcRegWidth-1:0] pc_reg_t;
+  typedef logic signed [ChSumWidth-1:0] ch_sum_t;
 
   // CONSTRUCTION CACHE
   localparam int unsigned CacheEntries = 4;

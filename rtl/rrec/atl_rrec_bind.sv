@@ -33,8 +33,8 @@ bind atl_rrec atl_rrec_chk #(
     .stage_busy(tile_busy || fill_busy || mag_valid || word_sum_valid),
     .fill_init(fill_init),
     .round_bits(round_bits),
-    .read_a(u_fill.group_a),
-    .read_b(u_fill.group_b),
+    .read_a(u_fill.u_read.group_a),
+    .read_b(u_fill.u_read.group_b),
     .chan_data_a(chan.data_a),
     .chan_data_b(chan.data_b)
 );
