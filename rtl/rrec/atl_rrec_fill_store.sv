@@ -44,14 +44,26 @@ module atl_rrec_fill_store
   end
 
   // COMBINE
+  // The stored value of the fill half, the initial value or zero is taken as one AND-OR of
+  // three terms ahead of the adder, where a select per half, a repetition select and an
+  // initialization select behind the adder would each cost a multiplexer per bit.
+  logic [1:0] add_half;  // the half's stored value is added
+
+  for (genvar h = 0; h < 2; h++) begin : g_add
+    assign add_half[h] = repeat_mode && !init_q && (fill_half_q == 1'(h));
+  end
+
   ch_sum_t [N_MAX-1:0] entry_next;
 
   for (genvar k = 0; k < N_MAX; k++) begin : g_entry
-    ch_sum_t old_value;
+    ch_sum_t base;
+    ch_sum_t term;
 
-    assign old_value = stored[k/PeNum][fill_half_q][k%PeNum];
-    assign entry_next[k] = repeat_mode ? old_value + ch_sum_t'(entry_value[k])
-        : ch_sum_t'(entry_value[k]);
+    assign base = (stored[k/PeNum][0][k%PeNum] & {ChSumWidth{add_half[0]}})
+        | (stored[k/PeNum][1][k%PeNum] & {ChSumWidth{add_half[1]}})
+        | (init_value & {ChSumWidth{init_q}});
+    assign term = init_q ? '0 : ch_sum_t'(entry_value[k]);
+    assign entry_next[k] = base + term;
   end
 
   // Channel halves, split by decoder group to keep each array small
@@ -62,8 +74,7 @@ module atl_rrec_fill_store
       for (int h = 0; h < 2; h++) begin
         for (int i = 0; i < PeNum; i++) begin
           if (fill_half_q == 1'(h)) begin
-            if (init_q) bank[h][i] <= init_value;
-            else if (entry_write[g*PeNum+i]) bank[h][i] <= entry_next[g*PeNum+i];
+            if (init_q || entry_write[g*PeNum+i]) bank[h][i] <= entry_next[g*PeNum+i];
           end
         end
       end
