@@ -372,6 +372,19 @@ they stay in flops. Each decoder group of sixteen entries of both halves is its 
 352 bits. The bundle ranking holds 48 positions and indices (720 bits) and needs every entry
 at once.
 
+The fill stage ``atl_rrec_fill`` is split into four modules, so that a hierarchical synthesis
+reports each group on its own:
+
+- ``atl_rrec_fill_window`` descrambles the word and places its eighteen lanes on 32 window
+  slots by y position modulo 32, with the two 32-position blocks that the slots fall in.
+  Each slot indexes the lanes directly. A rotation of the lanes by the first slot in five
+  fixed steps mapped to slightly more cells.
+- ``atl_rrec_fill_select`` gives every channel entry the slot of its own y position for
+  each of the five code sizes, and takes the one of the job's N.
+- ``atl_rrec_fill_store`` holds the entries of both halves with their initial value and
+  combining adders.
+- ``atl_rrec_fill_read`` is the decoder read port with the rounding shift.
+
 A UCI job is gathered from ``ceil(E/108)`` store CCEs from its first CCE. The written-map
 check takes a mask with bit m set for 108m < E, registered at acceptance, which needs no
 division. The LLRs are not descrambled. ``atl_rrec_tile`` undoes the channel interleaver
@@ -410,6 +423,19 @@ bits and adds its new term to its own stored value. Eighteen consecutive positio
 meet the same entry, since N is at least 32, and consecutive rows are combined in
 consecutive cycles from the registered values.
 
+The adder of an entry takes one AND-OR of three terms as its first operand: the stored value
+of the fill half in repetition, the initial value in the cycle after ``init``, or zero. Its
+second operand is the new term, which is zero in the initialization cycle, so the entry
+always writes the adder's output. Separate selects for the half, for repetition and for
+initialization cost a multiplexer per bit each.
+
+We kept one adder per entry. A combiner per window slot needs only 32 adders, but each must
+read the old value of its target entry in the fill half. Over the five sizes a slot can
+target 21 to 29 entries at N_MAX = 512 and 5 to 7 at N_MAX = 128, so the read is an AND-OR
+of 816 entry terms of 11 bits for each half at N_MAX = 512 (200 at N_MAX = 128). That is
+about as large as the adders it replaces, and it would put a wide select ahead of the adder
+in the write path.
+
 A UCI repetition sum is rounded by w bits when the decoder reads it, and we fold the rounding
 into the fill and the read:
 
@@ -426,7 +452,9 @@ The read port selects the group in both halves and then takes the half and its w
 as one of twelve fixed shifts. The one-hot w of each half is a register, and the half select
 settles while the group select is still running, so the shift adds one AND-OR level after
 the group select. A shifter per half after the group select missed the ``chan_addr_a``
-budget by 6 ps.
+budget by 6 ps. Taking the half first on every entry, ahead of the group select, is larger,
+because synthesis already folds the half into the decoded terms of the group select and the
+half select then costs a multiplexer per stored bit.
 
 The port keeps the low byte with no clamp. A rounded UCI value is within +-31, and a DCI or
 PBCH sum has at most four terms of +-31, so it never passes 124. The checker asserts on
