@@ -42,7 +42,10 @@ rtl/sched/atl_sched_prep.sv
 rtl/sched/atl_sched_dec.sv
 rtl/sched/atl_sched.sv
 rtl/rrec/atl_rrec_fill.sv
+rtl/rrec/atl_rrec_tile_buffer.sv
 rtl/rrec/atl_rrec_tile.sv
+rtl/rrec/atl_rrec_gather.sv
+rtl/rrec/atl_rrec_sum.sv
 rtl/rrec/atl_rrec.sv
 rtl/cons/atl_cons_node.sv
 rtl/cons/atl_cons_store.sv

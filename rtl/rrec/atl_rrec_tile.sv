@@ -345,10 +345,8 @@ module atl_rrec_tile
     end
   end
 
-  // READ DATA
-  // Step fields travel with the request and meet the data two cycles later. The data is
-  // registered as it lands, because it comes from the store macros through a select and its
-  // port budget leaves no room for the word shift behind it.
+  // READ STEPS
+  // Step fields travel with the request and meet the data two cycles later.
   typedef struct packed {
     logic read_high;
     logic use_kept;
@@ -363,8 +361,7 @@ module atl_rrec_tile
   step_t step_now;
   step_t [2:0] step_pipe;
   logic [2:0] step_valid;
-  reg_word_t landed_word;
-  logic word_landed;
+  step_t landed;
 
   assign step_now = '{
           read_high: read_high,
@@ -378,68 +375,41 @@ module atl_rrec_tile
       };
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      step_valid  <= '0;
-      word_landed <= 1'b0;
-    end else begin
-      step_valid  <= {step_valid[1:0], fire};
-      word_landed <= read_valid;
-    end
+    if (!rst_n || flush) step_valid <= '0;
+    else step_valid <= {step_valid[1:0], fire};
   end
 
   always_ff @(posedge clk) begin
     step_pipe <= {step_pipe[1:0], step_now};
-    if (read_valid) landed_word <= read_data;
   end
-
-  // The word that holds the end of a column run is the start of its run in the next tile,
-  // so it is kept per column and the next tile reads one word per column.
-  step_t landed;
-  reg_word_t [Lanes-1:0] kept;
-  reg_word_t previous;
-  reg_word_t low_word;
-  ch_llr_t [2*Lanes-1:0] joined;
-  ch_llr_t [Lanes-1:0] run;
 
   assign landed = step_pipe[2];
-
-  always_comb begin
-    if (landed.use_kept) low_word = kept[landed.column];
-    else if (landed.from_previous) low_word = previous;
-    else low_word = landed_word;
-
-    joined = {landed_word, low_word};
-    run = '0;
-    for (int a = 0; a < Lanes; a++) begin
-      for (int o = 0; o < Lanes; o++) begin
-        if (landed.offset == offset_t'(o)) run[a] = joined[o+a];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (word_landed) previous <= landed_word;
-    if (word_landed && landed.read_high) kept[landed.column] <= landed_word;
-  end
 
   // TILE BUFFERS
   // Two tiles, one filling by columns while the other drains by rows
   logic [Slots-1:0] full;
   logic drain_slot;
   column_t drain_row;
-  ch_llr_t [Slots-1:0][Lanes-1:0][Lanes-1:0] view;
+  logic drain_fire;
 
-  for (genvar s = 0; s < Slots; s++) begin : g_slot
-    ch_llr_t [Lanes-1:0][Lanes-1:0] cells;  // row, column
-
-    always_ff @(posedge clk) begin
-      if (step_valid[2] && landed.column_end && (landed.slot == 1'(s))) begin
-        for (int a = 0; a < Lanes; a++) cells[a][landed.column] <= run[a];
-      end
-    end
-
-    assign view[s] = cells;
-  end
+  atl_rrec_tile_buffer u_buffer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .read_valid(read_valid),
+      .read_data(read_data),
+      .landed_read_high(landed.read_high),
+      .landed_use_kept(landed.use_kept),
+      .landed_from_previous(landed.from_previous),
+      .landed_column(landed.column),
+      .landed_offset(landed.offset),
+      .write(step_valid[2] && landed.column_end),
+      .write_slot(landed.slot),
+      .drain_fire(drain_fire),
+      .drain_slot(drain_slot),
+      .drain_row(drain_row),
+      .row_llr(row_llr)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || (phase != PH_RUN)) begin
@@ -461,7 +431,6 @@ module atl_rrec_tile
   side_t row_length;
   side_t row_remain;
   side_t drain_base;
-  logic drain_fire;
   logic drain_last;
 
   assign drain_fire = (phase == PH_RUN) && full[drain_slot];
@@ -515,7 +484,6 @@ module atl_rrec_tile
 
   always_ff @(posedge clk) begin
     if (drain_fire) begin
-      row_llr   <= view[drain_slot][drain_row];
       row_pos   <= row_start_now + e_t'(drain_base);
       row_count <= (row_remain >= side_t'(Lanes)) ? CountWidth'(Lanes) : CountWidth'(row_remain);
     end

@@ -1,0 +1,100 @@
+// Read data side of the channel deinterleaver, from the landed store word to the tile rows.
+module atl_rrec_tile_buffer
+  import atl_pkg::*;
+#(
+    localparam int unsigned Lanes = LlrsPerReg,  // 18, one tile side
+    localparam int unsigned ColumnWidth = 5,
+    localparam int unsigned OffsetWidth = 5
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    input logic read_valid,
+    input reg_word_t read_data,
+
+    // Step fields of the word that landed in the previous cycle
+    input logic landed_read_high,
+    input logic landed_use_kept,
+    input logic landed_from_previous,
+    input logic [ColumnWidth-1:0] landed_column,
+    input logic [OffsetWidth-1:0] landed_offset,
+
+    input logic write,
+    input logic write_slot,
+
+    input logic drain_fire,
+    input logic drain_slot,
+    input logic [ColumnWidth-1:0] drain_row,
+    output ch_llr_t [Lanes-1:0] row_llr
+);
+
+  localparam int unsigned Slots = 2;
+
+  typedef logic [OffsetWidth-1:0] offset_t;
+  typedef logic [ColumnWidth-1:0] column_t;
+
+  // READ DATA
+  // The data is registered as it lands, because it comes from the store macros through a
+  // select and its port budget leaves no room for the word shift behind it.
+  reg_word_t landed_word;
+  logic word_landed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) word_landed <= 1'b0;
+    else word_landed <= read_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid) landed_word <= read_data;
+  end
+
+  // The word that holds the end of a column run is the start of its run in the next tile,
+  // so it is kept per column and the next tile reads one word per column.
+  reg_word_t [Lanes-1:0] kept;
+  reg_word_t previous;
+  reg_word_t low_word;
+  ch_llr_t [2*Lanes-1:0] joined;
+  ch_llr_t [Lanes-1:0] run;
+
+  always_comb begin
+    if (landed_use_kept) low_word = kept[landed_column];
+    else if (landed_from_previous) low_word = previous;
+    else low_word = landed_word;
+
+    joined = {landed_word, low_word};
+    run = '0;
+    for (int a = 0; a < Lanes; a++) begin
+      for (int o = 0; o < Lanes; o++) begin
+        if (landed_offset == offset_t'(o)) run[a] = joined[o+a];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_landed) previous <= landed_word;
+    if (word_landed && landed_read_high) kept[landed_column] <= landed_word;
+  end
+
+  // TILE BUFFERS
+  // Two tiles, one filling by columns while the other drains by rows
+  ch_llr_t [Slots-1:0][Lanes-1:0][Lanes-1:0] view;
+
+  for (genvar s = 0; s < Slots; s++) begin : g_slot
+    ch_llr_t [Lanes-1:0][Lanes-1:0] cells;  // row, column
+
+    always_ff @(posedge clk) begin
+      if (write && (write_slot == 1'(s))) begin
+        for (int a = 0; a < Lanes; a++) cells[a][landed_column] <= run[a];
+      end
+    end
+
+    assign view[s] = cells;
+  end
+
+  // ROW READ
+  always_ff @(posedge clk) begin
+    if (drain_fire) row_llr <= view[drain_slot][drain_row];
+  end
+
+endmodule
