@@ -14,6 +14,7 @@ bind atl_rrec_tile atl_rrec_tile_chk u_atl_rrec_tile_chk (
     .step_read_high(step_pipe[1].read_high),
     .step_write(step_valid[2] && landed.column_end),
     .step_slot(landed.slot),
+    .step_offset(landed.offset),
     .full(full),
     .pending(pending),
     .issue_done(issue_done),

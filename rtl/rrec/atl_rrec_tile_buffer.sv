@@ -31,7 +31,6 @@ module atl_rrec_tile_buffer
 
   localparam int unsigned Slots = 2;
 
-  typedef logic [OffsetWidth-1:0] offset_t;
   typedef logic [ColumnWidth-1:0] column_t;
 
   // READ DATA
@@ -55,20 +54,21 @@ module atl_rrec_tile_buffer
   reg_word_t previous;
   reg_word_t low_word;
   ch_llr_t [2*Lanes-1:0] joined;
+  ch_llr_t [OffsetWidth:0][2*Lanes-1:0] shifted;
   ch_llr_t [Lanes-1:0] run;
 
+  // Run shifter, one level per offset bit
   always_comb begin
     if (landed_use_kept) low_word = kept[landed_column];
     else if (landed_from_previous) low_word = previous;
     else low_word = landed_word;
 
     joined = {landed_word, low_word};
-    run = '0;
-    for (int a = 0; a < Lanes; a++) begin
-      for (int o = 0; o < Lanes; o++) begin
-        if (landed_offset == offset_t'(o)) run[a] = joined[o+a];
-      end
+    shifted[0] = joined;
+    for (int k = 0; k < OffsetWidth; k++) begin
+      shifted[k+1] = landed_offset[k] ? shifted[k] >> ((1 << k) * ChLlrWidth) : shifted[k];
     end
+    run = shifted[OffsetWidth][Lanes-1:0];
   end
 
   always_ff @(posedge clk) begin

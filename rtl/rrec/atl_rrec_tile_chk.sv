@@ -18,6 +18,7 @@ module atl_rrec_tile_chk
     input logic step_read_high,
     input logic step_write,
     input logic step_slot,
+    input logic [4:0] step_offset,
     input logic [1:0] full,
     input logic [1:0] pending,
     input logic issue_done,
@@ -59,6 +60,11 @@ module atl_rrec_tile_chk
   a_fill_free_tile :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       step_write |-> pending[step_slot] && !full[step_slot]);
+
+  // The run shifter has no level for offsets of 18 and above
+  a_run_offset_range :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      step_write |-> step_offset < 5'(Lanes));
 
   a_no_read_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n || flush) read_req |-> running);
