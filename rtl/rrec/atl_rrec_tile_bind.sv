@@ -15,9 +15,12 @@ bind atl_rrec_tile atl_rrec_tile_chk u_atl_rrec_tile_chk (
     .step_write(step_valid[2] && landed.column_end),
     .step_slot(landed.slot),
     .step_offset(landed.offset),
+    .step_line(landed.column),
     .full(full),
     .pending(pending),
     .issue_done(issue_done),
+    .drain_slot(drain_slot),
+    .drain_row(drain_row),
     .row_valid(row_valid),
     .row_count(row_count),
     .done(done)

@@ -29,8 +29,6 @@ module atl_rrec_tile_buffer
     output ch_llr_t [Lanes-1:0] row_llr
 );
 
-  localparam int unsigned Slots = 2;
-
   typedef logic [ColumnWidth-1:0] column_t;
 
   // READ DATA
@@ -76,25 +74,35 @@ module atl_rrec_tile_buffer
     if (word_landed && landed_read_high) kept[landed_column] <= landed_word;
   end
 
-  // TILE BUFFERS
-  // Two tiles, one filling by columns while the other drains by rows
-  ch_llr_t [Slots-1:0][Lanes-1:0][Lanes-1:0] view;
+  // TILE BUFFER
+  // The two slots share one buffer. A slot 0 tile is written by columns and drained by rows,
+  // and a slot 1 tile is written by rows and drained by columns. Line b of a new tile is
+  // written no earlier than the drain reads line b of the tile before it, because the next
+  // tile starts only when the slot before is released and the drain then never waits.
+  ch_llr_t [Lanes-1:0][Lanes-1:0] cells;  // row, column
 
-  for (genvar s = 0; s < Slots; s++) begin : g_slot
-    ch_llr_t [Lanes-1:0][Lanes-1:0] cells;  // row, column
-
-    always_ff @(posedge clk) begin
-      if (write && (write_slot == 1'(s))) begin
-        for (int a = 0; a < Lanes; a++) cells[a][landed_column] <= run[a];
+  always_ff @(posedge clk) begin
+    if (write) begin
+      for (int x = 0; x < Lanes; x++) begin
+        for (int y = 0; y < Lanes; y++) begin
+          if (!write_slot && (landed_column == column_t'(y))) cells[x][y] <= run[x];
+          if (write_slot && (landed_column == column_t'(x))) cells[x][y] <= run[y];
+        end
       end
     end
-
-    assign view[s] = cells;
   end
 
-  // ROW READ
+  // LINE READ
+  ch_llr_t [Lanes-1:0] row_cells;
+  ch_llr_t [Lanes-1:0] column_cells;
+
+  always_comb begin
+    row_cells = cells[drain_row];
+    for (int x = 0; x < Lanes; x++) column_cells[x] = cells[x][drain_row];
+  end
+
   always_ff @(posedge clk) begin
-    if (drain_fire) row_llr <= view[drain_slot][drain_row];
+    if (drain_fire) row_llr <= drain_slot ? column_cells : row_cells;
   end
 
 endmodule

@@ -19,9 +19,12 @@ module atl_rrec_tile_chk
     input logic step_write,
     input logic step_slot,
     input logic [4:0] step_offset,
+    input logic [4:0] step_line,
     input logic [1:0] full,
     input logic [1:0] pending,
     input logic issue_done,
+    input logic drain_slot,
+    input logic [4:0] drain_row,
 
     input logic row_valid,
     input logic [4:0] row_count,
@@ -60,6 +63,11 @@ module atl_rrec_tile_chk
   a_fill_free_tile :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       step_write |-> pending[step_slot] && !full[step_slot]);
+
+  // The slots share one buffer, so a line is written only once the tile before has drained it.
+  a_line_drained :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      step_write && full[!step_slot] |-> (drain_slot != step_slot) && (step_line <= drain_row));
 
   // The run shifter has no level for offsets of 18 and above
   a_run_offset_range :
