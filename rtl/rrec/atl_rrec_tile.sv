@@ -166,7 +166,6 @@ module atl_rrec_tile
   // Per column of the band, captured on the first tile
   store_addr_t [Lanes-1:0] column_word;
   offset_t [Lanes-1:0] column_offset;
-  side_t [Lanes-1:0] column_length;
 
   side_t band_base;
   side_t tile_base;
@@ -177,8 +176,9 @@ module atl_rrec_tile
   side_t length_now;
   side_t remain;
   offset_t count_now;
-  side_t next_length;
   side_t walk_next;
+  side_t column_cap;
+  side_t column_length;
   logic need_low;
   logic need_high;
   logic two_reads;
@@ -197,12 +197,15 @@ module atl_rrec_tile
   assign column_index = band_base + side_t'(column);
   assign next_index = column_index + 1'b1;
 
-  always_comb begin
-    next_length = '0;
-    for (int b = 1; b < Lanes; b++) begin
-      if (column + 1'b1 == column_t'(b)) next_length = column_length[b];
-    end
+  // Lengths of columns j and j + 1
+  side_t walk_cap;
 
+  assign column_cap = (column_index < last_cells) ? last_row + 1'b1 : last_row;
+  assign column_length = (column_cap < side - column_index) ? column_cap : side - column_index;
+  assign walk_cap = (next_index < last_cells) ? last_row + 1'b1 : last_row;
+  assign walk_next = (walk_cap < side - next_index) ? walk_cap : side - next_index;
+
+  always_comb begin
     if (tile == '0) begin
       word_now   = walk_word;
       offset_now = walk_offset;
@@ -210,7 +213,7 @@ module atl_rrec_tile
     end else begin
       word_now   = column_word[column] + store_addr_t'(tile);
       offset_now = column_offset[column];
-      length_now = column_length[column];
+      length_now = column_length;
     end
   end
 
@@ -224,7 +227,7 @@ module atl_rrec_tile
   assign column_end = second || !two_reads;
 
   assign next_active = (column != column_t'(Lanes - 1)) && (next_index < side)
-      && ((tile == '0) || (next_length > tile_base));
+      && ((tile == '0) || (walk_next > tile_base));
   assign tile_end = column_end && !next_active;
   assign tile_start = (column == '0) && !second;
 
@@ -235,12 +238,6 @@ module atl_rrec_tile
   assign fire = (phase == PH_RUN) && !issue_done && (!tile_start || !pending[fill_slot]);
   assign read_req = fire && (second || need_low || need_high);
   assign read_addr = read_high ? word_now + 1'b1 : word_now;
-
-  // Length of column j + 1 on the first tile of a band
-  side_t walk_cap;
-
-  assign walk_cap  = (next_index < last_cells) ? last_row + 1'b1 : last_row;
-  assign walk_next = (walk_cap < side - next_index) ? walk_cap : side - next_index;
 
   always_ff @(posedge clk) begin
     if (phase == PH_LENGTH) begin
@@ -281,7 +278,6 @@ module atl_rrec_tile
     if (fire && column_end && (tile == '0)) begin
       column_word[column]   <= walk_word;
       column_offset[column] <= walk_offset;
-      column_length[column] <= walk_length;
     end
     if (fire && (tile == '0) && tile_start) band_rows <= walk_length;
   end
