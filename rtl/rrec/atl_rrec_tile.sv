@@ -397,6 +397,7 @@ module atl_rrec_tile
       .landed_read_high(landed.read_high),
       .landed_use_kept(landed.use_kept),
       .landed_from_previous(landed.from_previous),
+      .landed_column_end(landed.column_end),
       .landed_column(landed.column),
       .landed_offset(landed.offset),
       .write(step_valid[2] && landed.column_end),

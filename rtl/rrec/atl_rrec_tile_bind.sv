@@ -15,6 +15,7 @@ bind atl_rrec_tile atl_rrec_tile_chk u_atl_rrec_tile_chk (
     .step_write(step_valid[2] && landed.column_end),
     .step_slot(landed.slot),
     .step_offset(landed.offset),
+    .step_low_kept(landed.use_kept || landed.from_previous),
     .step_line(landed.column),
     .full(full),
     .pending(pending),

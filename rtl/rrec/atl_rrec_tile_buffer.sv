@@ -17,6 +17,7 @@ module atl_rrec_tile_buffer
     input logic landed_read_high,
     input logic landed_use_kept,
     input logic landed_from_previous,
+    input logic landed_column_end,
     input logic [ColumnWidth-1:0] landed_column,
     input logic [OffsetWidth-1:0] landed_offset,
 
@@ -47,9 +48,10 @@ module atl_rrec_tile_buffer
   end
 
   // The word that holds the end of a column run is the start of its run in the next tile,
-  // so it is kept per column and the next tile reads one word per column.
-  reg_word_t [Lanes-1:0] kept;
-  reg_word_t previous;
+  // so it is kept per column and the next tile reads one word per column. The first of two
+  // reads on the first tile waits in the same place. Lane 0 is not kept, because a low word
+  // from here always comes with an offset of 1 or more.
+  ch_llr_t [Lanes-1:0][Lanes-1:1] kept;
   reg_word_t low_word;
   ch_llr_t [2*Lanes-1:0] joined;
   ch_llr_t [OffsetWidth:0][2*Lanes-1:0] shifted;
@@ -57,8 +59,7 @@ module atl_rrec_tile_buffer
 
   // Run shifter, one level per offset bit
   always_comb begin
-    if (landed_use_kept) low_word = kept[landed_column];
-    else if (landed_from_previous) low_word = previous;
+    if (landed_use_kept || landed_from_previous) low_word = {kept[landed_column], ch_llr_t'(0)};
     else low_word = landed_word;
 
     joined = {landed_word, low_word};
@@ -70,8 +71,9 @@ module atl_rrec_tile_buffer
   end
 
   always_ff @(posedge clk) begin
-    if (word_landed) previous <= landed_word;
-    if (word_landed && landed_read_high) kept[landed_column] <= landed_word;
+    if (word_landed && (landed_read_high || !landed_column_end)) begin
+      kept[landed_column] <= landed_word[RegWordWidth-1:ChLlrWidth];
+    end
   end
 
   // TILE BUFFER

@@ -19,6 +19,7 @@ module atl_rrec_tile_chk
     input logic step_write,
     input logic step_slot,
     input logic [4:0] step_offset,
+    input logic step_low_kept,
     input logic [4:0] step_line,
     input logic [1:0] full,
     input logic [1:0] pending,
@@ -73,6 +74,11 @@ module atl_rrec_tile_chk
   a_run_offset_range :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       step_write |-> step_offset < 5'(Lanes));
+
+  // Lane 0 of a kept word is not stored
+  a_kept_offset :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      step_write && step_low_kept |-> step_offset != '0);
 
   a_no_read_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n || flush) read_req |-> running);
