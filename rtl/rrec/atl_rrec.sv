@@ -40,7 +40,6 @@ module atl_rrec
   logic job_pbch;
   logic job_uci;
   e_t job_e;
-  logic [StoreCces-1:0] job_uci_cces;  // bit m set for 108m < E
   logic [2:0] job_phase;
   llr_sum_t job_floor;
 
@@ -56,13 +55,6 @@ module atl_rrec
   // A PBCH job is gathered as AL 8 in a one-symbol non-interleaved CORESET based at its first
   // store CCE, and the slot's CORESET registers play no part. A UCI job takes the same base.
   coreset_t pbch_geometry;
-  logic [StoreCces-1:0] uci_cces;
-
-  always_comb begin
-    for (int m = 0; m < StoreCces; m++) begin
-      uci_cces[m] = (EWidth + 1)'(m * LlrsPerCce) < (EWidth + 1)'(job.job.e);
-    end
-  end
 
   always_comb begin
     pbch_geometry = '0;
@@ -82,7 +74,6 @@ module atl_rrec
       job_pbch <= job.job.pbch;
       job_uci <= job.job.uci;
       job_e <= job.job.e;
-      job_uci_cces <= uci_cces;
       job_phase <= job.job.pbch_phase;
       job_floor <= llr_sum_t'(slot.ctx[job.job.ctx].pbch_floor);
       if (job.job.pbch || job.job.uci) begin
@@ -128,11 +119,18 @@ module atl_rrec
 
   // WRITTEN MAP CHECK
   logic [StoreCces-1:0] al_mask;
+  logic [StoreCces-1:0] uci_mask;  // bit m set for 108m < E
   logic [StoreCces-1:0] candidate_mask;
   logic missing;
 
+  always_comb begin
+    for (int m = 0; m < StoreCces; m++) begin
+      uci_mask[m] = (EWidth + 1)'(m * LlrsPerCce) < (EWidth + 1)'(job_e);
+    end
+  end
+
   assign al_mask = StoreCces'((StoreCces'(1) << al_cces(job_al)) - 1'b1);
-  assign candidate_mask = (job_uci ? job_uci_cces : al_mask) << start_cce;
+  assign candidate_mask = (job_uci ? uci_mask : al_mask) << start_cce;
   assign missing = |(candidate_mask & ~llr.written[job_half]);
 
   // Tile rows of a UCI job
