@@ -82,9 +82,23 @@ module atl_rrec_tile
 
   logic [SideSteps-1:0] side_probe;
   logic [TailSteps-1:0] tail_probe;
+  logic [SideSteps-1:0] triangle_index;
+  e_t triangle_value;
 
   assign side_probe = side_minus_one | (SideSteps'(1) << (SideSteps - 1 - int'(step)));
   assign tail_probe = tail | (TailSteps'(1) << (TailSteps - 1 - int'(step)));
+
+  // One table read a cycle serves every setup phase
+  always_comb begin
+    case (phase)
+      PH_SIDE:  triangle_index = side_probe;
+      PH_EMPTY: triangle_index = side_minus_one;
+      PH_TAIL:  triangle_index = SideSteps'(tail_probe);
+      default:  triangle_index = SideSteps'(tail);
+    endcase
+  end
+
+  assign triangle_value = Triangle[triangle_index];
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -126,18 +140,18 @@ module atl_rrec_tile
 
     case (phase)
       PH_SIDE: begin
-        if (Triangle[side_probe] < e_q) side_minus_one <= side_probe;
+        if (triangle_value < e_q) side_minus_one <= side_probe;
       end
       PH_EMPTY: begin
         side  <= side_t'(side_minus_one) + 1'b1;
-        empty <= Triangle[side_minus_one] + e_t'(side_minus_one) + 1'b1 - e_q;
+        empty <= triangle_value + e_t'(side_minus_one) + 1'b1 - e_q;
       end
       PH_TAIL: begin
-        if (Triangle[tail_probe] <= empty) tail <= tail_probe;
+        if (triangle_value <= empty) tail <= tail_probe;
       end
       PH_LAST: begin
         last_row   <= side - side_t'(tail) - 1'b1;
-        last_cells <= side_t'(tail) + 1'b1 - side_t'(empty - Triangle[tail]);
+        last_cells <= side_t'(tail) + 1'b1 - side_t'(empty - triangle_value);
       end
       default: ;
     endcase
