@@ -366,6 +366,8 @@ reads one REG word per cycle in the order of 3GPP TS 38.211 section 7.3.2.5. The
 sequence starts from a state advanced 1600 steps by a constant GF(2) matrix and steps
 eighteen bits per cycle. A job takes 5 cycles of setup, one cycle per bundle, 6 x AL reads
 and about four cycles to drain, which is 17 to 19 cycles at AL 1 and 122 to 154 at AL 16.
+The listing, ranking and read order are placed in ``atl_rrec_gather``, and the magnitude sum
+in ``atl_rrec_sum``.
 
 The channel halves are written eighteen entries per cycle and read two groups at a time, so
 they stay in flops. Each decoder group of sixteen entries of both halves is its own array of
@@ -373,29 +375,41 @@ they stay in flops. Each decoder group of sixteen entries of both halves is its 
 at once.
 
 A UCI job is gathered from ``ceil(E/108)`` store CCEs from its first CCE. The written-map
-check takes a mask with bit m set for 108m < E, registered at acceptance, which needs no
-division. The LLRs are not descrambled. ``atl_rrec_tile`` undoes the channel interleaver
-through 18 x 18 tiles of the triangle. A column of the triangle is a run of consecutive
-stream LLRs, and its part inside a tile lies in at most two consecutive REG words. A row
-holds consecutive positions of e. Each tile row therefore enters the bit-selection recovery
-with its own starting position and lane count, where a DCI word takes the running position.
+check takes a mask with bit m set for 108m < E, formed from the registered E in the check
+cycle, which needs no division. The LLRs are not descrambled. ``atl_rrec_tile`` undoes the
+channel interleaver through 18 x 18 tiles of the triangle, and its read data side with the
+kept words and the tile buffer is placed in ``atl_rrec_tile_buffer``. A column of the triangle
+is a run of consecutive stream LLRs, and its part inside a tile lies in at most two
+consecutive REG words. A row holds consecutive positions of e. Each tile row therefore enters
+the bit-selection recovery with its own starting position and lane count, where a DCI word
+takes the running position.
 
 - Setup. T comes from a seven-step binary search over a constant table of triangle numbers,
   and a four-step search over the same table gives the number m of empty rows at the end.
-  The last row R = T - 1 - m holds c cells and every row above it is full. Column j then
-  holds min(R + 1, T - j) cells below c and min(R, T - j) from c on. Setup takes 14 cycles.
+  The searches and the two steps between them read the table once a cycle, so one read port
+  serves them all. The last row R = T - 1 - m holds c cells and every row above it is full.
+  Column j then holds min(R + 1, T - j) cells below c and min(R, T - j) from c on. Setup
+  takes 14 cycles.
 - Walk. The tiles are taken in bands of eighteen columns from the left, and within a band
   from the top. The stream start of a column is kept as a REG word and an offset in it. On
   the first tile of a band it is stepped by the column length, held in the same form, with
-  adders and compares only.
+  adders and compares only. Later tiles compute the length of a column from its index by
+  the rule above, so only the word and the offset are kept per column.
 - Fill. A tile fills one column per cycle. The REG word holding the end of a column's run
   also holds the start of its run in the next tile. It is kept for each of the eighteen
-  columns, and later tiles read one word per column or none. On the first tile of a band a
-  column whose run starts inside a word takes two reads. Each word is registered as it
-  arrives, because the read data port leaves no time for the shift, and the two words are
-  then shifted by the run's offset into the tile column.
-- Drain. The other tile drains one row per cycle while the next one fills. The row's
-  position in e is a running sum of the row lengths.
+  columns, and later tiles read one word per column or none. A run that starts in a kept
+  word has an offset of at least 1, so lane 0 is not kept. On the first tile of a band a
+  column whose run starts inside a word takes two reads, and the first word waits in the
+  column's kept word. Each word is registered as it arrives, because the read data port
+  leaves no time for the shift. The two words are then shifted by the run's offset into the
+  tile column, through five levels of two-way selects.
+- Drain. A tile drains one row per cycle while the next one fills. Both share one 18 x 18
+  buffer, and the tiles take two slots in turn. A slot 0 tile is written by columns and
+  drained by rows, and a slot 1 tile is written by rows and drained by columns. A tile
+  starts only when the tile two before it has drained, and the drain then never waits, so
+  line b of a tile is written no earlier than the drain reads line b of the tile before
+  it. The tile checker asserts this. The row's position in e is a running sum of the row
+  lengths.
 - Sum. The magnitude sum takes the drained rows, which hold each LLR once, and not the
   store words, some of which are read twice.
 
