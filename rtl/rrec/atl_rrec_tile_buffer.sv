@@ -54,20 +54,21 @@ module atl_rrec_tile_buffer
   ch_llr_t [Lanes-1:0][Lanes-1:1] kept;
   reg_word_t low_word;
   ch_llr_t [2*Lanes-1:0] joined;
-  ch_llr_t [OffsetWidth:0][2*Lanes-1:0] shifted;
   ch_llr_t [Lanes-1:0] run;
 
   // Run shifter, one level per offset bit
   always_comb begin
+    ch_llr_t [2*Lanes-1:0] shifted;
+
     if (landed_use_kept || landed_from_previous) low_word = {kept[landed_column], ch_llr_t'(0)};
     else low_word = landed_word;
 
-    joined = {landed_word, low_word};
-    shifted[0] = joined;
+    joined  = {landed_word, low_word};
+    shifted = joined;
     for (int k = 0; k < OffsetWidth; k++) begin
-      shifted[k+1] = landed_offset[k] ? shifted[k] >> ((1 << k) * ChLlrWidth) : shifted[k];
+      if (landed_offset[k]) shifted = shifted >> ((1 << k) * ChLlrWidth);
     end
-    run = shifted[OffsetWidth][Lanes-1:0];
+    run = shifted[Lanes-1:0];
   end
 
   always_ff @(posedge clk) begin
