@@ -395,8 +395,8 @@ module atl_rrec_tile
 
   assign landed = step_pipe[2];
 
-  // TILE BUFFERS
-  // Two tiles, one filling by columns while the other drains by rows
+  // TILE BUFFER
+  // Two tiles in one buffer, one filling while the other drains
   logic [Slots-1:0] full;
   logic drain_slot;
   column_t drain_row;
