@@ -46,7 +46,10 @@ rtl/rrec/atl_rrec_fill_select.sv
 rtl/rrec/atl_rrec_fill_store.sv
 rtl/rrec/atl_rrec_fill_read.sv
 rtl/rrec/atl_rrec_fill.sv
+rtl/rrec/atl_rrec_tile_buffer.sv
 rtl/rrec/atl_rrec_tile.sv
+rtl/rrec/atl_rrec_gather.sv
+rtl/rrec/atl_rrec_sum.sv
 rtl/rrec/atl_rrec.sv
 rtl/cons/atl_cons_node.sv
 rtl/cons/atl_cons_store.sv

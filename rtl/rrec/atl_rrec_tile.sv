@@ -82,9 +82,23 @@ module atl_rrec_tile
 
   logic [SideSteps-1:0] side_probe;
   logic [TailSteps-1:0] tail_probe;
+  logic [SideSteps-1:0] triangle_index;
+  e_t triangle_value;
 
   assign side_probe = side_minus_one | (SideSteps'(1) << (SideSteps - 1 - int'(step)));
   assign tail_probe = tail | (TailSteps'(1) << (TailSteps - 1 - int'(step)));
+
+  // One table read a cycle serves every setup phase
+  always_comb begin
+    case (phase)
+      PH_SIDE:  triangle_index = side_probe;
+      PH_EMPTY: triangle_index = side_minus_one;
+      PH_TAIL:  triangle_index = SideSteps'(tail_probe);
+      default:  triangle_index = SideSteps'(tail);
+    endcase
+  end
+
+  assign triangle_value = Triangle[triangle_index];
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -126,18 +140,18 @@ module atl_rrec_tile
 
     case (phase)
       PH_SIDE: begin
-        if (Triangle[side_probe] < e_q) side_minus_one <= side_probe;
+        if (triangle_value < e_q) side_minus_one <= side_probe;
       end
       PH_EMPTY: begin
         side  <= side_t'(side_minus_one) + 1'b1;
-        empty <= Triangle[side_minus_one] + e_t'(side_minus_one) + 1'b1 - e_q;
+        empty <= triangle_value + e_t'(side_minus_one) + 1'b1 - e_q;
       end
       PH_TAIL: begin
-        if (Triangle[tail_probe] <= empty) tail <= tail_probe;
+        if (triangle_value <= empty) tail <= tail_probe;
       end
       PH_LAST: begin
         last_row   <= side - side_t'(tail) - 1'b1;
-        last_cells <= side_t'(tail) + 1'b1 - side_t'(empty - Triangle[tail]);
+        last_cells <= side_t'(tail) + 1'b1 - side_t'(empty - triangle_value);
       end
       default: ;
     endcase
@@ -166,7 +180,6 @@ module atl_rrec_tile
   // Per column of the band, captured on the first tile
   store_addr_t [Lanes-1:0] column_word;
   offset_t [Lanes-1:0] column_offset;
-  side_t [Lanes-1:0] column_length;
 
   side_t band_base;
   side_t tile_base;
@@ -177,8 +190,9 @@ module atl_rrec_tile
   side_t length_now;
   side_t remain;
   offset_t count_now;
-  side_t next_length;
   side_t walk_next;
+  side_t column_cap;
+  side_t column_length;
   logic need_low;
   logic need_high;
   logic two_reads;
@@ -197,12 +211,15 @@ module atl_rrec_tile
   assign column_index = band_base + side_t'(column);
   assign next_index = column_index + 1'b1;
 
-  always_comb begin
-    next_length = '0;
-    for (int b = 1; b < Lanes; b++) begin
-      if (column + 1'b1 == column_t'(b)) next_length = column_length[b];
-    end
+  // Lengths of columns j and j + 1
+  side_t walk_cap;
 
+  assign column_cap = (column_index < last_cells) ? last_row + 1'b1 : last_row;
+  assign column_length = (column_cap < side - column_index) ? column_cap : side - column_index;
+  assign walk_cap = (next_index < last_cells) ? last_row + 1'b1 : last_row;
+  assign walk_next = (walk_cap < side - next_index) ? walk_cap : side - next_index;
+
+  always_comb begin
     if (tile == '0) begin
       word_now   = walk_word;
       offset_now = walk_offset;
@@ -210,7 +227,7 @@ module atl_rrec_tile
     end else begin
       word_now   = column_word[column] + store_addr_t'(tile);
       offset_now = column_offset[column];
-      length_now = column_length[column];
+      length_now = column_length;
     end
   end
 
@@ -224,7 +241,7 @@ module atl_rrec_tile
   assign column_end = second || !two_reads;
 
   assign next_active = (column != column_t'(Lanes - 1)) && (next_index < side)
-      && ((tile == '0) || (next_length > tile_base));
+      && ((tile == '0) || (walk_next > tile_base));
   assign tile_end = column_end && !next_active;
   assign tile_start = (column == '0) && !second;
 
@@ -235,12 +252,6 @@ module atl_rrec_tile
   assign fire = (phase == PH_RUN) && !issue_done && (!tile_start || !pending[fill_slot]);
   assign read_req = fire && (second || need_low || need_high);
   assign read_addr = read_high ? word_now + 1'b1 : word_now;
-
-  // Length of column j + 1 on the first tile of a band
-  side_t walk_cap;
-
-  assign walk_cap  = (next_index < last_cells) ? last_row + 1'b1 : last_row;
-  assign walk_next = (walk_cap < side - next_index) ? walk_cap : side - next_index;
 
   always_ff @(posedge clk) begin
     if (phase == PH_LENGTH) begin
@@ -281,7 +292,6 @@ module atl_rrec_tile
     if (fire && column_end && (tile == '0)) begin
       column_word[column]   <= walk_word;
       column_offset[column] <= walk_offset;
-      column_length[column] <= walk_length;
     end
     if (fire && (tile == '0) && tile_start) band_rows <= walk_length;
   end
@@ -345,10 +355,8 @@ module atl_rrec_tile
     end
   end
 
-  // READ DATA
-  // Step fields travel with the request and meet the data two cycles later. The data is
-  // registered as it lands, because it comes from the store macros through a select and its
-  // port budget leaves no room for the word shift behind it.
+  // READ STEPS
+  // Step fields travel with the request and meet the data two cycles later.
   typedef struct packed {
     logic read_high;
     logic use_kept;
@@ -363,8 +371,7 @@ module atl_rrec_tile
   step_t step_now;
   step_t [2:0] step_pipe;
   logic [2:0] step_valid;
-  reg_word_t landed_word;
-  logic word_landed;
+  step_t landed;
 
   assign step_now = '{
           read_high: read_high,
@@ -378,68 +385,42 @@ module atl_rrec_tile
       };
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      step_valid  <= '0;
-      word_landed <= 1'b0;
-    end else begin
-      step_valid  <= {step_valid[1:0], fire};
-      word_landed <= read_valid;
-    end
+    if (!rst_n || flush) step_valid <= '0;
+    else step_valid <= {step_valid[1:0], fire};
   end
 
   always_ff @(posedge clk) begin
     step_pipe <= {step_pipe[1:0], step_now};
-    if (read_valid) landed_word <= read_data;
   end
-
-  // The word that holds the end of a column run is the start of its run in the next tile,
-  // so it is kept per column and the next tile reads one word per column.
-  step_t landed;
-  reg_word_t [Lanes-1:0] kept;
-  reg_word_t previous;
-  reg_word_t low_word;
-  ch_llr_t [2*Lanes-1:0] joined;
-  ch_llr_t [Lanes-1:0] run;
 
   assign landed = step_pipe[2];
 
-  always_comb begin
-    if (landed.use_kept) low_word = kept[landed.column];
-    else if (landed.from_previous) low_word = previous;
-    else low_word = landed_word;
-
-    joined = {landed_word, low_word};
-    run = '0;
-    for (int a = 0; a < Lanes; a++) begin
-      for (int o = 0; o < Lanes; o++) begin
-        if (landed.offset == offset_t'(o)) run[a] = joined[o+a];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (word_landed) previous <= landed_word;
-    if (word_landed && landed.read_high) kept[landed.column] <= landed_word;
-  end
-
-  // TILE BUFFERS
-  // Two tiles, one filling by columns while the other drains by rows
+  // TILE BUFFER
+  // Two tiles in one buffer, one filling while the other drains
   logic [Slots-1:0] full;
   logic drain_slot;
   column_t drain_row;
-  ch_llr_t [Slots-1:0][Lanes-1:0][Lanes-1:0] view;
+  logic drain_fire;
 
-  for (genvar s = 0; s < Slots; s++) begin : g_slot
-    ch_llr_t [Lanes-1:0][Lanes-1:0] cells;  // row, column
-
-    always_ff @(posedge clk) begin
-      if (step_valid[2] && landed.column_end && (landed.slot == 1'(s))) begin
-        for (int a = 0; a < Lanes; a++) cells[a][landed.column] <= run[a];
-      end
-    end
-
-    assign view[s] = cells;
-  end
+  atl_rrec_tile_buffer u_buffer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .read_valid(read_valid),
+      .read_data(read_data),
+      .landed_read_high(landed.read_high),
+      .landed_use_kept(landed.use_kept),
+      .landed_from_previous(landed.from_previous),
+      .landed_column_end(landed.column_end),
+      .landed_column(landed.column),
+      .landed_offset(landed.offset),
+      .write(step_valid[2] && landed.column_end),
+      .write_slot(landed.slot),
+      .drain_fire(drain_fire),
+      .drain_slot(drain_slot),
+      .drain_row(drain_row),
+      .row_llr(row_llr)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || (phase != PH_RUN)) begin
@@ -461,7 +442,6 @@ module atl_rrec_tile
   side_t row_length;
   side_t row_remain;
   side_t drain_base;
-  logic drain_fire;
   logic drain_last;
 
   assign drain_fire = (phase == PH_RUN) && full[drain_slot];
@@ -515,7 +495,6 @@ module atl_rrec_tile
 
   always_ff @(posedge clk) begin
     if (drain_fire) begin
-      row_llr   <= view[drain_slot][drain_row];
       row_pos   <= row_start_now + e_t'(drain_base);
       row_count <= (row_remain >= side_t'(Lanes)) ? CountWidth'(Lanes) : CountWidth'(row_remain);
     end
