@@ -79,24 +79,30 @@ elab:
 # The OpenROAD flow takes the whole block or one unit (SYN_TOP) from one config and SDC.
 # A unit goes through its flat-port wrapper in syn/atl_syn_units.sv (SYN_TOP=atl_sc_syn), and
 # SYN_PARAMS takes the lint form, for example SYN_PARAMS="L_MAX=2 N_MAX=512".
+# SYN_HIER=1 keeps every module of a unit wrapper in its own netlist module, in a work folder
+# ending in _hier, and make synth-report then gives the cells, flops and area of each instance.
+# Such a netlist is for the report only, and make pnr-unit refuses it.
 SYN_TOP ?= atl_top
 SYN_PARAMS ?=
+SYN_HIER ?= 0
+$(if $(filter-out 0 1,$(SYN_HIER)),$(error SYN_HIER must be 0 or 1))
 SYN_TAG ?= $(subst $(SPACE),,$(foreach param,$(SYN_PARAMS),_$(subst =,,$(param))))
 SYN_LIST ?= $(RTL_F)
 SYN_FILES = $(shell grep -v '^\s*$$' $(SYN_LIST) | sed 's|^|$(ROOT)/|') \
   $(if $(filter-out atl_top,$(SYN_TOP)),$(ROOT)/syn/atl_syn_units.sv)
-SYN_WORK = $(BUILD)/syn/$(SYN_TOP)$(SYN_TAG)
+SYN_WORK = $(BUILD)/syn/$(SYN_TOP)$(SYN_TAG)$(if $(filter 1,$(SYN_HIER)),_hier)
 SYN_CORES ?= 4
 SYN_REPORT_DIR ?=
 ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-  WORK_HOME=$(SYN_WORK) SYN_ROOT=$(ROOT) SYN_TOP=$(SYN_TOP) SYN_TAG=$(SYN_TAG) \
+  WORK_HOME=$(SYN_WORK) SYN_ROOT=$(ROOT) SYN_TOP=$(SYN_TOP) SYN_TAG=$(SYN_TAG) SYN_HIER=$(SYN_HIER) \
   SYN_PARAMS="$(subst =, ,$(SYN_PARAMS))" SYN_FILES="$(SYN_FILES)" NUM_CORES=$(SYN_CORES)
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	TMPDIR=/tmp $(ORFS) synth
 
-# Counts, area and slow-corner slack per unit of the netlist in SYN_WORK
+# Counts, area and slow-corner slack per unit of the netlist in SYN_WORK, and the counts and
+# area per module instance of a hierarchical netlist
 synth-report:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@libs=$$($(ORFS) -s --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
@@ -110,6 +116,7 @@ PNR_REPORT_OUT ?= $(BUILD)/pnr
 
 pnr-unit:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test "$(SYN_HIER)" = 0 || { echo "a layout run takes the flat netlist, so SYN_HIER must be 0"; exit 1; }
 	@mkdir -p $(SYN_WORK)
 	TMPDIR=/tmp $(ORFS) > $(SYN_WORK)/flow.log 2>&1 || { tail -n 40 $(SYN_WORK)/flow.log; exit 1; }
 	$(MAKE) --no-print-directory pnr-report

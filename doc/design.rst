@@ -927,7 +927,9 @@ Synthesis
 and mapped flat. ``atl_top`` is mapped module by module, because the final ABC pass does not
 get through the flat netlist of the whole block within an hour. ``make synth-report`` times
 the netlist with OpenSTA at the slow corner under the same SDC and prints the cells, flops,
-macros, area and worst path of every unit.
+macros, area and worst path of every unit. With ``SYN_HIER=1`` a unit wrapper is mapped with
+every module kept, in a work folder of its own, and the report adds the cells, flops and area
+of each module instance.
 
 The report times data pins only, so the paths from ``rst_n`` into the units are not in it.
 They are timed in the layouts, once the reset is buffered.

@@ -98,6 +98,98 @@ def read_stat(path):
     return cells, area, leaves
 
 
+def read_modules(path):
+    """Leaf cell counts and area of each module section of a hierarchical statistics report."""
+    with open(path) as handle:
+        text = handle.read()
+    modules = {}
+    for name, body in re.findall(r"^=== (.+?) ===\n(.*?)(?=^=== |\Z)", text, re.M | re.S):
+        if name == "design hierarchy":
+            continue
+        name = name.lstrip("\\")
+        need(name not in modules, f"{path}: two sections for module {name}")
+        cells, area, types = None, None, {}
+        for line in (line.strip() for line in body.splitlines()):
+            total = re.fullmatch(r"(\d+)\s+\S+\s+cells", line)
+            row = re.fullmatch(r"(\d+)\s+[-+.0-9Ee]+\s+([A-Za-z]\w*)", line)
+            chip = re.fullmatch(r"Chip area for module '\\?(\S+)': ([0-9.]+)", line)
+            if total:
+                need(cells is None, f"{path}: two cell totals for module {name}")
+                cells = int(total[1])
+            elif row and cells is not None and LEAF.search(row[2]):
+                types[row[2]] = types.get(row[2], 0) + int(row[1])
+            elif chip:
+                need(chip[1] == name, f"{path}: area of {chip[1]} in the section of {name}")
+                area = float(chip[2])
+        need(area is not None, f"{path}: no chip area for module {name}")
+        # A module of submodules alone has no cell lines, and the netlist must agree.
+        need(cells is None or sum(types.values()) == cells,
+             f"{path}: cell list of module {name} sums to {sum(types.values())}, total is {cells}")
+        modules[name] = (area, types)
+    need(modules, f"{path}: no module section")
+    return modules
+
+
+def read_netlist(path):
+    """Instances of each module of the netlist, as (type, name) pairs."""
+    name_pattern = r"(\\\S+|[A-Za-z_][\w$]*)"
+    header = re.compile(rf"^module\s+{name_pattern}\s*\(")
+    instance = re.compile(rf"^\s+{name_pattern}\s+{name_pattern}\s*\($")
+    modules, current = {}, None
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            opened = header.match(line)
+            placed = instance.match(line)
+            if opened:
+                need(current is None, f"{path}:{number}: module inside module {current}")
+                current = opened[1].lstrip("\\")
+                need(current not in modules, f"{path}:{number}: module {current} defined twice")
+                modules[current] = []
+            elif line.startswith("endmodule"):
+                need(current is not None, f"{path}:{number}: endmodule outside a module")
+                current = None
+            elif placed:
+                need(current is not None, f"{path}:{number}: instance outside a module")
+                modules[current].append((placed[1].lstrip("\\"), placed[2].lstrip("\\")))
+    need(current is None and modules, f"{path}: unterminated module or no module")
+    return modules
+
+
+def instance_table(netlist, modules, instances, kinds, top):
+    """Own and total cells, flops and area of every instance below the top, depth first."""
+    need(set(modules) == set(instances), f"modules of the statistics {sorted(set(modules) - set(instances))} "
+         f"and of the netlist {sorted(set(instances) - set(modules))} differ")
+    own = {}
+    for name, placed in instances.items():
+        area, types = modules[name]
+        counted = {}
+        for kind, _ in placed:
+            need(kind in instances or LEAF.search(kind), f"{netlist}: module {name} places {kind}, "
+                 "which is neither a library cell nor a module of the netlist")
+            if kind not in instances:
+                counted[kind] = counted.get(kind, 0) + 1
+        need(counted == types, f"cells of module {name} differ between the netlist and the statistics")
+        flops = sum(count for kind, count in counted.items() if kinds[kind] == "flops")
+        own[name] = (sum(counted.values()), flops, area)
+
+    rows = []
+
+    def walk(module, path, depth):
+        need(depth <= len(instances), f"{netlist}: module {module} places itself")
+        row = [path, module, *own[module], *own[module]]
+        rows.append(row)
+        for kind, name in instances[module]:
+            if kind in instances:
+                child = walk(kind, f"{path}.{name}" if path else name, depth + 1)
+                for column in range(3):
+                    row[5 + column] += child[5 + column]
+        return row
+
+    need(top in instances, f"{netlist}: no module {top}")
+    walk(top, "", 0)
+    return rows
+
+
 def liberty_kinds(paths):
     kinds = {}
     for path in paths:
@@ -162,6 +254,13 @@ def main():
     counts = {kind: sum(count for name, count in types.items() if kinds[name] == kind)
               for kind in ("flops", "latches", "clock gates")}
     macros = sum(count for name, count in types.items() if name.startswith("fake"))
+    instances = read_netlist(netlist)
+    rows = None
+    if len(instances) > 1:
+        rows = instance_table(netlist, read_modules(stat), instances, kinds, args.top)
+        need(rows[0][5] == cells and rows[0][6] == counts["flops"] and abs(rows[0][7] - area) < 0.01,
+             f"instance sums ({rows[0][5]} cells, {rows[0][6]} flops, {rows[0][7]:.2f} um2) differ from "
+             f"the design totals ({cells} cells, {counts['flops']} flops, {area:.2f} um2)")
 
     # TIMING
     folder = args.out or os.path.dirname(stat)
@@ -197,6 +296,14 @@ def main():
         worst = paths["unit " + unit]
         path = f"{worst[0]:8.1f}  {worst[1]} -> {worst[2]}" if worst else "no constrained path"
         print(f"  {unit:14s} {path}")
+    if rows:
+        print("cells, flops and area per instance, own logic and with submodules:")
+        width = max(len(row[0]) for row in rows[1:]) if len(rows) > 1 else 4
+        print(f"  {'instance':{width}s} {'cells':>8s} {'flops':>7s} {'um2':>9s}  "
+              f"{'cells':>8s} {'flops':>7s} {'um2':>9s}  module")
+        for path, module, *figures in rows:
+            print(f"  {path or 'top':{width}s} {figures[0]:8d} {figures[1]:7d} {figures[2]:9.1f}  "
+                  f"{figures[3]:8d} {figures[4]:7d} {figures[5]:9.1f}  {module.split('$')[0]}")
     print(f"timing report {report}")
     unconstrained = [unit for unit in units if not paths["unit " + unit]]
     need(not unconstrained, f"no constrained path to the endpoints of {', '.join(unconstrained)}")

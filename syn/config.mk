@@ -22,9 +22,16 @@ export SYNTH_MEMORY_MAX_BITS = 8192
 
 # The whole block maps about 660,000 cells, which the final ABC pass does not get through in
 # an hour as one flat netlist, so atl_top is mapped module by module.
-# The unit wrappers stay flat.
+# The unit wrappers stay flat unless SYN_HIER is 1.
 ifeq ($(SYN_TOP),atl_top)
   export SYNTH_HIERARCHICAL = 1
+endif
+
+# A report run (SYN_HIER=1) keeps every module that has logic. The platform flattens modules
+# below 1,000 NAND2 equivalents, which would fold the small groups of a unit into their parents.
+ifeq ($(SYN_HIER),1)
+  export SYNTH_HIERARCHICAL = 1
+  export SYNTH_MINIMUM_KEEP_SIZE = 0
 endif
 
 # Both corners, with the SRAM macros
