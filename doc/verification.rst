@@ -881,7 +881,10 @@ eleventh pass over the 10-bit N_ID^cell in the payload recovery. The extra bit r
 which the ``if`` takes no branch, so no simulation can see it, and eqy cannot prove it
 equivalent, because synthesis may resolve the X either way. Row 34, the first draw on the
 scheduler, indexed past the two slot contexts in a generate loop. Verilator only warned and
-its test passed, but slang refuses it, so it left the table and row 40 was drawn in its place.
+its test passed, but slang refuses it, so it left the table and row 40 was drawn in its place. Row 45
+inverted the load of the tile deinterleaver's previous-word register. That register went when
+the first of two reads of a column began to wait in the column's kept word, so the row left the
+table with its line.
 
 An equivalence proof runs only on a row that its test did not kill. It runs eqy with the ``sat``
 strategy at depth 5 on the unit's instance in the original tree against the same instance in the
