@@ -423,11 +423,24 @@ bits and adds its new term to its own stored value. Eighteen consecutive positio
 meet the same entry, since N is at least 32, and consecutive rows are combined in
 consecutive cycles from the registered values.
 
-The adder of an entry takes one AND-OR of three terms as its first operand: the stored value
-of the fill half in repetition, the initial value in the cycle after ``init``, or zero. Its
-second operand is the new term, which is zero in the initialization cycle, so the entry
-always writes the adder's output. Separate selects for the half, for repetition and for
-initialization cost a multiplexer per bit each.
+Each channel half has its own ``atl_clkgate``. The fill half is clocked in the cycle after
+``init`` and in every cycle with a valid combine stage, and a half is never clocked while the
+decoder reads it. In a clocked cycle every entry of the half takes its adder's output, so its
+flops need no hold multiplexer, which ASAP7 builds from gates because it has no enable
+flops. The enables come from flops and have about 900 ps of slack at N_MAX = 512.
+
+The adder of an entry takes one AND-OR of three terms as its first operand and the new term,
+or zero, as its second:
+
+- In the cycle after ``init``, the initial value and zero.
+- An entry that the combine stage hits takes its stored value and the term in repetition,
+  and zero and the term otherwise.
+- Any other entry of the half takes its stored value and zero, so it keeps its value.
+
+Separate selects for the half, for repetition and for initialization would cost a
+multiplexer per bit each. With the half clocks the unit maps to 131,869 cells at N_MAX = 512
+and 80,873 at N_MAX = 128, against 149,852 and 85,924 with a hold multiplexer on every
+entry flop.
 
 We kept one adder per entry. A combiner per window slot needs only 32 adders, but each must
 read the old value of its target entry in the fill half. Over the five sizes a slot can

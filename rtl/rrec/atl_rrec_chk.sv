@@ -42,6 +42,10 @@ module atl_rrec_chk
 
     input logic fill_init,
     input logic [2:0] round_bits,
+    input logic store_init,
+    input logic store_write,  // some entry takes a term
+    input logic store_half,
+    input logic [1:0] store_half_en,  // clock enables of the channel halves
     input logic [PeNum-1:0][ChSumWidth-1:0] read_a,  // rounded sums at the read select
     input logic [PeNum-1:0][ChSumWidth-1:0] read_b,
     input llr_t [PeNum-1:0] chan_data_a,
@@ -107,6 +111,14 @@ module atl_rrec_chk
   a_decoder_reads_other_half :
   assert property (@(posedge clk) disable iff (!rst_n)
       rrec_busy && chan_en |-> chan_half != job_chan_half);
+
+  // The entries have no hold multiplexer and take their adder output on every clock of the half.
+  a_half_clock_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_init || store_write |-> store_half_en[store_half]);
+
+  a_read_half_not_clocked :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_en |-> !store_half_en[chan_half]);
 
   // PBCH JOBS
   localparam int unsigned PbchWords = PbchCces * RegsPerCce;  // 48

@@ -113,6 +113,7 @@ module atl_rrec_fill
       .shorten(rm.mode == RM_SHORTEN),
       .round_bits(round_bits),
       .repeat_mode(repeat_mode),
+      .write_valid(s2_valid),
       .entry_write(entry_write),
       .entry_value(entry_value),
       .stored(stored)

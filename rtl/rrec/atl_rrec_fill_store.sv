@@ -15,6 +15,7 @@ module atl_rrec_fill_store
     input logic [RoundWidth-1:0] round_bits,
     input logic repeat_mode,
 
+    input logic write_valid,
     input logic [N_MAX-1:0] entry_write,
     input llr_t [N_MAX-1:0] entry_value,
 
@@ -43,44 +44,70 @@ module atl_rrec_fill_store
     else init_q <= init;
   end
 
+  // HALF CLOCKS
+  // A half is clocked only in its initialization cycle and in the cycles with a valid combine
+  // stage for it, and every entry of the half then takes its adder output. The flops need no
+  // hold multiplexer, which ASAP7 would otherwise add in front of each one.
+  logic [1:0] half_en;
+  logic [1:0] half_clk;
+
+  for (genvar h = 0; h < 2; h++) begin : g_clock
+    assign half_en[h] = (fill_half_q == 1'(h)) && (init_q || write_valid);
+
+    atl_clkgate u_gate (
+        .clk    (clk),
+        .en     (half_en[h]),
+        .test_en(1'b0),
+        .gclk   (half_clk[h])
+    );
+  end
+
   // COMBINE
-  // The stored value of the fill half, the initial value or zero is taken as one AND-OR of
-  // three terms ahead of the adder, where a select per half, a repetition select and an
-  // initialization select behind the adder would each cost a multiplexer per bit.
-  logic [1:0] add_half;  // the half's stored value is added
+  // The adder's first operand is one AND-OR of three terms: the entry's stored value in the
+  // fill half, the initial value in the initialization cycle, or zero. An entry that is not
+  // hit keeps its value by adding zero to it. A hit adds its term to the stored value in
+  // repetition and to zero otherwise.
+  logic [1:0] keep_half;  // the half's stored value is kept when not hit
+  logic [1:0] add_half;  // and added to when hit
 
   for (genvar h = 0; h < 2; h++) begin : g_add
-    assign add_half[h] = repeat_mode && !init_q && (fill_half_q == 1'(h));
+    assign keep_half[h] = !init_q && (fill_half_q == 1'(h));
+    assign add_half[h]  = keep_half[h] && repeat_mode;
   end
 
   ch_sum_t [N_MAX-1:0] entry_next;
 
   for (genvar k = 0; k < N_MAX; k++) begin : g_entry
+    logic [1:0] old_pick;
+    logic hit;
     ch_sum_t base;
     ch_sum_t term;
 
-    assign base = (stored[k/PeNum][0][k%PeNum] & {ChSumWidth{add_half[0]}})
-        | (stored[k/PeNum][1][k%PeNum] & {ChSumWidth{add_half[1]}})
+    assign hit = entry_write[k] && !init_q;
+
+    for (genvar h = 0; h < 2; h++) begin : g_pick
+      assign old_pick[h] = add_half[h] || (keep_half[h] && !entry_write[k]);
+    end
+
+    assign base = (stored[k/PeNum][0][k%PeNum] & {ChSumWidth{old_pick[0]}})
+        | (stored[k/PeNum][1][k%PeNum] & {ChSumWidth{old_pick[1]}})
         | (init_value & {ChSumWidth{init_q}});
-    assign term = init_q ? '0 : ch_sum_t'(entry_value[k]);
+    assign term = hit ? ch_sum_t'(entry_value[k]) : '0;
     assign entry_next[k] = base + term;
   end
 
-  // Channel halves, split by decoder group to keep each array small
+  // CHANNEL HALVES
+  // Split by decoder group and half to keep each array small
   for (genvar g = 0; g < Groups; g++) begin : g_group
-    ch_sum_t [1:0][PeNum-1:0] bank;
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      ch_sum_t [PeNum-1:0] bank;
 
-    always_ff @(posedge clk) begin
-      for (int h = 0; h < 2; h++) begin
-        for (int i = 0; i < PeNum; i++) begin
-          if (fill_half_q == 1'(h)) begin
-            if (init_q || entry_write[g*PeNum+i]) bank[h][i] <= entry_next[g*PeNum+i];
-          end
-        end
+      always_ff @(posedge half_clk[h]) begin
+        bank <= entry_next[g*PeNum+:PeNum];
       end
-    end
 
-    assign stored[g] = bank;
+      assign stored[g][h] = bank;
+    end
   end
 
 endmodule

@@ -1,7 +1,7 @@
 RREC_BUILD := $(BUILD)/rrec
 UNIT_FILES_rrec := rtl/pkg/atl_pkg.sv rtl/pkg/atl_tables_pkg.sv rtl/if/atl_job_if.sv \
   rtl/if/atl_slot_if.sv rtl/if/atl_llr_rd_if.sv rtl/if/atl_chan_rd_if.sv \
-  rtl/rrec/atl_rrec_fill_window.sv rtl/rrec/atl_rrec_fill_select.sv \
+  rtl/lib/atl_clkgate.sv rtl/rrec/atl_rrec_fill_window.sv rtl/rrec/atl_rrec_fill_select.sv \
   rtl/rrec/atl_rrec_fill_store.sv rtl/rrec/atl_rrec_fill_read.sv rtl/rrec/atl_rrec_fill.sv \
   rtl/rrec/atl_rrec_tile.sv rtl/rrec/atl_rrec.sv
 CHK_FILES_rrec := rtl/rrec/atl_rrec_chk.sv rtl/rrec/atl_rrec_bind.sv \
