@@ -418,10 +418,16 @@ E = 8,192 that takes longer.
 
 Repetition is combined at every N from 32 to 512, with up to 32 terms at N = 256. The tiles
 deliver the repeats of a position out of e order, and a sum that is rounded or saturated
-before it is complete depends on that order. Every entry therefore keeps its exact sum in 11
-bits and adds its new term to its own stored value. Eighteen consecutive positions never
+before it is complete depends on that order. Every entry therefore keeps its exact sum, which
+needs 11 bits at N = 256, and adds its new term to its own stored value. Eighteen consecutive positions never
 meet the same entry, since N is at least 32, and consecutive rows are combined in
 consecutive cycles from the registered values.
+
+At N_MAX = 512 the entries from 256 up are reached only by N = 512 codes. E is at most 8,192,
+so such an entry sums at most 16 terms and a rounding offset of 8, which fits 10 bits. These
+entries are held in 10 bits and sign-extended toward the read port, and the checker asserts
+on every clock of a half that their adder outputs fit 10 bits. Builds with N_MAX below 512
+keep 11 bits in every entry.
 
 Each channel half has its own ``atl_clkgate``. The fill half is clocked in the cycle after
 ``init`` and in every cycle with a valid combine stage, and a half is never clocked while the
@@ -440,7 +446,7 @@ or zero, as its second:
 Separate selects for the half, for repetition and for initialization would cost a
 multiplexer per bit each. With the half clocks the unit maps to 131,869 cells at N_MAX = 512
 and 80,873 at N_MAX = 128, against 149,852 and 85,924 with a hold multiplexer on every
-entry flop.
+entry flop. The 10-bit entries bring the unit to 128,387 cells at N_MAX = 512.
 
 We kept one adder per entry. A combiner per window slot needs only 32 adders, but each must
 read the old value of its target entry in the fill half. Over the five sizes a slot can

@@ -37,6 +37,7 @@ bind atl_rrec atl_rrec_chk #(
     .store_write(u_fill.u_store.entry_write != '0),
     .store_half(u_fill.u_store.fill_half_q),
     .store_half_en(u_fill.u_store.half_en),
+    .store_next(u_fill.u_store.entry_next),
     .read_a(u_fill.u_read.group_a),
     .read_b(u_fill.u_read.group_b),
     .chan_data_a(chan.data_a),

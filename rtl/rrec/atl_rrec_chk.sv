@@ -46,6 +46,7 @@ module atl_rrec_chk
     input logic store_write,  // some entry takes a term
     input logic store_half,
     input logic [1:0] store_half_en,  // clock enables of the channel halves
+    input ch_sum_t [N_MAX-1:0] store_next,  // adder outputs of the entries
     input logic [PeNum-1:0][ChSumWidth-1:0] read_a,  // rounded sums at the read select
     input logic [PeNum-1:0][ChSumWidth-1:0] read_b,
     input llr_t [PeNum-1:0] chan_data_a,
@@ -119,6 +120,24 @@ module atl_rrec_chk
 
   a_read_half_not_clocked :
   assert property (@(posedge clk) disable iff (!rst_n) chan_en |-> !store_half_en[chan_half]);
+
+  // NARROW ENTRIES
+  // At full size the entries from N_MAX/2 up are held in one bit less than the others.
+  localparam int unsigned NarrowFrom = (N_MAX == NMax) ? N_MAX / 2 : N_MAX;
+
+  function automatic bit narrow_fits(ch_sum_t [N_MAX-1:0] value);
+    for (int k = NarrowFrom; k < N_MAX; k++) begin
+      if (value[k][ChSumWidth-1] != value[k][ChSumWidth-2]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  logic narrow_fit;
+
+  assign narrow_fit = narrow_fits(store_next);
+
+  a_narrow_entries_fit :
+  assert property (@(posedge clk) disable iff (!rst_n) store_half_en != '0 |-> narrow_fit);
 
   // PBCH JOBS
   localparam int unsigned PbchWords = PbchCces * RegsPerCce;  // 48

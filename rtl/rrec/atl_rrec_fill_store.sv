@@ -4,7 +4,9 @@ module atl_rrec_fill_store
 #(
     parameter int unsigned N_MAX = 512,
     localparam int unsigned RoundWidth = 3,
-    localparam int unsigned Groups = N_MAX / PeNum
+    localparam int unsigned Groups = N_MAX / PeNum,
+    localparam int unsigned NarrowFrom = (N_MAX == NMax) ? N_MAX / 2 : N_MAX,
+    localparam int unsigned NarrowWidth = ChSumWidth - 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -97,16 +99,33 @@ module atl_rrec_fill_store
   end
 
   // CHANNEL HALVES
-  // Split by decoder group and half to keep each array small
+  // Split by decoder group and half to keep each array small. At full size the entries from
+  // N_MAX/2 up are reached only by N = 512 codes. E is at most 8,192, so such an entry sums at
+  // most 16 terms and a rounding offset of 8, which fits 10 bits. These entries are held in 10
+  // bits and sign-extended, and the top bit of their adder is left unused.
   for (genvar g = 0; g < Groups; g++) begin : g_group
     for (genvar h = 0; h < 2; h++) begin : g_half
-      ch_sum_t [PeNum-1:0] bank;
+      if (g * PeNum >= NarrowFrom) begin : g_narrow
+        logic [PeNum-1:0][NarrowWidth-1:0] bank;
 
-      always_ff @(posedge half_clk[h]) begin
-        bank <= entry_next[g*PeNum+:PeNum];
+        always_ff @(posedge half_clk[h]) begin
+          for (int i = 0; i < PeNum; i++) begin
+            bank[i] <= entry_next[g*PeNum+i][NarrowWidth-1:0];
+          end
+        end
+
+        for (genvar i = 0; i < PeNum; i++) begin : g_extend
+          assign stored[g][h][i] = {bank[i][NarrowWidth-1], bank[i]};
+        end
+      end else begin : g_full
+        ch_sum_t [PeNum-1:0] bank;
+
+        always_ff @(posedge half_clk[h]) begin
+          bank <= entry_next[g*PeNum+:PeNum];
+        end
+
+        assign stored[g][h] = bank;
       end
-
-      assign stored[g][h] = bank;
     end
   end
 
