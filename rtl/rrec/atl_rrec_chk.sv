@@ -42,6 +42,11 @@ module atl_rrec_chk
 
     input logic fill_init,
     input logic [2:0] round_bits,
+    input logic store_init,
+    input logic store_write,  // some entry takes a term
+    input logic store_half,
+    input logic [1:0] store_half_en,  // clock enables of the channel halves
+    input ch_sum_t [N_MAX-1:0] store_next,  // adder outputs of the entries
     input logic [PeNum-1:0][ChSumWidth-1:0] read_a,  // rounded sums at the read select
     input logic [PeNum-1:0][ChSumWidth-1:0] read_b,
     input llr_t [PeNum-1:0] chan_data_a,
@@ -107,6 +112,32 @@ module atl_rrec_chk
   a_decoder_reads_other_half :
   assert property (@(posedge clk) disable iff (!rst_n)
       rrec_busy && chan_en |-> chan_half != job_chan_half);
+
+  // The entries have no hold multiplexer and take their adder output on every clock of the half.
+  a_half_clock_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_init || store_write |-> store_half_en[store_half]);
+
+  a_read_half_not_clocked :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_en |-> !store_half_en[chan_half]);
+
+  // NARROW ENTRIES
+  // At full size the entries from N_MAX/2 up are held in one bit less than the others.
+  localparam int unsigned NarrowFrom = (N_MAX == NMax) ? N_MAX / 2 : N_MAX;
+
+  function automatic bit narrow_fits(ch_sum_t [N_MAX-1:0] value);
+    for (int k = NarrowFrom; k < N_MAX; k++) begin
+      if (value[k][ChSumWidth-1] != value[k][ChSumWidth-2]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  logic narrow_fit;
+
+  assign narrow_fit = narrow_fits(store_next);
+
+  a_narrow_entries_fit :
+  assert property (@(posedge clk) disable iff (!rst_n) store_half_en != '0 |-> narrow_fit);
 
   // PBCH JOBS
   localparam int unsigned PbchWords = PbchCces * RegsPerCce;  // 48
