@@ -50,6 +50,7 @@ rtl/rrec/atl_rrec_tile_buffer.sv
 rtl/rrec/atl_rrec_tile.sv
 rtl/rrec/atl_rrec_gather.sv
 rtl/rrec/atl_rrec_sum.sv
+rtl/rrec/atl_rrec_core.sv
 rtl/rrec/atl_rrec.sv
 rtl/cons/atl_cons_node.sv
 rtl/cons/atl_cons_store.sv

@@ -17,6 +17,7 @@ module atl_rrec_tile
     output logic read_req,
     output store_addr_t read_addr,
     input logic read_valid,
+    input logic read_enable,  // caller in its tile state
     input reg_word_t read_data,
 
     // Tile rows, each up to 18 consecutive positions of e
@@ -406,7 +407,7 @@ module atl_rrec_tile
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
-      .read_valid(read_valid),
+      .read_valid(read_valid && read_enable),
       .read_data(read_data),
       .landed_read_high(landed.read_high),
       .landed_use_kept(landed.use_kept),

@@ -9,7 +9,7 @@ bind atl_rrec_tile atl_rrec_tile_chk u_atl_rrec_tile_chk (
     .last_row(last_row),
     .last_cells(last_cells),
     .read_req(read_req),
-    .read_valid(read_valid),
+    .read_valid(read_valid && read_enable),
     .step_landed(step_valid[1]),
     .step_read_high(step_pipe[1].read_high),
     .step_write(step_valid[2] && landed.column_end),

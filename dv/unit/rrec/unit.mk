@@ -4,7 +4,8 @@ UNIT_FILES_rrec := rtl/pkg/atl_pkg.sv rtl/pkg/atl_tables_pkg.sv rtl/if/atl_job_i
   rtl/rrec/atl_rrec_fill_window.sv rtl/rrec/atl_rrec_fill_select.sv \
   rtl/rrec/atl_rrec_fill_store.sv rtl/rrec/atl_rrec_fill_read.sv rtl/rrec/atl_rrec_fill.sv \
   rtl/rrec/atl_rrec_tile_buffer.sv rtl/rrec/atl_rrec_tile.sv \
-  rtl/rrec/atl_rrec_gather.sv rtl/rrec/atl_rrec_sum.sv rtl/rrec/atl_rrec.sv
+  rtl/rrec/atl_rrec_gather.sv rtl/rrec/atl_rrec_sum.sv rtl/rrec/atl_rrec_core.sv \
+  rtl/rrec/atl_rrec.sv
 CHK_FILES_rrec := rtl/rrec/atl_rrec_chk.sv rtl/rrec/atl_rrec_bind.sv \
   rtl/rrec/atl_rrec_tile_chk.sv rtl/rrec/atl_rrec_tile_bind.sv
 TB_FILES_rrec := dv/unit/rrec/tb_atl_rrec.sv
