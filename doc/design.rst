@@ -486,8 +486,8 @@ repetition value is within +-31.
      - Largest code length, a power of two up to 512. Each channel half has N_MAX entries.
 
 A build with N_MAX below 512 takes only jobs with N up to N_MAX. It exists so that the unit
-can be laid out alone (``atl_rrec_syn``), and ``make test-rrec`` runs it at N_MAX = 256 and
-128 on the cases it can take. Before UCI jobs the unit fitted one layout run of 40,000 cells
+can be laid out alone (``atl_rrec_syn``), and ``make test-rrec`` runs it at N_MAX = 256, 128
+and 64 on the cases it can take. Before UCI jobs the unit fitted one layout run of 40,000 cells
 at N_MAX = 128, where ``make synth synth-report SYN_TOP=atl_rrec_syn SYN_PARAMS="N_MAX=128"``
 mapped it to 33,554 cells. The tile deinterleaver does not shrink with N_MAX, and the
 channel entries grew to 11 bits with an adder each. The unit no longer fits one run at

@@ -64,8 +64,9 @@ unit targets are described here and the top-level ones under Top level and Energ
   CORESET geometries that the scheduler accepts (the CCE count a multiple of the duration, the
   interleaver shift index at most 274, and every other rule of the Descriptors section of the
   interface specification). Rejected geometries are named directed cases, each stating that it
-  lies outside the specification. Builds at N_MAX = 256 and 128 take the cases whose code fits,
-  and N_MAX = 128 is the size at which rate recovery is laid out. 38 PBCH cases cover every v
+  lies outside the specification. Builds at N_MAX = 256, 128 and 64 take the cases whose code
+  fits, and N_MAX = 64 is the size at which the rate recovery core is laid out. At N_MAX = 64
+  every case is a UCI job, and no dropped job fits. 38 PBCH cases cover every v
   at N_ID^cell 0, 1007, 1023 and a random value, first store CCEs 0, 120 and random, all-zero,
   saturated and all-31 inputs, the floor at, above and below the sum, a missing CCE, cancel and
   reset mid-job. Their expected channel LLRs and sums come from ``nrPBCHPRBS`` and the
@@ -95,8 +96,8 @@ unit targets are described here and the top-level ones under Top level and Energ
   ports. Every read is compared with the model on every entry of the code. Each job must give
   exactly one ``rrec_done`` and a dropped job none, the magnitude sum is checked on every job
   with all CCEs written, and a UCI job fails when it takes more than 1,100 cycles from
-  acceptance to ``rrec_done``, the target at E = 8,192. The three builds run 751, 467 and 211
-  cases.
+  acceptance to ``rrec_done``, the target at E = 8,192. The four builds run 751, 467, 211 and
+  77 cases.
 - ``test-llrbuf`` checks saturation, every malformed packet kind, sealing and release, gaps,
   back-pressure, reset mid-packet and a beat in the first cycle after reset against a
   behavioural store.

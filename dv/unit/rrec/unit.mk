@@ -19,8 +19,8 @@ $(RREC_BUILD)/Vtb_atl_rrec: $(UNIT_FILES_rrec) $(CHK_FILES_rrec) $(TB_FILES_rrec
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -j 2 --top-module tb_atl_rrec --Mdir $(RREC_BUILD) \
 	  -o Vtb_atl_rrec $(UNIT_FILES_rrec) $(CHK_FILES_rrec) $(TB_FILES_rrec)
 
-# Reduced sizes, each with the cases it can take. N_MAX = 128 is the size that is laid out.
-RREC_REDUCED := 256 128
+# Reduced sizes, each with the cases it can take. The core of the unit is laid out at N_MAX = 64.
+RREC_REDUCED := 256 128 64
 
 $(RREC_BUILD)/n%/Vtb_atl_rrec: $(UNIT_FILES_rrec) $(CHK_FILES_rrec) $(TB_FILES_rrec)
 	mkdir -p $(RREC_BUILD)/n$*
