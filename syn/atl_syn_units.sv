@@ -589,6 +589,158 @@ module atl_rrec_syn
   );
 endmodule
 
+// RATE RECOVERY CORE
+module atl_rrec_core_syn
+  import atl_pkg::*;
+#(
+    parameter int unsigned N_MAX = 512
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input job_t job,
+    input logic rrec_valid,
+    input logic cancel,
+    output logic rrec_ready,
+    output logic rrec_done,
+    output logic rrec_llr_missing,
+    output llr_sum_t rrec_llr_sum,
+    output logic rrec_below_floor,
+    output logic rrec_busy,
+
+    input slot_ctx_t [CtxNum-1:0] slot_ctx,
+
+    output logic llr_req,
+    output logic llr_half,
+    output store_addr_t llr_addr,
+    input logic llr_rvalid,
+    input reg_word_t llr_rdata,
+    input logic [1:0][StoreCces-1:0] llr_written,
+
+    input logic chan_en,
+    input logic chan_half,
+    input logic [NMaxLog2-PeNumLog2-1:0] chan_addr_a,
+    input logic [NMaxLog2-PeNumLog2-1:0] chan_addr_b,
+    output llr_t [PeNum-1:0] chan_data_a,
+    output llr_t [PeNum-1:0] chan_data_b,
+
+    output logic tile_start,
+    output e_t job_e,
+    output store_addr_t word_base,
+    output logic tile_read_enable,
+    input logic tile_req,
+    input store_addr_t tile_addr,
+    input logic row_valid,
+    input ch_llr_t [LlrsPerReg-1:0] row_llr,
+    input logic [NMaxLog2-1:0] row_pos,
+    input logic [4:0] row_count,
+    input logic tile_busy,
+    input logic tile_done
+);
+
+  atl_job_if job_bus ();
+  atl_slot_if slot ();
+  atl_llr_rd_if llr ();
+  atl_chan_rd_if chan ();
+
+  assign job_bus.job = job;
+  assign job_bus.rrec_valid = rrec_valid;
+  assign job_bus.cancel = cancel;
+  assign rrec_ready = job_bus.rrec_ready;
+  assign rrec_done = job_bus.rrec_done;
+  assign rrec_llr_missing = job_bus.rrec_llr_missing;
+  assign rrec_llr_sum = job_bus.rrec_llr_sum;
+  assign rrec_below_floor = job_bus.rrec_below_floor;
+  assign rrec_busy = job_bus.rrec_busy;
+
+  assign slot.ctx = slot_ctx;
+
+  assign llr_req = llr.req;
+  assign llr_half = llr.half;
+  assign llr_addr = llr.addr;
+  assign llr.rvalid = llr_rvalid;
+  assign llr.rdata = llr_rdata;
+  assign llr.written = llr_written;
+
+  assign chan.en = chan_en;
+  assign chan.half = chan_half;
+  assign chan.addr_a = chan_addr_a;
+  assign chan.addr_b = chan_addr_b;
+  assign chan_data_a = chan.data_a;
+  assign chan_data_b = chan.data_b;
+
+  atl_rrec_core #(
+      .N_MAX(N_MAX)
+  ) u_core (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job(job_bus),
+      .slot(slot),
+      .llr(llr),
+      .chan(chan),
+      .tile_start(tile_start),
+      .job_e(job_e),
+      .word_base(word_base),
+      .tile_read_enable(tile_read_enable),
+      .tile_req(tile_req),
+      .tile_addr(tile_addr),
+      .row_valid(row_valid),
+      .row_llr(row_llr),
+      .row_pos(row_pos),
+      .row_count(row_count),
+      .tile_busy(tile_busy),
+      .tile_done(tile_done)
+  );
+endmodule
+
+// RATE RECOVERY TILE DEINTERLEAVER
+module atl_rrec_tile_syn
+  import atl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic start,
+    input logic flush,
+    input e_t e,
+    input store_addr_t word_base,
+
+    output logic read_req,
+    output store_addr_t read_addr,
+    input logic read_valid,
+    input logic read_enable,
+    input reg_word_t read_data,
+
+    output logic row_valid,
+    output ch_llr_t [LlrsPerReg-1:0] row_llr,
+    output e_t row_pos,
+    output logic [4:0] row_count,
+
+    output logic busy,
+    output logic done
+);
+
+  atl_rrec_tile u_tile (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(start),
+      .flush(flush),
+      .e(e),
+      .word_base(word_base),
+      .read_req(read_req),
+      .read_addr(read_addr),
+      .read_valid(read_valid),
+      .read_enable(read_enable),
+      .read_data(read_data),
+      .row_valid(row_valid),
+      .row_llr(row_llr),
+      .row_pos(row_pos),
+      .row_count(row_count),
+      .busy(busy),
+      .done(done)
+  );
+endmodule
+
 // SLOT SCHEDULER
 module atl_sched_syn
   import atl_pkg::*;
