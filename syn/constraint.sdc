@@ -57,7 +57,10 @@ dict set top_ports atl_regs_syn {
 dict set top_ports atl_out_syn {rst_n m_axi_*}
 dict set top_ports atl_llrbuf_syn {rst_n s_axis_*}
 dict set top_ports atl_sched_syn {rst_n axi_ar* axi_r*}
-foreach unit {atl_path_syn atl_sc_syn atl_crc_syn atl_psum_syn atl_cons_syn atl_rrec_syn} {
+foreach unit {
+  atl_path_syn atl_sc_syn atl_crc_syn atl_psum_syn atl_cons_syn atl_rrec_syn atl_rrec_core_syn
+  atl_rrec_tile_syn
+} {
   dict set top_ports $unit {rst_n}
 }
 
@@ -69,6 +72,7 @@ dict set pwr_outputs atl_llrbuf_syn {llrbuf_busy}
 dict set pwr_outputs atl_out_syn {out_busy}
 dict set pwr_outputs atl_sched_syn {slot_ctx_busy esc_* pwr_sched_busy drained}
 dict set pwr_outputs atl_rrec_syn {rrec_busy}
+dict set pwr_outputs atl_rrec_core_syn {rrec_busy}
 dict set pwr_outputs atl_cons_syn {cons_busy}
 dict set pwr_outputs atl_sc_syn {pwr_core_busy pwr_core_live}
 
@@ -127,9 +131,10 @@ split_net atl_regs_syn slot_start 0.70 {atl_sched_syn slot_start atl_llrbuf_syn 
 # scheduler's wait flags
 split_net atl_cons_syn cons_ready 0.25 {atl_sched_syn job_cons_ready}
 split_net atl_rrec_syn rrec_ready 0.30 {atl_sched_syn job_rrec_ready}
+split_net atl_rrec_core_syn rrec_ready 0.30 {atl_sched_syn job_rrec_ready}
 # Enable of the rate recovery output registers, a compare of the SC read pipeline that fans
 # out to the hold muxes of every channel register
-split_net atl_sc_syn chan_en 0.40 {atl_rrec_syn chan_en}
+split_net atl_sc_syn chan_en 0.40 {atl_rrec_syn chan_en atl_rrec_core_syn chan_en}
 # Result writer ready, a compare of the queue flags, into the enables of the scheduler's record
 # registers, which also takes the hold buffers of its input
 split_net atl_out_syn res_ready 0.45 {atl_sched_syn res_ready}
@@ -138,6 +143,20 @@ split_net atl_out_syn res_ready 0.45 {atl_sched_syn res_ready}
 split_net atl_out_syn res_idle 0.75 {atl_sched_syn res_idle}
 split_net atl_cons_syn cons_busy 0.75 {atl_sched_syn job_cons_busy}
 split_net atl_rrec_syn rrec_busy 0.75 {atl_sched_syn job_rrec_busy}
+split_net atl_rrec_core_syn rrec_busy 0.75 {atl_sched_syn job_rrec_busy}
+# Store read request and address of the tile deinterleaver, from its column walk through the
+# run length compare and the word increment, into the core's store request registers. There
+# the address passes the select of the gather's address and the hold select, and the request
+# one gate and the hold selects of the address. At 50% the tile end missed by 287.3 ps
+# (request) and 433.5 ps (address) before placement, where the core end had +588.5 ps and
+# +634.5 ps.
+split_net atl_rrec_tile_syn read_req 0.25 {atl_rrec_core_syn tile_req}
+split_net atl_rrec_tile_syn read_addr 0.20 {atl_rrec_core_syn tile_addr}
+# Tile start, from the core's written-map check of a UCI job (its candidate mask is formed from
+# E), into the tile's phase register and, through one AND with the idle phase, the hold selects
+# of its E and search registers. At 50% the core end missed by 241.8 ps before placement, where
+# the tile end had +564.0 ps.
+split_net atl_rrec_core_syn tile_start 0.25 {atl_rrec_tile_syn start}
 
 # PATH MANAGER
 # Start and list size from SC control flops, the frozen flag from its node pipeline. The
@@ -194,6 +213,18 @@ dict set flop_outputs atl_cons_syn {}
 # of the store macros.
 dict set flop_inputs atl_rrec_syn {job slot_ctx llr_rvalid llr_written}
 dict set flop_outputs atl_rrec_syn {}
+
+# RATE RECOVERY CORE AND TILE DEINTERLEAVER
+# The two runs of the rate recovery take the ports of atl_rrec_syn at its budgets. The tile
+# rows and done flag are tile flops, and the job's E and first word are core flops. E meets
+# the tile's E register through its hold mux alone.
+dict set flop_inputs atl_rrec_core_syn {
+  job slot_ctx llr_rvalid llr_written
+  row_valid row_llr row_pos row_count tile_done
+}
+dict set flop_outputs atl_rrec_core_syn {job_e}
+dict set flop_inputs atl_rrec_tile_syn {e word_base read_valid}
+dict set flop_outputs atl_rrec_tile_syn {}
 
 # SLOT SCHEDULER
 # Slot contexts, unit done flags and entry, SC result, power hold and LLR written map
