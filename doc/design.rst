@@ -1034,7 +1034,7 @@ period spent outside the unit, and the shares compose across units:
   has neither enable nor synchronous-reset flops. An enable that fans out to a register bank
   does not.
 - A net between two units with logic at both ends takes 50% at each end.
-- Twenty-two nets are split unevenly, each listed in the SDC with its reason. The sender's
+- Twenty-five nets are split unevenly, each listed in the SDC with its reason. The sender's
   output takes its share and every receiver's input the rest of the period, so the two ends
   of a net add up to the period. The end that gives up time has a few gates or a wire behind
   its port.
@@ -1110,10 +1110,38 @@ the peak memory, and fails the run on any miss. Each slack is the smallest of th
 the corner timed alone, both corners timed in one session as the flow does, and the worst
 path that the flow's final report gives for that corner, if any. A corner timed alone came
 out 1.7 ps above the flow on BC hold of a small test design. Before UCI decoding every reduced size of the plan was
-under 40,000 cells, ``atl_sc`` only just. ``atl_rrec`` at N_MAX = 128 is now far over it (see
-Rate recovery), and the scheduler at CAND_MAX = 16 only just under it, so the plan needs a
-new reduced size or split for the rate recovery before its next layout. Detailed routing takes 8 to 12 GB for the runs over 25,000 cells,
-so a machine of 24 GB routes at most two of them at once.
+under 40,000 cells, ``atl_sc`` only just, and the scheduler at CAND_MAX = 16 is now only just
+under it. Detailed routing takes 8 to 12 GB for the runs over 25,000 cells, so a machine of
+24 GB routes at most two of them at once.
+
+The rate recovery no longer fits one run at any N_MAX (see Rate recovery), because its tile
+deinterleaver does not shrink with N_MAX. We therefore lay it out as two runs.
+``atl_rrec_tile_syn`` holds ``atl_rrec_tile`` at full size, and ``atl_rrec_core_syn`` holds
+``atl_rrec_core``, which is the rest of the unit (job control, gather, magnitude sum and fill
+stage with the channel memory), at N_MAX = 64. ``atl_rrec`` only wires the two together.
+The nets between them are budgeted like any other nets between units (see Port budgets), and
+the tile takes the cancel and the store read data and valid straight from the ports of
+``atl_rrec``. Synthesized flat before placement (``make synth synth-report SYN_TOP=...``), the
+two runs are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Flops
+     - Area (um2)
+     - Worst slack, slow corner (ps)
+   * - ``atl_rrec_tile_syn``
+     - 32,201
+     - 4,514
+     - 4,257.6
+     - +88.2 (``read_addr`` port)
+   * - ``atl_rrec_core_syn`` ``N_MAX=64``
+     - 34,469
+     - 3,457
+     - 4,481.5
+     - +112.8 (``tile_addr`` port)
 
 The reduced runs leave out what only the full size has:
 
@@ -1121,10 +1149,13 @@ The reduced runs leave out what only the full size has:
   N = 128),
 - six of the eight path states of ``atl_crc``,
 - half the paths and half the partial-sum store of ``atl_psum``,
-- the N = 512 channel memory of ``atl_rrec`` (N = 128 in the run),
+- the channel entries of ``atl_rrec_core`` above N = 64 with their adders, which are 448 of
+  the 512 entries of each half, and with them 28 of the 32 read groups of each half in the
+  group select of both read ports, 14 of the 16 window blocks of the fill, and the entry
+  selects of the three code sizes from N = 128 to 512,
 - 48 of the 64 candidate entries of ``atl_sched``.
 
-These parts, the power unit and the wiring of ``atl_top`` are timed only in the full-size run,
+The tile deinterleaver of the rate recovery is laid out at full size. These parts, the power unit and the wiring of ``atl_top`` are timed only in the full-size run,
 before placement.
 
 Layout runs

@@ -175,8 +175,8 @@ release 1.2:
 
 - The layouts of the units whose RTL changed (`atl_regs`, `atl_out`, `atl_sched`, `atl_rrec`,
   `atl_cons`, `atl_crc` and `atl_sc`) have not been run again. `atl_rrec` at N_MAX = 128 is
-  now about 91,000 cells, far over one layout run, so the layout plan needs a new reduced
-  size or split for it.
+  now about 91,000 cells, far over one layout run, so the layout plan splits it into its tile
+  deinterleaver at full size and the rest of the unit at N_MAX = 64. Neither run has been made.
 - The full-size synthesis and the gate-level runs have not been repeated, and the gate
   testbench has no UCI job yet.
 
