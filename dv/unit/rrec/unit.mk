@@ -4,7 +4,8 @@ UNIT_FILES_rrec := rtl/pkg/atl_pkg.sv rtl/pkg/atl_tables_pkg.sv rtl/if/atl_job_i
   rtl/lib/atl_clkgate.sv rtl/rrec/atl_rrec_fill_window.sv rtl/rrec/atl_rrec_fill_select.sv \
   rtl/rrec/atl_rrec_fill_store.sv rtl/rrec/atl_rrec_fill_read.sv rtl/rrec/atl_rrec_fill.sv \
   rtl/rrec/atl_rrec_tile_buffer.sv rtl/rrec/atl_rrec_tile.sv \
-  rtl/rrec/atl_rrec_gather.sv rtl/rrec/atl_rrec_sum.sv rtl/rrec/atl_rrec.sv
+  rtl/rrec/atl_rrec_gather.sv rtl/rrec/atl_rrec_sum.sv rtl/rrec/atl_rrec_core.sv \
+  rtl/rrec/atl_rrec.sv
 CHK_FILES_rrec := rtl/rrec/atl_rrec_chk.sv rtl/rrec/atl_rrec_bind.sv \
   rtl/rrec/atl_rrec_tile_chk.sv rtl/rrec/atl_rrec_tile_bind.sv
 TB_FILES_rrec := dv/unit/rrec/tb_atl_rrec.sv
@@ -18,8 +19,8 @@ $(RREC_BUILD)/Vtb_atl_rrec: $(UNIT_FILES_rrec) $(CHK_FILES_rrec) $(TB_FILES_rrec
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -j 2 --top-module tb_atl_rrec --Mdir $(RREC_BUILD) \
 	  -o Vtb_atl_rrec $(UNIT_FILES_rrec) $(CHK_FILES_rrec) $(TB_FILES_rrec)
 
-# Reduced sizes, each with the cases it can take. N_MAX = 128 is the size that is laid out.
-RREC_REDUCED := 256 128
+# Reduced sizes, each with the cases it can take. The core of the unit is laid out at N_MAX = 64.
+RREC_REDUCED := 256 128 64
 
 $(RREC_BUILD)/n%/Vtb_atl_rrec: $(UNIT_FILES_rrec) $(CHK_FILES_rrec) $(TB_FILES_rrec)
 	mkdir -p $(RREC_BUILD)/n$*
