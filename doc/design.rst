@@ -1143,6 +1143,8 @@ two runs are:
      - 4,481.5
      - +112.8 (``tile_addr`` port)
 
+At N_MAX = 128 the core maps to 45,082 cells with 4,870 flops, over one run.
+
 The reduced runs leave out what only the full size has:
 
 - the L = 8 crossbar and six of the eight datapaths of ``atl_sc`` (the run has two, at
