@@ -178,6 +178,21 @@ module atl_regs
     return result;
   endfunction
 
+  // Word addresses of the next-slot words and counters
+  function automatic logic [ApbAddrWidth-1:0] ns_addr(int unsigned idx);
+    logic [ApbAddrWidth-1:0] addr;
+
+    if (idx >= NsPbchJob) addr = AddrPbchFirst + ApbAddrWidth'(4 * (idx - NsPbchJob));
+    else if (idx >= NsCoreset) addr = AddrCoresetBase + ApbAddrWidth'(4 * (idx - NsCoreset));
+    else if (idx >= NsRnti) addr = AddrRntiBase + ApbAddrWidth'(4 * (idx - NsRnti));
+    else addr = AddrNsFirst + ApbAddrWidth'(4 * idx);
+    return addr;
+  endfunction
+
+  function automatic logic [ApbAddrWidth-1:0] counter_addr(int unsigned idx);
+    return AddrCounterFirst + ApbAddrWidth'(4 * idx);
+  endfunction
+
   // STATE
   logic alive;  // low in reset and in the first cycle after it
   decode_t decode_q;
@@ -228,19 +243,41 @@ module atl_regs
     status_reg[23:16] = seq_q;
   end
 
+  // The read data takes a flat compare of paddr with every word address and one AND-OR of
+  // the registers, because the decoded word index and its adder left the setup phase short
+  // after layout. decode() still names the register for the access phase and the error.
+  logic hit_id;
+  logic hit_ctrl;
+  logic hit_status;
+  logic hit_irq_status;
+  logic hit_irq_enable;
+  logic hit_status_pop;
+  logic [NsWords-1:0] hit_ns;
+  logic [CounterNum-1:0] hit_counter;
+
+  assign hit_id = apb.paddr == AddrId;
+  assign hit_ctrl = apb.paddr == AddrCtrl;
+  assign hit_status = apb.paddr == AddrStatus;
+  assign hit_irq_status = apb.paddr == AddrIrqStatus;
+  assign hit_irq_enable = apb.paddr == AddrIrqEnable;
+  assign hit_status_pop = apb.paddr == AddrStatusPop;
+
   always_comb begin
-    rdata_now = '0;
-    case (decode_now.kind)
-      SEL_ID: rdata_now = IdValue;
-      SEL_CTRL: rdata_now = 32'(ctrl_q);
-      SEL_STATUS: rdata_now = status_reg;
-      SEL_IRQ_STATUS: rdata_now = 32'(irq_status_q);
-      SEL_IRQ_ENABLE: rdata_now = 32'(irq_enable_q);
-      SEL_STATUS_POP: rdata_now = pop_word;
-      SEL_NS: rdata_now = ns_q[decode_now.ns_idx];
-      SEL_COUNTER: rdata_now = 32'(counter_q[decode_now.cnt_idx]);
-      default: rdata_now = '0;
-    endcase
+    for (int i = 0; i < NsWords; i++) hit_ns[i] = i != NsGap && apb.paddr == ns_addr(i);
+    for (int i = 0; i < CounterNum; i++) hit_counter[i] = apb.paddr == counter_addr(i);
+  end
+
+  always_comb begin
+    rdata_now = {ApbDataWidth{hit_id}} & IdValue;
+    rdata_now |= {ApbDataWidth{hit_ctrl}} & 32'(ctrl_q);
+    rdata_now |= {ApbDataWidth{hit_status}} & status_reg;
+    rdata_now |= {ApbDataWidth{hit_irq_status}} & 32'(irq_status_q);
+    rdata_now |= {ApbDataWidth{hit_irq_enable}} & 32'(irq_enable_q);
+    rdata_now |= {ApbDataWidth{hit_status_pop}} & pop_word;
+    for (int i = 0; i < NsWords; i++) rdata_now |= {ApbDataWidth{hit_ns[i]}} & ns_q[i];
+    for (int i = 0; i < CounterNum; i++) begin
+      rdata_now |= {ApbDataWidth{hit_counter[i]}} & 32'(counter_q[i]);
+    end
   end
 
   // Read data and decode are taken in every selected cycle, so the access phase answers

@@ -14,6 +14,27 @@ bind atl_regs atl_regs_chk #(
     .pslverr(apb.pslverr),
     .decode_none(decode_q.kind == SEL_NONE),
     .error(error_q),
+    .rdata(rdata_q),
+    .read_kind({
+      decode_now.kind == SEL_COUNTER,
+      decode_now.kind == SEL_NS,
+      decode_now.kind == SEL_STATUS_POP,
+      decode_now.kind == SEL_IRQ_ENABLE,
+      decode_now.kind == SEL_IRQ_STATUS,
+      decode_now.kind == SEL_STATUS,
+      decode_now.kind == SEL_CTRL,
+      decode_now.kind == SEL_ID
+    }),
+    .read_word({
+      32'(counter_q[decode_now.cnt_idx]),
+      ns_q[decode_now.ns_idx],
+      pop_word,
+      32'(irq_enable_q),
+      32'(irq_status_q),
+      status_reg,
+      32'(ctrl_q),
+      IdValue
+    }),
     .start(slot.start),
     .start_ctx(slot.start_ctx),
     .start_half(slot.start_half),

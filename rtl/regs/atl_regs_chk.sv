@@ -6,7 +6,8 @@ module atl_regs_chk
     parameter int unsigned CounterWidth    = 16,
     parameter int unsigned CntTableOverrun = 3,
     parameter int unsigned CntPbchFound    = 13,
-    parameter int unsigned CntUciFound     = 14
+    parameter int unsigned CntUciFound     = 14,
+    parameter int unsigned ReadKindNum     = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,6 +18,9 @@ module atl_regs_chk
     input logic pslverr,
     input logic decode_none,
     input logic error,
+    input logic [ApbDataWidth-1:0] rdata,
+    input logic [ReadKindNum-1:0] read_kind,  // decode() of paddr
+    input logic [ReadKindNum-1:0][ApbDataWidth-1:0] read_word,  // the register of each kind
 
     input logic start,
     input logic start_ctx,
@@ -61,6 +65,24 @@ module atl_regs_chk
 
   a_error_response :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready |-> error == decode_none);
+
+  // The read data taken in a setup phase is the register that decode() names
+  logic [ApbDataWidth-1:0] decoded_word;
+  logic read_due;
+  logic [ApbDataWidth-1:0] read_expected;
+
+  always_comb begin
+    decoded_word = '0;
+    for (int k = 0; k < ReadKindNum; k++) if (read_kind[k]) decoded_word = read_word[k];
+  end
+
+  always_ff @(posedge clk) begin
+    read_due <= rst_n && psel;
+    read_expected <= decoded_word;
+  end
+
+  a_read_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n) read_due |-> rdata == read_expected);
 
   // SLOT START
   a_start_free_context :
