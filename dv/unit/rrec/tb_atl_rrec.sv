@@ -585,6 +585,36 @@ module tb_atl_rrec
              c.mode);
   endtask
 
+  // UNUSED STATE CODE
+  // The idle unit's control state is forced to the one code that no state uses. It must
+  // leave that code on the next clock and then take jobs as before. The checkers describe
+  // legal operation only, so they are off until the unit has been idle for two cycles.
+  task automatic unused_state_case();
+    int cycles;
+    @(negedge clk);
+    $assertoff;
+    // The code is no member of the state type, so the forced value cannot be cast to it.
+    /* verilator lint_off ENUMVALUE */
+    force dut.u_core.state = 3'b111;
+    /* verilator lint_on ENUMVALUE */
+    @(negedge clk);
+    release dut.u_core.state;
+    cycles = 0;
+    while (!job.rrec_ready && cycles < 8) begin
+      @(negedge clk);
+      cycles++;
+    end
+    repeat (2) @(negedge clk);
+    $asserton;
+    if (job.rrec_ready && !job.rrec_busy) begin
+      passed++;
+      $display("case unused state: idle again after %0d cycles", cycles + 1);
+    end else begin
+      failed++;
+      $display("FAIL case unused state: not idle 8 cycles after the unused state code");
+    end
+  endtask
+
   // MAIN
   initial begin
     string path;
@@ -610,6 +640,8 @@ module tb_atl_rrec
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
+
+    unused_state_case();
 
     chan_half = 1'b0;
     while (read_case(
