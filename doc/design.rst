@@ -505,40 +505,149 @@ repetition value is within +-31.
      - Largest code length, a power of two up to 512. Each channel half has N_MAX entries.
 
 A build with N_MAX below 512 takes only jobs with N up to N_MAX. It exists so that the unit
-can be laid out alone (``atl_rrec_syn``), and ``make test-rrec`` runs it at N_MAX = 256, 128
-and 64 on the cases it can take. Before UCI jobs the unit fitted one layout run of 40,000 cells
-at N_MAX = 128, where ``make synth synth-report SYN_TOP=atl_rrec_syn SYN_PARAMS="N_MAX=128"``
-mapped it to 33,554 cells. The tile deinterleaver does not shrink with N_MAX, and the
-channel entries grew to 11 bits with an adder each. The unit no longer fits one run at
-either size below (``make synth synth-report SYN_TOP=atl_rrec_syn``, with
-``SYN_PARAMS="N_MAX=128"`` for the reduced build):
+can be laid out, and ``make test-rrec`` runs it at N_MAX = 256, 128 and 64 on the cases it can
+take.
+
+Area
+^^^^
+
+UCI decoding first doubled the unit, from 88,386 cells at N_MAX = 512 and 33,554 at
+N_MAX = 128 to 172,514 and 91,295. We measured where the cells went with each group of logic in
+its own module and the modules kept (``make synth synth-report SYN_TOP=atl_rrec_syn
+SYN_PARAMS="N_MAX=512" SYN_HIER=1``, and ``N_MAX=128``). The figures below are on the tree
+whose only change was that code motion. A synthesis with modules kept maps 8 to 10% more
+cells than a flat one.
 
 .. list-table::
    :header-rows: 1
 
-   * - Build
-     - Cells
+   * - Group
+     - Cells, N_MAX = 512
      - Flops
-     - Area (um2)
-     - Worst slack, slow corner (ps)
-   * - N_MAX = 128
-     - 91,295
-     - 11,826
-     - 11,845.1
-     - +143.7 (``rrec_busy`` port)
-   * - N_MAX = 512
-     - 172,514
-     - 20,300
-     - 22,207.2
-     - +70.8 (``chan_addr_b`` to ``chan_data_b``)
+     - Cells, N_MAX = 128
+     - Flops
+   * - Channel entries with their adders and initial value
+     - 96,254
+     - 11,274
+     - 25,156
+     - 2,826
+   * - Read port, group select and rounding shifts
+     - 24,517
+     - 268
+     - 10,416
+     - 268
+   * - Window stage
+     - 7,248
+     - 645
+     - 7,272
+     - 621
+   * - Per-entry selection over the five code sizes
+     - 7,217
+     - 5
+     - 1,933
+     - 3
+   * - Tile buffers, two of 18 x 18
+     - about 17,200
+     - 3,996
+     - same
+     - same
+   * - Tile run shifter and kept words
+     - about 17,200
+     - 2,161
+     - same
+     - same
+   * - Tile walk and setup
+     - 5,208
+     - 681
+     - same
+     - same
+   * - Gather
+     - 7,742
+     - 876
+     - same
+     - same
+   * - Magnitude sum
+     - 1,274
+     - 138
+     - same
+     - same
+   * - Job control and store requests
+     - 4,771
+     - 266
+     - same
+     - same
+   * - Total with modules kept (flat)
+     - 189,117 (171,687)
+     - 20,310
+     - 98,658 (91,532)
+     - 11,836
 
-Both rows include the rounding of UCI repetition sums, which replaced the clamp of the read
-port. With the clamp the unit mapped to 90,597 cells at N_MAX = 128 and 175,775 cells at
-N_MAX = 512, where the read port path had +175.3 ps. At N_MAX = 512 the ``rrec_busy`` port
-now has +184.2 ps and the worst register-to-register path +315.9 ps. At N_MAX = 128 the read
-port path has +258.2 ps. Under
-the same flow the unit before UCI jobs mapped to 88,386 cells at N_MAX = 512, with -161.5 ps
-on the read port path, whose group select was a priority chain of 32 selects.
+The tile buffers and the shifter with its kept words were one module at that point. Their
+flops are counted by register name and their cells split by an estimate from each cell's
+fan-in, so those two rows are not measured figures.
+
+The reduction took out what the job does not need:
+
+- The channel halves are clocked through their own clock gates, so the 11,264 entry flops
+  lost their hold multiplexers, and each entry's old value, initial value or zero reaches its
+  adder through one AND-OR (149,852 to 131,869 cells at N_MAX = 512).
+- The upper entries at N_MAX = 512 are 10 bits wide (to 128,387 cells).
+- The two tile buffers became one, written and drained in alternating directions, and the
+  kept words lost lane 0 and took over the previous-word register.
+- The run shifter became five levels of two-way selects, the column lengths are computed
+  from the column index, and the setup reads the triangle table through one port.
+
+A combiner per window slot, a rotation of the window lanes and a half select ahead of the read
+port's group select were costed or built and measured larger, as described above.
+
+After the reduction the unit maps as follows (flat, ``make synth synth-report
+SYN_TOP=atl_rrec_syn SYN_PARAMS="N_MAX=512"``, and with ``SYN_HIER=1`` for the groups):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Cells, N_MAX = 512
+     - Flops
+   * - Channel entries (``atl_rrec_fill_store``)
+     - 54,219
+     - 10,762
+   * - Read port (``atl_rrec_fill_read``)
+     - 25,421
+     - 268
+   * - Window stage (``atl_rrec_fill_window``)
+     - 7,400
+     - 645
+   * - Per-entry selection (``atl_rrec_fill_select``)
+     - 7,233
+     - 5
+   * - Tile buffer, run shifter and kept words (``atl_rrec_tile_buffer``)
+     - 24,800
+     - 3,997
+   * - Tile walk and setup (``atl_rrec_tile``)
+     - 4,394
+     - 517
+   * - Gather (``atl_rrec_gather``)
+     - 7,747
+     - 876
+   * - Magnitude sum (``atl_rrec_sum``)
+     - 1,272
+     - 138
+   * - Job control and store requests (``atl_rrec_core``)
+     - 4,814
+     - 138
+   * - Total with modules kept
+     - 137,303
+     - 17,346
+   * - Total, flat
+     - 119,073
+     - 17,336
+
+The flat netlist has 2 clock gates and 17,185.7 um2, and its worst slow-corner path before
+placement is +104.8 ps, from ``chan_addr_a`` into the read port's output register. The
+channel entries and the read port are now two thirds of the unit, and both scale with
+N_MAX. The tile deinterleaver does not, so no reduced N_MAX of the whole unit fits one
+layout run, and the layout plan lays the unit out as two runs (see Layout plan).
 
 Code construction
 ~~~~~~~~~~~~~~~~~

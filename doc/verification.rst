@@ -98,6 +98,10 @@ unit targets are described here and the top-level ones under Top level and Energ
   with all CCEs written, and a UCI job fails when it takes more than 1,100 cycles from
   acceptance to ``rrec_done``, the target at E = 8,192. The four builds run 751, 467, 211 and
   77 cases.
+
+  Before the cases, the testbench forces the idle unit's control state to the one code that no
+  state uses, with the checkers off, and the unit must be idle again within eight cycles. Every
+  case after it then shows that the unit works as before.
 - ``test-llrbuf`` checks saturation, every malformed packet kind, sealing and release, gaps,
   back-pressure, reset mid-packet and a beat in the first cycle after reset against a
   behavioural store.
@@ -886,6 +890,15 @@ its test passed, but slang refuses it, so it left the table and row 40 was drawn
 inverted the load of the tile deinterleaver's previous-word register. That register went when
 the first of two reads of a column began to wait in the column's kept word, so the row left the
 table with its line.
+
+Rows 53 to 58 were drawn with ``scripts/mutants.py draw --since`` on the rate recovery lines that
+its area reduction changed or moved, three on control lines. Rows 53 (a width cast in the
+gather's interleaver product) and 56 (a loop one past the two channel halves) do not build, so
+they left the table and rows 59 and 60 were drawn in their place, both on data lines. Row 57
+sends the unused state code of the rate recovery's control state to itself instead of idle,
+which only a forced state can show, and the unit test's unused-state case kills it. Row 59
+runs the magnitude sum's last adder level one step past its two octet sums, a write with no
+target, and eqy proves it equivalent.
 
 An equivalence proof runs only on a row that its test did not kill. It runs eqy with the ``sat``
 strategy at depth 5 on the unit's instance in the original tree against the same instance in the
