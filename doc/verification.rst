@@ -345,36 +345,25 @@ The other directed slots are:
   registers (the UCI table registers included) and counters must read their reset values, and
   the slot runs again in full against the model.
 
-We ran the UCI tests at seed 1 on this tree, whose rate recovery still clamps a UCI
-repetition sum to +-127 where the specification now rounds it by ``w`` bits. Every record of a
-job with E of at least 2N then differs from the model's in its metric, and some in their outcome,
-while every other UCI record, status word, counter, cause and descriptor read agrees.
+We ran the UCI tests at seed 1 on this tree's RTL (``1a3142e``, before its last test and
+document commits), with the rounding of UCI repetition sums and the reduced rate recovery.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Result
-     - Figures
    * - ``test-top-uci``
-     - 7,442 passed, 147 failed. The 138 records that differ are all of the 148 jobs with
-       E >= 2N but 10, and the other failures are their status words, causes and counters.
-     - 500 UCI jobs in 72 slots (356 ``FOUND`` and 144 ``NOT_FOUND`` in the model), 386,414
-       cycles
+     - 7,589 passed, 0 failed, 500 UCI jobs in 72 slots
    * - ``test-top-ucicases``
-     - 3,819 passed, 4 failed, on the records of three jobs of ``u5_full`` and the UCI job of
-       ``uci_table_overlap``, all four with E = 2N to 3N - 1
-     - 22 slots, 118,052 cycles. E = 8,192 starts its decode 824 cycles after ``SLOT_START`` at
-       N = 256 and 512, with the construction cache empty and warm
-   * - ``test-top-latency-uci``
-     - 16 passed, 0 failed
-     - 1,300 cycles, target 1,400
-   * - ``test-top-etinv``
-     - 1,818 passed, 12 failed, on the records of the 12 UCI slots whose jobs have E >= 2N
-     - 60 pairs, 12 of them UCI, no pair differing between the modes
+     - 3,823 passed, 0 failed
+   * - ``test-top-pbch``
+     - 1,166 passed, 0 failed
+   * - ``test-top-bitexact``
+     - 2,800 passed, 0 failed
 
-Every other top-level test of ``make print-tests`` passed in the same run, ``test-energy``
-included. Before the rule changed, on the tree of ``0bd04b5`` and with the model's sum clamped
+``test-top-latency-uci`` and ``test-top-etinv`` run in ``.ci/run``, whose result the README
+gives. Before the rounding rule, on the tree of ``0bd04b5`` and with the model's sum clamped
 to +-127, ``test-top-uci`` passed 7,589 checks with none failed.
 
 Early-termination invariant
