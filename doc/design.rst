@@ -1271,7 +1271,10 @@ two runs are:
      - 4,481.5
      - +112.8 (``tile_addr`` port)
 
-At N_MAX = 128 the core maps to 45,082 cells with 4,870 flops, over one run.
+The core figures were measured before the channel halves got their clock gates. With them,
+the synthesis step of the core's layout run maps it to 31,265 cells in 4,180.0 um2 at
+N_MAX = 64. At N_MAX = 128 the core mapped to 45,082 cells with 4,870 flops before the clock
+gates, over one run.
 
 The reduced runs leave out what only the full size has:
 
@@ -1301,6 +1304,82 @@ keep the settings they were made with. Slacks are in picoseconds with extracted 
 Every row comes from the present report script, which keeps the smallest of three slack
 figures and counts the hold buffers in the final netlist, because the resizer's closing
 count gives only its last pass (the scheduler run has 13,297 hold buffers in its netlist).
+
+UCI decoding changed the RTL of the register, scheduler, rate recovery, construction, CRC
+unit, SC controller and result writer runs, and the rate recovery is now laid out as two runs.
+The table below gives the runs made on the UCI RTL so far. The path, LLR store and
+partial-sum runs of the release 1.1 table further down still hold, because their RTL, flow
+settings and SDC are unchanged. The construction and CRC unit runs have not been made on the
+UCI RTL, and neither has a register run with the flat read select. The result writer run was
+stopped in detailed routing to keep memory for the rate recovery runs.
+
+- The SC controller passes.
+- The scheduler fails BC hold by 4.5 ps, on the path of review row T18 from a fetched entry
+  register through the write-enable gate into the candidate macro's write data. It has 54,201
+  cells with 15,488 hold buffers. Its detailed route was killed once for lack of memory and
+  restarted from the global route, so its run time counts only the second detailed route.
+- The register run failed WC setup by 2.7 ps, from ``paddr[4]`` through the address decode,
+  the read select and two hold buffers into ``prdata[12]``. UCI decoding added next-slot words
+  to that select. The read select is now one AND-OR of every readable word under a compare of
+  ``paddr`` with the word's constant address, with no range compare and no adder, and the
+  checker asserts that ``prdata`` holds the word that the address decode names. Before
+  placement that path went from +347.6 to +461.2 ps (``make synth synth-report
+  SYN_TOP=atl_regs_syn``). A second run was stopped for memory before it finished.
+- The two rate recovery runs reached detailed routing and were stopped there, so they have
+  no row. The tile deinterleaver run (``atl_rrec_tile_syn``, 32,201 cells before placement) had
+  +0.7 ps of WC setup at global routing, on the path from ``column`` to the ``read_addr``
+  output, and its detailed route was killed twice by the kernel for lack of memory while other
+  runs and ``.ci/run`` shared the machine. The core run (``atl_rrec_core_syn`` at N_MAX = 64,
+  31,265 cells with the clock-gated channel halves) had -21.5 ps of WC setup at global
+  routing, from the job's E register through the written-map check into the ``tile_start``
+  output, which the SDC gives 75% of the period inside the core. We stopped it in detailed
+  routing to leave memory for the tile run. That path needs work in the RTL before the next
+  run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Reference register
+     - Cells, nets, DRC
+     - WC setup, hold
+     - BC setup, hold
+     - Hold buffers
+     - Time, memory
+     - Commit, SDC
+     - Result
+   * - ``atl_sc_syn`` ``L_MAX=2 N_MAX=128``
+     - ``u_sc.abort_q$_SDFF_PN0_/CLK``
+     - 44,670, 45,195, 0
+     - 5.0, 87.3
+     - 120.2, 7.1
+     - 6,316
+     - 1.45 h, 12.3 GB
+     - ``cc174b9``, ``452779a4dbf2``
+     - pass
+   * - ``atl_sched_syn`` ``CAND_MAX=16``
+     - ``_64327_/CLK``
+     - 54,201, 55,879, 0
+     - 12.4, 71.8
+     - 148.9, -4.5
+     - 15,488
+     - 1.40 h, 14.8 GB
+     - ``cc174b9``, ``6801f59c391b``
+     - fail, BC hold (review row T18)
+   * - ``atl_regs_syn``
+     - ``u_regs.apb.prdata[0]$_SDFFE_PN0P_/CLK``
+     - 15,220, 15,208, 0
+     - -2.7, 83.7
+     - 103.4, 16.7
+     - 2,703
+     - 0.57 h, 5.0 GB
+     - ``c326489``, ``f0d10c65962e``
+     - fail, WC setup, before the flat read select
+
+The RTL of ``cc174b9`` and ``c326489`` is that of this tree for the SC controller and the
+scheduler. The register file's RTL changed after its run.
+
+The table below holds the runs on the release 1.1 RTL.
 
 PBCH decoding changed the RTL of the scheduler, rate recovery, CRC unit, result writer and
 register runs, and the wrappers of those units and of the SC controller gained ports. Every
