@@ -102,8 +102,10 @@ make test-top-pbch TB_PBCH_COUNT=500     # at least 500 PBCH codewords against t
 make test-top-uci TB_UCI_COUNT=500       # UCI codewords against the model (500 in CI)
 make synth         # OpenROAD flow synthesis of SYN_TOP (atl_top or a wrapper such as atl_sc_syn) at SYN_PARAMS
 make synth-report  # cells, flops, macros, area and slow-corner slack per unit of that netlist
+make synth synth-report SYN_HIER=1  # a unit wrapper with its modules kept, cells and flops per instance
 make pnr           # layout of every run in syn/pnr_plan.txt (make pnr-unit runs one)
 make gate-synth gate-reset gate-test  # the synthesized netlist in Icarus with the cell models
+make gate-rtl-reset gate-rtl-test    # the same testbench on the RTL in Verilator
 make planted       # deliberate test bugs that the checker twins must catch (dv/planted.tsv)
 ```
 
@@ -133,6 +135,7 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Fork at L = 2, 4, 8 | at most 5 cycles at L = 8 | 3, 4, 5 cycles | `make test-path` |
 | One UCI job, A = 140, E = 576 (N = 512), L = 8, `SLOT_START` on an idle block with an empty construction cache to its record | 1,400 cycles | 1,300 cycles | `make test-top-latency-uci` |
 | Preparation of a UCI job with E = 8,192, acceptance to the end of rate recovery | 1,100 cycles | 803 cycles (24 jobs at N = 256 and 512) | `make test-rrec` |
+| Rate recovery cells at N_MAX = 512, flat, before placement | | 119,073 (172,514 before its area reduction), 17,336 flops, 2 clock gates, worst slack +104.8 ps | `make synth synth-report SYN_TOP=atl_rrec_syn SYN_PARAMS="N_MAX=512"` |
 | Construction cache miss | about 100 cycles | 45 cycles, DCI and UCI entries alike | `make test-cons` |
 | Bit-exact against the model, single candidates | 2,000 codewords | 2,000 slots, every record equal (every AL, A from 12 to 140, random list size, early termination and escalation), 200 per CI run | `make test-top-bitexact TB_COUNT=2000` |
 | Multi-candidate slots against the model | 64 candidates, zero to four DCIs | 8,761 checks, every record and event counter equal | `make test-top-multi` |
@@ -156,12 +159,12 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Noise-only SC-datapath enabled cycles against a full decode | at most 50% | 41.8% at the top level (1,000 candidates), 39.4% in the model (5,000), over all ALs | `make energy` |
 | Escalation to L = 8 at the BLER 1e-3 SNR, A = 40 AL 1, A = 40 AL 4, A = 100 AL 8 | at most 10% | 0, 0 and 0 of 1,000 at the top level, 0, 5 and 34 of 20,000 in the model | `make energy` |
 | Scheduler records, path-memory ownership and result writer AXI writes | proved | 12 of 12 sby tasks pass: core ownership and the four result writer tasks unbounded, scheduler safety to depth 17 and 19 and progress to depth 21 (one task of table, PBCH and UCI jobs, one of UCI jobs alone), with both PBCH jobs and up to two UCI jobs of a slot in the scheduler proofs, and the covers of a UCI decode and of a slot end after UCI records reached | `make formal` |
-| Line and branch coverage per unit | 90% each | at least 96.8% of lines and 96.4% of branches in every unit, 244 of 245 cover-point bins hit (every PBCH and UCI bin), on `a376ac1` | `make coverage` |
-| Mutants | 30 rows, 6 on the PBCH lines, 2 on the registered write data beats and 10 on the UCI lines, each killed or proved equivalent, at most two waived | 42 killed, 4 proved equivalent, 2 waived, on `a376ac1` | `make mutants` |
+| Line and branch coverage per unit | 90% each | at least 97.1% of lines and 96.4% of branches in every unit, 244 of 245 cover-point bins hit (every PBCH and UCI bin), on `9292b18` | `make coverage` |
+| Mutants | 30 rows, 6 on the PBCH lines, 2 on the registered write data beats, 10 on the UCI lines and 6 on the rate recovery lines of its area reduction, each killed or proved equivalent, at most two waived | 46 killed, 5 proved equivalent, 2 waived, on `9292b18` | `make mutants` |
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met, worst slack +290.9 ps (679,898 cells, 10 macros) on `191a547`, the release 1.1 RTL. Not repeated with UCI decoding | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
-| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | 10 of 10 pass on the release 1.1 RTL, each with every net routed and no DRC violation, WC setup and BC hold in ps: `atl_path` (+140.9, +17.5), `atl_regs` (+10.2, +17.1), `atl_out` (+4.2, +18.3), `atl_llrbuf` (+129.2, +8.0), `atl_cons` (+15.3, +14.5), `atl_rrec` (+24.8, +13.4), `atl_sched` (+11.3, +0.4), `atl_crc` (+8.1, +12.4), `atl_psum` (+7.9, +11.3), `atl_sc` (+13.7, +13.6). Commits and SDC hashes are in the design notes. Not repeated with UCI decoding, which changes seven of these units | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
-| Gate level, full-size netlist | one slot with a DCI candidate and a PBCH job equal to the model, reset from X | on the netlist of `191a547`, the release 1.1 RTL, with the release 1.1 testbench: `gate-reset` passes (every register reads its specified reset value with no X or Z, and no X or Z in 847 samples of the control outputs). `gate-test` passes, 25 checks: both records (AL 4 at N = 512, L = 8, and the PBCH job), both bursts and every counter equal the model's. Not repeated with UCI decoding | `make gate-synth gate-reset gate-test` |
-| CI | about 30 minutes on eight cores | 25 minutes (1,495 s) on eight cores, 52 checks passed, 0 failed, on `a376ac1` (later commits change documents only). Not timed on two cores with UCI decoding. The release 1.1 tree took 42 minutes there | `.ci/run` |
+| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | On this tree, WC setup and BC hold in ps: `atl_sc` passes (+5.0, +7.1). `atl_sched` fails BC hold by 4.5 ps (+12.4 WC setup), on the candidate macro's write data. `atl_regs` failed WC setup by 2.7 ps before its read select was made flat, and the fixed RTL has not been laid out. The two rate recovery runs were made on this tree and stopped before they finished: `atl_rrec_tile_syn` (32,201 cells, +0.7 ps WC setup estimated at global routing) was killed twice for lack of memory in detailed routing, and `atl_rrec_core_syn` at N_MAX = 64 (31,265 cells, -21.5 ps estimated at global routing, on `tile_start`) was stopped in detailed routing to keep memory for the tile run. `atl_out`, `atl_cons` and `atl_crc` have not been laid out with UCI decoding. `atl_path` (+140.9, +17.5), `atl_llrbuf` (+129.2, +8.0) and `atl_psum` (+7.9, +11.3) keep their release 1.1 runs, whose RTL is unchanged. Commits and SDC hashes are in the design notes | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
+| Gate level, full-size netlist | one slot with a DCI candidate, a PBCH job and a UCI job equal to the model, reset from X | not run on a netlist of this tree. The last netlist run was on `191a547`, the release 1.1 RTL, with the release 1.1 testbench (`gate-reset` and `gate-test` passed, 25 checks). The testbench now reads all 57 registers after reset and adds a UCI job with PC bits, the weight bit and repetition, and on the RTL in Verilator `gate-rtl-reset` passes 61 checks and `gate-rtl-test` 39 (all three records, every status word and all 15 counters equal the model's) | `make gate-synth gate-reset gate-test`, `make gate-rtl-reset gate-rtl-test` |
+| CI | about 30 minutes on eight cores | 37 minutes (2,242 s) on four of the eight cores (the run was bound to them with `taskset` while layout runs shared the machine for its first half), 52 checks passed, 0 failed, on `9292b18` (later commits change documents only). It took 25 minutes on eight free cores before the rate recovery reduction. Not timed on two cores with UCI decoding, where the release 1.1 tree took 42 minutes | `.ci/run` |
 
 The energy figures were measured again with UCI decoding on `4c43876` and are unchanged. The
 accuracy figures come from the bit-exact model on 4,000 codewords per point. The accuracy
@@ -170,27 +173,31 @@ run does not simulate the RTL, which matches the model on every vector tested.
 ## Release status
 
 This tree is not a release. It is release 1.1 with UCI decoding added, complete in the RTL,
-the model and the tests, and `.ci/run` passes on it. What stands between this tree and
+the model and the tests, with the rate recovery reduced to 119,073 cells at N_MAX = 512 and
+split into two layout runs, and `.ci/run` passes on it. What stands between this tree and
 release 1.2:
 
-- The layouts of the units whose RTL changed (`atl_regs`, `atl_out`, `atl_sched`, `atl_rrec`,
-  `atl_cons`, `atl_crc` and `atl_sc`) have not been run again. `atl_rrec` at N_MAX = 128 is
-  now about 91,000 cells, far over one layout run, so the layout plan splits it into its tile
-  deinterleaver at full size and the rest of the unit at N_MAX = 64. Neither run has been made.
-- The full-size synthesis and the gate-level runs have not been repeated, and the gate
-  testbench has no UCI job yet.
+- The `atl_sched` layout fails BC hold by 4.5 ps. The `atl_regs` layout failed WC setup by
+  2.7 ps, and the RTL fix (a flat read select, +113.6 ps on that path before placement) has
+  not been laid out. Neither rate recovery run has finished: the tile deinterleaver run was killed twice for lack of memory in detailed routing, and the core run, stopped in detailed routing, was 21.5 ps short of WC setup at global routing on its `tile_start` output. `atl_out`, `atl_cons` and `atl_crc` have not been laid out
+  with UCI decoding.
+- The full-size synthesis and the gate-level runs have not been repeated on this tree. The
+  gate testbench with the UCI job has run on the RTL only.
 
-The layout, full-size synthesis and gate-level rows of the table above come from the release
-1.1 RTL, as they say.
+The full-size synthesis row of the table above comes from the release 1.1 RTL, as it says.
 
 ## Known issues
 
-- UCI decoding is not laid out, synthesized at full size or run at gate level (see Release status). Unit synthesis before placement (`make synth synth-report SYN_TOP=...`) gives `atl_rrec` 172,514 cells at N_MAX = 512 (88,386 before UCI decoding) and 91,295 at N_MAX = 128, over one layout run of 40,000 cells. `atl_sched` at CAND_MAX = 16 is 38,492 cells, just under it, and its worst port path (`head_q` to `dec_et_enable`) is -101.7 ps against the port budget before placement, 11.9 ps worse than before UCI decoding, where the layout passed with +11.3 ps of WC setup. `atl_out` grew from 12,328 to 21,222 cells with the 128-word status FIFO, and its last layout passed WC setup by only +4.2 ps.
-- The gate testbench reads 14 counters and no UCI register, and runs no UCI job.
-- The new flat ports of the unit wrappers (the UCI found event, the parity register and commit ports between `atl_sc` and `atl_crc`, the PC map of the construction) take the default port share of the SDC, because listing them as flop ports would ease their constraint. The next layouts will show whether they need it.
+- Release 1.2 is not signed off (see Release status). The `atl_sched` run (CAND_MAX = 16, 54,201 cells with 15,488 hold buffers) fails BC hold by 4.5 ps from a fetched entry register through the write-enable gate into the candidate macro's write data, the path of review row T18, where the release 1.1 run passed by 0.4 ps. Its WC setup passes by 12.4 ps. The macro's clock pin again sees the clock earlier than the entry flops. This was the first attempt on the UCI RTL. Its detailed route was killed once for lack of memory and restarted from the global route.
+- The `atl_regs` run failed WC setup by 2.7 ps on the path from `paddr` through the address decode and read select into `prdata`, which UCI decoding lengthened by its next-slot words. The read select is now one AND-OR of every register under a compare of `paddr` with its constant address (+461.2 ps before placement, from +347.6 ps), but the second layout run was stopped for memory before it finished.
+- `atl_out` grew from 12,328 to 21,222 cells with the 128-word status FIFO, and its last layout passed WC setup by only +4.2 ps. Its run on the UCI RTL was stopped for memory in detailed routing.
+- The gate testbench reads every register and runs a UCI job, but only on the RTL in Verilator, whose two-state logic cannot show an X. No netlist of this tree has been simulated.
+- The new flat ports of the unit wrappers (the UCI found event, the parity register and commit ports between `atl_sc` and `atl_crc`, the PC map of the construction) take the default port share of the SDC, because listing them as flop ports would ease their constraint. The `atl_sc` run passes with them, and the `atl_crc` and `atl_cons` runs have not been made.
 - A UCI job waits the eight-cycle `PBCH_SETTLE` before the scheduler reads the written map for its CCEs, as a PBCH job does, so that an unwritten CCE reports `LLR_MISSING` even when the budget runs out first. The scheduler proofs run with a wait of one cycle.
 - Release 1.1 software that masks `STATUS` with 0x7F00 for the status FIFO level reads a level of 128 as 0. The level only reaches 128 when software leaves more than 127 words unpopped.
-- The `atl_sched` layout (CAND_MAX = 16) passes BC hold by only 0.4 ps, on a write data pin of the candidate macro. The macro's clock arrives about 10 ps before the entry flops', and its Liberty view asks for 50 ps of hold. In the run before, detailed routing took 20.5 ps from such a path after hold repair had met its 20 ps margin at global routing. The write data is gated by the write enable, which added about 30 ps to each path (review row T18). The assembled block's clock tree decides this margin, and no run checks it.
+- The candidate macro's write data in `atl_sched` has no hold margin at BC. The macro's clock arrives before the entry flops', and its Liberty view asks for 50 ps of hold. The write data is gated by the write enable, which added about 30 ps to each path (review row T18), and hold repair meets its 20 ps margin at global routing, but detailed routing takes it back. The assembled block's clock tree decides this margin, and no run checks it.
+- The rate recovery core is laid out at N_MAX = 64, where its read port selects from 4 of the 32 groups of each half, so the full-size read path from `chan_addr` (+104.8 ps before placement at N_MAX = 512) is timed only before placement. The unit test at N_MAX = 64 runs UCI jobs only, because no DCI or PBCH code fits that size.
+- The rate recovery's channel halves are clocked through their own clock gates inside the unit, whose enables are not part of the power unit's clock enables and whose skew to the rest of the unit's tree no unit run checks beyond its own.
 - Synthesis may fold a synchronous reset into next-state logic that reads the flop's own output in both polarities, which a gate-level simulation from X never resolves (review row T19). The counters now take their next value from a kept net, and `gate-reset` reads every register after reset, but state that no register, output or record shows is not checked from X on the netlist.
 - Each gate-level run decodes one DCI candidate and at most one PBCH job, so no multi-candidate slot, error, Q-channel handshake or reset under traffic has run on a netlist.
 - A PBCH job reads the LLR store's written map eight cycles after its slot starts (`PBCH_SETTLE`), because the store marks a CCE written only after its six word writes. The scheduler proofs run with a wait of one cycle, because their written map is a free input.
@@ -211,5 +218,5 @@ The layout, full-size synthesis and gate-level rows of the table above come from
 - The node cover bin `spc_2` is never hit, because single-parity-check nodes start at four leaves.
 - The CRC compare reads the information bits of the window past the commit, which are not reset, and relies on the interleaver order to keep them from every compared remainder bit (`make test-model` checks that order).
 - The register test links the header's field names to the register map's words for them through a list in its table script, so a field added to the specification fails the test until it gets a name there.
-- Mutant row 12 is waived as an unobservable reset value, and row 38 as a read past the end of N_ID^cell that no simulation can see and eqy cannot prove. Rows 2, 21, 30 and 48 are proved equivalent.
+- Mutant row 12 is waived as an unobservable reset value, and row 38 as a read past the end of N_ID^cell that no simulation can see and eqy cannot prove. Rows 2, 21, 30, 48 and 59 are proved equivalent, and row 57 (the rate recovery state's unused code) is killed only by forcing that code in the unit test.
 - `.ci/run` has not been timed on two cores since UCI decoding added its tests. On eight cores it grew from 14 to 25 minutes.
