@@ -408,3 +408,26 @@ if {[llength $unit_outputs] > 0} {
 if {[llength [get_ports -quiet qreq_n]] > 0} {
   set_false_path -from [get_ports qreq_n]
 }
+
+# QACTIVE is asynchronous to the power controller, which synchronizes it. Its paths from psel
+# and s_axis_tvalid only wake a controller that has stopped the clock.
+if {[llength [get_ports -quiet qactive]] > 0} {
+  set_false_path -from [get_ports {psel s_axis_tvalid}] -to [get_ports qactive]
+}
+
+# PORT DRIVE AND LOAD
+# A unit's inputs are driven by a cell of its neighbour and its outputs load the neighbour's
+# pins and the wire between the units, as in the assembled block. Every data input is driven
+# by a BUFx2, the platform's own driver for mapping, and every output carries two flop D pins
+# and 50 um of signal wire at the platform's wire capacitance. The same drive and load stand
+# at the ports of the block. Both are set for the maximum delays only. The minimum input delay
+# already counts the driving flop's fast clock to output, and an ideal driver and an unloaded
+# output give the earliest arrivals, so the hold checks keep their harder case.
+set port_driver BUFx2_ASAP7_75t_R
+set port_load_pins 2
+set port_pin_cap 0.525 ;# fF, D pin of DFFHQNx1 at the slow corner
+set port_wire_length 50.0 ;# um
+set port_wire_cap 0.173 ;# fF per um
+set port_load [expr {$port_load_pins * $port_pin_cap + $port_wire_length * $port_wire_cap}]
+set_driving_cell -max -lib_cell $port_driver -pin Y $data_inputs
+set_load -max $port_load [all_outputs]
