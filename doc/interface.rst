@@ -249,8 +249,9 @@ registers. A table count over 64 is accepted as 64,
 ``CNT_TABLE_OVERRUN`` counts it and ``TABLE_OVERRUN`` is raised.
 
 The block fetches the slot's descriptors from the table address, 16 bytes each, in ``INCR``
-bursts of at most 16 beats that never cross a 4 KB boundary, with at most two bursts
-outstanding. Slots are processed in the order they were started. The slot ends when every
+bursts of at most 16 beats that never cross a 4 KB boundary, with at most two read bursts
+outstanding on the port, over both tables and both slots. Slots are processed in the order
+they were started. Slots end in the order they were started. The slot ends when every
 entry, every enabled PBCH job and every UCI job of the slot's count has its record written and
 its write response received, and no preparation for the
 slot is still reading its LLR half. Then the context and the half are released, the half's
@@ -953,7 +954,9 @@ to a counter clears it, whatever ``pstrb`` holds.
      - ``STATUS_POP``
      - RO
      - 
-     - Reading returns the oldest status word and removes it. An empty FIFO reads zero.
+     - Reading returns the oldest status word and removes it. An empty FIFO reads zero. A
+       read returns the FIFO as it stood in the transfer's setup phase, and a word pushed
+       after that stays for the next read.
    * - 0x100
      - ``NS_TABLE_ADDR_LO``
      - RW
