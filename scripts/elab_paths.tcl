@@ -34,13 +34,27 @@ yosys select -assert-count [expr {$input_count + $output_count}] atl_top/x:*
 yosys select -assert-none {*}{atl_top/t:* atl_top/t:$* %d atl_top/t:fake* %d}
 yosys select -assert-none {*}{atl_top/t:$memwr_v2 r:CLK_ENABLE=0 %i}
 
+# ALLOWED PATHS
+# QACTIVE is asynchronous to the power controller, which synchronizes it, and these paths wake
+# a clock stopped in Q_STOPPED.
+set allowed_paths {
+    {psel -> qactive}
+    {s_axis_tvalid -> qactive}
+}
+
 # CONE OF EACH OUTPUT
 set paths {}
+set allowed_found {}
 set registered 0
 foreach output [objects atl_top/o:*] {
     yosys select -set cone $output $cone
     foreach input [objects @cone atl_top/i:* %i] {
-        lappend paths "[file tail $input] -> [file tail $output]"
+        set path "[file tail $input] -> [file tail $output]"
+        if {[lsearch -exact $allowed_paths $path] >= 0} {
+            lappend allowed_found $path
+        } else {
+            lappend paths $path
+        }
     }
 
     yosys select -set front @cone %ci1 @cone %d atl_top/t:* %i
@@ -56,7 +70,11 @@ foreach output [objects atl_top/o:*] {
 if {[llength $paths]} {
     error "[llength $paths] input to output paths:\n[join $paths \n]"
 }
+if {[lsort $allowed_found] ne [lsort $allowed_paths]} {
+    error "allowed paths [join $allowed_paths {, }] expected, found [join $allowed_found {, }]"
+}
 if {$registered != $registered_count} {
     error "$registered outputs come from registers, $registered_count expected"
 }
-puts "elab: $output_count outputs, $registered from registers, no input to output path"
+puts "elab: $output_count outputs, $registered from registers, input to output paths\
+    [join $allowed_paths {, }] only"

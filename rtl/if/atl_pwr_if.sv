@@ -31,11 +31,13 @@ interface atl_pwr_if;
   // Q-channel drain: take no new job, fetch or stream beat
   logic hold;
   logic cache_invalidate;  // one cycle, on acceptance
+  logic stopped;  // Q_STOPPED and reset, APB accesses wait
 
   modport pwr(
       input llrbuf_busy, sched_busy, rrec_busy, cons_busy, core_busy, out_busy, core_live,
       input stream_valid, apb_sel, slot_pending, start_waiting, drained, policy_deny,
-      output llrbuf_en, sched_en, rrec_en, cons_en, core_en, out_en, path_en, hold, cache_invalidate
+      output llrbuf_en, sched_en, rrec_en, cons_en, core_en, out_en, path_en, hold, cache_invalidate,
+      output stopped
   );
 
   modport llrbuf(output llrbuf_busy, input hold);
@@ -43,7 +45,7 @@ interface atl_pwr_if;
   modport core(output core_busy, core_live, input path_en);
   modport out(output out_busy);
   modport top(
-      input llrbuf_en, sched_en, rrec_en, cons_en, core_en, out_en, cache_invalidate,
+      input llrbuf_en, sched_en, rrec_en, cons_en, core_en, out_en, cache_invalidate, stopped,
       output rrec_busy, cons_busy, stream_valid, apb_sel, slot_pending, start_waiting, drained,
       output policy_deny
   );

@@ -124,7 +124,9 @@ module atl_pwr
   end
 
   // Q-CHANNEL
-  // The synchronizer resets to 1 so that reset never reads as a request.
+  // Reset is the device reset of the Q-channel, so the channel is held in Q_STOPPED with
+  // qaccept_n and qdeny low. The synchronizer resets to a request to match, and the state
+  // leaves Q_STOPPED only once it shows qreq_n high, whatever the level was before reset.
   logic qreq_sync_n;
   logic request;
   q_state_e state;
@@ -137,7 +139,7 @@ module atl_pwr
   logic deny_now;
 
   atl_sync2 #(
-      .ResetValue(1'b1)
+      .ResetValue(1'b0)
   ) u_qreq_sync (
       .clk(clk),
       .rst_n(rst_n),
@@ -150,11 +152,11 @@ module atl_pwr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state <= Q_RUN;
+      state <= Q_STOPPED;
       settle <= '0;
-      qaccept_n_q <= 1'b1;
+      qaccept_n_q <= 1'b0;
       qdeny_q <= 1'b0;
-      hold_q <= 1'b0;
+      hold_q <= 1'b1;
       invalidate_q <= 1'b0;
     end else begin
       invalidate_q <= 1'b0;
@@ -210,15 +212,20 @@ module atl_pwr
     end
   end
 
+  // A waiting start keeps the flop high between the SLOT_START transfer and the slot.
   always_ff @(posedge clk) begin
     if (!rst_n) qactive_q <= 1'b0;
-    else qactive_q <= pwr.slot_pending || pwr.stream_valid || pwr.apb_sel;
+    else qactive_q <= pwr.slot_pending || pwr.start_waiting || pwr.stream_valid || pwr.apb_sel;
   end
 
+  // psel and s_axis_tvalid reach qactive without a flop, because the controller may have
+  // stopped the clock in Q_STOPPED and only qactive can ask for it back. The controller
+  // synchronizes qactive, and the SDC and the elaboration check name these two paths.
+  assign qactive = qactive_q || pwr.apb_sel || pwr.stream_valid;
   assign qaccept_n = qaccept_n_q;
   assign qdeny = qdeny_q;
-  assign qactive = qactive_q;
   assign pwr.hold = hold_q;
+  assign pwr.stopped = !qaccept_n_q;
   assign pwr.cache_invalidate = invalidate_q;
 
 endmodule

@@ -27,8 +27,12 @@ module atl_pwr_chk
     input logic start_waiting,
     input logic hold,
     input logic cache_invalidate,
+    input logic stopped,
+    input logic stream_valid,
+    input logic apb_sel,
     input logic qaccept_n,
     input logic qdeny,
+    input logic qactive,
 
     input logic escalate,
     input logic esc_enable,
@@ -60,30 +64,34 @@ module atl_pwr_chk
   assert property (@(posedge clk) disable iff (!rst_n) path_en != '0 |-> core_busy && core_en);
 
   a_first_slot_at_start :
-  assert property (@(posedge clk) disable iff (!rst_n) core_busy && !$past(
-      core_busy
-  ) |-> path_en[0]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && core_busy && !$past(core_busy) |-> path_en[0]);
 
   a_first_slot_with_work :
   assert property (@(posedge clk) disable iff (!rst_n) core_busy && core_live[0] |-> path_en[0]);
 
   a_members_clocked :
-  assert property (@(posedge clk) disable iff (!rst_n) core_busy && $past(
-      core_busy
-  ) |-> (core_live & ~path_en) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && core_busy && $past(core_busy) |-> (core_live & ~path_en) == '0);
 
   a_no_path_without_member :
   assert property (@(posedge clk) disable iff (!rst_n) (path_en & ~core_live & ~LMax'(1)) == '0);
 
   a_first_slot_without_work :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      core_busy
-  ) && !core_live[0] |-> !path_en[0]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && $past(core_busy) && !core_live[0] |-> !path_en[0]);
 
   a_invalidate_reaches_cache :
   assert property (@(posedge clk) disable iff (!rst_n) cache_invalidate |-> cons_en);
 
   // Q-CHANNEL
+  // Reset holds the channel in Q_STOPPED, and it leaves only through a request seen high.
+  a_stopped_in_reset :
+  assert property (@(posedge clk) !$past(rst_n) |-> !qaccept_n && !qdeny && hold && stopped);
+
+  a_stopped_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) stopped == !qaccept_n);
+
   a_accept_or_deny :
   assert property (@(posedge clk) disable iff (!rst_n) !(!qaccept_n && qdeny));
 
@@ -100,9 +108,8 @@ module atl_pwr_chk
   assert property (@(posedge clk) disable iff (!rst_n) !qaccept_n |-> hold);
 
   a_invalidate_on_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) cache_invalidate |-> !qaccept_n && $past(
-      qaccept_n
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && cache_invalidate |-> !qaccept_n && $past(qaccept_n));
 
   a_accept_held :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -130,6 +137,14 @@ module atl_pwr_chk
   ) |-> !$past(
       request
   ));
+
+  // An access or a stream beat shows at once, and a started slot from its waiting start on
+  a_active_wake :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_sel || stream_valid |-> qactive);
+
+  a_active_work :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && $past(slot_pending || start_waiting || apb_sel || stream_valid) |-> qactive);
 
   // LIST SIZE
   a_escalate_cause :

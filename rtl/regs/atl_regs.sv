@@ -11,6 +11,7 @@ module atl_regs
     atl_stat_if.regs     stat,
 
     input  logic core_busy,
+    input  logic stopped,  // Q-channel stopped, accesses wait
     output logic policy_deny,
     output logic start_waiting,  // a slot start waits for the scheduler
     output logic irq
@@ -195,6 +196,7 @@ module atl_regs
 
   // STATE
   logic alive;  // low in reset and in the first cycle after it
+  logic ready;
   decode_t decode_q;
   logic error_q;  // the coming access phase answers with pslverr
   logic [ApbDataWidth-1:0] rdata_q;
@@ -280,6 +282,10 @@ module atl_regs
     end
   end
 
+  // An access waits while the Q-channel is stopped, because the controller may stop the clock
+  // there before the access is performed.
+  assign ready = alive && !stopped;
+
   // Read data and decode are taken in every selected cycle, so the access phase answers
   // from flops even when it follows reset or a held pready.
   always_ff @(posedge clk) begin
@@ -291,7 +297,7 @@ module atl_regs
       pop_valid_q <= 1'b0;
     end else begin
       alive <= 1'b1;
-      error_q <= apb.psel && !(apb.penable && alive) && decode_now.kind == SEL_NONE;
+      error_q <= apb.psel && !(apb.penable && ready) && decode_now.kind == SEL_NONE;
       if (apb.psel) begin
         decode_q <= decode_now;
         rdata_q <= rdata_now;
@@ -308,7 +314,7 @@ module atl_regs
 
   // Gate with the reset input too, so a transfer that meets the edge that starts reset has no
   // effect.
-  assign access = apb.psel && apb.penable && alive && rst_n;
+  assign access = apb.psel && apb.penable && ready && rst_n;
   assign write = access && apb.pwrite;
   assign read = access && !apb.pwrite;
   assign write_mask = strobe_mask(apb.pstrb);
@@ -316,9 +322,8 @@ module atl_regs
   // The ready and the error response come from flops with no path from rst_n or an APB
   // input. A path from a block input to a block output would leave too little time for both
   // its setup and its hold at the block boundary. The error flop is loaded in the setup phase
-  // and in an access phase that waits for the end of reset, so it is high in the access phase
-  // that completes.
-  assign apb.pready = alive;
+  // and in every access phase that waits, so it is high in the access phase that completes.
+  assign apb.pready = ready;
   assign apb.prdata = rdata_q;
   assign apb.pslverr = error_q;
 

@@ -8,9 +8,12 @@ bind atl_regs atl_regs_chk #(
 ) u_atl_regs_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .stopped(stopped),
     .psel(apb.psel),
     .penable(apb.penable),
     .pready(apb.pready),
+    .write(write),
+    .read(read),
     .pslverr(apb.pslverr),
     .decode_none(decode_q.kind == SEL_NONE),
     .error(error_q),

@@ -12,9 +12,12 @@ module atl_regs_chk
     input logic clk,
     input logic rst_n,
 
+    input logic stopped,
     input logic psel,
     input logic penable,
     input logic pready,
+    input logic write,
+    input logic read,
     input logic pslverr,
     input logic decode_none,
     input logic error,
@@ -59,6 +62,14 @@ module atl_regs_chk
 
   a_irq_after_reset :
   assert property (@(posedge clk) !$past(rst_n) |-> !irq);
+
+  // An access waits while the Q-channel is stopped and takes effect only with pready
+  a_wait_while_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) stopped |-> !pready);
+
+  a_access_with_pready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write || read || start_accept || pop || counter_write |-> psel && penable && pready);
 
   a_pslverr_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable && pready);
@@ -106,7 +117,8 @@ module atl_regs_chk
 
   a_start_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start |=> start && start_ctx == $past(start_ctx) || ctx_busy[$past(start_ctx)]);
+      $past(rst_n) && $past(start) |->
+          start && start_ctx == $past(start_ctx) || ctx_busy[$past(start_ctx)]);
 
   a_start_count :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -190,10 +202,12 @@ module atl_regs_chk
           (copy_uci_count > 8'(UciNum) ? UciCountWidth'(UciNum) : UciCountWidth'(copy_uci_count)));
 
   a_uci_found_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) uci_found |=> irq_status[CAUSE_UCI_FOUND]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && $past(uci_found) |-> irq_status[CAUSE_UCI_FOUND]);
 
   a_pbch_found_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) pbch_found |=> irq_status[CAUSE_PBCH_FOUND]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && $past(pbch_found) |-> irq_status[CAUSE_PBCH_FOUND]);
 
   // STATUS FIFO
   a_pop_not_empty :

@@ -228,6 +228,7 @@ module atl_top
       .evt(evt_bus),
       .stat(stat_bus),
       .core_busy(pwr_bus.core_busy),
+      .stopped(pwr_bus.stopped),
       .policy_deny(policy_deny),
       .start_waiting(pwr_bus.start_waiting),
       .irq(irq)
