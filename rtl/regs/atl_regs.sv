@@ -322,10 +322,11 @@ module atl_regs
   // The ready and the error response come from flops with no path from rst_n or an APB
   // input. A path from a block input to a block output would leave too little time for both
   // its setup and its hold at the block boundary. The error flop is loaded in the setup phase
-  // and in every access phase that waits, so it is high in the access phase that completes.
+  // and in every access phase that waits, and it is shown only with pready, so it is high in
+  // the access phase that completes and low while the access waits.
   assign apb.pready = ready;
   assign apb.prdata = rdata_q;
-  assign apb.pslverr = error_q;
+  assign apb.pslverr = error_q && ready;
 
   // pprot is ignored, and the FIFO word is read field by field.
   logic inputs_unused;
