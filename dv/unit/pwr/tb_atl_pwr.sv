@@ -6,13 +6,14 @@ module tb_atl_pwr;
 
   // CLOCK AND DUT
   logic clk = 1'b0;
+  logic clock_run = 1'b1;  // the controller may hold clk low in Q_STOPPED
   logic rst_n;
   logic qreq_n;
   logic qaccept_n;
   logic qdeny;
   logic qactive;
 
-  always #5 clk = ~clk;
+  always #5 clk = clock_run ? ~clk : 1'b0;
 
   atl_pwr_if pwr ();
   atl_esc_if esc ();
@@ -95,7 +96,7 @@ module tb_atl_pwr;
       if (qdeny && !cover_deny_before)
         qchannel_cover.sample(cover_hold_before ? Q_DENIED_IN_DRAIN : Q_DENIED_AT_REQUEST);
     end
-    cover_accept_before <= !rst_n || qaccept_n;
+    cover_accept_before <= rst_n && qaccept_n;
     cover_deny_before <= rst_n && qdeny;
     cover_hold_before <= rst_n && pwr.hold;
   end
@@ -258,11 +259,19 @@ module tb_atl_pwr;
   logic core_busy_before;
   logic qactive_expected;
   logic reset_before;
+  int release_edges;  // edges since reset, counting the one that ends it
 
+  // Reset holds the channel in Q_STOPPED, and the synchronizer keeps it there for at least
+  // the two edges after the one that ends reset.
   always @(posedge clk) begin
+    release_edges = rst_n ? release_edges + 1 : 0;
     #1;
-    if (!rst_n || !reset_before) begin
-      check(qaccept_n && !qdeny && !qactive, "Q-channel outputs idle in reset and the cycle after");
+    if (!rst_n) begin
+      check(!qaccept_n && !qdeny && pwr.hold && pwr.stopped && !pwr.cache_invalidate,
+            "Q-channel stopped in reset");
+      check(qactive == (pwr.apb_sel || pwr.stream_valid), "qactive in reset");
+    end else if (release_edges <= 2) begin
+      check(!qaccept_n && !qdeny && pwr.hold && pwr.stopped, "Q-channel stopped after reset");
     end
     if (!rst_n) begin
       check(
@@ -336,12 +345,13 @@ module tb_atl_pwr;
 
   always @(posedge clk) begin
     if (rst_n && reset_before) begin
-      check(qactive == qactive_expected, "qactive follows pending work, stream and APB");
+      check(qactive == (qactive_expected || pwr.stream_valid || pwr.apb_sel),
+            "qactive follows pending work, stream and APB");
     end
     apb_sel_before <= rst_n && pwr.apb_sel;
     start_waiting_before <= rst_n && pwr.start_waiting;
     core_busy_before <= rst_n && pwr.core_busy;
-    qactive_expected <= pwr.slot_pending || pwr.stream_valid || pwr.apb_sel;
+    qactive_expected <= pwr.slot_pending || pwr.start_waiting || pwr.stream_valid || pwr.apb_sel;
     reset_before <= rst_n;
   end
 
@@ -363,10 +373,11 @@ module tb_atl_pwr;
         check(drained_under_hold >= 1, "accept only after a drained cycle under hold");
       end
       if (!qaccept_n) check(pwr.hold, "hold kept while stopped");
+      check(pwr.stopped == !qaccept_n, "stopped flag follows qaccept_n");
       if (pwr.hold && pwr.drained) drained_under_hold++;
       else drained_under_hold = 0;
     end
-    qaccept_before <= qaccept_n;
+    qaccept_before <= rst_n && qaccept_n;
   end
 
   // Q-CHANNEL CONTROLLER
@@ -512,6 +523,142 @@ module tb_atl_pwr;
         "enables fall after the waiting start is taken");
   endtask
 
+  // The controller stops clk in Q_STOPPED. An access or a stream beat raises qactive with no
+  // clock edge, and the controller answers with qreq_n high and the clock back.
+  task automatic stopped_clock_wake();
+    int waited;
+    int edges_before;
+    rand_activity = 1'b0;
+    @(negedge clk);
+    clear_activity();
+    add_percent = 0;
+    work = 0;
+    pwr.policy_deny = 1'b0;
+    pwr.slot_pending = 1'b0;
+    drive_qreq(1'b0);
+    wait_for("response", HandshakeLimit, waited);
+    check(!qaccept_n && !qdeny, "stopped before the clock is removed");
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    clock_run = 1'b0;
+    #20;
+    edges_before = cycle;
+    check(!qactive, "qactive low with the clock stopped and nothing to do");
+    pwr.apb_sel = 1'b1;
+    #1 check(qactive, "psel raises qactive with the clock stopped");
+    #19 check(qactive, "qactive high while psel is high");
+    pwr.apb_sel = 1'b0;
+    #1 check(!qactive, "qactive falls with psel while the clock is stopped");
+    #9 pwr.stream_valid = 1'b1;
+    #1 check(qactive, "s_axis_tvalid raises qactive with the clock stopped");
+    pwr.apb_sel = 1'b1;
+    #19 check(qactive, "qactive high with psel and s_axis_tvalid");
+    pwr.apb_sel = 1'b0;
+    #1 check(qactive, "s_axis_tvalid alone keeps qactive high");
+    check(cycle == edges_before, "no clock edge while the clock is stopped");
+    check(!qaccept_n && pwr.hold && pwr.stopped, "still stopped before qreq_n rises");
+    #7 qreq_n = 1'b1;
+    #13 clock_run = 1'b1;
+    wait_for("accept_rise", 6, waited);
+    check(qaccept_n && !pwr.hold && !pwr.stopped, "run after the wake");
+    @(negedge clk);
+    pwr.stream_valid = 1'b0;
+  endtask
+
+  // qactive from the SLOT_START transfer to the slot, in the cycles the register file and
+  // the scheduler give: setup and access phase, the start waiting alone, the start waiting
+  // with the slot pending, then the slot pending alone
+  task automatic slot_start_activity();
+    rand_activity = 1'b0;
+    @(negedge clk);
+    clear_activity();
+    pwr.slot_pending = 1'b0;
+    repeat (3) @(negedge clk);
+    #1 check(!qactive, "qactive low before the start");
+    pwr.apb_sel = 1'b1;
+    #1 check(qactive, "qactive in the setup phase of SLOT_START");
+    @(negedge clk);
+    #1 check(qactive, "qactive in the access phase of SLOT_START");
+    @(negedge clk);
+    pwr.apb_sel = 1'b0;
+    pwr.start_waiting = 1'b1;
+    #1 check(qactive, "qactive in the cycle after the SLOT_START transfer");
+    @(negedge clk);
+    pwr.slot_pending = 1'b1;
+    #1 check(qactive, "qactive with the start waiting and the slot pending");
+    @(negedge clk);
+    pwr.start_waiting = 1'b0;
+    repeat (5) begin
+      #1 check(qactive, "qactive while the slot is pending");
+      @(negedge clk);
+    end
+    pwr.slot_pending = 1'b0;
+    #1 check(qactive, "qactive in the cycle the slot ends");
+    @(negedge clk);
+    #1 check(!qactive, "qactive low after the slot ends");
+  endtask
+
+  // Q-channel device reset. qreq_n is given at the edge that starts reset and at its release,
+  // and changes inside reset when the two differ. Released with qreq_n high, qaccept_n rises
+  // at the second edge after the one that ends reset. Released with it low, the channel stays
+  // in Q_STOPPED without a drain until qreq_n rises.
+  task automatic qchannel_reset(logic accept_first, logic qreq_at_start, logic qreq_at_release,
+                                int edges);
+    int waited;
+    int invalidates_before;
+    string what;
+    what = $sformatf("(accepted %0b, qreq_n %0b then %0b, %0d reset edges)", accept_first,
+                     qreq_at_start, qreq_at_release, edges);
+    rand_activity = 1'b0;
+    @(negedge clk);
+    clear_activity();
+    add_percent = 0;
+    work = 0;
+    pwr.policy_deny = 1'b0;
+    pwr.slot_pending = 1'b0;
+    if (accept_first) begin
+      drive_qreq(1'b0);
+      wait_for("response", HandshakeLimit, waited);
+      check(!qaccept_n && !qdeny, {"accepted before reset ", what});
+    end else begin
+      check(qaccept_n && !qdeny, {"running before reset ", what});
+    end
+    @(negedge clk);
+    rst_n  = 1'b0;
+    qreq_n = qreq_at_start;
+    @(posedge clk);
+    #1 check(!qaccept_n && !qdeny, {"qaccept_n and qdeny low from the edge that starts reset ",
+                                    what});
+    #2 qreq_n = qreq_at_release;
+    repeat (edges) @(negedge clk);
+    rst_n = 1'b1;
+    invalidates_before = invalidates;
+    for (int e = 0; e < 2; e++) begin
+      @(posedge clk);
+      #1 check(!qaccept_n && !qdeny && pwr.hold, $sformatf(
+               "qaccept_n low at edge %0d after the one that ends reset %s", e, what));
+    end
+    if (qreq_at_release) begin
+      @(posedge clk);
+      #1 check(qaccept_n && !qdeny && !pwr.hold && !pwr.stopped, {
+               "qaccept_n rises at the second edge after the one that ends reset ", what});
+    end else begin
+      work = 20;
+      repeat (40) begin
+        @(posedge clk);
+        #1 check(!qaccept_n && !qdeny && pwr.hold && pwr.stopped, {
+                 "Q_STOPPED kept after a release with qreq_n low ", what});
+      end
+      check(invalidates == invalidates_before, {"no drain after a release into Q_STOPPED ", what});
+      work = 0;
+      drive_qreq(1'b1);
+      wait_for("accept_rise", 4, waited);
+      check(qaccept_n && !qdeny, {"run once qreq_n rises ", what});
+      @(posedge clk);
+      #1 check(!pwr.hold, {"hold released once qreq_n rises ", what});
+    end
+  endtask
+
   task automatic do_reset(int cycles);
     @(negedge clk);
     rst_n = 1'b0;
@@ -601,25 +748,16 @@ module tb_atl_pwr;
     pwr.slot_pending = 1'b0;
     work = 0;
 
-    // Reset while stopped, with qreq_n low through reset and after it
-    add_percent = 20;
-    pwr.policy_deny = 1'b0;
-    drive_qreq(1'b0);
-    begin
-      int waited;
-      wait_for("response", HandshakeLimit, waited);
-    end
-    check(!qaccept_n, "stopped before reset");
-    do_reset(3);
-    #1 check(qaccept_n && !qdeny, "first cycle after reset is idle");
-    begin
-      int waited;
-      wait_for("response", HandshakeLimit, waited);
-    end
-    check(!qaccept_n, "request still low after reset is accepted again");
-    drive_qreq(1'b1);
-    repeat (5) @(posedge clk);
-    #1 check(qaccept_n && !pwr.hold, "wake after the reset handshake");
+    // Q-channel device reset: from run and from Q_STOPPED, with qreq_n high or low at the
+    // release, held or changed inside reset, for three edges and for one
+    qchannel_reset(1'b0, 1'b1, 1'b1, 3);
+    qchannel_reset(1'b0, 1'b1, 1'b1, 1);
+    qchannel_reset(1'b0, 1'b0, 1'b0, 3);
+    qchannel_reset(1'b0, 1'b1, 1'b0, 2);
+    qchannel_reset(1'b1, 1'b0, 1'b0, 3);
+    qchannel_reset(1'b1, 1'b0, 1'b0, 1);
+    qchannel_reset(1'b1, 1'b0, 1'b1, 3);
+    qchannel_reset(1'b1, 1'b1, 1'b1, 1);
 
     // Reset while draining and with qreq_n rising inside reset
     work = 40;
@@ -638,6 +776,8 @@ module tb_atl_pwr;
 
     withdrawn_request();
     long_preparation(9000);
+    stopped_clock_wake();
+    slot_start_activity();
 
     repeat (5) @(posedge clk);
     $display("%0d passed, %0d failed", passed, failed);

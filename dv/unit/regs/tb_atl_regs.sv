@@ -272,6 +272,7 @@ module tb_atl_regs;
   logic clk = 1'b0;
   logic rst_n;
   logic core_busy;
+  logic stopped;
   logic policy_deny;
   logic start_waiting;
   logic irq;
@@ -291,6 +292,7 @@ module tb_atl_regs;
       .evt(evt),
       .stat(stat),
       .core_busy(core_busy),
+      .stopped(stopped),
       .policy_deny(policy_deny),
       .start_waiting(start_waiting),
       .irq(irq)
@@ -479,12 +481,13 @@ module tb_atl_regs;
   // Sampled 1 ns after the falling edge, once the requester has driven the bus
   logic rst_sampled = 1'b0;  // rst_n at the last rising edge
   logic rst_sampled_before = 1'b0;  // rst_n at the edge before that
-  logic setup_unmapped = 1'b0;  // the last edge took a setup phase to an unmapped address
+  logic setup_unmapped = 1'b0;  // the last edge took a setup or waiting phase to an unmapped address
 
   always @(posedge clk) begin
     rst_sampled <= rst_n;
     rst_sampled_before <= rst_sampled;
-    setup_unmapped <= rst_n && apb.psel && !apb.penable && !mapped_addr.exists(apb.paddr);
+    setup_unmapped <= rst_n && apb.psel && !(apb.penable && apb.pready) &&
+        !mapped_addr.exists(apb.paddr);
   end
 
   always @(negedge clk) begin
@@ -494,12 +497,13 @@ module tb_atl_regs;
             "pready %b, pslverr %b, irq %b after an edge with rst_n low",
             apb.pready, apb.pslverr, irq));
     end else if (!rst_sampled_before) begin
-      check(apb.pready && !irq, $sformatf(
-            "pready %b, irq %b in the cycle after the edge that ends reset", apb.pready, irq));
+      check(apb.pready == !stopped && !irq, $sformatf(
+            "pready %b, irq %b in the cycle after the edge that ends reset, stopped %b",
+            apb.pready, irq, stopped));
     end
     if (apb.pslverr) begin
-      check(setup_unmapped && apb.psel && apb.penable,
-            "pslverr only in the access phase after a setup phase to an unmapped address");
+      check(setup_unmapped && apb.psel && apb.penable && apb.pready,
+            "pslverr only in the completing access phase to an unmapped address");
     end
   end
 
@@ -715,6 +719,171 @@ module tb_atl_regs;
     #1 check(!slot.start && ctx_busy == 2'b11, "both waiting starts taken");
     @(posedge clk);
     #1 check(!start_waiting, "start_waiting low once the scheduler shows both contexts busy");
+  endtask
+
+  // Q-CHANNEL STOP
+  // stopped moves 1 ns after an edge, as the power unit's flop does
+  task automatic set_stopped(logic value);
+    @(posedge clk);
+    #1 stopped = value;
+  endtask
+
+  // Transfer whose access phase meets the stop. The stop comes at the edge after the setup
+  // phase and lasts wait_cycles, and pready, pslverr and irq are sampled in every cycle of it.
+  logic [31:0] waited_rdata;
+  logic waited_err;
+  int waited_cycles;
+  logic waited_ready;
+  logic waited_irq;
+
+  task automatic transfer_meets_stop(logic write, logic [11:0] addr, logic [31:0] wdata,
+                                     int wait_cycles);
+    waited_cycles = 0;
+    waited_ready = 1'b0;
+    waited_irq = 1'b0;
+    fork
+      apb_transfer(write, addr, wdata, 4'hF, waited_rdata, waited_err);
+      begin
+        set_stopped(1'b1);
+        repeat (wait_cycles) begin
+          @(negedge clk);
+          #1;
+          waited_cycles++;
+          waited_ready |= apb.pready || apb.pslverr;
+          waited_irq |= irq;
+        end
+        set_stopped(1'b0);
+      end
+    join
+  endtask
+
+  // Accesses that meet a stopped channel wait with pready low and take effect once, after
+  // the return to run
+  task automatic stopped_accesses();
+    logic [31:0] budget;
+    int starts_before;
+    int pops_before;
+    word_t words[2];
+
+    do_reset();
+    budget = field_put("NS_BUDGET", "BUDGET", 32'h0A_BCDE);
+    write_shadow(reg_addr("NS_BUDGET"), budget);
+    pulse_event(EV_BUDGET);
+    expected_counter["CNT_BUDGET"]++;
+    expected_irq |= cause_bit("BUDGET");
+
+    // Write: the enable reaches irq only after the return to run
+    transfer_meets_stop(1'b1, reg_addr("IRQ_ENABLE"), cause_bit("BUDGET"), 12);
+    check(!waited_ready && !waited_irq, $sformatf(
+          "IRQ_ENABLE write while stopped: pready %0b, irq %0b in %0d cycles, expected low",
+          waited_ready, waited_irq, waited_cycles));
+    check(!waited_err, "IRQ_ENABLE write after the stop has no error");
+    @(negedge clk);
+    check(irq, "IRQ_ENABLE write performed after the return to run");
+    read_expect(reg_addr("IRQ_ENABLE"), cause_bit("BUDGET"), "after a write held by the stop");
+
+    // Read: the register as it stands when the access completes
+    transfer_meets_stop(1'b0, reg_addr("NS_BUDGET"), 32'h0, 7);
+    check(!waited_ready, "NS_BUDGET read waits while stopped");
+    check(waited_rdata == budget && !waited_err, $sformatf(
+          "NS_BUDGET read held by the stop: 0x%08h, expected 0x%08h", waited_rdata, budget));
+
+    // Unmapped read: the error shows only when the access completes
+    transfer_meets_stop(1'b0, 12'h800, 32'h0, 5);
+    check(!waited_ready, "unmapped read waits while stopped, pslverr low");
+    check(waited_err && waited_rdata == 0, "unmapped read held by the stop answers with pslverr");
+
+    // SLOT_START: exactly one start, after the return to run
+    write_shadow(reg_addr("NS_TABLE_COUNT"), field_put("NS_TABLE_COUNT", "COUNT", 9));
+    write_shadow(reg_addr("NS_SLOT_CFG"), slot_cfg(1'b1));
+    starts_before = starts_seen;
+    transfer_meets_stop(1'b1, reg_addr("SLOT_START"), field_bits("SLOT_START", "GO"), 9);
+    check(!waited_ready, "SLOT_START write waits while stopped");
+    check(starts_seen == starts_before, "no start while stopped");
+    repeat (2) @(posedge clk);
+    expected_seq++;
+    check(starts_seen == starts_before + 1, "one start after the return to run");
+    check(last_ctx == expected_ctx(expected_seq), "start held by the stop copies its context");
+    read_expect(reg_addr("STATUS"), status_value(2'b01, 2'b10, 1'b0, 0, expected_seq),
+                "one slot after a start held by the stop");
+    release_slot(last_start_ctx);
+
+    // STATUS_POP: exactly one pop, after the return to run
+    for (int i = 0; i < 2; i++) begin
+      words[i] = '{
+          entry: 6'(i + 3),
+          status: 4'(i + 1),
+          rnti_idx: 3'(i),
+          pbch: 1'b0,
+          uci: 1'(i),
+          seq: 8'(40 + i)
+      };
+      @(negedge clk);
+      push_request = 1'b1;
+      push_word = words[i];
+      @(negedge clk);
+      push_request = 1'b0;
+    end
+    @(negedge clk);
+    pops_before = pops_seen;
+    transfer_meets_stop(1'b0, reg_addr("STATUS_POP"), 32'h0, 10);
+    check(!waited_ready, "STATUS_POP read waits while stopped");
+    check(waited_rdata == word_value(words[0]), $sformatf(
+          "STATUS_POP held by the stop: 0x%08h, expected 0x%08h", waited_rdata,
+          word_value(words[0])));
+    check(pops_seen == pops_before + 1, "one pop for a read held by the stop");
+    read_expect(reg_addr("STATUS_POP"), word_value(words[1]), "second word after a held pop");
+    read_expect(reg_addr("STATUS_POP"), 0, "FIFO empty after two pops");
+
+    // A transfer completing at the acceptance edge is performed there, and pready is low from
+    // that edge
+    fork
+      apb_write(reg_addr("NS_BUDGET"), 32'h0000_0777);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        #1 check(apb.pready, "access phase before the acceptance edge completes");
+        set_stopped(1'b1);
+        #1 check(!apb.pready, "pready low from the acceptance edge");
+      end
+    join
+    repeat (4) begin
+      @(negedge clk);
+      #1 check(!apb.pready && !apb.pslverr, "pready low while stopped");
+    end
+    set_stopped(1'b0);
+    read_expect(reg_addr("NS_BUDGET"), 32'h0000_0777, "write completing at the acceptance edge");
+  endtask
+
+  // A release from reset into Q_STOPPED: an access in the first cycle after reset waits until
+  // the channel runs
+  task automatic stopped_after_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    stopped = 1'b1;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    forget_expected();
+    apb.psel = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite = 1'b1;
+    apb.paddr = reg_addr("IRQ_ENABLE");
+    apb.pwdata = 32'h0A5;
+    apb.pstrb = 4'hF;
+    @(negedge clk);
+    apb.penable = 1'b1;
+    repeat (15) begin
+      #1 check(!apb.pready, "pready low after a release into Q_STOPPED");
+      @(negedge clk);
+    end
+    set_stopped(1'b0);
+    #1 check(apb.pready, "pready high once the channel runs");
+    @(posedge clk);
+    #1;
+    apb.psel = 1'b0;
+    apb.penable = 1'b0;
+    read_expect(reg_addr("IRQ_ENABLE"), 32'h0A5 & rw_mask(reg_addr("IRQ_ENABLE")),
+                "write presented in the first cycle after a release into Q_STOPPED");
   endtask
 
   // PBCH JOB REGISTERS
@@ -1305,6 +1474,7 @@ module tb_atl_regs;
     release_valid = 1'b0;
     release_ctx = 1'b0;
     core_busy = 1'b0;
+    stopped = 1'b0;
     push_request = 1'b0;
     push_word = '{default: '0};
     ctx_half = '0;
@@ -1714,6 +1884,8 @@ module tb_atl_regs;
     walk_unmapped();
 
     two_waiting_starts();
+    stopped_accesses();
+    stopped_after_reset();
     pbch_registers();
     uci_registers();
 
