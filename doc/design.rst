@@ -15,13 +15,19 @@ clock gates run on the free clock. Every other unit runs on a clock gated by
 synchronous reset needs the clock. The only asynchronous input is ``qreq_n``, which passes
 ``atl_sync2`` before use.
 
-Every output of the block comes from a flop with a synchronous reset and has no path from
-``rst_n`` or any other input, because such a path cannot meet both its setup and its hold at
-the block boundary once each port delay carries a 60 ps skew allowance. ``pready``, ``irq``,
-``s_axis_tready`` and the AXI valid and ready outputs of ``atl_out`` are not gated with
-``rst_n``. ``pslverr`` comes from an error flop that ``atl_regs`` sets in the setup phase of an
-access that names no register, and it is high in the access phase that follows. The value of
-each output in reset is given in the Reset section of the interface specification.
+Every output of the block except ``qactive`` comes from flops with a synchronous reset and
+has no path from ``rst_n`` or any other input, because such a path cannot meet both its setup
+and its hold at the block boundary once each port delay carries a 60 ps skew allowance.
+``pready``, ``irq``, ``s_axis_tready`` and the AXI valid and ready outputs of ``atl_out`` are
+not gated with ``rst_n``. ``pready`` is low while ``atl_pwr`` shows the Q-channel stopped
+(``stopped``), and an access is performed only with ``pready`` high. ``pslverr`` comes from an
+error flop that ``atl_regs`` sets in the setup phase and in every waiting access phase of an
+access that names no register, and it is shown only with ``pready``. The value of each output
+in reset is given in the Reset section of the interface specification.
+
+``qactive`` is the OR of its flop with ``psel`` and ``s_axis_tvalid``. The power controller may
+stop the clock in Q_STOPPED, and these two paths let an access or a stream beat ask for it
+back. The controller synchronizes ``qactive``, so the SDC makes the paths false paths.
 
 Job pipeline
 ------------
@@ -908,7 +914,13 @@ The Q-channel drain holds new fetches, preparations and stream beats, waits two 
 the drained signal, accepts and invalidates the construction cache. The drained signal is the
 scheduler's own flag (no fetch, job or record in flight) joined at the power unit's input
 with the result writer's idle flag and the busy flags of rate recovery and construction.
-The deny policy refuses a request while a slot is pending.
+The deny policy refuses a request while a slot is pending. The ``stopped`` flag is the inverse
+of the ``qaccept_n`` flop.
+
+Reset puts the channel in Q_STOPPED with ``hold`` high, and the ``qreq_n`` synchronizer resets
+to a request, so the state leaves Q_STOPPED only once ``qreq_n`` has been seen high through
+it. The ``qactive`` flop also takes ``start_waiting``, so ``qactive`` stays high between a
+``SLOT_START`` transfer and the scheduler taking the slot.
 
 Escalation
 ~~~~~~~~~~
@@ -1172,7 +1184,8 @@ period spent outside the unit, and the shares compose across units:
 Every minimum input delay is 2% of the period, the fast-corner clock to output of the driving
 flop, less the skew allowance below.
 
-No output of the block has a path from an input of the block, and ``make elab`` fails on one.
+No output of the block has a path from an input of the block, apart from the two asynchronous
+paths from ``psel`` and ``s_axis_tvalid`` to ``qactive``, and ``make elab`` fails on any other.
 Such a path takes 40% of the period and the allowance at each end, which leaves 178 ps inside
 the unit for setup, while its hold at the block boundary needs about 135 ps of delay at the
 fast corner. The first ``atl_regs`` and ``atl_out`` runs under this SDC showed it (``psel``

@@ -112,10 +112,14 @@ The block has one clock and one synchronous, active-low reset. Every port except
      - in
      - 1
      - Q-channel request, asynchronous
-   * - ``qaccept_n``, ``qdeny``, ``qactive``
+   * - ``qaccept_n``, ``qdeny``
      - out
      - 1
-     - Q-channel response and activity
+     - Q-channel response
+   * - ``qactive``
+     - out
+     - 1
+     - Q-channel activity, raised by ``psel`` and ``s_axis_tvalid`` without a clock edge
 
 Every AXI transaction uses ID 0, ``awsize``/``arsize`` 4 (16 bytes), ``INCR`` bursts,
 ``cache`` ``4'b0011`` and ``prot`` ``3'b000``. Write strobes are all ones. An error response
@@ -132,8 +136,9 @@ Reset
 
 ``rst_n`` is sampled on the rising edge of ``clk``. Reset starts at the first rising edge that
 samples ``rst_n`` low and ends at the first rising edge that samples it high. No output of the
-block has a path from ``rst_n`` or any other input. Every output is a flop or a function of
-flops alone, and the flops behind the control outputs have a synchronous reset. An output
+block has a path from ``rst_n``, and only ``qactive`` has a path from other inputs (``psel``
+and ``s_axis_tvalid``, see Q-channel). Every other output is a flop or a function of flops
+alone, and the flops behind the control outputs have a synchronous reset. An output
 therefore keeps its previous value until reset starts (after power-up that value is unknown),
 and from then until reset ends it holds the value below, also in a cycle in which ``rst_n`` is
 already high but not yet sampled.
@@ -144,10 +149,10 @@ already high but not yet sampled.
    * - Port
      - From the edge that starts reset until it ends
    * - ``pready``, ``pslverr``, ``irq``, ``s_axis_tready``, ``arvalid``, ``rready``,
-       ``awvalid``, ``wvalid``, ``wlast``, ``bready``, ``qdeny``, ``qactive``
+       ``awvalid``, ``wvalid``, ``wlast``, ``bready``, ``qaccept_n``, ``qdeny``
      - Low
-   * - ``qaccept_n``
-     - High
+   * - ``qactive``
+     - High only while ``psel`` or ``s_axis_tvalid`` is high
    * - ``prdata``, ``araddr``, ``arlen``
      - Zero
    * - ``awaddr``, ``wdata``
@@ -157,8 +162,7 @@ already high but not yet sampled.
      - Constant at all times
 
 The AXI address and data fields and ``wlast`` have a meaning only while their valid is high,
-and ``prdata`` and ``pslverr`` only in an access phase with ``pready`` high, so their values in
-reset are not part of the interface.
+and ``prdata`` and ``pslverr`` only in an access phase with ``pready`` high.
 
 No port accepts a transfer while the logic behind it is in reset, because every ready is low
 from the edge that starts reset until the edge that ends it. A handshake that completes at the
@@ -167,12 +171,19 @@ a write response or an address or data beat taken by the subordinate) is lost, b
 wins over every other event at that edge. The AXI subordinate is reset with the block, so it
 drops the same transfers. No transfer is started in reset.
 
-In the cycle that starts at the edge that ends reset, ``pready``, ``s_axis_tready`` and
-``rready`` are high and the ports work normally, so an APB access or a stream beat presented in
-it is taken at the next edge. ``arvalid``, ``awvalid``, ``wvalid``, ``bready``, ``qdeny`` and
-``irq`` are still low and ``qaccept_n`` is still high in that cycle, because nothing can be
-pending yet. ``qactive`` can already be high, because its flop samples ``psel`` and
-``s_axis_tvalid`` at that edge.
+Reset is the Q-channel device reset, so the block leaves it in Q_STOPPED. The state then
+follows ``qreq_n`` through the two-flop synchronizer, which reads as a request in reset:
+
+- With ``qreq_n`` high at the edge that ends reset, ``qaccept_n``, ``pready`` and
+  ``s_axis_tready`` stay low in the cycle that starts at that edge and in the next, and rise
+  at the second edge after it (Q_EXIT, then Q_RUN).
+- With ``qreq_n`` low, the block stays in Q_STOPPED with no drain, and those outputs stay low
+  until ``qreq_n`` rises (see Q-channel).
+
+An APB access presented in the first cycle after reset therefore waits with ``pready`` low and
+is performed once the block runs, and a stream beat waits likewise. ``rready`` is high from the
+cycle that starts at the edge that ends reset. ``arvalid``, ``awvalid``, ``wvalid``, ``bready``,
+``qdeny`` and ``irq`` are still low in that cycle, because nothing can be pending yet.
 
 Reset clears every register to the value in the register map, both slot contexts, both LLR
 store written maps, the stream beats held for a sealed half, the status FIFO, the
@@ -899,8 +910,9 @@ its status word is still pushed.
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. ``pready`` is high in the access phase of every
-transfer, so there are no wait states. ``pstrb`` selects the bytes written, also for the W1C
+Registers are 32 bits wide at word addresses. ``pready`` is low only in Q_STOPPED, which the
+block is also in after reset (see Reset and Q-channel), so a transfer has no wait states
+while the block runs. ``pstrb`` selects the bytes written, also for the W1C
 bits of ``IRQ_STATUS`` and the start bit of ``SLOT_START``. Reserved bits read as zero. A
 write to a read-only register is ignored without error, and a write to ``STATUS_POP``
 removes nothing. An access to an address not listed, or not a multiple of four, returns
@@ -1168,17 +1180,24 @@ cycle. The outcome of every other meeting is below.
 Q-channel
 ---------
 
-``qreq_n`` is asynchronous and passes a two-flop synchronizer before use. ``qaccept_n``,
-``qdeny`` and ``qactive`` come from flops. ``qactive`` is high while any slot is pending,
-``s_axis_tvalid`` is high or ``psel`` is high. A request that finds nothing pending is
-accepted under either policy.
+``qreq_n`` is asynchronous and passes a two-flop synchronizer before use. ``qaccept_n`` and
+``qdeny`` come from flops. ``qactive`` is high while ``psel`` or ``s_axis_tvalid`` is high,
+with no clock edge needed, because the controller may stop the clock in Q_STOPPED and only
+``qactive`` can ask for it back. It is also high in the cycle after either was high, and
+while any slot is pending. For a slot started by ``SLOT_START``, ``qactive`` is high without a
+break from the transfer's setup phase until the slot ends. A request that finds nothing
+pending is accepted under either policy.
 
 With ``CTRL[0] = 0`` a request is accepted after a drain. No new job is prepared and no
 descriptor is fetched, the job in the decoder and the prepared job are decoded and their
 records written, outstanding AXI transactions complete and the stream is held off. Then
 ``qaccept_n`` falls. The construction cache is invalidated on acceptance. All other state is
-kept. While stopped, ``s_axis_tready`` stays low and the registers remain accessible. When
-``qreq_n`` rises, ``qaccept_n`` rises and work resumes. The Q-channel protocol keeps
+kept. While stopped, from the edge at which ``qaccept_n`` falls to the edge at which it
+rises, ``s_axis_tready`` and ``pready`` stay low. A register access or a stream beat that
+meets Q_STOPPED raises ``qactive`` and waits. A waiting access is performed once, in the
+access phase that completes after the return to run, and a read returns the register as it
+stood in the cycle before that phase. When ``qreq_n`` rises, ``qaccept_n`` rises and work
+resumes. The Q-channel protocol keeps
 ``qreq_n`` low until the request is accepted or denied. If ``qreq_n`` rises during the drain
 anyway, the drain ends without an acceptance, the construction cache is kept and work
 resumes. With ``CTRL[0] = 1`` a request
@@ -1187,10 +1206,11 @@ with ``qdeny``, which falls after ``qreq_n`` rises.
 
 A descriptor read whose address is already presented when the drain begins is completed
 before the acceptance, because AXI does not allow ``arvalid`` to be withdrawn. Its entries
-are not prepared. ``SLOT_START`` is decided by the usual rules during a drain and while
-stopped, and ``STATUS`` and the counters show the outcome at once. An accepted slot stays
-pending without AXI traffic until the return to run. Under ``CTRL[0] = 1``, a request
-accepted before a start is decided makes that start a start while stopped, so a request and a
-start close together may give either outcome. Software changes
+are not prepared. ``SLOT_START`` is decided by the usual rules during a drain, and ``STATUS``
+and the counters show the outcome at once. An accepted slot stays pending without AXI traffic
+until the return to run. A ``SLOT_START`` write that meets Q_STOPPED waits like any access.
+Under ``CTRL[0] = 1``, a start that completes in the last cycles of a drain can still be
+pending at the acceptance, so a request and a start close together may give either
+outcome. Software changes
 ``CTRL[0]`` only while ``qreq_n`` is high and the channel runs. A request that meets a change
 gets the outcome of one of the two policies.
