@@ -967,8 +967,9 @@ to a counter clears it, whatever ``pstrb`` holds.
      - RO
      - 
      - Reading returns the oldest status word and removes it. An empty FIFO reads zero. A
-       read returns the FIFO as it stood in the transfer's setup phase, and a word pushed
-       after that stays for the next read.
+       read returns the FIFO as it stood in the cycle before its completing access phase
+       (the setup phase while the block runs), and a word pushed after that stays for the
+       next read.
    * - 0x100
      - ``NS_TABLE_ADDR_LO``
      - RW

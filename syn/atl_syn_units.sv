@@ -1001,12 +1001,13 @@ module atl_regs_syn
     input logic evt_result_err,
     input logic evt_fifo_overflow,
 
-    output logic               stat_pop,
-    input  status_word_t       stat_data,
-    input  logic               stat_empty,
+    output logic                                stat_pop,
+    input  status_word_t                        stat_data,
+    input  logic                                stat_empty,
     input  logic         [StatusLevelWidth-1:0] stat_level,
 
     input  logic core_busy,
+    input  logic stopped,
     output logic policy_deny,
     output logic start_waiting,
     output logic irq
@@ -1056,16 +1057,17 @@ module atl_regs_syn
   assign stat.level = stat_level;
 
   atl_regs u_regs (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .apb        (apb),
-      .slot       (slot),
-      .evt        (evt),
-      .stat       (stat),
-      .core_busy  (core_busy),
-      .policy_deny(policy_deny),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .apb          (apb),
+      .slot         (slot),
+      .evt          (evt),
+      .stat         (stat),
+      .core_busy    (core_busy),
+      .stopped      (stopped),
+      .policy_deny  (policy_deny),
       .start_waiting(start_waiting),
-      .irq        (irq)
+      .irq          (irq)
   );
 endmodule
 
@@ -1104,9 +1106,9 @@ module atl_out_syn
     input  logic [  AxiIdWidth-1:0] m_axi_bid,
     input  logic [             1:0] m_axi_bresp,
 
-    input  logic               stat_pop,
-    output status_word_t       stat_data,
-    output logic               stat_empty,
+    input  logic                                stat_pop,
+    output status_word_t                        stat_data,
+    output logic                                stat_empty,
     output logic         [StatusLevelWidth-1:0] stat_level,
 
     output logic evt_dci_found,

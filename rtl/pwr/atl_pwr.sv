@@ -132,6 +132,7 @@ module atl_pwr
   q_state_e state;
   logic [1:0] settle;
   logic qaccept_n_q;
+  logic stopped_q;  // inverse of qaccept_n_q, its own flop for the register file's budget
   logic qdeny_q;
   logic qactive_q;
   logic hold_q;
@@ -155,6 +156,7 @@ module atl_pwr
       state <= Q_STOPPED;
       settle <= '0;
       qaccept_n_q <= 1'b0;
+      stopped_q <= 1'b1;
       qdeny_q <= 1'b0;
       hold_q <= 1'b1;
       invalidate_q <= 1'b0;
@@ -186,6 +188,7 @@ module atl_pwr
           end else if (settle == 2'(SettleCycles - 1)) begin
             state <= Q_STOPPED;
             qaccept_n_q <= 1'b0;
+            stopped_q <= 1'b1;
             invalidate_q <= 1'b1;
           end else begin
             settle <= settle + 1'b1;
@@ -196,6 +199,7 @@ module atl_pwr
           if (!request) begin
             state <= Q_RUN;
             qaccept_n_q <= 1'b1;
+            stopped_q <= 1'b0;
             hold_q <= 1'b0;
           end
         end
@@ -225,7 +229,7 @@ module atl_pwr
   assign qaccept_n = qaccept_n_q;
   assign qdeny = qdeny_q;
   assign pwr.hold = hold_q;
-  assign pwr.stopped = !qaccept_n_q;
+  assign pwr.stopped = stopped_q;
   assign pwr.cache_invalidate = invalidate_q;
 
 endmodule
