@@ -151,13 +151,15 @@ module atl_sched
 
   assign head_expired = expired_q[head_q];
 
+  // A budget counts until its slot is released rather than until the last record is handed
+  // over, because the slot ends only with the last write response. The release pulse and the
+  // cycle after it cover the context until its busy flag drops.
   for (genvar c = 0; c < CtxNum; c++) begin : g_budget
     logic [BudgetWidth-1:0] next_elapsed;
     logic settled;
 
     assign next_elapsed = elapsed_q[c] + 1'b1;
-    assign settled = head_q == 1'(c) && merged[c] && all_recorded && pbch_all_recorded &&
-        uci_all_recorded;
+    assign settled = (head_q == 1'(c) && release_fire) || (release_q && release_ctx_q == 1'(c));
     assign expire_now[c] = busy_q[c] && !expired_q[c] && !settled &&
         slot.ctx[c].budget != '0 && next_elapsed >= slot.ctx[c].budget;
 
