@@ -1129,6 +1129,8 @@ module tb_atl_sched;
   int escalated_seen = 0;
   int inflight = 0;
   longint unsigned response_due[$];
+  int response_hold = 0;  // fixed write response delay, 0 draws one per record
+  longint unsigned response_edge;  // edge that took the latest write response
 
   function automatic bit rrec_missing_only(slot_t s, int row);
     if (row >= UciRow) return s.uci_prep_due[row-UciRow];
@@ -1228,13 +1230,14 @@ module tb_atl_sched;
       while (response_due.size() != 0 && response_due[0] <= cycle) begin
         void'(response_due.pop_front());
         inflight--;
+        response_edge = cycle;
       end
       if (res.valid && res.ready) begin
         check_record(res.addr, res.payload, res.tail, res.cell_id, res.lmax64);
         if (res.tail.status == ST_LLR_MISSING && cons_active)
           slots[head_slot].missing_record_while_cons = 1;
         inflight++;
-        response_due.push_back(cycle + rnd_range(2, 25));
+        response_due.push_back(cycle + (response_hold > 0 ? longint'(response_hold) : longint'(rnd_range(2, 25))));
       end
       res.idle  <= inflight == 0;
       res.ready <= (rnd() % 3) != 0;
@@ -2646,6 +2649,208 @@ module tb_atl_sched;
     finish_case("preparation cancelled by the budget just before the slot ends");
   endtask
 
+  // BUDGET AT THE SLOT END
+  // Edges counted in cycles of clk. A slot is accepted at the edge before its busy flag shows.
+  longint unsigned accept_edge[CtxNum];
+  longint unsigned record_edge;
+  longint unsigned budget_edge;
+  longint unsigned done_edge;
+  longint unsigned end_response_edge[$];  // last response edge of each slot at its release
+  logic [CtxNum-1:0] busy_seen = '0;
+
+  always @(posedge clk) begin
+    busy_seen <= slot.ctx_busy;
+    for (int c = 0; c < CtxNum; c++)
+      if (slot.ctx_busy[c] && !busy_seen[c]) accept_edge[c] = cycle - 1;
+    if (res.valid && res.ready) record_edge = cycle;
+    if (evt.budget) budget_edge = cycle;
+    if (evt.slot_done) begin
+      done_edge = cycle;
+      end_response_edge.push_back(response_edge);
+    end
+  end
+
+  // Replay of a measured run
+  // The random stream is put back as it was at the start of the measuring run, with the
+  // scheduler clock stopped in both, so a run of the same slots repeats its timing up to the
+  // budget stop. The clock model draws its wake delay afresh in every idle cycle.
+  int unsigned replay_rng;
+
+  task automatic replay_point(bit measure);
+    longint unsigned limit;
+    limit = cycle + 5000;
+    while (!(sleeping && units_idle() && slot.ctx_busy == '0) && cycle < limit)
+      @(posedge clk);
+    if (!sleeping) fail("the scheduler clock never stopped before a replayed run");
+    repeat (4) @(posedge clk);
+    if (measure) replay_rng = rng_state;
+    else rng_state = replay_rng;
+  endtask
+
+  // The budget of the slot runs out at the edge that many cycles after acceptance. It counts
+  // when that edge is at most two after the edge that took the last write response, which is
+  // before the release raises slot_done. Records never change once they are all handed over.
+  function automatic void check_budget_end(string what, int ctx, int budget, int pulses);
+    longint unsigned due;
+    bit counted;
+    due = accept_edge[ctx] + longint'(budget);
+    counted = budget != 0 && due <= response_edge + 2;
+    if (pulses != int'(counted))
+      fail($sformatf("%s: %0d budget events for a budget due %0d cycles after the last response",
+                     what, pulses, longint'(due) - longint'(response_edge)));
+    else if (counted && budget_edge != due)
+      fail($sformatf("%s: budget event at edge %0d, due at %0d", what, budget_edge, due));
+    if (counted && budget_edge >= done_edge)
+      fail($sformatf("%s: budget event %0d cycles after slot_done", what, budget_edge - done_edge));
+  endfunction
+
+  // One table entry, one PBCH job or one UCI job, each with its write response held for 200
+  // cycles. The budget runs out 30 cycles after the record is handed over and must count.
+  task automatic case_budget_after_record();
+    string kind[3] = '{"table entry", "PBCH job", "UCI job"};
+    response_hold = 200;
+    for (int round = 0; round < 3; round++) begin
+      slot_ctx_t cfg;
+      plan_t plan[CandMax];
+      longint unsigned to_record;
+      longint unsigned to_response;
+      cfg = uci_cfg(round == 0 ? 1 : 0, round == 2 ? 1 : 0, round % 2, 30 + round);
+      cfg.expected = '0;
+      if (round == 0) begin
+        desc_t d;
+        d = make_good_desc(cfg, 0);
+        d.al = 3'd1;
+        d.first_cce = 7'(2 * rnd_range(0, 23));
+        plan[0] = make_plan(d);
+      end
+      pbch_plans();
+      if (round == 1) cfg.pbch[0] = make_pbch(rnd_range(0, 120));
+      uci_desc_next[0] = make_uci_desc();
+      uci_plans();
+      for (int run = 0; run < 2; run++) begin
+        string what;
+        what = $sformatf("%s, run %0d", kind[round], run);
+        replay_point(run == 0);
+        cfg.budget = run == 0 ? '0 : 24'(to_record + 30);
+        budget_pulses = 0;
+        budget_watch = 1;
+        add_slot(cfg, plan, 0);
+        wait_slots_done(what);
+        repeat (8) @(posedge clk);
+        budget_watch = 0;
+        if (run == 0) begin
+          to_record = record_edge - accept_edge[slots[slots.size()-1].ctx];
+          to_response = response_edge - accept_edge[slots[slots.size()-1].ctx];
+          if (to_response < to_record + 200) fail($sformatf("%s: response not held", what));
+        end else if (record_edge - accept_edge[slots[slots.size()-1].ctx] != to_record ||
+                     response_edge - accept_edge[slots[slots.size()-1].ctx] != to_response) begin
+          fail($sformatf("%s: timing differs from the measuring run", what));
+        end
+        check_budget_end(what, slots[slots.size()-1].ctx, int'(cfg.budget), budget_pulses);
+      end
+    end
+    response_hold = 0;
+    finish_case("budget out between the last record and its write response");
+  endtask
+
+  // Ten table entries, both PBCH jobs and two UCI jobs with every write response 200 cycles
+  // late. The budget runs out from 40 cycles before the last response to six after it.
+  task automatic case_budget_at_slot_end();
+    int offset[10] = '{-40, -3, -2, -1, 0, 1, 2, 3, 4, 6};
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    longint unsigned to_response;
+    response_hold = 200;
+    cfg = uci_cfg(10, 2, 0, 33);
+    cfg.expected = '0;
+    for (int i = 0; i < 10; i++) plan[i] = make_plan(make_good_desc(cfg));
+    pbch_plans();
+    for (int p = 0; p < PbchNum; p++) cfg.pbch[p] = make_pbch(rnd_range(0, 120));
+    for (int u = 0; u < UciNum; u++) uci_desc_next[u] = make_uci_desc();
+    uci_plans();
+    for (int run = -1; run < 10; run++) begin
+      string what;
+      int ctx;
+      what = run < 0 ? "measuring run" : $sformatf("budget due %0d after the last response",
+                                                    offset[run]);
+      replay_point(run < 0);
+      cfg.budget = run < 0 ? '0 : 24'(longint'(to_response) + offset[run]);
+      budget_pulses = 0;
+      budget_watch = 1;
+      add_slot(cfg, plan, 0);
+      wait_slots_done(what);
+      repeat (8) @(posedge clk);
+      budget_watch = 0;
+      ctx = slots[slots.size()-1].ctx;
+      if (run < 0) begin
+        to_response = response_edge - accept_edge[ctx];
+        if (record_edge + 40 >= response_edge)
+          fail("the last record is handed over too late for the budget offsets");
+      end else if (response_edge - accept_edge[ctx] != to_response)
+        fail($sformatf("%s: timing differs from the measuring run", what));
+      check_budget_end(what, ctx, int'(cfg.budget), budget_pulses);
+    end
+    response_hold = 0;
+    finish_case("budget out in the last cycles before and after the slot end");
+  endtask
+
+  // A slot in context 0 waits 200 cycles for its write response while the next slot in
+  // context 1 is fetched. The second budget runs out as the first slot is released and must
+  // count, while the first runs out three or four cycles after its last response and must not.
+  // The two never run out in one cycle, because their events would merge into one pulse.
+  task automatic case_budget_next_context();
+    slot_ctx_t first;
+    slot_ctx_t second;
+    plan_t plan[CandMax];
+    plan_t second_plan[CandMax];
+    longint unsigned to_response;
+    longint unsigned between;
+    response_hold = 200;
+    first = uci_cfg(1, 0, 0, 36);
+    first.expected = '0;
+    plan[0] = make_plan(make_good_desc(first, 0));
+    second = uci_cfg(3, 0, 1, 37);
+    for (int i = 0; i < 3; i++) second_plan[i] = make_plan(make_good_desc(second));
+    for (int run = -1; run < 3; run++) begin
+      string what;
+      int budget_before;
+      what = run < 0 ? "measuring run" :
+          $sformatf("second budget due %0d after the first slot's last response", run + 2);
+      replay_point(run < 0);
+      first.budget = run < 0 ? '0 : 24'(to_response + (run == 2 ? 3 : 4));
+      second.budget = run < 0 ? '0 : 24'(to_response + longint'(run) + 2 - between);
+      budget_before = status_seen[ST_BUDGET];
+      budget_pulses = 0;
+      budget_watch = 1;
+      add_slot(first, plan, 0);
+      repeat (20) @(posedge clk);
+      add_slot(second, second_plan, 1);
+      wait_slots_done(what);
+      repeat (8) @(posedge clk);
+      budget_watch = 0;
+      if (slots[slots.size()-2].ctx != 0 || slots[slots.size()-1].ctx != 1)
+        fail($sformatf("%s: slots in contexts %0d and %0d", what, slots[slots.size()-2].ctx,
+                       slots[slots.size()-1].ctx));
+      if (run < 0) begin
+        to_response = end_response_edge[end_response_edge.size()-2] - accept_edge[0];
+        between = accept_edge[1] - accept_edge[0];
+        if (budget_pulses != 0) fail($sformatf("%s: %0d budget events", what, budget_pulses));
+        continue;
+      end
+      if (accept_edge[1] - accept_edge[0] != between ||
+          end_response_edge[end_response_edge.size()-2] - accept_edge[0] != to_response)
+        fail($sformatf("%s: timing differs from the measuring run", what));
+      if (budget_pulses != 1 || budget_edge != accept_edge[1] + longint'(second.budget))
+        fail($sformatf("%s: %0d budget events, the last at edge %0d, expected one at %0d", what,
+                       budget_pulses, budget_edge, accept_edge[1] + longint'(second.budget)));
+      if (status_seen[ST_BUDGET] - budget_before != 3)
+        fail($sformatf("%s: %0d budget records, expected 3", what,
+                       status_seen[ST_BUDGET] - budget_before));
+    end
+    response_hold = 0;
+    finish_case("budget of the next slot at the release of the head slot");
+  endtask
+
 
   // UCI JOBS
   // A UCI descriptor with random reserved bits. Fields left at -1 are drawn so that the job
@@ -3368,6 +3573,9 @@ module tb_atl_sched;
     case_uci_no_escalation();
     case_uci_hold_reset();
     case_uci_random(16);
+    case_budget_after_record();
+    case_budget_at_slot_end();
+    case_budget_next_context();
     if (starts_held == 0) begin
       fail("no slot start had to wait for the scheduler clock");
       cases_failed++;
