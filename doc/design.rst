@@ -85,6 +85,16 @@ or dispatch, in that priority, and writes one record per member per cycle. A dec
 reports ``FOUND`` only when the winning RNTI is in its own mask. The walker counts the
 records of the head slot for the release.
 
+Each context counts its budget from the edge that takes its start, and the budget runs out at
+the edge that many cycles later. The count stops in the cycle in which the release fires, not
+when the last record is handed over, because the slot ends only with its last write response.
+It stays stopped until the context's busy flag drops. The release condition must hold for two
+cycles, so with the last write response as the last condition the release fires in the second
+cycle after the edge that takes it. A budget that runs out at most two edges after that
+response is counted, and its event comes at least one cycle ahead of ``slot_done``. The
+records are all with the result writer by then and do not change. The budget of the other
+context counts on through the release.
+
 Candidate memory
 ~~~~~~~~~~~~~~~~
 

@@ -763,7 +763,10 @@ yet decoded report ``BUDGET``. ``CNT_BUDGET`` counts the slot and ``BUDGET`` is 
 the Q-channel count too, so a budget can run out while the block is stopped. Its records are
 then written after the return to run. A budget that runs out before the slot ends counts the
 slot and raises ``BUDGET`` even when every job has already been decoded or skipped, and then
-no record changes.
+no record changes. For this rule the slot ends when its release is decided, which is two
+cycles after the edge that takes the last write response when nothing else holds the slot.
+A counted budget therefore sets ``BUDGET`` in ``IRQ_STATUS`` at least one cycle before
+``SLOT_DONE``, and a budget that runs out at the decision or later raises nothing.
 
 Results
 -------

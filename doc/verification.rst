@@ -140,7 +140,9 @@ unit targets are described here and the top-level ones under Top level and Energ
   code. The scheduler runs on a gated clock that restarts up to four cycles late, so slot starts
   must wait for it. Directed cases cover two slot starts waiting at once, a Q-channel request
   withdrawn in the drain, an early stop after the first job, descriptors on an empty CORESET,
-  and budget stops that cancel a running preparation with the decoder idle or aborted. Jobs that
+  budget stops that cancel a running preparation with the decoder idle or aborted, and budgets
+  that run out while the last write response is held for 200 cycles, placed to the cycle
+  around the slot end in both contexts. Jobs that
   start at L = 2 and L = 4 meet threshold fields that differ and reverse the outcome, with three
   escalations and three refusals on each field, and the first decision of each of three queued
   slots with different thresholds must follow its own slot.
