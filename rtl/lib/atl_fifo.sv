@@ -2,7 +2,9 @@
 module atl_fifo #(
     parameter int unsigned DEPTH = 4,
     parameter int unsigned WIDTH = 8,
-    localparam int unsigned PtrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter bit SPARE_ENTRY = 1'b0,  // one more slot, so the write never waits for a pop
+    localparam int unsigned Slots = DEPTH + int'(SPARE_ENTRY),
+    localparam int unsigned PtrWidth = (Slots > 1) ? $clog2(Slots) : 1,
     localparam int unsigned LevelWidth = $clog2(DEPTH + 1)
 ) (
     input logic clk,
@@ -22,7 +24,7 @@ module atl_fifo #(
 );
 
   // STORAGE
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] mem[Slots];
   logic [PtrWidth-1:0] write_ptr;
   logic [PtrWidth-1:0] read_ptr;
   logic push;
@@ -41,7 +43,7 @@ module atl_fifo #(
 
   // POINTERS AND LEVEL
   function automatic logic [PtrWidth-1:0] next_ptr(logic [PtrWidth-1:0] ptr);
-    if (ptr == PtrWidth'(DEPTH - 1)) return '0;
+    if (ptr == PtrWidth'(Slots - 1)) return '0;
     return ptr + 1'b1;
   endfunction
 
@@ -59,8 +61,15 @@ module atl_fifo #(
   end
 
   // DATA
+  // With the spare slot the write pointer never names a held word, so every offered word is
+  // written there and only the pointer waits for in_ready. This keeps out_ready off the
+  // write enables of a deep FIFO.
+  logic write;
+
+  assign write = SPARE_ENTRY ? in_valid : push;
+
   always_ff @(posedge clk) begin
-    if (push) mem[write_ptr] <= in_data;
+    if (write) mem[write_ptr] <= in_data;
   end
 
 endmodule

@@ -227,9 +227,12 @@ module atl_out
   logic  status_valid;
   logic  status_full_unused;
 
+  // The pop comes late in the cycle from the register file, so the spare slot keeps it off
+  // the write enables of all 128 words.
   atl_fifo #(
       .DEPTH(StatusFifoDepth),
-      .WIDTH(InfoWidth)
+      .WIDTH(InfoWidth),
+      .SPARE_ENTRY(1'b1)
   ) u_status_fifo (
       .clk(clk),
       .rst_n(rst_n),

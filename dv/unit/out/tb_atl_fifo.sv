@@ -10,7 +10,7 @@ module tb_atl_fifo;
 
   `include "dv/unit/common/atl_tb_check.svh"
 
-  // One small FIFO of odd depth and one at the status FIFO size
+  // One small FIFO of odd depth and one built as the status FIFO, with its spare slot
   logic [1:0] in_valid;
   logic [1:0] in_ready;
   logic [1:0] out_valid;
@@ -42,7 +42,8 @@ module tb_atl_fifo;
 
   atl_fifo #(
       .DEPTH(128),
-      .WIDTH(Width)
+      .WIDTH(Width),
+      .SPARE_ENTRY(1'b1)
   ) u_large (
       .clk(clk),
       .rst_n(rst_n),
