@@ -1189,10 +1189,18 @@ period spent outside the unit, and the shares compose across units:
   of a net add up to the period. The end that gives up time has a few gates or a wire behind
   its port.
 - A port of the block (APB, stream, AXI, interrupt, Q-channel and reset) takes 40%, because
-  it faces the SoC interconnect. The Q-channel request is asynchronous and is a false path.
+  it faces the SoC interconnect. The Q-channel request is asynchronous and is a false path,
+  and so are the paths from ``psel`` and ``s_axis_tvalid`` to ``qactive``, which the power
+  controller synchronizes.
 
 Every minimum input delay is 2% of the period, the fast-corner clock to output of the driving
 flop, less the skew allowance below.
+
+Every data input of a unit run and of the block is driven by a ``BUFx2`` (the platform's own
+driver for mapping), and every output carries 9.7 fF, two flop D pins and 50 um of signal wire
+at the platform's wire capacitance. Both apply to the maximum delays only. The minimum input
+delay already counts the driving flop's fast clock to output, and an ideal driver and an
+unloaded output give the earliest arrivals, so the hold checks keep their harder case.
 
 No output of the block has a path from an input of the block, apart from the two asynchronous
 paths from ``psel`` and ``s_axis_tvalid`` to ``qactive``, and ``make elab`` fails on any other.
