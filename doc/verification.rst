@@ -621,7 +621,7 @@ no live path writes a path memory another live path owns, and at full size that 
 writer puts every record on AXI exactly once. ``make formal`` runs every proof,
 ``FORMAL_JOBS`` at a time (2 by default), and fails if any proof fails. Only a PASS counts, and
 a proof that is undecided at its 20-minute limit times out and fails. The seven scheduler and
-core proofs pass in CI. The four result writer proofs pass when run alone with
+core proofs pass in CI. The five result writer proofs pass when run alone with
 ``make formal-out-<task>`` and have not yet been part of a CI run.
 
 .. table:: Formal proofs, ``make formal``
@@ -638,6 +638,7 @@ core proofs pass in CI. The four result writer proofs pass when run alone with
    ``formal-core-reach``         L_MAX 4, N_MAX 32               smtbmc bitwuzla, cover  30         PASS
    ``formal-out-safe``           full size                       smtbmc bitwuzla         unbounded  PASS
    ``formal-out-live``           full size, stalls of 2 cycles   smtbmc bitwuzla         unbounded  PASS
+   ``formal-out-live_free``      full size, any stalls           smtbmc bitwuzla         30         PASS
    ``formal-out-reach``          full size                       smtbmc bitwuzla, cover  40         PASS
    ``formal-out-reach_fair``     full size, stalls of 2 cycles   smtbmc bitwuzla, cover  30         PASS
    ============================  ==============================  ======================  =========  ======
@@ -784,9 +785,8 @@ burst and its response.
    ``a_response_events``  ``FIFO_OVERFLOW`` and ``RESULT_ERR`` pulse in the cycle after such a response.
    ``a_found_events``     The followed record's response raises ``DCI_FOUND`` or ``PBCH_FOUND`` by its
                           status and PBCH flag.
-   ``a_response_bound``   With a fair subordinate, the followed record's response is taken at most 18
-                          cycles after the record.
-   ``a_intake_bound``     With a fair subordinate, a record offered waits at most 6 cycles to be taken.
+   ``a_response_bound``   The followed record's response is taken within 7 own cycles of the record.
+   ``a_intake_bound``     A record offered waits at most 3 own cycles to be taken.
    =====================  ===================================================================================
 
 Together these give each record exactly one burst: no address or beat runs ahead of the
@@ -801,14 +801,19 @@ Induction needs two more assertions that read the writer's internals, and they h
 beat register to the counts, and ``a_track_held`` places the followed record's address, beats
 and status in those queues. PDR did not finish the safety proof in 10 minutes without them.
 
-The fair subordinate takes an address or a beat and gives a due response at most
-``StallMax`` = 2 cycles after it could. Both bounds are the smallest that hold. A bound of 17 or 5
-fails, and ``formal-out-reach_fair`` reaches each bound less one (``c_response_near`` and
+The two bounds count only the writer's own cycles. A cycle is not counted while the subordinate
+refuses an address or a beat, or owes the response of the oldest record in flight, whose
+address and second beat it has taken. AXI bounds none of these waits, so the bounds hold for a
+subordinate of any latency. Induction closes only with the stalls bounded, so
+``formal-out-live`` assumes a fair subordinate, which takes an address or a beat and gives a due
+response at most ``StallMax`` = 2 cycles after it could. ``formal-out-live_free`` checks the same
+bounds to depth 30 with no such assumption. Both bounds are the smallest that hold. A bound of 6
+or 2 fails, and ``formal-out-reach_fair`` reaches each bound less one (``c_response_near`` and
 ``c_intake_near``). ``formal-out-reach`` reaches four records
 in flight (``c_four_in_flight``), a data burst two ahead of the addresses (``c_w_ahead``), a found
 PBCH record's response (``c_tracked_answered``), a response after a reset that dropped records
-in flight (``c_after_reset``) and the wrap of the counts (``c_wrap``, at step 36). The four
-proofs took 11, 6, 5 and 3 s on this machine. Each property of the table failed its proof on a
+in flight (``c_after_reset``) and the wrap of the counts (``c_wrap``, at step 36). The five
+proofs took 15, 15, 29, 7 and 1 s on this machine. Each property of the table failed its proof on a
 one-line fault in a copy of ``atl_out``, and those runs are not kept in the tree.
 
 Simulation twins
@@ -830,9 +835,8 @@ from the same functions in ``atl_out_chk_pkg``. The twins use neither ``or``, ``
 - ``a_head_progress`` is cleared while the power unit holds the scheduler.
 - ``a_aw_address``, ``a_w_data`` and ``a_found_events`` check every record, from a ring of the
   records in flight, where the proof follows one record of its choice.
-- ``a_response_bound`` and ``a_intake_bound`` allow 4,096 cycles, because the testbench
-  subordinates stall far longer than the proof's fair one. ``a_response_bound`` is checked on
-  the oldest record in flight, which bounds the others because responses come in order.
+- ``a_response_bound`` is checked on the oldest record in flight, which bounds the others
+  because responses come in order.
 
 The core harness assumes the survivor-map rules of the path manager, and ``atl_path_chk``
 asserts them: the map kinds, live parents and list sizes above, and ``a_map_gap`` and

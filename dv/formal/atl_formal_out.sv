@@ -3,10 +3,11 @@ module atl_formal_out
   import atl_pkg::*;
   import atl_out_chk_pkg::*;
 #(
-    parameter bit Fair = 1'b0,  // bounded subordinate stalls, for the progress checks
+    parameter bit Live = 1'b0,  // the progress checks alone
+    parameter bit Fair = 1'b0,  // bounded subordinate stalls
     parameter int unsigned StallMax = 2,
-    parameter int unsigned ResponseCyclesMax = 18,
-    parameter int unsigned IntakeCyclesMax = 6
+    parameter int unsigned ResponseCyclesMax = 7,
+    parameter int unsigned IntakeCyclesMax = 3
 ) (
     input logic clk,
     input logic reset_free,
@@ -233,7 +234,7 @@ module atl_formal_out
 
   // AXI WRITE ORDER
   always_comb begin
-    if (rst_n && !Fair) begin
+    if (rst_n && !Live) begin
       if (aw_wait_q) a_aw_stable : assert (axi.awvalid && axi.awaddr == awaddr_q);
       if (axi.awvalid) begin
         a_aw_fields :
@@ -255,7 +256,7 @@ module atl_formal_out
   // Every address and beat belongs to a taken record, at most four records are in flight, and
   // the tracked record's burst carries its address and data.
   always_comb begin
-    if (rst_n && !Fair) begin
+    if (rst_n && !Live) begin
       a_aw_counted : assert (aw_owed <= count_t'(Outstanding) && (!axi.awvalid || aw_owed != '0));
       a_w_counted : assert (w_owed <= count_t'(Outstanding) && (!axi.wvalid || w_owed != '0));
       a_b_counted : assert (b_owed <= count_t'(Outstanding) && (!axi.bready || b_owed != '0));
@@ -271,7 +272,7 @@ module atl_formal_out
 
   // RESPONSES COUNTED
   always_comb begin
-    if (rst_n && !Fair) begin
+    if (rst_n && !Live) begin
       a_status_counted : assert (stat.level == status_level_q);
       a_response_events :
       assert (evt.fifo_overflow == overflow_q && evt.result_err == result_err_q);
@@ -378,7 +379,7 @@ module atl_formal_out
   always_comb begin
     if (rst_n) begin
       a_queues_match : assert (queues_match);
-      if (!Fair) a_track_held : assert (track_match);
+      if (!Live) a_track_held : assert (track_match);
     end
   end
 
@@ -391,7 +392,7 @@ module atl_formal_out
   end
 
   always_comb begin
-    if (rst_n && !Fair) begin
+    if (rst_n && !Live) begin
       c_four_in_flight : cover (b_owed == count_t'(Outstanding) && res.valid);
       c_w_ahead : cover (w_q - aw_q == count_t'(2));
       c_tracked_answered : cover (track_events_q && track_pbch_q);
@@ -425,18 +426,27 @@ module atl_formal_out
         if (stall_q[i] >= 3'(StallMax)) assume (!want[i] || give[i]);
       end
     end
+  end
 
+  if (Live) begin : g_live
     // PROGRESS
     // The tracked record has its response within ResponseCyclesMax cycles of being taken, and
-    // a record waits at most IntakeCyclesMax cycles to be taken.
+    // a record waits at most IntakeCyclesMax cycles to be taken. Both count only the writer's
+    // own cycles, those in which the subordinate refuses no address or beat and owes no
+    // response. The induction closes only with the stalls bounded, so the live task assumes a
+    // fair subordinate and the live_free task checks the same bounds to its depth without one.
+    logic subordinate_wait;
     logic [AgeWidth-1:0] track_age_q;
     logic [AgeWidth-1:0] intake_wait_q;
 
+    assign subordinate_wait = axi.awvalid && !axi.awready || axi.wvalid && !axi.wready ||
+        b_due && !axi.bvalid;
+
     always_ff @(posedge clk) begin
       if (!rst_n || !tracked_q || track_b_q) track_age_q <= '0;
-      else if (track_age_q != '1) track_age_q <= track_age_q + 1'b1;
+      else if (!subordinate_wait && track_age_q != '1) track_age_q <= track_age_q + 1'b1;
       if (!rst_n || !res.valid || res.ready) intake_wait_q <= '0;
-      else if (intake_wait_q != '1) intake_wait_q <= intake_wait_q + 1'b1;
+      else if (!subordinate_wait && intake_wait_q != '1) intake_wait_q <= intake_wait_q + 1'b1;
     end
 
     always_comb begin

@@ -1,6 +1,7 @@
 [tasks]
 safe
 live
+live_free
 reach
 reach_fair
 
@@ -9,6 +10,8 @@ safe: mode prove
 safe: depth 12
 live: mode prove
 live: depth 24
+live_free: mode bmc
+live_free: depth 30
 reach: mode cover
 reach: depth 40
 reach_fair: mode cover
@@ -20,9 +23,10 @@ smtbmc bitwuzla
 
 [script]
 safe: read_slang --top atl_formal_out -G Fair=0 -f atl_formal_out.f
-live: read_slang --top atl_formal_out -G Fair=1 -G StallMax=2 -G ResponseCyclesMax=18 -G IntakeCyclesMax=6 -f atl_formal_out.f
+live: read_slang --top atl_formal_out -G Live=1 -G Fair=1 -G StallMax=2 -f atl_formal_out.f
+live_free: read_slang --top atl_formal_out -G Live=1 -G Fair=0 -f atl_formal_out.f
 reach: read_slang --top atl_formal_out -G Fair=0 -f atl_formal_out.f
-reach_fair: read_slang --top atl_formal_out -G Fair=1 -G StallMax=2 -G ResponseCyclesMax=18 -G IntakeCyclesMax=6 -f atl_formal_out.f
+reach_fair: read_slang --top atl_formal_out -G Live=1 -G Fair=1 -G StallMax=2 -f atl_formal_out.f
 prep -top atl_formal_out
 
 [files]

@@ -4,7 +4,7 @@ FORMAL_BUILD := $(abspath $(BUILD))/formal
 FORMAL_DIR := $(abspath dv/formal)
 FORMAL_PROOFS := sched-safe sched-safe_two sched-live sched-live_uci sched-reach \
   core-prove_l4_n32 core-prove_l2_n64 core-reach \
-  out-safe out-live out-reach out-reach_fair
+  out-safe out-live out-live_free out-reach out-reach_fair
 FORMAL_RUNS := $(addprefix formal-,$(FORMAL_PROOFS))
 FORMAL_JOBS ?= 2
 SBY ?= sby

@@ -220,9 +220,9 @@ module atl_out_chk
   localparam int unsigned LineWidth = AxiAddrWidth - 5;
   localparam int unsigned LevelWidth = StatusLevelWidth;
   localparam int unsigned WaitWidth = 16;
-  // The testbench subordinates stall far longer than the proof's, so these bounds are loose
-  localparam int unsigned ResponseCyclesMax = 4096;
-  localparam int unsigned IntakeCyclesMax = 4096;
+  // The proof's bounds. They count only the writer's own cycles, so any subordinate meets them.
+  localparam int unsigned ResponseCyclesMax = 7;
+  localparam int unsigned IntakeCyclesMax = 3;
 
   typedef logic [CountWidth-1:0] count_t;
 
@@ -244,6 +244,15 @@ module atl_out_chk
   assign w_owed = taken_q - w_q;
   assign b_owed = taken_q - b_q;
 
+  // The subordinate holds the writer while it refuses an address or a beat, or owes the
+  // response of the oldest record, whose address and both beats it has taken. AXI bounds none
+  // of these waits, so the progress checks below do not count such cycles.
+  logic b_due;
+  logic subordinate_wait;
+
+  assign b_due = aw_q != b_q && w_q != b_q;
+  assign subordinate_wait = awvalid && !awready || wvalid && !wready || b_due && !bvalid;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       taken_q <= '0;
@@ -264,16 +273,16 @@ module atl_out_chk
   logic [RingSize-1:0] ring_dci;
   logic [RingSize-1:0] ring_pbch;
   logic [RingSize-1:0] ring_uci;
-  logic [WaitWidth-1:0] ring_time[RingSize];
-  logic [WaitWidth-1:0] cycle;
+  logic [WaitWidth-1:0] ring_time[RingSize];  // own cycle after the take
+  logic [WaitWidth-1:0] own_cycle;
   logic [RecordWidth-1:0] w_bits;
   logic [RecordWidth-1:0] w_mask;
   logic [AxiDataWidth-1:0] beat_bits;
   logic [AxiDataWidth-1:0] beat_mask;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) cycle <= '0;
-    else cycle <= cycle + 1'b1;
+    if (!rst_n) own_cycle <= '0;
+    else if (!subordinate_wait) own_cycle <= own_cycle + 1'b1;
     if (take) begin
       ring_line[taken_q] <= res_line;
       ring_bits[taken_q] <= record_bits(res_payload, res_tail);
@@ -281,7 +290,7 @@ module atl_out_chk
       ring_dci[taken_q]  <= res_tail.status == ST_FOUND && !res_tail.pbch && !res_tail.uci;
       ring_pbch[taken_q] <= res_tail.status == ST_FOUND && res_tail.pbch;
       ring_uci[taken_q]  <= res_tail.status == ST_FOUND && res_tail.uci;
-      ring_time[taken_q] <= cycle;
+      ring_time[taken_q] <= own_cycle + WaitWidth'(!subordinate_wait);
     end
   end
 
@@ -358,16 +367,17 @@ module atl_out_chk
       !events_q |-> !evt_dci_found && !evt_pbch_found && !evt_uci_found);
 
   // PROGRESS
-  // The oldest record in flight bounds the others, because responses come in order.
+  // Both waits are counted in own cycles. The oldest record in flight bounds the others,
+  // because responses come in order.
   logic [WaitWidth-1:0] intake_wait_q;
   logic [WaitWidth-1:0] response_age;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !res_valid || res_ready) intake_wait_q <= '0;
-    else if (intake_wait_q != '1) intake_wait_q <= intake_wait_q + 1'b1;
+    else if (!subordinate_wait && intake_wait_q != '1) intake_wait_q <= intake_wait_q + 1'b1;
   end
 
-  assign response_age = cycle - ring_time[b_q] - 1'b1;
+  assign response_age = own_cycle - ring_time[b_q];
 
   a_response_bound :
   assert property (@(posedge clk) disable iff (!rst_n)

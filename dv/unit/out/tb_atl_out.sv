@@ -156,6 +156,7 @@ module tb_atl_out;
 
   int aw_ready_percent;
   int w_ready_percent;
+  int b_latency_min = 0;
   int b_latency_max;
   int error_percent;
   int aw_done;  // addresses taken
@@ -331,7 +332,7 @@ module tb_atl_out;
 
     // A response is due once both the address and the last beat are in
     while (b_due.size() < aw_done && b_due.size() < w_done) begin
-      b_due.push_back(int'(cycle) + $urandom_range(0, b_latency_max));
+      b_due.push_back(int'(cycle) + $urandom_range(b_latency_min, b_latency_max));
     end
     if ((!axi.bvalid || b_fire) && b_due.size() > 0 && int'(cycle) >= b_due[0]) begin
       axi.bvalid <= 1'b1;
@@ -547,6 +548,28 @@ module tb_atl_out;
     send(40);
     wait_drained();
     check(max_outstanding == 4, $sformatf("four records in flight (%0d)", max_outstanding));
+
+    // Slow subordinate: every response 4,500 cycles late, then the address and then the data
+    // channel refused for 6,000 cycles
+    before_resp = response_count;
+    set_traffic(0, 100, 100, 4500, 0, 100);
+    b_latency_min = 4500;
+    send(1);
+    wait_drained();
+    b_latency_min = 0;
+    set_traffic(0, 0, 100, 0, 0, 100);
+    send(1);
+    repeat (6000) @(posedge clk);
+    check(sent.size() == 1 && aw_done == 0, "address held while awready is low");
+    set_traffic(0, 100, 100, 0, 0, 100);
+    wait_drained();
+    set_traffic(0, 100, 0, 0, 0, 100);
+    send(1);
+    repeat (6000) @(posedge clk);
+    check(sent.size() == 1 && w_done == 0, "data held while wready is low");
+    set_traffic(0, 100, 100, 0, 0, 100);
+    wait_drained();
+    check(response_count - before_resp == 3, "records to a slow subordinate answered");
 
     // Zero latency at full rate
     set_traffic(0, 100, 100, 0, 0, 100);
