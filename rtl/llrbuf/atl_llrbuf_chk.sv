@@ -37,7 +37,7 @@ module atl_llrbuf_chk
   localparam int unsigned CountWidth = 3;
 
   logic beat_fire;
-  logic past_reset;
+  logic past_reset;  // rst_n was low at the edge before
 
   assign beat_fire = tvalid && tready;
 
@@ -71,8 +71,10 @@ module atl_llrbuf_chk
   a_read_sealed_half_only :
   assert property (@(posedge clk) disable iff (!rst_n) rd_req |-> half_sealed[rd_half]);
 
+  // A request sampled at the edge that starts reset gets no data, so past_reset masks it
   a_rvalid_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_rvalid == $past(rd_req));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_rvalid == (!past_reset && $past(rd_req)));
 
   a_release_clears_map :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |=> written[$past(

@@ -579,7 +579,22 @@ module tb_atl_llrbuf;
     wait_idle();
     start_half(0);
     check_half(0, "half 0 after a one-cycle reset");
-    release_half(0);
+
+    // Read of the sealed half at the edge that starts a reset of one cycle, with the read
+    // before it in flight
+    rd.req  = 1'b1;
+    rd.half = 1'b0;
+    rd.addr = '0;
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rd.req = 1'b0;
+    rst_n  = 1'b1;
+    check(!rd.rvalid, "no read data in the cycle after the edge that starts reset");
+    @(negedge clk);
+    ref_reset();
+    check(!rd.rvalid && rd.written[0] == '0 && slot.half_sealed == '0,
+          "read at the edge that starts a one-cycle reset dropped with the half");
 
     // Random slots, both halves, with hold and malformed packets
     gap_max = 2;
