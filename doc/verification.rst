@@ -103,8 +103,8 @@ unit targets are described here and the top-level ones under Top level and Energ
   state uses, with the checkers off, and the unit must be idle again within eight cycles. Every
   case after it then shows that the unit works as before.
 - ``test-llrbuf`` checks saturation, every malformed packet kind, sealing and release, gaps,
-  back-pressure, reset mid-packet and a beat in the first cycle after reset against a
-  behavioural store.
+  back-pressure, reset mid-packet, a beat in the first cycle after reset and a read at the edge
+  that starts a one-edge reset against a behavioural store.
 - ``test-path`` compares every survivor map and metric with a plain sort of the 2L keys, over
   random metric and fork steps per list size, costs up to 2,048 and 4,095, ties, metrics held at
   4095 and offsets at 65535, and checks the step and fork cycle counts.
@@ -153,6 +153,10 @@ unit targets are described here and the top-level ones under Top level and Energ
   stop, ``INVALID`` and ``LLR_MISSING`` jobs and their events, the floor, escalation from L = 2
   against the AL 8 threshold, budget stops in a PBCH decode and its escalated decode, and the
   power hold.
+- Slow partners run with every checker bound. ``test-out`` writes a record whose response comes
+  4,500 cycles late and records held by ``awready`` and then ``wready`` low for 6,000 cycles.
+  ``test-sched`` holds ``arready`` low for 20,000 cycles from a slot start and delays every
+  write response of the next slot by 17,000 cycles.
 
 ``test-regs``, ``test-llrbuf`` and ``test-out`` check the reset rule of the interface
 specification at the units' own ports. Every ready, valid, ``pslverr`` and ``irq`` must be low
@@ -666,11 +670,16 @@ and the harness runs the scheduler with ``PBCH_SETTLE`` = 1, because its written
 input, so that PBCH records fall within the depths. The four scheduler proofs took 67, 127, 138
 and 774 s on this machine, against 59, 118, 134 and 582 s before PBCH jobs.
 
-Progress is checked with every responder prompt (answering in every cycle in which it is waited
-on) and no power hold. A busy head slot must see a handshake on one of the scheduler's ports (a
-descriptor, a preparation request or done pulse, a decode start or end, a record or its release)
-at least every ``GapCyclesMax`` cycles (``a_head_progress``). A job escalates at most once and
-every entry gets one record, so this bounds the slot.
+Progress is checked with rate recovery, construction and the decoder prompt (answering in every
+cycle in which they are waited on) and no power hold. The AXI subordinate and the result writer
+stay free, because the specification bounds neither. A busy head slot must see a handshake on
+one of the scheduler's ports (a descriptor, a preparation request or done pulse, a decode start
+or end, a record or its release) within ``GapCyclesMax`` own cycles (``a_head_progress``), and a
+head slot with every record taken must end within ``ReleaseCyclesMax`` = 6 own cycles
+(``a_release_prompt``). A cycle is not counted while the scheduler waits on the subordinate (an
+address refused, or a burst owed data) or on the writer (a record refused, or a write response
+owed once the head slot has every record). A job escalates at most once and every entry gets
+one record, so this bounds the slot.
 
 Each scheduler proof starts from reset, so depth D covers every trace of D cycles. The first
 slot can start at step 2 and its first descriptor arrives at step 5 at the earliest. Both
@@ -830,8 +839,9 @@ from the same functions in ``atl_out_chk_pkg``. The twins use neither ``or``, ``
 ``[->N]``, which Verilator accepts without checking. They differ from the proofs in these places:
 
 - ``a_record_head_busy`` and ``a_release_in_order`` keep the slot order from the slot ports.
-- ``a_head_progress`` allows a gap of 16,384 cycles, over ten times the latency target of one
-  N = 512 decode, because the testbenches' responders are slower than the proof's.
+- ``a_head_progress`` and ``a_release_prompt`` allow 16,384 own cycles, over ten times the
+  latency target of one N = 512 decode, because the testbenches' models of rate recovery,
+  construction and the decoder are slower than the proof's.
 - ``a_head_progress`` is cleared while the power unit holds the scheduler.
 - ``a_aw_address``, ``a_w_data`` and ``a_found_events`` check every record, from a ring of the
   records in flight, where the proof follows one record of its choice.

@@ -4,7 +4,7 @@ module atl_formal_sched
 #(
     parameter int unsigned TableCountMax = 4,
     parameter int unsigned UciCountMax = 0,
-    parameter bit Fair = 1'b0,  // bounded stalls and no drain, for the progress check
+    parameter bit Fair = 1'b0,  // prompt units and no drain, for the progress check
     parameter int unsigned StallMax = 1,
     parameter int unsigned GapCyclesMax = 24,
     parameter int unsigned ReleaseCyclesMax = 6,
@@ -356,36 +356,17 @@ module atl_formal_sched
   end
 
   // FAIR ENVIRONMENT
-  // Every responder that is waited on answers within StallMax cycles, and no drain holds work.
+  // Rate recovery, construction and the decoder answer within StallMax cycles, and no drain
+  // holds work. The AXI subordinate and the result writer stay free.
   if (Fair) begin : g_fair
-    localparam int unsigned WaitNum = 9;
+    localparam int unsigned WaitNum = 5;
 
     logic [WaitNum-1:0] want;
     logic [WaitNum-1:0] give;
     logic [WaitNum-1:0][StallWidth-1:0] stall_q;
 
-    assign want = {
-      res.valid,
-      inflight_q != '0,
-      dec_busy_q,
-      cons_busy_q,
-      job.cons_valid,
-      rrec_busy_q,
-      job.rrec_valid,
-      axi.arvalid,
-      ar_count_q != '0
-    };
-    assign give = {
-      res_ready_free,
-      out_finish,
-      dec_finish,
-      cons_finish,
-      cons_ready_free,
-      rrec_finish,
-      rrec_ready_free,
-      arready_free,
-      rvalid_free
-    };
+    assign want = {dec_busy_q, cons_busy_q, job.cons_valid, rrec_busy_q, job.rrec_valid};
+    assign give = {dec_finish, cons_finish, cons_ready_free, rrec_finish, rrec_ready_free};
 
     always_ff @(posedge clk) begin
       for (int i = 0; i < WaitNum; i++) begin
@@ -405,18 +386,22 @@ module atl_formal_sched
     // PROGRESS
     // A busy head sees a handshake on one of the scheduler's ports at least every
     // GapCyclesMax cycles. A job escalates at most once, and every entry gets one record, so
-    // this bounds the slot and the slot ends.
+    // this bounds the slot and the slot ends. Cycles in which the scheduler waits on the AXI
+    // subordinate or the result writer are not counted, because neither bounds its latency.
+    logic partner_wait;
     logic progress;
     logic job_step;
     logic [GapWidth-1:0] gap_q;
 
+    assign partner_wait = axi.arvalid && !axi.arready || ar_count_q != '0 && !axi.rvalid ||
+        res.valid && !res.ready || written_q == expected && !res.idle;
     assign job_step = job.rrec_valid && job.rrec_ready || job.cons_valid && job.cons_ready ||
         job.rrec_done || job.cons_done || dec.start || dec.done;
     assign progress = ar_take || r_take || job_step || record_take || slot.release_valid;
 
     always_ff @(posedge clk) begin
       if (!rst_n || progress || !busy_q[head_q]) gap_q <= '0;
-      else if (gap_q != '1) gap_q <= gap_q + 1'b1;
+      else if (!partner_wait && gap_q != '1) gap_q <= gap_q + 1'b1;
     end
 
     always_comb begin
@@ -430,12 +415,12 @@ module atl_formal_sched
 
     // RELEASE
     // Once every record of the busy head slot is taken, the slot ends within ReleaseCyclesMax
-    // cycles, so no job of the slot is left without a record.
+    // own cycles, so no job of the slot is left without a record.
     logic [GapWidth-1:0] done_q;
 
     always_ff @(posedge clk) begin
       if (!rst_n || !busy_q[head_q] || written_q != expected || slot.release_valid) done_q <= '0;
-      else if (done_q != '1) done_q <= done_q + 1'b1;
+      else if (!partner_wait && done_q != '1) done_q <= done_q + 1'b1;
     end
 
     always_comb begin

@@ -108,6 +108,11 @@ module atl_sched_chk
     input logic cons_done
 );
 
+  // RESET EXIT
+  logic past_reset;  // rst_n was low at the edge before
+
+  always_ff @(posedge clk) past_reset <= !rst_n;
+
   // AXI READ RULES
   logic [2:0] bursts;
   logic ar_take;
@@ -303,7 +308,8 @@ module atl_sched_chk
   // The check stage holds only a descriptor that arrived in the cycle before, also right
   // after reset, because a stale check would write a job and could raise INVALID.
   a_uci_check_follows_desc :
-  assert property (@(posedge clk) disable iff (!rst_n) uci_check_valid |-> $past(uci_desc_valid));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      uci_check_valid |-> !past_reset && $past(uci_desc_valid));
 
   // PBCH JOBS AHEAD OF TABLE JOBS
   // A PBCH job has passed once rate recovery took it or its record was taken.
@@ -509,9 +515,18 @@ module atl_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       release_valid |-> order_busy[order_head] && release_ctx == order_head);
 
+  // The scheduler waits on the descriptor subordinate while it refuses an address or owes data,
+  // and on the result writer while it refuses a record or, once the head slot has every record,
+  // owes a write response. Neither wait is bounded, so the gaps below count only other cycles.
+  logic partner_wait;
+
+  assign partner_wait = arvalid && !arready || bursts != '0 && !rvalid ||
+      res_valid && !res_ready || written == expected && !res_idle;
+
   // A busy head sees a handshake on one of the scheduler's ports within the gap, except while
-  // the power unit holds the scheduler. The proof bounds the gap with prompt responders, and
-  // the gap here allows for the slowest responders of the testbenches.
+  // the power unit holds the scheduler. The proof bounds the gap with prompt rate recovery,
+  // construction and decoder, and the gap here allows for the slowest models of those in the
+  // testbenches.
   logic progress;
   logic job_step;
   logic [GapWidth-1:0] gap;
@@ -522,19 +537,19 @@ module atl_sched_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n || progress || hold || !order_busy[order_head]) gap <= '0;
-    else if (gap != GapWidth'(GapCyclesMax)) gap <= gap + 1'b1;
+    else if (!partner_wait && gap != GapWidth'(GapCyclesMax)) gap <= gap + 1'b1;
   end
 
   a_head_progress :
   assert property (@(posedge clk) disable iff (!rst_n) gap < GapWidth'(GapCyclesMax));
 
-  // A busy head whose records are all taken ends within the same gap.
+  // A busy head whose records are all taken ends within the same gap of own cycles.
   logic [GapWidth-1:0] done_wait;
 
   always_ff @(posedge clk) begin
     if (!rst_n || release_valid || hold || !order_busy[order_head] || written != expected) begin
       done_wait <= '0;
-    end else if (done_wait != GapWidth'(GapCyclesMax)) begin
+    end else if (!partner_wait && done_wait != GapWidth'(GapCyclesMax)) begin
       done_wait <= done_wait + 1'b1;
     end
   end

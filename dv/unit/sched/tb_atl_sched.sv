@@ -587,6 +587,7 @@ module tb_atl_sched;
   int max_outstanding_seen = 0;
   int read_latency_max = 20;
   bit memory_fast = 0;  // no wait states: address always taken, data every cycle
+  bit memory_stall = 0;  // every address refused
   longint unsigned beat_cycle[logic [AxiAddrWidth-1:0]];
 
   function automatic bit is_err_beat(logic [AxiAddrWidth-1:0] addr);
@@ -624,7 +625,7 @@ module tb_atl_sched;
         if (outstanding > max_outstanding_seen) max_outstanding_seen = outstanding;
         if (outstanding > 2) fail("more than two bursts outstanding");
       end
-      axi.arready <= (rnd() % 4) != 0 || memory_fast;
+      axi.arready <= ((rnd() % 4) != 0 || memory_fast) && !memory_stall;
 
       // Read data channel, in order
       if (axi.rvalid && axi.rready) begin
@@ -1218,6 +1219,8 @@ module tb_atl_sched;
     end
   endfunction
 
+  int response_delay = 0;  // added to every write response
+
   always @(posedge clk) begin
     if (!rst_n) begin
       res.ready <= 1'b0;
@@ -1234,7 +1237,7 @@ module tb_atl_sched;
         if (res.tail.status == ST_LLR_MISSING && cons_active)
           slots[head_slot].missing_record_while_cons = 1;
         inflight++;
-        response_due.push_back(cycle + rnd_range(2, 25));
+        response_due.push_back(cycle + rnd_range(2, 25) + response_delay);
       end
       res.idle  <= inflight == 0;
       res.ready <= (rnd() % 3) != 0;
@@ -1847,6 +1850,30 @@ module tb_atl_sched;
            "drained with %0d bursts, decode %0b, done %0b, record %0b, prepared entry %0d unrecorded",
            outstanding, dec_active, dec.done, res.valid, drain_waiting));
   end
+
+  // Slow partners: arready low for 20,000 cycles from the start, then write responses 17,000
+  // cycles late, longer than any gap of the scheduler's own
+  task automatic case_slow_partners();
+    slot_ctx_t cfg;
+    plan_t plan[CandMax];
+    int taken_before;
+    cfg = make_cfg(2, next_table(0), 40'h80_0038_0000, 0, seq_next++);
+    for (int i = 0; i < 2; i++) plan[i] = make_plan(make_good_desc(cfg));
+    memory_stall = 1;
+    taken_before = ar_taken;
+    add_slot(cfg, plan, 0);
+    repeat (20_000) @(posedge clk);
+    if (ar_taken != taken_before) fail("descriptor address taken while arready is low");
+    memory_stall = 0;
+    wait_slots_done("slow descriptor memory");
+    cfg = make_cfg(2, next_table(0), 40'h80_0039_0000, 0, seq_next++);
+    for (int i = 0; i < 2; i++) plan[i] = make_plan(make_good_desc(cfg));
+    response_delay = 17_000;
+    add_slot(cfg, plan, 0);
+    wait_slots_done("slow write responses");
+    response_delay = 0;
+    finish_case("slow descriptor memory and write responses");
+  endtask
 
   task automatic case_hold();
     slot_ctx_t cfg;
@@ -3339,6 +3366,7 @@ module tb_atl_sched;
     case_late_preparation();
     case_two_slots();
     case_budget();
+    case_slow_partners();
     case_hold();
     case_reset();
     case_merge();
