@@ -54,8 +54,11 @@ module atl_rrec_chk
 );
 
   logic accept;
+  logic past_reset;  // rst_n was low at the edge before
 
   assign accept = rrec_valid && rrec_ready;
+
+  always_ff @(posedge clk) past_reset <= !rst_n;
 
   // JOB HANDSHAKE
   a_job_held :
@@ -71,7 +74,7 @@ module atl_rrec_chk
   assert property (@(posedge clk) disable iff (!rst_n) rrec_done |=> !rrec_done);
 
   a_done_after_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) rrec_done |-> $past(rrec_busy));
+  assert property (@(posedge clk) disable iff (!rst_n || past_reset) rrec_done |-> $past(rrec_busy));
 
   // The power unit gates the clock on rrec_busy alone
   a_busy_covers_stages :
@@ -92,12 +95,12 @@ module atl_rrec_chk
 
   // GEOMETRY OF THE JOB
   a_duration_range :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) !past_reset && $rose(
       rrec_busy
   ) |=> duration inside {2'd1, 2'd2, 2'd3});
 
   a_bundle_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) !past_reset && $rose(
       rrec_busy
   ) && interleaved |=> ((duration == 2'd3) ? bundle inside {3'd3, 3'd6} :
                         bundle inside {3'd2, 3'd6}) && r inside {3'd2, 3'd3, 3'd6});
@@ -107,7 +110,7 @@ module atl_rrec_chk
   assert property (@(posedge clk) disable iff (!rst_n) llr_req |-> llr_half == job_half);
 
   a_no_data_without_request :
-  assert property (@(posedge clk) disable iff (!rst_n) llr_rvalid |-> $past(llr_req));
+  assert property (@(posedge clk) disable iff (!rst_n || past_reset) llr_rvalid |-> $past(llr_req));
 
   a_decoder_reads_other_half :
   assert property (@(posedge clk) disable iff (!rst_n)
