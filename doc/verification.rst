@@ -667,8 +667,8 @@ written only while the head slot is busy (``a_record_head_busy``), slots end in 
 PBCH job (``a_release_complete``), whose records go only to rows 64 and 65 and never twice.
 The head slot is kept from the slot ports alone. The PBCH job registers of each slot are free,
 and the harness runs the scheduler with ``PBCH_SETTLE`` = 1, because its written map is a free
-input, so that PBCH records fall within the depths. The four scheduler proofs took 67, 127, 138
-and 774 s on this machine, against 59, 118, 134 and 582 s before PBCH jobs.
+input, so that PBCH records fall within the depths. The scheduler proofs took 37, 74, 171, 121 and
+788 s on this machine (``safe``, ``safe_two``, ``live``, ``live_uci`` and ``reach``).
 
 Progress is checked with rate recovery, construction and the decoder prompt (answering in every
 cycle in which they are waited on) and no power hold. The AXI subordinate and the result writer
@@ -847,6 +847,13 @@ from the same functions in ``atl_out_chk_pkg``. The twins use neither ``or``, ``
   records in flight, where the proof follows one record of its choice.
 - ``a_response_bound`` is checked on the oldest record in flight, which bounds the others
   because responses come in order.
+
+The checkers are bound in every simulation, so their assertions must hold for every input that
+the specification allows. The AXI subordinates, the stream source, the APB requester and the
+Q-channel controller may wait as long as they like, so a bound on the block's progress counts
+only the cycles in which the block is not waiting on one of them. A reset may last one edge, so
+a property that looks back a cycle (``$past``, ``$rose``, ``$fell``, ``$stable``) is off in the
+cycle after reset, through a flop of ``rst_n`` in the checker or ``$past(rst_n)``.
 
 The core harness assumes the survivor-map rules of the path manager, and ``atl_path_chk``
 asserts them: the map kinds, live parents and list sizes above, and ``a_map_gap`` and
