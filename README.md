@@ -158,7 +158,7 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Same, UCI A = 100, E = 480 (N = 512, puncturing) | at most 1.5e-2 | 1.08e-2 at -2.27 dB | `make accuracy-uci` |
 | Noise-only SC-datapath enabled cycles against a full decode | at most 50% | 41.8% at the top level (1,000 candidates), 39.4% in the model (5,000), over all ALs | `make energy` |
 | Escalation to L = 8 at the BLER 1e-3 SNR, A = 40 AL 1, A = 40 AL 4, A = 100 AL 8 | at most 10% | 0, 0 and 0 of 1,000 at the top level, 0, 5 and 34 of 20,000 in the model | `make energy` |
-| Scheduler records, path-memory ownership and result writer AXI writes | proved | 12 of 12 sby tasks pass: core ownership and the four result writer tasks unbounded, scheduler safety to depth 17 and 19 and progress to depth 21 (one task of table, PBCH and UCI jobs, one of UCI jobs alone), with both PBCH jobs and up to two UCI jobs of a slot in the scheduler proofs, and the covers of a UCI decode and of a slot end after UCI records reached | `make formal` |
+| Scheduler records, path-memory ownership and result writer AXI writes | proved | 13 of 13 sby tasks pass: core ownership and four result writer tasks unbounded, the result writer's progress bounds also to depth 30 with a free subordinate, scheduler safety to depth 17 and 19 and progress to depth 21 with the AXI subordinate and the result writer free (one task of table, PBCH and UCI jobs, one of UCI jobs alone), with both PBCH jobs and up to two UCI jobs of a slot in the scheduler proofs, and the covers of a UCI decode and of a slot end after UCI records reached | `make formal` |
 | Line and branch coverage per unit | 90% each | at least 97.1% of lines and 96.4% of branches in every unit, 244 of 245 cover-point bins hit (every PBCH and UCI bin), on `9292b18` | `make coverage` |
 | Mutants | 30 rows, 6 on the PBCH lines, 2 on the registered write data beats, 10 on the UCI lines and 6 on the rate recovery lines of its area reduction, each killed or proved equivalent, at most two waived | 46 killed, 5 proved equivalent, 2 waived, on `9292b18` | `make mutants` |
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met, worst slack +290.9 ps (679,898 cells, 10 macros) on `191a547`, the release 1.1 RTL. Not repeated with UCI decoding | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
