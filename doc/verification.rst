@@ -103,8 +103,8 @@ unit targets are described here and the top-level ones under Top level and Energ
   state uses, with the checkers off, and the unit must be idle again within eight cycles. Every
   case after it then shows that the unit works as before.
 - ``test-llrbuf`` checks saturation, every malformed packet kind, sealing and release, gaps,
-  back-pressure, reset mid-packet and a beat in the first cycle after reset against a
-  behavioural store.
+  back-pressure, reset mid-packet, a beat in the first cycle after reset and a read at the edge
+  that starts a one-edge reset against a behavioural store.
 - ``test-path`` compares every survivor map and metric with a plain sort of the 2L keys, over
   random metric and fork steps per list size, costs up to 2,048 and 4,095, ties, metrics held at
   4095 and offsets at 65535, and checks the step and fork cycle counts.
@@ -155,6 +155,10 @@ unit targets are described here and the top-level ones under Top level and Energ
   stop, ``INVALID`` and ``LLR_MISSING`` jobs and their events, the floor, escalation from L = 2
   against the AL 8 threshold, budget stops in a PBCH decode and its escalated decode, and the
   power hold.
+- Slow partners run with every checker bound. ``test-out`` writes a record whose response comes
+  4,500 cycles late and records held by ``awready`` and then ``wready`` low for 6,000 cycles.
+  ``test-sched`` holds ``arready`` low for 20,000 cycles from a slot start and delays every
+  write response of the next slot by 17,000 cycles.
 
 ``test-regs``, ``test-llrbuf`` and ``test-out`` check the reset rule of the interface
 specification at the units' own ports. Every ready, valid, ``pslverr`` and ``irq`` must be low
@@ -623,7 +627,7 @@ no live path writes a path memory another live path owns, and at full size that 
 writer puts every record on AXI exactly once. ``make formal`` runs every proof,
 ``FORMAL_JOBS`` at a time (2 by default), and fails if any proof fails. Only a PASS counts, and
 a proof that is undecided at its 20-minute limit times out and fails. The seven scheduler and
-core proofs pass in CI. The four result writer proofs pass when run alone with
+core proofs pass in CI. The five result writer proofs pass when run alone with
 ``make formal-out-<task>`` and have not yet been part of a CI run.
 
 .. table:: Formal proofs, ``make formal``
@@ -640,6 +644,7 @@ core proofs pass in CI. The four result writer proofs pass when run alone with
    ``formal-core-reach``         L_MAX 4, N_MAX 32               smtbmc bitwuzla, cover  30         PASS
    ``formal-out-safe``           full size                       smtbmc bitwuzla         unbounded  PASS
    ``formal-out-live``           full size, stalls of 2 cycles   smtbmc bitwuzla         unbounded  PASS
+   ``formal-out-live_free``      full size, any stalls           smtbmc bitwuzla         30         PASS
    ``formal-out-reach``          full size                       smtbmc bitwuzla, cover  40         PASS
    ``formal-out-reach_fair``     full size, stalls of 2 cycles   smtbmc bitwuzla, cover  30         PASS
    ============================  ==============================  ======================  =========  ======
@@ -664,14 +669,19 @@ written only while the head slot is busy (``a_record_head_busy``), slots end in 
 PBCH job (``a_release_complete``), whose records go only to rows 64 and 65 and never twice.
 The head slot is kept from the slot ports alone. The PBCH job registers of each slot are free,
 and the harness runs the scheduler with ``PBCH_SETTLE`` = 1, because its written map is a free
-input, so that PBCH records fall within the depths. The four scheduler proofs took 67, 127, 138
-and 774 s on this machine, against 59, 118, 134 and 582 s before PBCH jobs.
+input, so that PBCH records fall within the depths. The scheduler proofs took 37, 74, 171, 121 and
+788 s on this machine (``safe``, ``safe_two``, ``live``, ``live_uci`` and ``reach``).
 
-Progress is checked with every responder prompt (answering in every cycle in which it is waited
-on) and no power hold. A busy head slot must see a handshake on one of the scheduler's ports (a
-descriptor, a preparation request or done pulse, a decode start or end, a record or its release)
-at least every ``GapCyclesMax`` cycles (``a_head_progress``). A job escalates at most once and
-every entry gets one record, so this bounds the slot.
+Progress is checked with rate recovery, construction and the decoder prompt (answering in every
+cycle in which they are waited on) and no power hold. The AXI subordinate and the result writer
+stay free, because the specification bounds neither. A busy head slot must see a handshake on
+one of the scheduler's ports (a descriptor, a preparation request or done pulse, a decode start
+or end, a record or its release) within ``GapCyclesMax`` own cycles (``a_head_progress``), and a
+head slot with every record taken must end within ``ReleaseCyclesMax`` = 6 own cycles
+(``a_release_prompt``). A cycle is not counted while the scheduler waits on the subordinate (an
+address refused, or a burst owed data) or on the writer (a record refused, or a write response
+owed once the head slot has every record). A job escalates at most once and every entry gets
+one record, so this bounds the slot.
 
 Each scheduler proof starts from reset, so depth D covers every trace of D cycles. The first
 slot can start at step 2 and its first descriptor arrives at step 5 at the earliest. Both
@@ -786,9 +796,8 @@ burst and its response.
    ``a_response_events``  ``FIFO_OVERFLOW`` and ``RESULT_ERR`` pulse in the cycle after such a response.
    ``a_found_events``     The followed record's response raises ``DCI_FOUND`` or ``PBCH_FOUND`` by its
                           status and PBCH flag.
-   ``a_response_bound``   With a fair subordinate, the followed record's response is taken at most 18
-                          cycles after the record.
-   ``a_intake_bound``     With a fair subordinate, a record offered waits at most 6 cycles to be taken.
+   ``a_response_bound``   The followed record's response is taken within 7 own cycles of the record.
+   ``a_intake_bound``     A record offered waits at most 3 own cycles to be taken.
    =====================  ===================================================================================
 
 Together these give each record exactly one burst: no address or beat runs ahead of the
@@ -803,14 +812,19 @@ Induction needs two more assertions that read the writer's internals, and they h
 beat register to the counts, and ``a_track_held`` places the followed record's address, beats
 and status in those queues. PDR did not finish the safety proof in 10 minutes without them.
 
-The fair subordinate takes an address or a beat and gives a due response at most
-``StallMax`` = 2 cycles after it could. Both bounds are the smallest that hold. A bound of 17 or 5
-fails, and ``formal-out-reach_fair`` reaches each bound less one (``c_response_near`` and
+The two bounds count only the writer's own cycles. A cycle is not counted while the subordinate
+refuses an address or a beat, or owes the response of the oldest record in flight, whose
+address and second beat it has taken. AXI bounds none of these waits, so the bounds hold for a
+subordinate of any latency. Induction closes only with the stalls bounded, so
+``formal-out-live`` assumes a fair subordinate, which takes an address or a beat and gives a due
+response at most ``StallMax`` = 2 cycles after it could. ``formal-out-live_free`` checks the same
+bounds to depth 30 with no such assumption. Both bounds are the smallest that hold. A bound of 6
+or 2 fails, and ``formal-out-reach_fair`` reaches each bound less one (``c_response_near`` and
 ``c_intake_near``). ``formal-out-reach`` reaches four records
 in flight (``c_four_in_flight``), a data burst two ahead of the addresses (``c_w_ahead``), a found
 PBCH record's response (``c_tracked_answered``), a response after a reset that dropped records
-in flight (``c_after_reset``) and the wrap of the counts (``c_wrap``, at step 36). The four
-proofs took 11, 6, 5 and 3 s on this machine. Each property of the table failed its proof on a
+in flight (``c_after_reset``) and the wrap of the counts (``c_wrap``, at step 36). The five
+proofs took 15, 15, 29, 7 and 1 s on this machine. Each property of the table failed its proof on a
 one-line fault in a copy of ``atl_out``, and those runs are not kept in the tree.
 
 Simulation twins
@@ -827,14 +841,21 @@ from the same functions in ``atl_out_chk_pkg``. The twins use neither ``or``, ``
 ``[->N]``, which Verilator accepts without checking. They differ from the proofs in these places:
 
 - ``a_record_head_busy`` and ``a_release_in_order`` keep the slot order from the slot ports.
-- ``a_head_progress`` allows a gap of 16,384 cycles, over ten times the latency target of one
-  N = 512 decode, because the testbenches' responders are slower than the proof's.
+- ``a_head_progress`` and ``a_release_prompt`` allow 16,384 own cycles, over ten times the
+  latency target of one N = 512 decode, because the testbenches' models of rate recovery,
+  construction and the decoder are slower than the proof's.
 - ``a_head_progress`` is cleared while the power unit holds the scheduler.
 - ``a_aw_address``, ``a_w_data`` and ``a_found_events`` check every record, from a ring of the
   records in flight, where the proof follows one record of its choice.
-- ``a_response_bound`` and ``a_intake_bound`` allow 4,096 cycles, because the testbench
-  subordinates stall far longer than the proof's fair one. ``a_response_bound`` is checked on
-  the oldest record in flight, which bounds the others because responses come in order.
+- ``a_response_bound`` is checked on the oldest record in flight, which bounds the others
+  because responses come in order.
+
+The checkers are bound in every simulation, so their assertions must hold for every input that
+the specification allows. The AXI subordinates, the stream source, the APB requester and the
+Q-channel controller may wait as long as they like, so a bound on the block's progress counts
+only the cycles in which the block is not waiting on one of them. A reset may last one edge, so
+a property that looks back a cycle (``$past``, ``$rose``, ``$fell``, ``$stable``) is off in the
+cycle after reset, through a flop of ``rst_n`` in the checker or ``$past(rst_n)``.
 
 The core harness assumes the survivor-map rules of the path manager, and ``atl_path_chk``
 asserts them: the map kinds, live parents and list sizes above, and ``a_map_gap`` and
