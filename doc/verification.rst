@@ -485,6 +485,39 @@ event to a cause, a counter or the FIFO is not specified. At seed 1 they give:
 
 The run takes 253,082 cycles and passes 12,025 checks.
 
+Slow subordinates and the budget at the slot end
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+AXI bounds no latency, so the block must finish a slot under any legal subordinate with the
+checkers bound. ``make test-top-slowaxi`` runs the slots of ``atl_model.topcases slow`` on a
+memory model whose ready and valid signals can be held back:
+
+- One AL 2 candidate with write responses 4,500 cycles late, with ``awready`` or ``wready``
+  low for 6,000 cycles, with ``arready`` low for 20,000 cycles and with read data 20,000 cycles
+  late.
+- A slot of four candidates, both PBCH jobs and two UCI jobs with random ready and latency, write
+  responses 4,100 to 4,500 cycles late and ``arready`` and each R beat held back 4,200 cycles,
+  then again with ``awready`` and ``wready`` held 4,200 cycles too.
+- Four AL 16 candidates at L = 8 with ``rst_n`` low for one edge at six points 20 to 160 cycles
+  after the start, while the first job is gathered, and one-edge resets while a write response
+  is outstanding and while ``arready`` is held low.
+
+After each reset an APB read of ``ID`` and a stream beat come in the first cycle, the registers
+and counters must read their reset values, and the slot runs again. Every slot is compared with
+the model on every record, status word, counter and on ``IRQ_STATUS``.
+
+``make test-top-slowbudget`` places the budget by the port timing of the slot. Write responses
+come 200 cycles after the write. Each slot (one AL 2 candidate, the mixed slot above and the four
+AL 16 candidates) runs twice without a budget, and the second run gives the cycles from the
+accepted start to the last record's last W beat and to the last write response. Budgets that
+run out 30 cycles after the last record, half way to the response and 30 cycles before it must
+count the slot and raise ``BUDGET`` with every record as the model gives it. A budget that runs
+out 30 cycles after the last response must not. Within four cycles of the response we check
+only that the counter and the cause agree and that a longer budget is never counted where a
+shorter one is not, because the specification does not place the slot end to the cycle. The
+model writes each slot twice, once with the counts and causes of a budget that ran out before
+the slot end, and every run checks that the timing repeated.
+
 Accuracy
 --------
 

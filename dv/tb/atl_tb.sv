@@ -733,6 +733,7 @@ module atl_tb;
   `include "atl_tb_tests_escslots.svh"
   `include "atl_tb_tests_pbch.svh"
   `include "atl_tb_tests_uci.svh"
+  `include "atl_tb_tests_slow.svh"
 
   bit test_go = 1'b0;
   bit test_done = 1'b0;
@@ -764,7 +765,8 @@ module atl_tb;
     if (!(test_name inside {"bitexact", "latency", "reset", "errors", "registers", "qchannel",
                             "merge", "budget", "multi", "slot64", "energy", "etinv", "midreset",
                             "mergerate", "meet", "escslots", "pbch", "pbchcases",
-                            "latencypbch", "uci", "ucicases", "ucilatency"})) begin
+                            "latencypbch", "uci", "ucicases", "ucilatency", "slowaxi",
+                            "slowbudget"})) begin
       note(0, $sformatf("unknown test %s", test_name));
       test_done = 1'b1;
     end
@@ -942,6 +944,22 @@ module atl_tb;
     wait (test_go);
     if (test_name == "ucilatency") begin
       test_ucilatency();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "slowaxi") begin
+      test_slowaxi();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "slowbudget") begin
+      test_slowbudget();
       test_done = 1'b1;
     end
   end

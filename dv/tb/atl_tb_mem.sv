@@ -49,6 +49,10 @@ module atl_tb_mem (
   int ready_percent = 70;  // chance that a ready is high in a cycle
   int valid_gap_percent = 20;  // chance of an idle cycle before an R beat or a B response
   bit hold_reads;  // keeps arready low
+  int arready_low;  // cycles each read address waits before arready can rise
+  int awready_low;  // cycles each write address waits before awready can rise
+  int wready_low;  // cycles the first W beat of each burst waits before wready can rise
+  int rvalid_low;  // cycles each R beat is held back once it is due
 
   // STATE
   logic [127:0] memory[beat_addr_t];
@@ -61,6 +65,11 @@ module atl_tb_mem (
   int write_bursts_ready;  // complete W bursts not yet matched with an address
   response_t response_queue[$];
   longint cycle;
+  int read_wait;  // cycles the present read address has waited
+  int write_wait;  // cycles the present write address has waited
+  int data_wait;  // cycles the first beat of the present W burst has waited
+  bit data_first;  // the next W beat starts a burst
+  int beat_wait;  // cycles the next R beat has been due
 
   // READ LOG
   typedef struct {
@@ -113,6 +122,13 @@ module atl_tb_mem (
     valid_gap_percent = gap;
   endfunction
 
+  function automatic void clear_stalls();
+    arready_low = 0;
+    awready_low = 0;
+    wready_low = 0;
+    rvalid_low = 0;
+  endfunction
+
   function automatic int reads_pending();
     return read_queue.size();
   endfunction
@@ -138,6 +154,11 @@ module atl_tb_mem (
       response_queue.delete();
       write_bursts_ready = 0;
       read_beat = 0;
+      read_wait = 0;
+      write_wait = 0;
+      data_wait = 0;
+      data_first = 1'b1;
+      beat_wait = 0;
       arready <= 1'b0;
       awready <= 1'b0;
       wready  <= 1'b0;
@@ -153,6 +174,7 @@ module atl_tb_mem (
         read_bursts++;
       end
       if (rvalid && rready) begin
+        beat_wait = 0;
         read_beat++;
         read_beats++;
         if (read_beat == read_queue[0].beats) begin
@@ -166,6 +188,16 @@ module atl_tb_mem (
         if (wlast) write_bursts_ready++;
       end
       if (bvalid && bready) void'(response_queue.pop_front());
+
+      // Stretches of low ready, counted from the cycle a valid is first seen
+      if (arvalid && arready) read_wait = 0;
+      else if (arvalid) read_wait++;
+      if (awvalid && awready) write_wait = 0;
+      else if (awvalid) write_wait++;
+      if (wvalid && wready) begin
+        data_wait  = 0;
+        data_first = wlast;
+      end else if (wvalid && data_first) data_wait++;
 
       // Complete a write burst once its address and its data are both in
       if (write_queue.size() > 0 && write_bursts_ready > 0) begin
@@ -182,13 +214,18 @@ module atl_tb_mem (
       end
 
       // Ready signals for the next cycle
-      arready <= !hold_reads && chance(ready_percent);
-      awready <= chance(ready_percent);
-      wready  <= chance(ready_percent);
+      arready <= !hold_reads && read_wait >= arready_low && chance(ready_percent);
+      awready <= write_wait >= awready_low && chance(ready_percent);
+      wready  <= (!data_first || data_wait >= wready_low) && chance(ready_percent);
 
       // Read data
       if (!(rvalid && !rready)) begin
-        if (read_queue.size() > 0 && read_queue[0].due <= cycle && !chance(valid_gap_percent)) begin
+        if (read_queue.size() > 0 && read_queue[0].due <= cycle && beat_wait < rvalid_low) begin
+          beat_wait++;
+          rvalid <= 1'b0;
+          rlast  <= 1'b0;
+        end else if (read_queue.size() > 0 && read_queue[0].due <= cycle &&
+                     !chance(valid_gap_percent)) begin
           beat_addr_t address;
           address = read_queue[0].addr[39:4] + 36'(read_beat);
           rvalid <= 1'b1;

@@ -313,6 +313,8 @@ package atl_tb_pkg;
     int energy_escalate;  // escalation predicted by the model
     int counts[CounterNum];  // counter increments predicted by the model for the slot alone
     bit has_counts;
+    logic [31:0] irq_status;  // IRQ_STATUS predicted by the model after the slot alone
+    bit has_irq;
 
     // Last value written to a register offset, or the default
     function automatic logic [31:0] reg_value(logic [11:0] offset, logic [31:0] default_value);
@@ -446,6 +448,14 @@ package atl_tb_pkg;
           if (current != null) begin
             current.counts = counts;
             current.has_counts = 1'b1;
+          end
+        end
+        "irq": begin
+          logic [31:0] causes;
+          code = $fscanf(fd, "%h", causes);
+          if (current != null) begin
+            current.irq_status = causes;
+            current.has_irq = 1'b1;
           end
         end
         "energy": begin

@@ -2,7 +2,8 @@
 TB_BUILD := $(BUILD)/tb
 TB_SOURCES := $(shell cat dv/tb/atl_tb.f) dv/tb/atl_tb_tests.svh dv/tb/atl_tb_energy.svh \
   dv/tb/atl_tb_cover.svh dv/tb/atl_tb_tests_decode.svh dv/tb/atl_tb_tests_meet.svh \
-  dv/tb/atl_tb_tests_escslots.svh dv/tb/atl_tb_tests_pbch.svh dv/tb/atl_tb_tests_uci.svh
+  dv/tb/atl_tb_tests_escslots.svh dv/tb/atl_tb_tests_pbch.svh dv/tb/atl_tb_tests_uci.svh \
+  dv/tb/atl_tb_tests_slow.svh
 TB_SEED ?= 1
 # Single-candidate slots; CI runs 200 and the full bit-exact set is TB_COUNT=2000
 TB_COUNT ?= 200
@@ -81,7 +82,7 @@ test-top: $(TB_TARGETS)
 build-top: $(TB_SIM) $(TB_CASES) $(TB_BITEXACT_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_CASES) \
   $(TB_SLOT64_CASES) $(TB_MIDRESET_CASES) $(TB_MERGERATE_CASES) $(TB_MEET_CASES) \
   $(TB_BUDGET_CASES) $(TB_ESCSLOTS_CASES) $(TB_PBCH_CASES) $(TB_PBCHCASES_CASES) \
-  $(TB_SLOT64PBCH_CASES) $(TB_UCI_CASES) $(TB_UCICASES_CASES)
+  $(TB_SLOT64PBCH_CASES) $(TB_UCI_CASES) $(TB_UCICASES_CASES) $(TB_SLOW_CASES)
 
 # DECODE TESTS
 # Early-termination pairs at the BLER 1e-2 and 1e-3 points and on noise. CI runs the default
@@ -111,7 +112,10 @@ TB_UCI_COUNT ?= 500
 TB_UCI_CASES := $(TB_BUILD)/uci_$(TB_UCI_COUNT)_$(TB_SEED).txt
 # Directed UCI slots, by name (topcases.py ucicases)
 TB_UCICASES_CASES := $(TB_BUILD)/ucicases_$(TB_SEED).txt
-TB_DECODE_TESTS := etinv midreset mergerate meet escslots pbch pbchcases uci ucicases
+# Slow AXI subordinates, one-edge resets, and budgets that run out near the slot end
+TB_SLOW_CASES := $(TB_BUILD)/slow_$(TB_SEED).txt
+TB_DECODE_TESTS := etinv midreset mergerate meet escslots pbch pbchcases uci ucicases slowaxi \
+  slowbudget
 TB_DECODE_TARGETS := $(addprefix test-top-,$(TB_DECODE_TESTS))
 TB_TOPCASES := PYTHONPATH=dv/model $(PYTHON) -m atl_model.topcases
 
@@ -158,6 +162,10 @@ $(TB_BUILD)/ucicases_%.txt: $(wildcard dv/model/atl_model/*.py)
 	mkdir -p $(TB_BUILD)
 	$(TB_TOPCASES) ucicases --out $@ --seed $*
 
+$(TB_BUILD)/slow_%.txt: $(wildcard dv/model/atl_model/*.py)
+	mkdir -p $(TB_BUILD)
+	$(TB_TOPCASES) slow --out $@ --seed $*
+
 $(TB_BUILD)/escslots_%.txt: dv/tb/atl_tb_escslots.py $(wildcard dv/model/atl_model/*.py)
 	mkdir -p $(TB_BUILD)
 	PYTHONPATH=dv/model $(PYTHON) dv/tb/atl_tb_escslots.py --out $@ --seed $*
@@ -180,6 +188,10 @@ test-top-uci: TB_DECODE_CASES = $(TB_UCI_CASES)
 test-top-uci: $(TB_UCI_CASES)
 test-top-ucicases: TB_DECODE_CASES = $(TB_UCICASES_CASES)
 test-top-ucicases: $(TB_UCICASES_CASES)
+test-top-slowaxi: TB_DECODE_CASES = $(TB_SLOW_CASES)
+test-top-slowaxi: $(TB_SLOW_CASES)
+test-top-slowbudget: TB_DECODE_CASES = $(TB_SLOW_CASES)
+test-top-slowbudget: $(TB_SLOW_CASES)
 
 $(TB_DECODE_TARGETS): test-top-%: $(TB_SIM)
 	@$(TB_SIM) +test=$* +cases=$(TB_DECODE_CASES) $(TB_RUN_ARGS) $(call cov_file,$@) \

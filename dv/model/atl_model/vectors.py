@@ -1255,11 +1255,12 @@ def row_kind(record):
     return 2 if record.uci else 1 if record.pbch else 0
 
 
-def slot_counts(case, records):
+def slot_counts(case, records, budget_ran_out=False):
     """Counter increments of one slot started on an idle block with an empty status FIFO,
     well-formed packets and OKAY responses on every AXI transfer. A job whose records carry
     the escalated flag counts once, whatever its number of entries, and a PBCH job counts
-    like any other job."""
+    like any other job. budget_ran_out marks a budget that ran out after the last job but
+    before the slot ended, which counts the slot and changes no record."""
     statuses = [record.status for record in records.values()]
     jobs = set()
     for row, record in records.items():
@@ -1277,7 +1278,7 @@ def slot_counts(case, records):
     counts["INVALID"] = statuses.count(slot.INVALID)
     counts["LLR_MISSING"] = statuses.count(slot.LLR_MISSING)
     counts["FIFO_OVERFLOW"] = max(0, len(statuses) - STATUS_FIFO_DEPTH)
-    counts["BUDGET"] = int(slot.BUDGET in statuses)
+    counts["BUDGET"] = int(budget_ran_out or slot.BUDGET in statuses)
     counts["ESCALATED"] = len(jobs)
     counts["DCI_FOUND"] = found.count(0)
     counts["SLOTS_DONE"] = 1
@@ -1286,7 +1287,30 @@ def slot_counts(case, records):
     return [counts[name] for name in COUNTERS]
 
 
-def write_slot(out, slot_id, case, records, counts=None):
+# IRQ_STATUS bit of each counter that raises a cause, and the bits no counter stands for
+COUNTER_CAUSES = {"STREAM_ERR": 3, "HALF_REFUSED": 5, "DESC_ERR": 6, "RESULT_ERR": 7,
+                  "FIFO_OVERFLOW": 8, "BUDGET": 9, "DCI_FOUND": 1, "SLOTS_DONE": 0,
+                  "PBCH_FOUND": 10, "UCI_FOUND": 11}
+CAUSE_STATUS_AVAIL = 2
+CAUSE_TABLE_OVERRUN = 4
+
+
+def slot_causes(counts, records):
+    """IRQ_STATUS after one slot from a cleared IRQ_STATUS, given the slot's counter
+    increments. A truncated count and a refused start both raise TABLE_OVERRUN, and every
+    record pushes a status word."""
+    causes = 0
+    for name, bit in COUNTER_CAUSES.items():
+        if counts[COUNTERS.index(name)] > 0:
+            causes |= 1 << bit
+    if counts[COUNTERS.index("TABLE_OVERRUN")] or counts[COUNTERS.index("START_REFUSED")]:
+        causes |= 1 << CAUSE_TABLE_OVERRUN
+    if records:
+        causes |= 1 << CAUSE_STATUS_AVAIL
+    return causes
+
+
+def write_slot(out, slot_id, case, records, counts=None, causes=None):
     config = case.config
     out.write(f"slot {slot_id}\n")
     for half, cce, llrs in case.packets:
@@ -1303,6 +1327,8 @@ def write_slot(out, slot_id, case, records, counts=None):
         out.write(f"expect {entry} {records[entry].pack():064x} {slot.RECORD_COMPARE_MASK:064x}\n")
     if counts is not None:
         out.write("counters " + " ".join(str(value) for value in counts) + "\n")
+    if causes is not None:
+        out.write(f"irq {causes:03x}\n")
     out.write("end\n")
 
 
