@@ -514,11 +514,11 @@ AL 16 candidates) runs twice without a budget, and the second run gives the cycl
 accepted start to the last record's last W beat and to the last write response. Budgets that
 run out 30 cycles after the last record, half way to the response and 30 cycles before it must
 count the slot and raise ``BUDGET`` with every record as the model gives it. A budget that runs
-out 30 cycles after the last response must not. Within four cycles of the response we check
-only that the counter and the cause agree and that a longer budget is never counted where a
-shorter one is not, because the specification does not place the slot end to the cycle. The
-model writes each slot twice, once with the counts and causes of a budget that ran out before
-the slot end, and every run checks that the timing repeated.
+out 30 cycles after the last response must not. The budget then moves by one cycle from four
+cycles before the edge of the last response to four after it. The slot ends at its release
+decision two cycles after that edge, so budgets up to one cycle after the edge must be counted
+and later ones must not. The model writes each slot twice, once with the counts and causes of a
+budget that ran out before the slot end, and every run checks that the timing repeated.
 
 Accuracy
 --------

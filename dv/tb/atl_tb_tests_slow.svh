@@ -93,11 +93,10 @@ task automatic budget_time(input slot_case slot, output slot_timing_t timing);
                  slot.id, timing.record, timing.response, SlowResponseLatency));
 endtask
 
-// expect_counted: 1 the slot must be counted, 0 it must not, 2 either (the decision is the
-// cycle's own). The records never change.
+// The records never change, whether the slot is counted or not
 task automatic budget_run(input slot_case plain, input slot_case counted,
                           input slot_timing_t timing, input longint budget,
-                          input int expect_counted, ref int counted_at[longint]);
+                          input bit expect_counted);
   slot_case run;
   int baseline[CounterNum];
   int moved;
@@ -114,16 +113,11 @@ task automatic budget_run(input slot_case plain, input slot_case counted,
        slow_record_edge - slow_start_edge, slow_response_edge - slow_start_edge));
   counter_read(CNT_BUDGET, moved);
   moved -= baseline[CNT_BUDGET];
-  if (expect_counted != 2)
-    note(moved == expect_counted, $sformatf(
-         "slot %s: CNT_BUDGET moved by %0d, expected %0d", id, moved, expect_counted));
-  else
-    note(moved inside {0, 1}, $sformatf("slot %s: CNT_BUDGET moved by %0d", id, moved));
-  counted_at[budget] = moved;
-  if (expect_counted == 2)
-    $display("slow: slot %s with a budget of %0d cycles, %0d after its last response, %s",
-             plain.id, budget, budget - timing.response, moved == 1 ? "counted" : "not counted");
-  if (moved == 1 || expect_counted == 1) begin
+  note(moved == int'(expect_counted), $sformatf(
+       "slot %s: CNT_BUDGET moved by %0d, expected %0d", id, moved, expect_counted));
+  $display("slow: slot %s with a budget of %0d cycles, %0d after its last response, %s",
+           plain.id, budget, budget - timing.response, moved == 1 ? "counted" : "not counted");
+  if (expect_counted) begin
     run.counts = counted.counts;
     run.irq_status = counted.irq_status;
   end
@@ -135,29 +129,21 @@ task automatic budget_end_slot(input string name);
   slot_case plain;
   slot_case counted;
   slot_timing_t timing;
-  int counted_at[longint];
-  longint last;
   plain = named_case(name);
   counted = named_case({name, "_budget"});
   if (plain == null || counted == null) return;
   budget_time(plain, timing);
 
-  // Exact cases, far from either port event
-  budget_run(plain, counted, timing, timing.record + SlowMargin, 1, counted_at);
-  budget_run(plain, counted, timing, (timing.record + timing.response) / 2, 1, counted_at);
-  budget_run(plain, counted, timing, timing.response - SlowMargin, 1, counted_at);
-  budget_run(plain, counted, timing, timing.response + SlowMargin, 0, counted_at);
+  // Far from either port event
+  budget_run(plain, counted, timing, timing.record + SlowMargin, 1);
+  budget_run(plain, counted, timing, (timing.record + timing.response) / 2, 1);
+  budget_run(plain, counted, timing, timing.response - SlowMargin, 1);
+  budget_run(plain, counted, timing, timing.response + SlowMargin, 0);
 
-  // Either side of the last response, where only consistency is checked
+  // The slot ends at its release decision, two cycles after the edge of the last response,
+  // so a budget that runs out one cycle after that edge is still counted
   for (longint offset = -4; offset <= 4; offset++)
-    budget_run(plain, counted, timing, timing.response + offset, 2, counted_at);
-  last = 1;
-  foreach (counted_at[budget]) begin
-    note(counted_at[budget] <= last, $sformatf(
-         "slot %s: a budget of %0d cycles counts the slot and a shorter one does not", name,
-         budget));
-    last = counted_at[budget];
-  end
+    budget_run(plain, counted, timing, timing.response + offset, offset <= 1);
 endtask
 
 task automatic test_slowbudget();
