@@ -479,13 +479,15 @@ event to a cause, a counter or the FIFO is not specified. At seed 1 they give:
 - With a ``STATUS_POP`` of a full FIFO moved from 19 cycles before to 41 cycles after the write
   response of one more record, pops up to the response edge leave room for the word, and later
   pops find it dropped and counted.
-- With the budget moved by one cycle over the last 60 of a three-job slot of 2,105 cycles, the
-  last ``BUDGET`` record comes with a budget of 2,094 cycles and the slot is counted up to 2,102
-  cycles, so for eight budgets the slot is counted with no record changed.
+- With the budget moved by one cycle over the last 60 of a three-job slot whose last write
+  response comes 2,106 cycles after the start, the last ``BUDGET`` record comes with a budget of
+  2,094 cycles and the slot is counted up to 2,107 cycles, so for 13 budgets the slot is
+  counted with no record changed. The test requires the count for every budget up to one cycle
+  after the response edge and for no later one.
 - A second start on the half of an empty slot, moved over 24 cycles, is accepted from two cycles
   after the first.
 
-The run takes 253,082 cycles and passes 12,025 checks.
+The run takes 260,235 cycles and passes 18,543 checks.
 
 Slow subordinates and the budget at the slot end
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -846,8 +846,9 @@ endtask
 // THE BUDGET AGAINST THE END OF THE SLOT
 // The budget moves in steps of 20 cycles, then of one over the last 60, across the end of a
 // three-job slot. The jobs decode in entry order, so the BUDGET records must form a tail of
-// that order. The counter and the cause move together, with every cut and with no budget
-// that runs out after the last write response.
+// that order. The counter and the cause move together, with every cut and with every budget
+// that runs out before the release decision, two cycles after the edge of the last write
+// response, and with no later one.
 task automatic meet_budget_end();
   localparam record_t KeptFields = (record_t'(4'hF) << RecStatusLsb) | (record_t'(6'h3F) <<
       RecEntryLsb) | RecAMask;
@@ -928,9 +929,9 @@ task automatic meet_budget_end();
       reg_read(RegIrqStatus, causes);
       note(
           counted == int'(causes[IrqBudget]) && counted <= 1 && (counted == 1 || !cut) &&
-           (counted == 0 || budget <= length),
+           counted == int'(budget <= length + 1),
           $sformatf(
-          "%s: CNT_BUDGET moved by %0d, BUDGET cause %b, a record reports BUDGET %b, the slot ends after %0d cycles",
+          "%s: CNT_BUDGET moved by %0d, BUDGET cause %b, a record reports BUDGET %b, the last write response %0d cycles after the start",
           budgeted.id,
           counted,
           causes[IrqBudget],
