@@ -52,7 +52,7 @@ module atl_out_chk
 
   // RESET
   a_quiet_after_reset :
-  assert property (@(posedge clk) !$past(rst_n) |-> !awvalid && !wvalid && !bready && !res_ready);
+  assert property (@(posedge clk) !rst_n |=> !awvalid && !wvalid && !bready && !res_ready);
 
   // WRITE ADDRESS
   a_aw_stable :

@@ -87,7 +87,7 @@ module atl_pwr_chk
   // Q-CHANNEL
   // Reset holds the channel in Q_STOPPED, and it leaves only through a request seen high.
   a_stopped_in_reset :
-  assert property (@(posedge clk) !$past(rst_n) |-> !qaccept_n && !qdeny && hold && stopped);
+  assert property (@(posedge clk) !rst_n |=> !qaccept_n && !qdeny && hold && stopped);
 
   a_stopped_flag :
   assert property (@(posedge clk) disable iff (!rst_n) stopped == !qaccept_n);

@@ -58,10 +58,10 @@ module atl_regs_chk
 
   // APB
   a_pready_after_reset :
-  assert property (@(posedge clk) !$past(rst_n) |-> !pready);
+  assert property (@(posedge clk) !rst_n |=> !pready);
 
   a_irq_after_reset :
-  assert property (@(posedge clk) !$past(rst_n) |-> !irq);
+  assert property (@(posedge clk) !rst_n |=> !irq);
 
   // An access waits while the Q-channel is stopped and takes effect only with pready
   a_wait_while_stopped :
