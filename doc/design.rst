@@ -351,7 +351,8 @@ Units
      - Flops
    * - ``atl_out``
      - Record writes, up to four outstanding, PBCH payload recovery, status FIFO
-     - 64 x 32-bit FIFO in flops
+     - 128-word status FIFO in flops, with one spare slot that keeps ``STATUS_POP`` off its
+       write enables
    * - ``atl_pwr``
      - Clock enables, list size and escalation decisions, Q-channel
      - Flops
@@ -1335,6 +1336,70 @@ keep the settings they were made with. Slacks are in picoseconds with extracted 
 Every row comes from the present report script, which keeps the smallest of three slack
 figures and counts the hold buffers in the final netlist, because the resizer's closing
 count gives only its last pass (the scheduler run has 13,297 hold buffers in its netlist).
+
+The port drive and load (see Port budgets) change the SDC of every run, so every run of the
+layout plan must be made again under them. The table below gives the runs made so far. The
+tables further down hold the runs under the earlier SDC, which no longer sign off their units.
+
+- The partial-sum run passes.
+- The first result writer run fails WC setup by 11.3 ps, from ``stat_pop`` through the write
+  enable of the full status FIFO into its words. The status FIFO now has a spare slot, so the
+  write pointer never names a held word and the pop reaches only the pointers. The second run (``76fdeeb``) was at -8.0 ps of WC setup at global routing, from the read pointer
+  through the 129-word read select into ``stat_data``, and its detailed route was killed by
+  the kernel for lack of memory.
+- The register run fails WC setup by 20.4 ps, from ``rst_n`` through the reset buffer tree
+  into a slot context flop. Its reset is a port of the block at 40% of the period with the
+  skew allowance, and the tree to about 1,500 flops takes the rest.
+- The SC controller run (``d1aa863``) was at -7.3 ps of WC setup at global routing, on an
+  internal path from ``pipe_valid`` through its buffer tree into the node datapath's input
+  registers, and its detailed route was killed by the kernel for lack of memory. Under the
+  earlier SDC the same RTL passed by 5.0 ps. Synthesis merges a copied flop with its
+  original, so a copy of ``pipe_valid`` needs more than a second register in the RTL.
+- The scheduler, path, LLR store, construction, CRC unit and both rate recovery runs have not
+  been made under this SDC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Reference register
+     - Cells, nets, DRC
+     - WC setup, hold
+     - BC setup, hold
+     - Hold buffers
+     - Time, memory
+     - Commit, SDC
+     - Result
+   * - ``atl_psum_syn`` ``L_MAX=4 N_MAX=256``
+     - ``u_psum.g_path[0].store_high_q[100]$_DFFE_PP_/CLK``
+     - 12,108, 12,139, 0
+     - 7.8, 89.9
+     - 177.2, 11.5
+     - 1,535
+     - 0.53 h, 4.2 GB
+     - ``d1aa863``, ``de50036f27d4``
+     - pass
+   * - ``atl_out_syn``
+     - ``_34738_/CLK``
+     - 31,095, 31,204, 0
+     - -11.3, 92.7
+     - 174.5, 12.7
+     - 10,320
+     - 1.21 h, 7.7 GB
+     - ``d1aa863``, ``e3efaedb7580``
+     - fail, WC setup, before the spare slot of the status FIFO
+   * - ``atl_regs_syn``
+     - ``u_regs.apb.prdata[0]$_SDFFE_PN0P_/CLK``
+     - 15,417, 15,405, 0
+     - -20.4, 79.3
+     - 96.1, 15.5
+     - 3,200
+     - 1.20 h, 4.9 GB
+     - ``c89489b``, ``c6c972cfa95e``
+     - fail, WC setup, on the reset tree
+
+The RTL of ``d1aa863`` is that of this tree for the partial sums. The register file's RTL of
+``c89489b`` is this tree's. The result writer's RTL changed after its run.
 
 UCI decoding changed the RTL of the register, scheduler, rate recovery, construction, CRC
 unit, SC controller and result writer runs, and the rate recovery is now laid out as two runs.

@@ -737,3 +737,91 @@ of the SDC. The rows below are the faults they showed in the constraints.
        only through the outputs and the records.
      - ``make gate-reset`` and ``make gate-test`` on the full-size netlist with the fix, and
        ``make gate-reset`` on the earlier netlist, where it fails. ``make test-regs``.
+
+Port review
+-----------
+
+The block was checked at its ports against the AMBA Low Power Interface, the AXI and APB
+protocols and the interface specification, with the checkers bound, and the layout
+constraints were read against the assembled block. Rows P1 to P7 are the faults found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - An idle block is accepted into Q_STOPPED and the controller stops ``clk``. A register
+       access or a stream beat then never raises ``qactive``, because its flop samples
+       ``psel`` and ``s_axis_tvalid`` only on a clock edge, so the controller never restores
+       the clock. ``pready`` stays high from its flop, so an APB requester on a running clock
+       completes a transfer that the block never performs.
+     - high
+     - ``qactive`` is the OR of its flop with ``psel`` and ``s_axis_tvalid``, and the flop
+       also takes a waiting slot start, so a started slot keeps ``qactive`` high without a
+       break. ``pready`` is low from the acceptance edge until the return to run, and a
+       waiting access is performed once after it. The two new input to output paths are
+       named in the elaboration check and are false paths in the SDC, because the controller
+       synchronizes ``qactive``.
+     - ``make test-pwr``, ``make test-regs``, ``make test-top-qwake`` and
+       ``make test-top-qwake-l2`` (the clock stopped in Q_STOPPED, then an access and a
+       stream beat), ``make elab``
+   * - P2
+     - In the Q-channel device reset the device drives QACCEPTn and QDENY low. The block
+       reset ``qaccept_n`` to 1 and its state to run, and with ``qreq_n`` held low through
+       reset it drained and accepted again after reset. A controller that removed the clock
+       after the release saw Q_REQUEST, where QREQn may not rise.
+     - high
+     - Reset holds the channel in Q_STOPPED with ``qaccept_n`` and ``qdeny`` low. The
+       ``qreq_n`` synchronizer resets to a request, so the block leaves Q_STOPPED only after
+       it has seen ``qreq_n`` high.
+     - ``make test-pwr``, ``make test-regs``, ``make test-top-qwake`` (reset with ``qreq_n``
+       high, low, and after an acceptance), ``make gate-reset``
+   * - P3
+     - One AL 2 candidate whose write response comes 200 cycles after its write, with
+       ``NS_BUDGET`` = 384. The budget runs out after the record is handed to the result
+       writer and before its write response, so before the slot ends, but ``CNT_BUDGET``
+       stayed 0, because the budget stopped counting once every record had been handed over.
+     - medium
+     - A budget counts until its slot's release is decided, which the interface
+       specification now names as the end of the slot for this rule.
+     - ``make test-sched`` (one job, a slot of ten entries with both PBCH jobs and two UCI
+       jobs, and two contexts), ``make test-top-slowbudget``
+   * - P4
+     - The checkers bounded waits on partners that the block does not control. A record
+       write answered 4,500 cycles late, ``awready`` or ``wready`` low for 6,000 cycles, or
+       ``arready`` low for 20,000 cycles stopped the simulation on an assertion, while the
+       block finished with every record right.
+     - medium
+     - The progress bounds of the result writer and the scheduler count only the cycles in
+       which no subordinate holds the unit, in the checkers and in their formal twins, whose
+       subordinates are now free to stall.
+     - ``make test-out``, ``make test-sched``, ``make test-top-slowaxi``, ``make formal``
+   * - P5
+     - A reset of one edge while the rate recovery gathers a job from the LLR store stopped
+       the simulation on ``a_rvalid_latency``, which compares ``rd_rvalid`` with
+       ``$past(rd_req)`` and so looked back across the reset.
+     - medium
+     - No property that looks back across cycles spans a reset. Each is disabled in the
+       cycle after reset ends, in every checker.
+     - ``make test-llrbuf``, ``make test-top-slowaxi`` (resets of one edge 20 to 160 cycles
+       after the start)
+   * - P6
+     - The layout runs were timed with ideal input drivers and unloaded outputs, so units that
+       met their budgets alone need not meet them assembled.
+     - medium
+     - Every data input of a unit run and of the block is driven by a ``BUFx2`` and every
+       output carries two flop D pins and 50 um of wire, for the maximum delays.
+     - The layout runs of this SDC in the design notes
+   * - P7
+     - Under the new drive and load the result writer's run failed WC setup by 11.3 ps, from
+       ``stat_pop`` through the write enable of the full status FIFO into its 128 words.
+     - medium
+     - The status FIFO has a spare slot, so the write pointer never names a held word and
+       the pop reaches only the pointers. The second run still fails, on the read select of
+       the 129 words into ``stat_data``, and is listed in the README.
+     - ``make test-out``, the two ``atl_out`` runs in the design notes
