@@ -187,11 +187,20 @@ Top level
 
 The top-level testbench reads case files written by ``atl_model.vectors top`` and
 ``atl_model.topcases``. A scoreboard compares every record with the model's, and checkers watch
-the AXI, Q-channel and other ports. The port checker requires APB accesses without wait states,
-known read data and ``pslverr``, and no unknown control output outside reset. From the edge that
-starts reset until the edge that ends it, every output must hold the value that the Reset
-section of the interface specification gives (control outputs low, ``qaccept_n`` high,
-``prdata``, ``araddr`` and ``arlen`` zero).
+the AXI, Q-channel and other ports. The port checker requires APB accesses without wait states
+while ``qaccept_n`` is high, ``pready`` and ``s_axis_tready`` low while it is low, ``qactive``
+high in the cycle after ``psel`` or ``s_axis_tvalid``, known read data and ``pslverr``, and no
+unknown control output outside reset. From the edge that starts reset until the edge that ends
+it, every output must hold the value that the Reset section of the interface specification
+gives (control outputs and ``qaccept_n`` low, ``qactive`` equal to ``psel`` OR
+``s_axis_tvalid``, ``prdata``, ``araddr`` and ``arlen`` zero). An APB read and a stream beat
+in the first cycle after a reset released with ``qreq_n`` high must see one and two cycles of
+wait, because the block passes Q_EXIT.
+
+The Q-channel model in the testbench is a power controller. It can stop ``clk`` (held low)
+while the channel is in Q_STOPPED, and it can wake the block when ``qactive`` rises: 40 ns
+later it restarts the clock and raises ``qreq_n``. ``free_clk`` keeps running for partners on
+a clock of their own.
 
 - ``test-top-bitexact`` runs 200 single-candidate slots in CI and 2,000 with ``TB_COUNT=2000``.
   Each slot draws the list size (2, 4 or 8 in every search space, or a random mix), early
@@ -200,6 +209,18 @@ section of the interface specification gives (control outputs low, ``qaccept_n``
 - ``test-top-latency``, ``-reset``, ``-errors``, ``-registers`` and ``-qchannel`` check the
   single-candidate latency, reset in mid-traffic, error handling, the registers and the
   Q-channel. ``test-latency-target`` fails when that latency is above 1,400 cycles.
+- ``test-top-qwake`` stops the clock five cycles after an idle acceptance and presents the
+  setup phase of an ``ID`` read, then also a stream beat, each for 20 ns. ``qactive`` must be
+  high and ``pready`` low at every nanosecond with no clock edge, and after the controller's
+  wake the read returns ``ID`` and the packet is taken. A ``SLOT_START`` written with the clock
+  stopped must start exactly one slot, with ``qactive`` high from the setup phase on, and a
+  write from a requester on ``free_clk`` must see ``pready`` low until the return to run and
+  then read back. It then checks ``qactive`` without a break around a ``SLOT_START`` in run,
+  and the Q-channel device reset: ``qaccept_n`` and ``qdeny`` low in reset, released with
+  ``qreq_n`` high (Q_EXIT, run from the second edge), with ``qreq_n`` low before reset and
+  after an acceptance (Q_STOPPED with no drain until ``qreq_n`` rises), and with ``qreq_n``
+  raised in reset, each once alone and once with a write and a stream beat in the first cycle
+  after reset. ``test-top-qwake-l2`` runs the same test on a testbench built at L_MAX = 2.
 - ``test-top-merge`` requires one decode for four copies of a candidate, from the record cycles
   and write responses.
 - ``test-top-slot64`` decodes a table of 64 AL 8 candidates at N = 512 and L = 8 without early
@@ -455,9 +476,10 @@ descriptor rules, and every run repeats with the same timing. The directed cases
 - Descriptor errors on the first entry of a job, on the only entry listing the DCI's RNTI and on
   the first beat of the second burst, with every response turned to ``DECERR`` or ``EXOKAY`` at
   the block's inputs and one record write failing.
-- Q-channel requests with a start pending under both ``CTRL[0]`` settings, a start during a
-  drain and while stopped, a request withdrawn during a drain that a descriptor read holds open,
-  and a budget that runs out while stopped.
+- Q-channel requests with a start pending under both ``CTRL[0]`` settings, register writes
+  while stopped that wait for the controller's wake, a start during a drain, a request
+  withdrawn during a drain that a descriptor read holds open, and a budget that runs out while
+  stopped.
 - Reset with both contexts busy and two beats held, followed by the register reset values and a
   start on each half.
 

@@ -1,4 +1,6 @@
-module atl_tb;
+module atl_tb #(
+    parameter int LMax = 8
+);
   import atl_tb_pkg::*;
 
   localparam realtime Period = 1.74ns;
@@ -69,7 +71,7 @@ module atl_tb;
 
   // DESIGN UNDER TEST
   atl_top #(
-      .L_MAX(8),
+      .L_MAX(LMax),
       .N_MAX(512)
   ) dut (
       .clk(clk),
@@ -263,6 +265,7 @@ module atl_tb;
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
+      .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
       .arvalid(m_axi_arvalid),
       .araddr(m_axi_araddr),
@@ -283,7 +286,15 @@ module atl_tb;
   longint max_cycles = 20_000_000;
   string  test_name;
 
-  initial forever #(Period / 2) clk = ~clk;
+  // The Q-channel controller gates clk. free_clk keeps running, for partners on their own clock.
+  bit free_clk = 1'b0;
+
+  initial
+    forever begin
+      #(Period / 2);
+      free_clk = ~free_clk;
+      clk = free_clk && !qch.clock_off;
+    end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -693,24 +704,34 @@ module atl_tb;
     return llrs;
   endfunction
 
-  // Presents an APB read of ID and a stream beat in the first cycle after reset
+  // Presents an APB read of ID and a stream beat in the first cycle after reset. With qreq_n
+  // high the block passes Q_EXIT, so qaccept_n, pready and s_axis_tready rise at the second
+  // edge after reset ends. The read then has one wait state and the beat waits two cycles.
   task automatic first_cycle_access(input case_pkt_t pkt, input string what);
     logic [31:0] id;
     logic error;
+    logic [2:0] accept_n;
     release_reset();
     fork
       apb.transfer(1'b0, RegId, '0, '0, 0, id, error);
       axis.send(pkt.half, pkt.cce, pkt.llrs, PKT_GOOD, 1'b1);
+      for (int edges = 0; edges < 3; edges++) begin
+        @(negedge clk);
+        accept_n[edges] = qaccept_n;
+      end
     join
-    note(id == IdValue && !error && apb.wait_states == 0, $sformatf(
-         "%s: first APB read after reset gave %h, pslverr %b, %0d wait states",
+    note(id == IdValue && !error && apb.wait_states == 1, $sformatf(
+         "%s: first APB read after reset gave %h, pslverr %b, %0d wait states, expected 1",
          what,
          id,
          error,
          apb.wait_states
          ));
-    note(axis.first_wait == 0, $sformatf(
-         "%s: first stream beat after reset waited %0d cycles", what, axis.first_wait));
+    note(axis.first_wait == 2, $sformatf(
+         "%s: first stream beat after reset waited %0d cycles, expected 2", what, axis.first_wait));
+    note(accept_n == 3'b100, $sformatf(
+         "%s: qaccept_n %b in the three cycles after reset, expected 0, 0, 1", what,
+         {accept_n[0], accept_n[1], accept_n[2]}));
   endtask
 
   task automatic expect_reset_state(input string what);
@@ -733,6 +754,7 @@ module atl_tb;
   `include "atl_tb_tests_escslots.svh"
   `include "atl_tb_tests_pbch.svh"
   `include "atl_tb_tests_uci.svh"
+  `include "atl_tb_tests_qwake.svh"
 
   bit test_go = 1'b0;
   bit test_done = 1'b0;
@@ -764,7 +786,7 @@ module atl_tb;
     if (!(test_name inside {"bitexact", "latency", "reset", "errors", "registers", "qchannel",
                             "merge", "budget", "multi", "slot64", "energy", "etinv", "midreset",
                             "mergerate", "meet", "escslots", "pbch", "pbchcases",
-                            "latencypbch", "uci", "ucicases", "ucilatency"})) begin
+                            "latencypbch", "uci", "ucicases", "ucilatency", "qwake"})) begin
       note(0, $sformatf("unknown test %s", test_name));
       test_done = 1'b1;
     end
@@ -942,6 +964,14 @@ module atl_tb;
     wait (test_go);
     if (test_name == "ucilatency") begin
       test_ucilatency();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "qwake") begin
+      test_qwake();
       test_done = 1'b1;
     end
   end

@@ -28,17 +28,9 @@ module atl_tb_apb (
     pprot = '0;
   end
 
-  // Signals change on the falling edge and are sampled on the rising edge, so the block never
-  // races the model. A transfer with no gap follows the last one back to back.
-  task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                          input logic [3:0] strb, input int gap, output logic [31:0] rdata,
-                          output logic error);
-    if (gap > 0 || parked_at != $realtime) begin
-      repeat (gap) @(posedge clk);
-      @(negedge clk);
-    end
-
-    // Setup phase
+  // Setup phase at once, also while clk is stopped
+  task automatic setup(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                       input logic [3:0] strb);
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
@@ -46,12 +38,24 @@ module atl_tb_apb (
     pwdata = write ? wdata : 32'($urandom);
     pstrb = write ? strb : 4'd0;
     pprot = 3'($urandom);
-    @(negedge clk);
+  endtask
 
-    // Access phase
+  task automatic park();
+    psel = 1'b0;
+    penable = 1'b0;
+    pwdata = 32'($urandom);
+    parked_at = $realtime;
+  endtask
+
+  task automatic begin_access();
     penable = 1'b1;
     wait_states = 0;
     aborted = 1'b0;
+  endtask
+
+  // Access phase from a falling edge of clk until pready
+  task automatic access(output logic [31:0] rdata, output logic error);
+    begin_access();
     forever begin
       @(posedge clk);
       if (!rst_n) begin
@@ -68,10 +72,21 @@ module atl_tb_apb (
     rdata = prdata;
     error = pslverr;
     @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-    pwdata = 32'($urandom);
-    parked_at = $realtime;
+    park();
+  endtask
+
+  // Signals change on the falling edge and are sampled on the rising edge, so the block never
+  // races the model. A transfer with no gap follows the last one back to back.
+  task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                          input logic [3:0] strb, input int gap, output logic [31:0] rdata,
+                          output logic error);
+    if (gap > 0 || parked_at != $realtime) begin
+      repeat (gap) @(posedge clk);
+      @(negedge clk);
+    end
+    setup(write, addr, wdata, strb);
+    @(negedge clk);
+    access(rdata, error);
   endtask
 
   task automatic write(input logic [11:0] addr, input logic [31:0] wdata, input logic [3:0] strb,

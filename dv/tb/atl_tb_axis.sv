@@ -103,6 +103,16 @@ module atl_tb_axis
     parked_at = $realtime;
   endtask
 
+  // Drives the first beat of a packet at once, also while clk is stopped. A send of the same
+  // packet with no_gap set then keeps it and goes on from there.
+  task automatic present(input bit half, input int cce, input cce_llrs_t llrs);
+    tvalid = 1'b1;
+    tdata  = llrs[127:0];
+    tkeep  = KeepFull;
+    tlast  = 1'b0;
+    tuser  = {half, 7'(cce)};
+  endtask
+
   // Drops tvalid at once, for a reset in mid-packet
   task automatic idle();
     tvalid = 1'b0;

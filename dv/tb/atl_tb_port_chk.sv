@@ -9,6 +9,7 @@ module atl_tb_port_chk (
     input logic [31:0] prdata,
     input logic        pready,
     input logic        pslverr,
+    input logic        s_axis_tvalid,
     input logic        s_axis_tready,
     input logic        arvalid,
     input logic [39:0] araddr,
@@ -44,8 +45,8 @@ module atl_tb_port_chk (
   assert property (@(posedge clk) reset_seen && !$past(
       rst_n
   ) |-> !pready && !pslverr && !s_axis_tready && !arvalid && !awvalid && !wvalid && !wlast &&
-      !bready && !rready && !irq && qaccept_n && !qdeny && !qactive && prdata == '0 &&
-      araddr == '0 && arlen == '0)
+      !bready && !rready && !irq && !qaccept_n && !qdeny && qactive == (psel || s_axis_tvalid) &&
+      prdata == '0 && araddr == '0 && arlen == '0)
   else
     fail($sformatf(
          "port active in reset: pready %b pslverr %b tready %b arvalid %b awvalid %b wvalid %b wlast %b bready %b rready %b irq %b qaccept_n %b qdeny %b qactive %b prdata %h araddr %h arlen %h",
@@ -67,9 +68,20 @@ module atl_tb_port_chk (
          arlen
          ));
 
-  // APB
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q) psel && penable |-> pready)
+  // APB AND Q-CHANNEL
+  // pready follows qaccept_n in every access phase, so there are wait states in Q_STOPPED only
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_q) psel && penable && qaccept_n |->
+                   pready)
   else fail($sformatf("wait state on APB access to %h", paddr));
+
+  assert property (@(posedge clk) disable iff (!rst_n) !qaccept_n |-> !pready && !s_axis_tready)
+  else fail($sformatf("pready %b, s_axis_tready %b while stopped", pready, s_axis_tready));
+
+  // qactive stays high for the cycle after psel or s_axis_tvalid was high
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n && (psel || s_axis_tvalid)
+  ) |-> qactive)
+  else fail("qactive low in the cycle after psel or s_axis_tvalid");
 
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready && !pwrite |->
                    !$isunknown(

@@ -23,6 +23,11 @@ module atl_tb_qch
   int   request_high_edges;
   logic accept_n_prev = 1'b1;
   logic deny_prev = 1'b0;
+  bit clock_off;  // the controller holds clk low
+  bit wake_on_active;  // leave Q_STOPPED when qactive rises
+  realtime wake_delay = 40ns;  // from qactive to the clock restarting
+  int wakes;
+  realtime wake_at;  // clock restart of the last wake
 
   initial qreq_n = 1'b1;
 
@@ -70,6 +75,28 @@ module atl_tb_qch
       end
     end
   endtask
+
+  // CLOCK CONTROL
+  // The generator stops only on a low phase, so clk ends its high phase before it halts
+  task automatic stop_clock();
+    clock_off = 1'b1;
+  endtask
+
+  task automatic start_clock();
+    clock_off = 1'b0;
+  endtask
+
+  // WAKE ON ACTIVITY
+  // Acts on levels, so a qactive that is already high at the acceptance also wakes the block
+  initial
+    forever begin
+      wait (wake_on_active && qactive && !qreq_n && !qaccept_n);
+      #(wake_delay);
+      wake_at = $realtime;
+      clock_off = 1'b0;
+      drive(1'b1);
+      wakes++;
+    end
 
   // HANDSHAKE RULES
   always @(posedge clk) begin

@@ -460,8 +460,10 @@ task automatic meet_qchannel();
   plan.push_back(invalid_entry(3));
   plan.push_back(invalid_entry(8));
 
-  // An idle request is accepted under either policy, and a start while stopped waits for run
+  // An idle request is accepted under either policy. Register writes that meet Q_STOPPED wait,
+  // and their psel wakes the block through the controller.
   for (int policy = 0; policy < 2; policy++) begin
+    int wakes;
     reg_write(RegCtrl, 32'(policy));
     quiet_qactive("idle before a request");
     qch.request(4000, outcome);
@@ -469,19 +471,21 @@ task automatic meet_qchannel();
          "idle request with CTRL[0] = %0d was %s", policy, outcome.name()));
     mem.clear();
     bursts = mem.read_bursts;
+    wakes = qch.wakes;
+    repeat (20) @(posedge clk);
+    qch.wake_on_active = 1'b1;
     program_plan(plan, ScratchTable, ScratchResult, 2, 1'(policy), 1'b1, expects);
-    repeat (300) @(posedge clk);
-    note(qactive && !qaccept_n && !qdeny && mem.read_bursts == bursts, $sformatf(
-         "start while stopped, CTRL[0] = %0d: qactive %b, qaccept_n %b, qdeny %b, %0d bursts read",
+    qch.wake_on_active = 1'b0;
+    note(qch.wakes == wakes + 1 && qaccept_n && !qdeny, $sformatf(
+         "writes while stopped, CTRL[0] = %0d: %0d wakes, expected 1, qaccept_n %b, qdeny %b",
          policy,
-         qactive,
+         qch.wakes - wakes,
          qaccept_n,
-         qdeny,
-         mem.read_bursts - bursts
+         qdeny
          ));
     qch.release_request(4000, ok);
-    note(ok, "no return to run after a start while stopped");
-    finish_plan("start while stopped", ScratchResult, expects, seq);
+    note(ok, "no return to run after writes while stopped");
+    finish_plan("writes while stopped", ScratchResult, expects, seq);
     reg_write(RegIrqStatus, IrqMask);
   end
 
@@ -526,6 +530,7 @@ task automatic meet_qchannel();
   program_slot(budgeted);
   first_seq = seq;
   wait_read_request("start pending");
+  // The second slot starts in the drain, so that two slots are pending while stopped
   fork
     qch.request(20_000, outcome);
     begin
@@ -535,13 +540,19 @@ task automatic meet_qchannel();
            qaccept_n,
            qdeny
            ));
+      reg_write(RegBudget, 32'd0);
+      program_plan(plan, ScratchTable + 40'h1000, ScratchResult + 40'h1000, 2, 1'b1, 1'b1,
+                   expects);
+      note(qaccept_n && !qdeny, $sformatf(
+           "request with a descriptor read waiting: qaccept_n %b, qdeny %b after the second start",
+           qaccept_n,
+           qdeny
+           ));
       mem.hold_reads = 1'b0;
     end
   join
   note(outcome == Q_ACCEPTED, $sformatf(
        "request with CTRL[0] = 0 and a start pending was %s, expected Q_ACCEPTED", outcome.name()));
-  reg_write(RegBudget, 32'd0);
-  program_plan(plan, ScratchTable + 40'h1000, ScratchResult + 40'h1000, 2, 1'b1, 1'b1, expects);
   repeat (3000) @(posedge clk);
   note(qactive && !qaccept_n, $sformatf(
        "two slots pending while stopped: qactive %b, qaccept_n %b", qactive, qaccept_n));
@@ -606,8 +617,10 @@ task automatic meet_qchannel();
   meet_q_watch = 1'b0;
   note(!meet_q_answered, "request withdrawn in a drain was answered");
 
-  // Request and start close together under CTRL[0] = 1: denied, or accepted with the slot held
+  // Request and start close together under CTRL[0] = 1: denied, or accepted with the slot
+  // pending or the write waiting, each woken by the controller on qactive
   reg_write(RegCtrl, 32'd1);
+  qch.wake_on_active = 1'b1;
   for (int gap = 0; gap < 6; gap++) begin
     logic [31:0] unused;
     logic error;
@@ -633,6 +646,7 @@ task automatic meet_qchannel();
     note(ok, "no return to run after a request meeting a start");
     finish_plan("request meeting a start", ScratchResult, expects, seq);
   end
+  qch.wake_on_active = 1'b0;
   reg_write(RegCtrl, 32'd0);
   reg_write(RegIrqStatus, IrqMask);
 endtask

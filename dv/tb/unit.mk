@@ -3,6 +3,7 @@ TB_BUILD := $(BUILD)/tb
 TB_SOURCES := $(shell cat dv/tb/atl_tb.f) dv/tb/atl_tb_tests.svh dv/tb/atl_tb_energy.svh \
   dv/tb/atl_tb_cover.svh dv/tb/atl_tb_tests_decode.svh dv/tb/atl_tb_tests_meet.svh \
   dv/tb/atl_tb_tests_escslots.svh dv/tb/atl_tb_tests_pbch.svh dv/tb/atl_tb_tests_uci.svh
+TB_SOURCES += dv/tb/atl_tb_tests_qwake.svh
 TB_SEED ?= 1
 # Single-candidate slots; CI runs 200 and the full bit-exact set is TB_COUNT=2000
 TB_COUNT ?= 200
@@ -52,6 +53,9 @@ $(TB_BUILD)/slot64_%.txt: $(wildcard dv/model/atl_model/*.py)
 	mkdir -p $(TB_BUILD)
 	PYTHONPATH=dv/model $(PYTHON) -m atl_model.vectors top --kind slot64 --out $@ \
 	  --count $(word 1,$(subst _, ,$*)) --seed $(word 2,$(subst _, ,$*))
+
+# Q-channel wake with clk stopped and the Q-channel reset, without case slots
+TB_TOP_TESTS += qwake
 
 # One make target per test, so each passes or fails on its own
 TB_CASES_FOR = $(if $(filter latency,$1),$(TB_LATENCY_CASES),$(if $(filter multi,$1),$(TB_MULTI_CASES),$(if $(filter bitexact,$1),$(TB_BITEXACT_CASES),$(TB_CASES))))
@@ -190,6 +194,25 @@ $(TB_DECODE_TARGETS): test-top-%: $(TB_SIM)
 	[ $$code -eq 0 ] && [ -n "$$summary" ]
 
 test-top: $(TB_DECODE_TARGETS)
+
+# The Q-channel wake test on the reduced build, which has a simulator of its own
+TB_L2_BUILD := $(BUILD)/tb_l2
+TB_L2_SIM := $(TB_L2_BUILD)/obj/Vatl_tb
+
+$(TB_L2_SIM): $(TB_SOURCES) dv/tb/atl_tb.f $(TB_RTL)
+	mkdir -p $(TB_L2_BUILD)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --timescale 1ns/1ps -j $(JOBS) --top-module atl_tb \
+	  -GLMax=2 -Mdir $(TB_L2_BUILD)/obj -Idv/tb -f rtl/atl.f -f rtl/atl_chk.f -f dv/tb/atl_tb.f
+
+.PHONY: test-top-qwake-l2
+test-top-qwake-l2: $(TB_L2_SIM)
+	@$(TB_L2_SIM) +test=qwake $(TB_RUN_ARGS) $(call cov_file,$@) > $(TB_L2_BUILD)/qwake.log 2>&1; \
+	code=$$?; \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(TB_L2_BUILD)/qwake.log | tail -n 1); \
+	echo "top qwake at L_MAX 2: $${summary:-no summary} (exit $$code, log $(TB_L2_BUILD)/qwake.log)"; \
+	[ $$code -eq 0 ] && [ -n "$$summary" ]
+
+TESTS += test-top-qwake-l2
 
 # A 64-candidate table from the first descriptor read to the last record, against 95,000 cycles
 test-top-slot64: $(TB_SIM) $(TB_SLOT64_CASES)
