@@ -504,8 +504,8 @@ task automatic meet_qchannel();
   mem.hold_reads = 1'b0;
   finish_plan("start pending with CTRL[0] = 1", ScratchResult, expects, seq);
 
-  // With CTRL[0] = 0 the drain waits for the read, the budget runs on while stopped and a start
-  // while stopped is accepted
+  // With CTRL[0] = 0 the drain waits for the read, a start in the drain is accepted and the
+  // budget runs on while stopped
   reg_write(RegCtrl, 32'd0);
   slot = meet_case("meet_sealed_first");
   budgeted = new;
@@ -564,26 +564,29 @@ task automatic meet_qchannel();
   changes[CNT_INVALID] = 2;
   counters_expect(baseline, changes, "budget while stopped");
 
-  // A start during a drain is accepted, and its slot reads nothing until the return to run
+  // A start during a drain is accepted, and its slot reads nothing until the return to run.
+  // The first slot's descriptor read is held, which keeps the drain open for the start.
   slot = meet_case("meet_sealed_first");
   mem.clear();
   load_tables(slot);
   send_packets(slot);
-  arm_timing();
+  mem.hold_reads = 1'b1;
   program_slot(slot);
   first_seq = seq;
-  while (desc_done_cycle < 0) @(posedge clk);
-  timing_armed = 1'b0;
+  wait_read_request("start during a drain");
   fork
     qch.request(100_000, outcome);
     begin
       repeat (20) @(posedge clk);
       program_plan(plan, ScratchTable + 40'h1000, ScratchResult + 40'h1000, 2, 1'b1, 1'b1, expects);
-      bursts = mem.read_bursts;
+      note(qaccept_n && !qdeny, $sformatf(
+           "start during a drain: qaccept_n %b, qdeny %b after the start", qaccept_n, qdeny));
+      mem.hold_reads = 1'b0;
     end
   join
   note(outcome == Q_ACCEPTED, $sformatf(
-       "request in mid-decode with CTRL[0] = 0 was %s", outcome.name()));
+       "request with a descriptor read waiting and CTRL[0] = 0 was %s", outcome.name()));
+  bursts = mem.read_bursts;
   repeat (100) @(posedge clk);
   note(mem.read_bursts == bursts, $sformatf(
        "start during a drain: %0d descriptor bursts read before the return to run",

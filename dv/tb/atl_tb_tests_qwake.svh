@@ -99,7 +99,8 @@ task automatic qwake_await(input int wakes_before, input string what);
     waited += 2ns;
   end
   note(qch.wakes != wakes_before, $sformatf(
-       "%s: no wake %0t after the stimulus, the controller saw no qactive", what, waited));
+       "%s: no wake %0.0f ns after the stimulus, the controller saw no qactive", what,
+       waited / 1ns));
   if (qch.wakes == wakes_before) begin
     qch.wake_on_active = 1'b0;
     qch.start_clock();
@@ -270,7 +271,8 @@ task automatic qwake_running_requester(input string build);
        "%s: answered %b with qaccept_n %b after %0d edges of pready low", what, answered,
        answer_accept_n, low_edges));
   note(low_edges >= int'(qch.wake_delay / Period), $sformatf(
-       "%s: %0d edges of pready low, the wake takes %0t", what, low_edges, qch.wake_delay));
+       "%s: %0d edges of pready low, the wake takes %0.0f ns", what, low_edges,
+       qch.wake_delay / 1ns));
   qwake_await(wakes_before, what);
   reg_expect(RegUciAddrLo, value, '1, what);
 endtask
