@@ -1127,12 +1127,12 @@ of each module instance.
 The report times data pins only, so the paths from ``rst_n`` into the units are not in it.
 They are timed in the layouts, once the reset is buffered.
 
-At full size (``make gate-synth GATE_SYN_CORES=3``, then
-``make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"`` on commit ``191a547``, whose synthesized
-RTL and SDC are those of this tree) the block maps to 679,898 cells with 79,229 flops, 22 clock
-gates and 10 macros in 97,236 um2, in 30 minutes on three cores beside one layout run. Every
-path meets 575 MHz at the slow corner before placement. The worst slack is +290.9 ps, from the
-SC controller's read chunk register into the channel data of the rate recovery, and the worst
+At full size (``make gate-synth GATE_SYN_CORES=2``, then
+``make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"`` on commit ``71e227a``, whose synthesized
+RTL and SDC are those of this tree) the block maps to 754,800 cells with 90,209 flops, 24 clock
+gates and 10 macros in 108,197 um2, in 43 minutes on two cores beside two layout runs. Every
+path meets 575 MHz at the slow corner before placement, with the port drive and load. The
+worst slack is +280.9 ps, inside the tile deinterleaver of the rate recovery, and the worst
 per unit are:
 
 .. list-table::
@@ -1141,32 +1141,33 @@ per unit are:
    * - Endpoints in
      - Worst slack (ps)
    * - rate recovery
-     - 290.9
-   * - registers
-     - 327.9
-   * - SC controller
-     - 358.3
-   * - scheduler
-     - 423.9
-   * - result writer
-     - 428.3
+     - 280.9
    * - partial sums
-     - 428.6
+     - 320.5
+   * - scheduler
+     - 334.8
+   * - SC controller
+     - 421.1
+   * - registers
+     - 457.0
+   * - result writer
+     - 472.9
    * - CRC unit
-     - 502.3
-   * - path manager
-     - 607.5
+     - 504.0
    * - construction
-     - 673.7
-   * - LLR store
-     - 693.7
+     - 524.1
+   * - path manager
+     - 591.1
    * - block outputs
-     - 707.6
+     - 650.7
+   * - LLR store
+     - 677.5
    * - clock-gate enables
-     - 715.1 or more
+     - 683.5 or more
    * - power unit
-     - 794.3
+     - 762.6
 
+The release 1.1 netlist (``191a547``) mapped to 679,898 cells with a worst slack of +290.9 ps.
 The netlist of ``f62385f`` mapped to 679,689 cells with a worst slack of +302.1 ps in the
 scheduler. Between the two, only the register file and the scheduler's candidate table
 changed in the synthesized RTL, so the new worst path runs through logic that is unchanged

@@ -52,9 +52,13 @@ targets ASAP7 at 575 MHz on one clock.
   termination, and escalation from L = 2 or 4 to L = 8 on the growth of the best metric since the
   last passing CRC check, against a threshold per AL and starting list size.
 - Clock enables per unit and per SC path, following the list members the decode holds and
-  dropped when the tree walk ends, and the Q-channel with drain before acceptance.
-- Every output of the block is a flop or a function of flops, with no path from an input, so
-  the block boundary is timed from registers at both ends.
+  dropped when the tree walk ends, and the Q-channel with drain before acceptance. Reset is
+  the Q-channel device reset, and a register access or stream beat that meets Q_STOPPED
+  raises `qactive` without a clock edge and waits until the block runs again.
+- Every output of the block except `qactive` is a flop or a function of flops, with no path
+  from an input, so the block boundary is timed from registers at both ends. `qactive` also
+  takes `psel` and `s_axis_tvalid` directly, because the controller may have stopped the
+  clock.
 - PBCH decoding (3GPP TS 38.212 section 7.1) of up to two PBCH jobs per slot, programmed in
   next-slot registers so that release 1.0 descriptors keep their meaning. A PBCH job is
   gathered from eight store CCEs, descrambled from c(864v) by a constant jump of the Gold
@@ -144,9 +148,12 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | UCI directed cases | review rows U1 to U5, read errors, INVALID and LLR_MISSING, budget, Q-channel, resets | 3,823 checks against the model, including the slot of 64 candidates, both PBCH jobs and 16 UCI jobs drained once (82 status words, no overflow) | `make test-top-ucicases` |
 | PBCH directed cases | review rows PB1 to PB5, budget, Q-channel, reset, INVALID, LLR_MISSING, table count 0 | 3,344 checks against the model | `make test-top-pbchcases` |
 | Merges at full descriptor rate | | jobs of 3 to 12 back-to-back entries, every record equal to the model | `make test-top-mergerate`, `make test-sched` |
-| Early termination never changes a successful result | invariant | no difference in 1,024 candidate pairs (1,000 DCI pairs, noise-only, BLER 1e-2 and 1e-3, 12 PBCH pairs and 12 UCI pairs, 31,381 checks, 660 found) on `4c43876`, whose design RTL is this tree's (later commits add one checker assertion), 36 DCI, 12 PBCH and 12 UCI pairs per CI run | `make test-top-etinv TB_ETINV_COUNT=1000` |
+| Early termination never changes a successful result | invariant | no difference in 1,024 candidate pairs (1,000 DCI pairs, noise-only, BLER 1e-2 and 1e-3, 12 PBCH pairs and 12 UCI pairs, 31,381 checks, 660 found) on `4c43876`, whose design RTL predates this tree's Q-channel, budget and status FIFO changes (the 1,000-pair run was not repeated on this tree's RTL), 36 DCI, 12 PBCH and 12 UCI pairs per CI run | `make test-top-etinv TB_ETINV_COUNT=1000` |
 | Requests that meet on one address or resource | outcome given for each | 12,025 checks against the specification or the model | `make test-top-meet` |
 | Escalated job stopped by the budget | record fields specified | stops at 2%, 50% and 95% of the second decode and 33 budgets across the first, every record equal to the model | `make test-top-budget` |
+| Q-channel wake with the clock stopped, and the Q-channel device reset | an access or stream beat raises `qactive` with no clock edge and waits until the return to run, reset values of the specification | 168 checks on the delivered build and 168 on the L_MAX = 2 build (an access and a stream beat with `clk` stopped, `SLOT_START` with `clk` stopped, a requester on a running clock, `qactive` through a slot start, four reset cases with an access in the first cycle after each) | `make test-top-qwake`, `make test-top-qwake-l2` |
+| Slow AXI subordinates and resets of one edge | no bound on a subordinate's latency, each reset alone | 1,094 checks: write responses 4,500 cycles late, `awready`, `wready` and `arready` low for 6,000 to 20,000 cycles, read data 20,000 cycles late, and eight resets of one edge in a gather, a late response and a stalled read, every record, status word and counter equal to the model | `make test-top-slowaxi` |
+| Budget up to the slot end | a budget that runs out before the slot ends is counted | 3,021 checks on three slots with write responses 200 cycles late, budgets from after the last record to past the last response, swept cycle by cycle around it | `make test-top-slowbudget` |
 | Reset in mid-decode | each reset alone, in mid-traffic, access in the first cycle after it | resets in an L = 8 tree walk, an escalated decode and a Q-channel drain, each slot equal to the model | `make test-top-midreset`, `make test-top-reset` |
 | Core against the model | | 213 decodes per CI run, 1,545 in the full set, every step equal | `make test-core CORE_COUNT=56` |
 | BLER at the float peer's 1e-2 SNR, A = 40, AL 1 | at most 1.5e-2 | 1.26e-2 | `make accuracy` |
@@ -161,38 +168,67 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Scheduler records, path-memory ownership and result writer AXI writes | proved | 13 of 13 sby tasks pass: core ownership and four result writer tasks unbounded, the result writer's progress bounds also to depth 30 with a free subordinate, scheduler safety to depth 17 and 19 and progress to depth 21 with the AXI subordinate and the result writer free (one task of table, PBCH and UCI jobs, one of UCI jobs alone), with both PBCH jobs and up to two UCI jobs of a slot in the scheduler proofs, and the covers of a UCI decode and of a slot end after UCI records reached | `make formal` |
 | Line and branch coverage per unit | 90% each | at least 97.1% of lines and 96.4% of branches in every unit, 244 of 245 cover-point bins hit (every PBCH and UCI bin), on `9292b18` | `make coverage` |
 | Mutants | 30 rows, 6 on the PBCH lines, 2 on the registered write data beats, 10 on the UCI lines and 6 on the rate recovery lines of its area reduction, each killed or proved equivalent, at most two waived | 46 killed, 5 proved equivalent, 2 waived, on `9292b18` | `make mutants` |
-| Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met, worst slack +290.9 ps (679,898 cells, 10 macros) on `191a547`, the release 1.1 RTL. Not repeated with UCI decoding | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
-| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | On this tree, WC setup and BC hold in ps: `atl_sc` passes (+5.0, +7.1). `atl_sched` fails BC hold by 4.5 ps (+12.4 WC setup), on the candidate macro's write data. `atl_regs` failed WC setup by 2.7 ps before its read select was made flat, and the fixed RTL has not been laid out. The two rate recovery runs were made on this tree and stopped before they finished: `atl_rrec_tile_syn` (32,201 cells, +0.7 ps WC setup estimated at global routing) was killed twice for lack of memory in detailed routing, and `atl_rrec_core_syn` at N_MAX = 64 (31,265 cells, -21.5 ps estimated at global routing, on `tile_start`) was stopped in detailed routing to keep memory for the tile run. `atl_out`, `atl_cons` and `atl_crc` have not been laid out with UCI decoding. `atl_path` (+140.9, +17.5), `atl_llrbuf` (+129.2, +8.0) and `atl_psum` (+7.9, +11.3) keep their release 1.1 runs, whose RTL is unchanged. Commits and SDC hashes are in the design notes | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
+| Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met with the port drive and load, worst slack +280.9 ps (754,800 cells, 90,209 flops, 10 macros, 108,197 um2) on `71e227a`, whose synthesized RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
+| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | Under the port drive and load, WC setup and BC hold in ps: `atl_psum` passes (+7.8, +11.5). `atl_out` fails (-11.3, +12.7); its second run, with the status FIFO's spare slot, was at -8.0 ps WC setup at global routing when its detailed route was killed for memory. `atl_regs` fails (-20.4, +15.5) on its reset tree. `atl_sc` was at -7.3 ps at global routing when its detailed route was killed for memory. The scheduler, path, LLR store, construction, CRC unit and both rate recovery runs have not been made under this SDC. Runs under the earlier SDC, commits and SDC hashes are in the design notes | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
 | Gate level, full-size netlist | one slot with a DCI candidate, a PBCH job and a UCI job equal to the model, reset from X | not run on a netlist of this tree. The last netlist run was on `191a547`, the release 1.1 RTL, with the release 1.1 testbench (`gate-reset` and `gate-test` passed, 25 checks). The testbench now reads all 57 registers after reset and adds a UCI job with PC bits, the weight bit and repetition, and on the RTL in Verilator `gate-rtl-reset` passes 61 checks and `gate-rtl-test` 39 (all three records, every status word and all 15 counters equal the model's) | `make gate-synth gate-reset gate-test`, `make gate-rtl-reset gate-rtl-test` |
 | CI | about 30 minutes on eight cores | 37 minutes (2,242 s) on four of the eight cores (the run was bound to them with `taskset` while layout runs shared the machine for its first half), 52 checks passed, 0 failed, on `9292b18` (later commits change documents only). It took 25 minutes on eight free cores before the rate recovery reduction. Not timed on two cores with UCI decoding, where the release 1.1 tree took 42 minutes | `.ci/run` |
 
-The energy figures were measured again with UCI decoding on `4c43876` and are unchanged. The
+The energy figures were measured again with UCI decoding on `4c43876` and are unchanged. They
+were not measured again on this tree's RTL, which changes the Q-channel, the budget and the
+status FIFO but no decode or enable logic. The
 accuracy figures come from the bit-exact model on 4,000 codewords per point. The accuracy
 run does not simulate the RTL, which matches the model on every vector tested.
 
 ## Release status
 
 This tree is not a release. It is release 1.1 with UCI decoding added, complete in the RTL,
-the model and the tests, with the rate recovery reduced to 119,073 cells at N_MAX = 512 and
-split into two layout runs, and `.ci/run` passes on it. What stands between this tree and
+the model and the tests, with the Q-channel wake and device reset, the budget counted to the
+slot end and checkers that bound no partner's latency, and `.ci/run` passes on it. Every
+layout run now sees a driven input and a loaded output (see the design notes, Port budgets),
+so every run of the layout plan must be made again. What stands between this tree and
 release 1.2:
 
-- The `atl_sched` layout fails BC hold by 4.5 ps. The `atl_regs` layout failed WC setup by
-  2.7 ps, and the RTL fix (a flat read select, +113.6 ps on that path before placement) has
-  not been laid out. Neither rate recovery run has finished: the tile deinterleaver run was killed twice for lack of memory in detailed routing, and the core run, stopped in detailed routing, was 21.5 ps short of WC setup at global routing on its `tile_start` output. `atl_out`, `atl_cons` and `atl_crc` have not been laid out
-  with UCI decoding.
-- The full-size synthesis and the gate-level runs have not been repeated on this tree. The
-  gate testbench with the UCI job has run on the RTL only.
-
-The full-size synthesis row of the table above comes from the release 1.1 RTL, as it says.
+- Under the port drive and load, `atl_psum` passes. `atl_out` failed WC setup by 11.3 ps and,
+  after its RTL fix, was 8.0 ps short at global routing when its detailed route was killed
+  for memory. `atl_regs` fails WC setup by 20.4 ps on its reset tree. `atl_sc` was 7.3 ps
+  short at global routing when its detailed route was killed for memory. The `atl_sched`,
+  `atl_path`, `atl_llrbuf`, `atl_cons`, `atl_crc` and both rate recovery runs have not been
+  made under this SDC.
+- The power unit is never laid out alone, so its timing, including the new `qactive` paths,
+  is checked only in the full-size synthesis before placement.
 
 ## Known issues
 
-- Release 1.2 is not signed off (see Release status). The `atl_sched` run (CAND_MAX = 16, 54,201 cells with 15,488 hold buffers) fails BC hold by 4.5 ps from a fetched entry register through the write-enable gate into the candidate macro's write data, the path of review row T18, where the release 1.1 run passed by 0.4 ps. Its WC setup passes by 12.4 ps. The macro's clock pin again sees the clock earlier than the entry flops. This was the first attempt on the UCI RTL. Its detailed route was killed once for lack of memory and restarted from the global route.
-- The `atl_regs` run failed WC setup by 2.7 ps on the path from `paddr` through the address decode and read select into `prdata`, which UCI decoding lengthened by its next-slot words. The read select is now one AND-OR of every register under a compare of `paddr` with its constant address (+461.2 ps before placement, from +347.6 ps), but the second layout run was stopped for memory before it finished.
-- `atl_out` grew from 12,328 to 21,222 cells with the 128-word status FIFO, and its last layout passed WC setup by only +4.2 ps. Its run on the UCI RTL was stopped for memory in detailed routing.
+- Release 1.2 is not signed off (see Release status). The layout figures in the design notes
+  under the earlier SDC (ideal drivers, no load) no longer sign off any unit.
+- The `atl_regs` run fails WC setup by 20.4 ps from `rst_n` into a slot context flop. The
+  reset is a port of the block at 40% of the period with the skew allowance, and its buffer
+  tree to about 1,500 flops takes the rest. This was the first attempt under the port drive
+  and load.
+- The `atl_out` run failed WC setup by 11.3 ps from `stat_pop` into the status FIFO's write
+  enables. With the spare slot that path is gone, and the second run was 8.0 ps short at
+  global routing from the read pointer through the 129-word read select into `stat_data`
+  before its detailed route was killed for memory. Two attempts were made.
+- The `atl_sc` run was 7.3 ps short of WC setup at global routing on an internal path from
+  `pipe_valid` through its buffer tree, and its detailed route was killed for memory. The
+  same RTL passed by 5.0 ps under the earlier SDC. Synthesis merges a copied register with its
+  original, so the fan-out needs another RTL change. One attempt was made.
+- The last `atl_sched` run (CAND_MAX = 16, under the earlier SDC) fails BC hold by 4.5 ps from
+  a fetched entry register through the write-enable gate into the candidate macro's write
+  data, the path of review row T18. It has not been laid out under the port drive and load.
+- When the budgets of both slot contexts run out in the same cycle, the scheduler raises one
+  budget event, so `CNT_BUDGET` counts one slot for two. Both contexts must be busy with their
+  budgets ending in the same cycle. No test makes that case.
+- The 1,000-pair early-termination run and the energy figures come from `4c43876`, before this
+  tree's Q-channel, budget and status FIFO changes.
+- `test-top-qwake-l2` builds a second top-level testbench at L_MAX = 2, which adds about
+  20 minutes of one build to `.ci/run`.
+- The testbench's APB model gives up after 64 wait states, and a wake from a stopped clock
+  takes about 30 cycles in `test-top-qwake`.
+- The result writer's `a_response_bound` of seven own cycles is proved unbounded only with a
+  fair subordinate, and to depth 30 with a free one.
 - The gate testbench reads every register and runs a UCI job, but only on the RTL in Verilator, whose two-state logic cannot show an X. No netlist of this tree has been simulated.
-- The new flat ports of the unit wrappers (the UCI found event, the parity register and commit ports between `atl_sc` and `atl_crc`, the PC map of the construction) take the default port share of the SDC, because listing them as flop ports would ease their constraint. The `atl_sc` run passes with them, and the `atl_crc` and `atl_cons` runs have not been made.
+- The new flat ports of the unit wrappers (the UCI found event, the parity register and commit ports between `atl_sc` and `atl_crc`, the PC map of the construction) take the default port share of the SDC, because listing them as flop ports would ease their constraint. The `atl_sc` run under the earlier SDC passed with them, and the `atl_crc` and `atl_cons` runs have not been made on the UCI RTL.
 - A UCI job waits the eight-cycle `PBCH_SETTLE` before the scheduler reads the written map for its CCEs, as a PBCH job does, so that an unwritten CCE reports `LLR_MISSING` even when the budget runs out first. The scheduler proofs run with a wait of one cycle.
 - Release 1.1 software that masks `STATUS` with 0x7F00 for the status FIFO level reads a level of 128 as 0. The level only reaches 128 when software leaves more than 127 words unpopped.
 - The candidate macro's write data in `atl_sched` has no hold margin at BC. The macro's clock arrives before the entry flops', and its Liberty view asks for 50 ps of hold. The write data is gated by the write enable, which added about 30 ps to each path (review row T18), and hold repair meets its 20 ps margin at global routing, but detailed routing takes it back. The assembled block's clock tree decides this margin, and no run checks it.
