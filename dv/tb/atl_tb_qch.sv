@@ -23,6 +23,7 @@ module atl_tb_qch
   int   request_high_edges;
   logic accept_n_prev = 1'b1;
   logic deny_prev = 1'b0;
+  logic reset_prev = 1'b1;  // the previous edge sampled rst_n low
   bit clock_off;  // the controller holds clk low
   bit wake_on_active;  // leave Q_STOPPED when qactive rises
   realtime wake_delay = 40ns;  // from qactive to the clock restarting
@@ -104,7 +105,9 @@ module atl_tb_qch
     request_high_edges = qreq_n ? request_high_edges + 1 : 0;
     if (rst_n) begin
       if (!qaccept_n && qdeny) fail("qaccept_n and qdeny asserted together");
-      if (accept_n_prev && !qaccept_n) begin
+      // Reset drives qaccept_n and qdeny low, so a fall at the edge after a reset of one edge
+      // is the device reset's own.
+      if (accept_n_prev && !qaccept_n && !reset_prev) begin
         if (request_low_edges < SyncEdges) fail("qaccept_n fell without a settled request");
         if (axi_pending != 0)
           fail($sformatf("accepted with %0d AXI transactions open", axi_pending));
@@ -113,7 +116,7 @@ module atl_tb_qch
         fail("qaccept_n rose while the request was still asserted");
       if (!deny_prev && qdeny && request_low_edges < SyncEdges)
         fail("qdeny rose without a settled request");
-      if (deny_prev && !qdeny && request_high_edges < SyncEdges)
+      if (deny_prev && !qdeny && !reset_prev && request_high_edges < SyncEdges)
         fail("qdeny fell while the request was still asserted");
       if (!accept_n_prev && !qaccept_n) begin
         if (arvalid || awvalid || wvalid) fail("AXI request issued while stopped");
@@ -122,6 +125,7 @@ module atl_tb_qch
     end
     accept_n_prev <= qaccept_n;
     deny_prev <= qdeny;
+    reset_prev <= !rst_n;
   end
 
 endmodule
