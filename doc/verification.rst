@@ -1257,7 +1257,13 @@ Each of three changes, made on a copy of the tree, fails a test:
 Netlist runs
 ~~~~~~~~~~~~
 
-The present testbench has not run on a netlist yet. Before UCI decoding, the reset test of
+On the full-size netlist of ``71e227a``, whose synthesized RTL is this tree's, ``gate-reset``
+passes 61 checks in 94 s, with every control output known after reset. ``gate-test`` timed out
+after 3,600 s and printed nothing, because Icarus had not flushed its output, so the run does
+not show whether the simulation hung or was slow. On the RTL of this tree ``gate-rtl-reset``
+and ``gate-rtl-test`` pass (61 and 39 checks).
+
+Before UCI decoding, the reset test of
 that time (54 register reads, 14 counters) and a record test of a DCI candidate beside a PBCH
 job passed on the full-size netlist synthesized on ``191a547``. The times are those of the
 result lines, and the testbench build took 54 s more.

@@ -170,7 +170,7 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Mutants | 30 rows, 6 on the PBCH lines, 2 on the registered write data beats, 10 on the UCI lines and 6 on the rate recovery lines of its area reduction, each killed or proved equivalent, at most two waived | 46 killed, 5 proved equivalent, 2 waived, on `9292b18` | `make mutants` |
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met with the port drive and load, worst slack +280.9 ps (754,800 cells, 90,209 flops, 10 macros, 108,197 um2) on `71e227a`, whose synthesized RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
 | Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | Under the port drive and load, WC setup and BC hold in ps: `atl_psum` passes (+7.8, +11.5). `atl_out` fails (-11.3, +12.7); its second run, with the status FIFO's spare slot, was at -8.0 ps WC setup at global routing when its detailed route was killed for memory. `atl_regs` fails (-20.4, +15.5) on its reset tree. `atl_sc` was at -7.3 ps at global routing when its detailed route was killed for memory. The scheduler, path, LLR store, construction, CRC unit and both rate recovery runs have not been made under this SDC. Runs under the earlier SDC, commits and SDC hashes are in the design notes | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
-| Gate level, full-size netlist | one slot with a DCI candidate, a PBCH job and a UCI job equal to the model, reset from X | not run on a netlist of this tree. The last netlist run was on `191a547`, the release 1.1 RTL, with the release 1.1 testbench (`gate-reset` and `gate-test` passed, 25 checks). The testbench now reads all 57 registers after reset and adds a UCI job with PC bits, the weight bit and repetition, and on the RTL in Verilator `gate-rtl-reset` passes 61 checks and `gate-rtl-test` 39 (all three records, every status word and all 15 counters equal the model's) | `make gate-synth gate-reset gate-test`, `make gate-rtl-reset gate-rtl-test` |
+| Gate level, full-size netlist | one slot with a DCI candidate, a PBCH job and a UCI job equal to the model, reset from X | On the netlist of `71e227a` (this tree's synthesized RTL), `gate-reset` passes 61 checks: every control output known and all 57 registers at their reset values. `gate-test` fails: it timed out after 3,600 s with no output, where the release 1.1 netlist took 288 s without a UCI job. The same testbench passes on the RTL in Verilator (`gate-rtl-reset` 61 checks, `gate-rtl-test` 39: all three records, every status word and all 15 counters equal the model's) | `make gate-synth gate-reset gate-test`, `make gate-rtl-reset gate-rtl-test` |
 | CI | about 30 minutes on eight cores | 37 minutes (2,242 s) on four of the eight cores (the run was bound to them with `taskset` while layout runs shared the machine for its first half), 52 checks passed, 0 failed, on `9292b18` (later commits change documents only). It took 25 minutes on eight free cores before the rate recovery reduction. Not timed on two cores with UCI decoding, where the release 1.1 tree took 42 minutes | `.ci/run` |
 
 The energy figures were measured again with UCI decoding on `4c43876` and are unchanged. They
@@ -196,6 +196,7 @@ release 1.2:
   made under this SDC.
 - The power unit is never laid out alone, so its timing, including the new `qactive` paths,
   is checked only in the full-size synthesis before placement.
+- `make gate-test` on the full-size netlist of this tree timed out (see Known issues).
 
 ## Known issues
 
@@ -227,7 +228,7 @@ release 1.2:
   takes about 30 cycles in `test-top-qwake`.
 - The result writer's `a_response_bound` of seven own cycles is proved unbounded only with a
   fair subordinate, and to depth 30 with a free one.
-- The gate testbench reads every register and runs a UCI job, but only on the RTL in Verilator, whose two-state logic cannot show an X. No netlist of this tree has been simulated.
+- `make gate-test` on the full-size netlist of this tree timed out after 3,600 s without printing, so no record of a netlist of this tree has been checked. Icarus buffered its output, so the run does not show whether the simulation hung or was slow. `gate-reset` passes on that netlist, and the same slot passes on the RTL in Verilator, whose two-state logic cannot show an X.
 - The new flat ports of the unit wrappers (the UCI found event, the parity register and commit ports between `atl_sc` and `atl_crc`, the PC map of the construction) take the default port share of the SDC, because listing them as flop ports would ease their constraint. The `atl_sc` run under the earlier SDC passed with them, and the `atl_crc` and `atl_cons` runs have not been made on the UCI RTL.
 - A UCI job waits the eight-cycle `PBCH_SETTLE` before the scheduler reads the written map for its CCEs, as a PBCH job does, so that an unwritten CCE reports `LLR_MISSING` even when the budget runs out first. The scheduler proofs run with a wait of one cycle.
 - Release 1.1 software that masks `STATUS` with 0x7F00 for the status FIFO level reads a level of 128 as 0. The level only reaches 128 when software leaves more than 127 words unpopped.
