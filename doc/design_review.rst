@@ -780,7 +780,7 @@ constraints were read against the assembled block. Rows P1 to P7 are the faults 
        ``qreq_n`` synchronizer resets to a request, so the block leaves Q_STOPPED only after
        it has seen ``qreq_n`` high.
      - ``make test-pwr``, ``make test-regs``, ``make test-top-qwake`` (reset with ``qreq_n``
-       high, low, and after an acceptance), ``make gate-reset``
+       high, low, and after an acceptance)
    * - P3
      - One AL 2 candidate whose write response comes 200 cycles after its write, with
        ``NS_BUDGET`` = 384. The budget runs out after the record is handed to the result
