@@ -1017,7 +1017,7 @@ where that matters, as in ``ns_mask`` and ``decode`` of ``atl_regs``. The effect
 ``times_small`` and ``divide_by_r`` arms of ``atl_rrec``, ``node_class`` in ``atl_sc``,
 ``atl_cons_node``, the saturation of ``atl_llrbuf`` and the pointer wrap of ``atl_fifo``.
 
-The figures below come from ``make coverage-report`` in the ``.ci/run`` of ``9292b18``, on
+The figures below come from ``make coverage-report`` in the ``.ci/run`` of ``37f7c73``, on
 the vectors and seeds of CI.
 
 .. table:: Line and branch coverage, ``make coverage-report`` after the CI tests
@@ -1027,12 +1027,12 @@ the vectors and seeds of CI.
    ==================  =================  =================  ===============
    cons                308/309 (99.7%)    189/196 (96.4%)    0
    crc                 151/151 (100%)     93/94 (98.9%)      0
-   lib                 15/15 (100%)       35/36 (97.2%)      0
+   lib                 15/15 (100%)       37/38 (97.4%)      0
    llrbuf              36/36 (100%)       54/56 (96.4%)      0
    out                 36/36 (100%)       24/24 (100%)       9
    path                182/182 (100%)     48/48 (100%)       0
    psum                27/27 (100%)       22/22 (100%)       0
-   pwr                 34/35 (97.1%)      22/22 (100%)       0
+   pwr                 35/36 (97.2%)      22/22 (100%)       0
    regs                156/157 (99.4%)    54/54 (100%)       0
    rrec                288/296 (97.3%)    226/226 (100%)     13
    sc                  285/292 (97.6%)    191/194 (98.5%)    0

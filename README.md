@@ -149,10 +149,10 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | PBCH directed cases | review rows PB1 to PB5, budget, Q-channel, reset, INVALID, LLR_MISSING, table count 0 | 3,344 checks against the model | `make test-top-pbchcases` |
 | Merges at full descriptor rate | | jobs of 3 to 12 back-to-back entries, every record equal to the model | `make test-top-mergerate`, `make test-sched` |
 | Early termination never changes a successful result | invariant | no difference in 1,024 candidate pairs (1,000 DCI pairs, noise-only, BLER 1e-2 and 1e-3, 12 PBCH pairs and 12 UCI pairs, 31,381 checks, 660 found) on `4c43876`, whose design RTL predates this tree's Q-channel, budget and status FIFO changes (the 1,000-pair run was not repeated on this tree's RTL), 36 DCI, 12 PBCH and 12 UCI pairs per CI run | `make test-top-etinv TB_ETINV_COUNT=1000` |
-| Requests that meet on one address or resource | outcome given for each | 12,025 checks against the specification or the model | `make test-top-meet` |
+| Requests that meet on one address or resource | outcome given for each | 18,546 checks against the specification or the model | `make test-top-meet` |
 | Escalated job stopped by the budget | record fields specified | stops at 2%, 50% and 95% of the second decode and 33 budgets across the first, every record equal to the model | `make test-top-budget` |
 | Q-channel wake with the clock stopped, and the Q-channel device reset | an access or stream beat raises `qactive` with no clock edge and waits until the return to run, reset values of the specification | 168 checks on the delivered build and 168 on the L_MAX = 2 build (an access and a stream beat with `clk` stopped, `SLOT_START` with `clk` stopped, a requester on a running clock, `qactive` through a slot start, four reset cases with an access in the first cycle after each) | `make test-top-qwake`, `make test-top-qwake-l2` |
-| Slow AXI subordinates and resets of one edge | no bound on a subordinate's latency, each reset alone | 1,094 checks: write responses 4,500 cycles late, `awready`, `wready` and `arready` low for 6,000 to 20,000 cycles, read data 20,000 cycles late, and eight resets of one edge in a gather, a late response and a stalled read, every record, status word and counter equal to the model | `make test-top-slowaxi` |
+| Slow AXI subordinates and resets of one edge | no bound on a subordinate's latency, each reset alone | 1,102 checks: write responses 4,500 cycles late, `awready`, `wready` and `arready` low for 6,000 to 20,000 cycles, read data 20,000 cycles late, and eight resets of one edge in a gather, a late response and a stalled read, every record, status word and counter equal to the model | `make test-top-slowaxi` |
 | Budget up to the slot end | a budget that runs out before the slot ends is counted | 3,021 checks on three slots with write responses 200 cycles late, budgets from after the last record to past the last response, swept cycle by cycle around it | `make test-top-slowbudget` |
 | Reset in mid-decode | each reset alone, in mid-traffic, access in the first cycle after it | resets in an L = 8 tree walk, an escalated decode and a Q-channel drain, each slot equal to the model | `make test-top-midreset`, `make test-top-reset` |
 | Core against the model | | 213 decodes per CI run, 1,545 in the full set, every step equal | `make test-core CORE_COUNT=56` |
@@ -166,12 +166,12 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Noise-only SC-datapath enabled cycles against a full decode | at most 50% | 41.8% at the top level (1,000 candidates), 39.4% in the model (5,000), over all ALs | `make energy` |
 | Escalation to L = 8 at the BLER 1e-3 SNR, A = 40 AL 1, A = 40 AL 4, A = 100 AL 8 | at most 10% | 0, 0 and 0 of 1,000 at the top level, 0, 5 and 34 of 20,000 in the model | `make energy` |
 | Scheduler records, path-memory ownership and result writer AXI writes | proved | 13 of 13 sby tasks pass: core ownership and four result writer tasks unbounded, the result writer's progress bounds also to depth 30 with a free subordinate, scheduler safety to depth 17 and 19 and progress to depth 21 with the AXI subordinate and the result writer free (one task of table, PBCH and UCI jobs, one of UCI jobs alone), with both PBCH jobs and up to two UCI jobs of a slot in the scheduler proofs, and the covers of a UCI decode and of a slot end after UCI records reached | `make formal` |
-| Line and branch coverage per unit | 90% each | at least 97.1% of lines and 96.4% of branches in every unit, 244 of 245 cover-point bins hit (every PBCH and UCI bin), on `9292b18` | `make coverage` |
-| Mutants | 30 rows, 6 on the PBCH lines, 2 on the registered write data beats, 10 on the UCI lines and 6 on the rate recovery lines of its area reduction, each killed or proved equivalent, at most two waived | 46 killed, 5 proved equivalent, 2 waived, on `9292b18` | `make mutants` |
+| Line and branch coverage per unit | 90% each | at least 97.2% of lines and 96.4% of branches in every unit, 244 of 245 cover-point bins hit (every PBCH and UCI bin), on `37f7c73` | `make coverage` |
+| Mutants | 30 rows, 6 on the PBCH lines, 2 on the registered write data beats, 10 on the UCI lines and 6 on the rate recovery lines of its area reduction, each killed or proved equivalent, at most two waived | 46 killed, 5 proved equivalent, 2 waived, on `37f7c73` | `make mutants` |
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met with the port drive and load, worst slack +280.9 ps (754,800 cells, 90,209 flops, 10 macros, 108,197 um2) on `71e227a`, whose synthesized RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
 | Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | Under the port drive and load, WC setup and BC hold in ps: `atl_psum` passes (+7.8, +11.5). `atl_out` fails (-11.3, +12.7); its second run, with the status FIFO's spare slot, was at -8.0 ps WC setup at global routing when its detailed route was killed for memory. `atl_regs` fails (-20.4, +15.5) on its reset tree. `atl_sc` was at -7.3 ps at global routing when its detailed route was killed for memory. The scheduler, path, LLR store, construction, CRC unit and both rate recovery runs have not been made under this SDC. Runs under the earlier SDC, commits and SDC hashes are in the design notes | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
 | Gate level, full-size netlist | one slot with a DCI candidate, a PBCH job and a UCI job equal to the model, reset from X | On the netlist of `71e227a` (this tree's synthesized RTL), `gate-reset` passes 61 checks: every control output known and all 57 registers at their reset values. `gate-test` fails: it timed out after 3,600 s with no output, where the release 1.1 netlist took 288 s without a UCI job. The same testbench passes on the RTL in Verilator (`gate-rtl-reset` 61 checks, `gate-rtl-test` 39: all three records, every status word and all 15 counters equal the model's) | `make gate-synth gate-reset gate-test`, `make gate-rtl-reset gate-rtl-test` |
-| CI | about 30 minutes on eight cores | 37 minutes (2,242 s) on four of the eight cores (the run was bound to them with `taskset` while layout runs shared the machine for its first half), 52 checks passed, 0 failed, on `9292b18` (later commits change documents only). It took 25 minutes on eight free cores before the rate recovery reduction. Not timed on two cores with UCI decoding, where the release 1.1 tree took 42 minutes | `.ci/run` |
+| CI | about 30 minutes on eight cores | 49 minutes (2,964 s) on eight cores, 56 checks passed, 0 failed, on `37f7c73` (later commits change documents only). A gate-level simulation and a Verilator build shared the machine for its first half hour. The second top-level testbench of `test-top-qwake-l2` is part of that time. Not timed on two cores with UCI decoding, where the release 1.1 tree took 42 minutes | `.ci/run` |
 
 The energy figures were measured again with UCI decoding on `4c43876` and are unchanged. They
 were not measured again on this tree's RTL, which changes the Q-channel, the budget and the
@@ -256,4 +256,4 @@ release 1.2:
 - The CRC compare reads the information bits of the window past the commit, which are not reset, and relies on the interleaver order to keep them from every compared remainder bit (`make test-model` checks that order).
 - The register test links the header's field names to the register map's words for them through a list in its table script, so a field added to the specification fails the test until it gets a name there.
 - Mutant row 12 is waived as an unobservable reset value, and row 38 as a read past the end of N_ID^cell that no simulation can see and eqy cannot prove. Rows 2, 21, 30, 48 and 59 are proved equivalent, and row 57 (the rate recovery state's unused code) is killed only by forcing that code in the unit test.
-- `.ci/run` has not been timed on two cores since UCI decoding added its tests. On eight cores it grew from 14 to 25 minutes.
+- `.ci/run` took 49 minutes on eight cores, over its aim of about 30, with a gate-level simulation and a Verilator build beside it for its first half hour. The top-level testbench builds are its longest path, and `test-top-qwake-l2` adds a second one. It has not been timed on two cores since UCI decoding added its tests.
