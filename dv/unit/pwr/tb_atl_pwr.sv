@@ -253,6 +253,17 @@ module tb_atl_pwr;
     pwr.apb_sel = 1'b0;
   endtask
 
+  // Fixed inputs from the next falling edge, with no random activity
+  task automatic quiet_inputs(int work_percent, logic deny, logic pending);
+    rand_activity = 1'b0;
+    @(negedge clk);
+    clear_activity();
+    add_percent = 0;
+    work = work_percent;
+    pwr.policy_deny = deny;
+    pwr.slot_pending = pending;
+  endtask
+
   // ENABLE CHECKS
   logic apb_sel_before;
   logic start_waiting_before;
@@ -472,14 +483,8 @@ module tb_atl_pwr;
   task automatic long_preparation(int cycles);
     int waited;
     int invalidates_before;
-    rand_activity = 1'b0;
-    @(negedge clk);
-    clear_activity();
-    add_percent = 0;
-    work = 0;
+    quiet_inputs(0, 1'b0, 1'b1);
     rrec_in_drained = 1'b1;
-    pwr.policy_deny = 1'b0;
-    pwr.slot_pending = 1'b1;
     pwr.rrec_busy = 1'b1;
     invalidates_before = invalidates;
     drive_qreq(1'b0);
@@ -528,13 +533,7 @@ module tb_atl_pwr;
   task automatic stopped_clock_wake();
     int waited;
     int edges_before;
-    rand_activity = 1'b0;
-    @(negedge clk);
-    clear_activity();
-    add_percent = 0;
-    work = 0;
-    pwr.policy_deny = 1'b0;
-    pwr.slot_pending = 1'b0;
+    quiet_inputs(0, 1'b0, 1'b0);
     drive_qreq(1'b0);
     wait_for("response", HandshakeLimit, waited);
     check(!qaccept_n && !qdeny, "stopped before the clock is removed");
@@ -609,13 +608,7 @@ module tb_atl_pwr;
     string what;
     what = $sformatf("(accepted %0b, qreq_n %0b then %0b, %0d reset edges)", accept_first,
                      qreq_at_start, qreq_at_release, edges);
-    rand_activity = 1'b0;
-    @(negedge clk);
-    clear_activity();
-    add_percent = 0;
-    work = 0;
-    pwr.policy_deny = 1'b0;
-    pwr.slot_pending = 1'b0;
+    quiet_inputs(0, 1'b0, 1'b0);
     if (accept_first) begin
       drive_qreq(1'b0);
       wait_for("response", HandshakeLimit, waited);
@@ -728,13 +721,7 @@ module tb_atl_pwr;
 
     // Slot started during a drain under the deny policy. The random inputs are cleared, because
     // a busy core held through the resets below is no state the block can reach.
-    rand_activity = 1'b0;
-    @(negedge clk);
-    clear_activity();
-    add_percent = 0;
-    work = 50;
-    pwr.policy_deny = 1'b1;
-    pwr.slot_pending = 1'b0;
+    quiet_inputs(50, 1'b1, 1'b0);
     drive_qreq(1'b0);
     repeat (8) @(posedge clk);
     check(pwr.hold && qaccept_n, "draining");
