@@ -29,6 +29,20 @@ in reset is given in the Reset section of the interface specification.
 stop the clock in Q_STOPPED, and these two paths let an access or a stream beat ask for it
 back. The controller synchronizes ``qactive``, so the SDC makes the paths false paths.
 
+The two slot contexts in ``atl_regs`` (about 1,400 flops) take their reset from a register of
+``rst_n``, one flop per context, because the reset port's share of the period leaves too little
+for a buffer tree to them. A context is therefore cleared at the edge after each edge that
+samples ``rst_n`` low, which is one edge later than the rest of the unit and, for a reset of one
+edge, the edge that ends it. This cannot be seen at the ports:
+
+- No start is accepted before that edge, because the APB access is gated with ``rst_n`` and
+  with ``alive``, which is low until the edge that ends reset.
+- The scheduler, the rate recovery and the register file's own half lookups read a context only
+  for a slot that a start has written, and every flag that names such a slot is reset directly.
+
+``alive`` is itself a register of ``rst_n``. It and the two copies carry a keep attribute, so
+synthesis keeps three flops and ``pready`` does not wait for the context reset tree.
+
 Job pipeline
 ------------
 
@@ -1350,7 +1364,8 @@ tables further down hold the runs under the earlier SDC, which no longer sign of
   the kernel for lack of memory.
 - The register run fails WC setup by 20.4 ps, from ``rst_n`` through the reset buffer tree
   into a slot context flop. Its reset is a port of the block at 40% of the period with the
-  skew allowance, and the tree to about 1,500 flops takes the rest.
+  skew allowance, and the tree to about 1,500 flops takes the rest. The slot contexts now
+  take a registered reset (see Clocking and reset), and the run has not been made again.
 - The SC controller run (``d1aa863``) was at -7.3 ps of WC setup at global routing, on an
   internal path from ``pipe_valid`` through its buffer tree into the node datapath's input
   registers, and its detailed route was killed by the kernel for lack of memory. Under the
@@ -1399,8 +1414,8 @@ tables further down hold the runs under the earlier SDC, which no longer sign of
      - ``c89489b``, ``c6c972cfa95e``
      - fail, WC setup, on the reset tree
 
-The RTL of ``d1aa863`` is that of this tree for the partial sums. The register file's RTL of
-``c89489b`` is this tree's. The result writer's RTL changed after its run.
+The RTL of ``d1aa863`` is that of this tree for the partial sums. The register file's and
+the result writer's RTL changed after their runs.
 
 UCI decoding changed the RTL of the register, scheduler, rate recovery, construction, CRC
 unit, SC controller and result writer runs, and the rate recovery is now laid out as two runs.

@@ -286,17 +286,20 @@ module atl_regs
   // there before the access is performed.
   assign ready = alive && !stopped;
 
+  // alive is a register of rst_n like the context resets below. The keep stops synthesis from
+  // merging them, so pready and the access enables do not wait for the context reset tree.
+  (* keep *)
+  always_ff @(posedge clk) alive <= rst_n;
+
   // Read data and decode are taken in every selected cycle, so the access phase answers
   // from flops even when it follows reset or a held pready.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      alive <= 1'b0;
       decode_q <= '{kind: SEL_NONE, ns_idx: '0, cnt_idx: '0};
       error_q <= 1'b0;
       rdata_q <= '0;
       pop_valid_q <= 1'b0;
     end else begin
-      alive <= 1'b1;
       error_q <= apb.psel && !(apb.penable && ready) && decode_now.kind == SEL_NONE;
       if (apb.psel) begin
         decode_q <= decode_now;
@@ -443,17 +446,31 @@ module atl_regs
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ctx_q <= '0;
       start_pending_q <= '0;
       start_older_q <= 1'b0;
       seq_q <= '0;
     end else begin
       start_pending_q <= start_pending_next;
       if (start_pending_next != '1) start_older_q <= start_pending_next[1];
-      if (start_accept) begin
-        ctx_q[start_ctx] <= ctx_next;
-        seq_q <= seq_q + 1'b1;
-      end
+      if (start_accept) seq_q <= seq_q + 1'b1;
+    end
+  end
+
+  // The contexts take their reset from one registered copy of rst_n each, because rst_n comes
+  // late in the period and has no time left for a buffer tree to some 1,400 flops. They clear
+  // one edge later than the rest of the unit, before any start can be accepted. The keep holds
+  // the copies apart.
+  logic [CtxNum-1:0] ctx_rst_n;
+
+  for (genvar c = 0; c < CtxNum; c++) begin : g_ctx_reset
+    (* keep *)
+    always_ff @(posedge clk) ctx_rst_n[c] <= rst_n;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CtxNum; c++) begin
+      if (!ctx_rst_n[c]) ctx_q[c] <= '0;
+      else if (start_accept && start_ctx == 1'(c)) ctx_q[c] <= ctx_next;
     end
   end
 

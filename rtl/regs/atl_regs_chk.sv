@@ -128,6 +128,11 @@ module atl_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       start |-> ctx[start_ctx].uci_count <= UciCountWidth'(UciNum));
 
+  // The contexts take a registered copy of the reset, so they clear at the edge after every
+  // edge that samples rst_n low.
+  a_context_reset :
+  assert property (@(posedge clk) !rst_n |-> ##2 ctx == '0);
+
   for (genvar c = 0; c < CtxNum; c++) begin : g_ctx
     a_context_stable :
     assert property (@(posedge clk) disable iff (!rst_n) $past(

@@ -886,6 +886,52 @@ module tb_atl_regs;
                 "write presented in the first cycle after a release into Q_STOPPED");
   endtask
 
+  // Both contexts are cleared by a reset of any length, from the edge that ends it. A start
+  // presented as the reset ends is copied into a cleared context.
+  task automatic contexts_cleared_by_reset(int cycles);
+    slot_ctx_t cleared;
+    cleared = '0;
+    do_reset();
+    foreach (ns_addr[i]) write_shadow(ns_addr[i], $urandom);
+    write_shadow(reg_addr("NS_SLOT_CFG"), slot_cfg(1'b0, 1'b1, 1'b1));
+    slot_start("accept");
+    write_shadow(reg_addr("NS_SLOT_CFG"), slot_cfg(1'b1, 1'b1, 1'b1));
+    slot_start("accept");
+    check(slot.ctx[0] != cleared && slot.ctx[1] != cleared && ctx_busy == 2'b11,
+          "both contexts loaded before the reset");
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    forget_expected();
+    apb.psel = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite = 1'b1;
+    apb.paddr = reg_addr("SLOT_START");
+    apb.pwdata = field_bits("SLOT_START", "GO");
+    apb.pstrb = 4'hF;
+    @(posedge clk);
+    #1
+    check(slot.ctx[0] == cleared && slot.ctx[1] == cleared, $sformatf(
+          "both contexts clear from the edge that ends a reset of %0d edges", cycles));
+    @(negedge clk);
+    apb.penable = 1'b1;
+    #1
+    check(apb.pready && slot.ctx[0] == cleared && slot.ctx[1] == cleared && !slot.start,
+          "contexts still clear in the access phase of the start");
+    @(posedge clk);
+    #1;
+    apb.psel = 1'b0;
+    apb.penable = 1'b0;
+    expected_seq++;
+    check(slot.start && slot.start_ctx == 1'b0 && slot.ctx[1] == cleared, $sformatf(
+          "start after a reset of %0d edges shown for context 0", cycles));
+    check(slot.ctx[0] == expected_ctx(expected_seq),
+          "start after reset copies the next-slot reset values");
+    release_slot(1'b0);
+  endtask
+
   // PBCH JOB REGISTERS
   function automatic logic [31:0] pbch_word(pbch_cfg_t job);
     /* verilator no_inline_task */
@@ -1886,6 +1932,7 @@ module tb_atl_regs;
     two_waiting_starts();
     stopped_accesses();
     stopped_after_reset();
+    for (int cycles = 1; cycles <= 3; cycles++) contexts_cleared_by_reset(cycles);
     pbch_registers();
     uci_registers();
 
