@@ -420,7 +420,10 @@ reports each group on its own:
 
 A UCI job is gathered from ``ceil(E/108)`` store CCEs from its first CCE. The written-map
 check takes a mask with bit m set for 108m < E, formed from the registered E in the check
-cycle, which needs no division. The LLRs are not descrambled. ``atl_rrec_tile`` undoes the
+cycle, which needs no division. The check ends at a flop, and ``tile_start`` and the
+initialization of the channel fill come from that flop in the next cycle, because the mask,
+the shift by the first CCE and the reduction over the written map leave too little of the
+period for the tile's start logic. The LLRs are not descrambled. ``atl_rrec_tile`` undoes the
 channel interleaver through 18 x 18 tiles of the triangle, and its read data side with the
 kept words and the tile buffer is placed in ``atl_rrec_tile_buffer``. A column of the triangle
 is a run of consecutive stream LLRs, and its part inside a tile lies in at most two
@@ -437,8 +440,11 @@ takes the running position.
 - Walk. The tiles are taken in bands of eighteen columns from the left, and within a band
   from the top. The stream start of a column is kept as a REG word and an offset in it. On
   the first tile of a band it is stepped by the column length, held in the same form, with
-  adders and compares only. Later tiles compute the length of a column from its index by
-  the rule above, so only the word and the offset are kept per column.
+  adders and compares only. Later tiles take the length of their column from one register,
+  which the walk loads with the next column's length by the rule above, and a new tile with
+  the length of the band's first column. Only the word and the offset are kept per column,
+  and the read address does not wait for the rule. The tile checker compares the register
+  with the rule at every step of a later tile.
 - Fill. A tile fills one column per cycle. The REG word holding the end of a column's run
   also holds the start of its run in the next tile. It is kept for each of the eighteen
   columns, and later tiles read one word per column or none. A run that starts in a kept
@@ -457,7 +463,7 @@ takes the running position.
 - Sum. The magnitude sum takes the drained rows, which hold each LLR once, and not the
   store words, some of which are read twice.
 
-At E = 8,192 (T = 128, 35 tiles) a job reads 583 REG words and takes 803 cycles from its
+At E = 8,192 (T = 128, 35 tiles) a job reads 583 REG words and takes 804 cycles from its
 acceptance to ``rrec_done``. The target is 1,100 cycles, and ``make test-rrec`` fails a job of
 E = 8,192 that takes longer.
 
@@ -1200,7 +1206,7 @@ period spent outside the unit, and the shares compose across units:
   has neither enable nor synchronous-reset flops. An enable that fans out to a register bank
   does not.
 - A net between two units with logic at both ends takes 50% at each end.
-- Twenty-five nets are split unevenly, each listed in the SDC with its reason. The sender's
+- Twenty-four nets are split unevenly, each listed in the SDC with its reason. The sender's
   output takes its share and every receiver's input the rest of the period, so the two ends
   of a net add up to the period. The end that gives up time has a few gates or a wire behind
   its port.
@@ -1308,20 +1314,18 @@ two runs are:
      - Area (um2)
      - Worst slack, slow corner (ps)
    * - ``atl_rrec_tile_syn``
-     - 32,201
-     - 4,514
-     - 4,257.6
-     - +88.2 (``read_addr`` port)
+     - 31,558
+     - 4,522
+     - 4,240.4
+     - +217.7 (``read_addr`` port)
    * - ``atl_rrec_core_syn`` ``N_MAX=64``
-     - 34,469
-     - 3,457
-     - 4,481.5
-     - +112.8 (``tile_addr`` port)
+     - 31,028
+     - 3,458
+     - 4,129.2
+     - +84.4 (``rrec_busy`` port)
 
-The core figures were measured before the channel halves got their clock gates. With them,
-the synthesis step of the core's layout run maps it to 31,265 cells in 4,180.0 um2 at
-N_MAX = 64. At N_MAX = 128 the core mapped to 45,082 cells with 4,870 flops before the clock
-gates, over one run.
+At N_MAX = 128 the core mapped to 45,082 cells with 4,870 flops before the channel halves got
+their clock gates, over one run.
 
 The reduced runs leave out what only the full size has:
 
@@ -1444,9 +1448,11 @@ stopped in detailed routing to keep memory for the rate recovery runs.
   runs and ``.ci/run`` shared the machine. The core run (``atl_rrec_core_syn`` at N_MAX = 64,
   31,265 cells with the clock-gated channel halves) had -21.5 ps of WC setup at global
   routing, from the job's E register through the written-map check into the ``tile_start``
-  output, which the SDC gives 75% of the period inside the core. We stopped it in detailed
-  routing to leave memory for the tile run. That path needs work in the RTL before the next
-  run.
+  output, which the SDC gave 75% of the period inside the core. We stopped it in detailed
+  routing to leave memory for the tile run. Since then ``tile_start`` comes from a core flop
+  and the tile takes the length of its column from a register, so neither run holds for this
+  RTL. Before placement under the present SDC, the ``tile_start`` output went from +110.4 to
+  +639.1 ps, now at the logic share, and the ``read_addr`` output from +57.5 to +217.7 ps.
 
 .. list-table::
    :header-rows: 1

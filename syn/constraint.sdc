@@ -152,11 +152,6 @@ split_net atl_rrec_core_syn rrec_busy 0.75 {atl_sched_syn job_rrec_busy}
 # +634.5 ps.
 split_net atl_rrec_tile_syn read_req 0.25 {atl_rrec_core_syn tile_req}
 split_net atl_rrec_tile_syn read_addr 0.20 {atl_rrec_core_syn tile_addr}
-# Tile start, from the core's written-map check of a UCI job (its candidate mask is formed from
-# E), into the tile's phase register and, through one AND with the idle phase, the hold selects
-# of its E and search registers. At 50% the core end missed by 241.8 ps before placement, where
-# the tile end had +564.0 ps.
-split_net atl_rrec_core_syn tile_start 0.25 {atl_rrec_tile_syn start}
 
 # PATH MANAGER
 # Start and list size from SC control flops, the frozen flag from its node pipeline. The
@@ -216,14 +211,16 @@ dict set flop_outputs atl_rrec_syn {}
 
 # RATE RECOVERY CORE AND TILE DEINTERLEAVER
 # The two runs of the rate recovery take the ports of atl_rrec_syn at its budgets. The tile
-# rows and done flag are tile flops, and the job's E and first word are core flops. E meets
-# the tile's E register through its hold mux alone.
+# rows and done flag are tile flops, and the job's E, first word and the tile start are core
+# flops. E meets the tile's E register through its hold mux alone. The start reaches the
+# tile's phase logic and the enable of its E and search registers, so the core end keeps the
+# logic share.
 dict set flop_inputs atl_rrec_core_syn {
   job slot_ctx llr_rvalid llr_written
   row_valid row_llr row_pos row_count tile_done
 }
 dict set flop_outputs atl_rrec_core_syn {job_e}
-dict set flop_inputs atl_rrec_tile_syn {e word_base read_valid}
+dict set flop_inputs atl_rrec_tile_syn {start e word_base read_valid}
 dict set flop_outputs atl_rrec_tile_syn {}
 
 # SLOT SCHEDULER

@@ -209,7 +209,13 @@ module atl_rrec_core
   logic fill_busy;
   logic fill_init;
 
-  assign tile_start = (state == ST_CHECK) && job_uci && !missing;
+  // Registered, so that the written-map check of E ends in the core and the tile's start
+  // logic sees only a clock to output. The tile and the fill start a cycle after the check.
+  always_ff @(posedge clk) begin
+    if (!rst_n) tile_start <= 1'b0;
+    else tile_start <= (state == ST_CHECK) && job_uci && !missing && !job.cancel;
+  end
+
   assign tile_read_enable = state == ST_TILE;
   assign fill_init = ((state == ST_SETUP) && setup_first) || tile_start;
   assign word_valid = llr.rvalid && !job_uci && ((state == ST_READ) || (state == ST_DRAIN));

@@ -189,11 +189,10 @@ module atl_rrec_tile
   store_addr_t word_now;
   offset_t offset_now;
   side_t length_now;
+  side_t column_length;  // of the column at later tiles
   side_t remain;
   offset_t count_now;
   side_t walk_next;
-  side_t column_cap;
-  side_t column_length;
   logic need_low;
   logic need_high;
   logic two_reads;
@@ -212,12 +211,10 @@ module atl_rrec_tile
   assign column_index = band_base + side_t'(column);
   assign next_index = column_index + 1'b1;
 
-  // Lengths of columns j and j + 1
+  // Length of column j + 1
   side_t walk_cap;
 
-  assign column_cap = (column_index < last_cells) ? last_row + 1'b1 : last_row;
-  assign column_length = (column_cap < side - column_index) ? column_cap : side - column_index;
-  assign walk_cap = (next_index < last_cells) ? last_row + 1'b1 : last_row;
+  assign walk_cap  = (next_index < last_cells) ? last_row + 1'b1 : last_row;
   assign walk_next = (walk_cap < side - next_index) ? walk_cap : side - next_index;
 
   always_comb begin
@@ -295,6 +292,12 @@ module atl_rrec_tile
       column_offset[column] <= walk_offset;
     end
     if (fire && (tile == '0) && tile_start) band_rows <= walk_length;
+  end
+
+  // The walk loads the next column's length, or at a new tile that of the band's first and
+  // longest column, because the rule from the column index would lie on the path to read_addr.
+  always_ff @(posedge clk) begin
+    if (fire && column_end) column_length <= tile_end ? rows_of_band : walk_next;
   end
 
   // TILE WALK

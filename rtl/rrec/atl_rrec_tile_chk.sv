@@ -12,6 +12,12 @@ module atl_rrec_tile_chk
     input logic [7:0] last_row,
     input logic [7:0] last_cells,
 
+    input logic walk_fire,
+    input logic [2:0] band,
+    input logic [2:0] tile,
+    input logic [4:0] column,
+    input logic [7:0] column_length,
+
     input logic read_req,
     input logic read_valid,
     input logic step_landed,
@@ -52,6 +58,19 @@ module atl_rrec_tile_chk
       int'(last_row)
   ) + int'(last_row) + int'(last_cells) == int'(e)) && (last_cells >= 8'd1) &&
       (int'(last_cells) <= int'(side) - int'(last_row)));
+
+  // Column j holds min(R + 1, T - j) cells below c and min(R, T - j) from c on
+  function automatic int unsigned rule_length(int unsigned j);
+    int unsigned cap;
+    cap = (j < int'(last_cells)) ? int'(last_row) + 1 : int'(last_row);
+    return (cap < int'(side) - j) ? cap : int'(side) - j;
+  endfunction
+
+  a_later_tile_length :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      walk_fire && (tile != '0) |-> int'(column_length) == rule_length(
+      int'(band) * Lanes + int'(column)
+  ));
 
   // READS AND TILES
   a_data_for_step :
