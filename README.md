@@ -137,8 +137,8 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | The same 64 candidates with both PBCH jobs, first fetch to last record | reported beside 95,000 | 78,298 cycles, every record equal to the model | `make test-top-slot64-pbch` |
 | One PBCH job at L = 8, `SLOT_START` on an idle block to its record | 1,400 cycles | 768 cycles | `make test-latency-pbch` |
 | Fork at L = 2, 4, 8 | at most 5 cycles at L = 8 | 3, 4, 5 cycles | `make test-path` |
-| One UCI job, A = 140, E = 576 (N = 512), L = 8, `SLOT_START` on an idle block with an empty construction cache to its record | 1,400 cycles | 1,300 cycles | `make test-top-latency-uci` |
-| Preparation of a UCI job with E = 8,192, acceptance to the end of rate recovery | 1,100 cycles | 803 cycles (24 jobs at N = 256 and 512) | `make test-rrec` |
+| One UCI job, A = 140, E = 576 (N = 512), L = 8, `SLOT_START` on an idle block with an empty construction cache to its record | 1,400 cycles | 1,301 cycles | `make test-top-latency-uci` |
+| Preparation of a UCI job with E = 8,192, acceptance to the end of rate recovery | 1,100 cycles | 804 cycles (24 jobs at N = 256 and 512) | `make test-rrec` |
 | Rate recovery cells at N_MAX = 512, flat, before placement | | 119,073 (172,514 before its area reduction), 17,336 flops, 2 clock gates, worst slack +104.8 ps | `make synth synth-report SYN_TOP=atl_rrec_syn SYN_PARAMS="N_MAX=512"` |
 | Construction cache miss | about 100 cycles | 45 cycles, DCI and UCI entries alike | `make test-cons` |
 | Bit-exact against the model, single candidates | 2,000 codewords | 2,000 slots, every record equal (every AL, A from 12 to 140, random list size, early termination and escalation), 200 per CI run | `make test-top-bitexact TB_COUNT=2000` |
