@@ -778,6 +778,12 @@ select, has a second crossbar that feeds only the pipeline registers. The f loop
 select flop, stage multiplexer, crossbar, processing element and write. The registered selects
 cost no cycle.
 
+Each processing element takes its inputs from the single-cycle read, the channel or the
+pipeline registers. This select is registered once for every four elements of a path, in
+copies that synthesis keeps apart, so that no single flop drives every input bit ahead of the
+g adders. The checker asserts that every copy follows the pipeline's valid flag and the
+channel read (``a_input_selects``).
+
 The step issue of ``atl_sc`` reads the CRC unit's ``check_idle``, which comes from flops. A
 step issues only with no step in flight and no commit pending, so no map or commit reaches
 the CRC unit in its cycle. An idle that also followed the map and the commit would form a path

@@ -23,6 +23,8 @@ module atl_sc
   localparam int unsigned DirectStage = PeNumLog2 + 1;  // largest single-cycle stage
   localparam int unsigned SlotWidth = $clog2(L_MAX);  // slot index within the build
   localparam int unsigned PhaseWidth = $clog2(PcRegWidth);
+  localparam int unsigned SelectPes = 4;  // PEs per copy of the input select
+  localparam int unsigned SelectCopies = PeNum / SelectPes;
 
   typedef logic [NLog2Width-1:0] stage_t;
   typedef logic [ChunkWidth-1:0] chunk_t;
@@ -117,7 +119,6 @@ module atl_sc
   stage_t pipe_stage;
   op_e pipe_type;
   chunk_t pipe_chunk;
-  logic pipe_chan;
   logic pipe_last;
   logic pipe_node;
   node_e pipe_class;
@@ -313,7 +314,6 @@ module atl_sc
       pipe_stage <= '0;
       pipe_type <= OP_F;
       pipe_chunk <= '0;
-      pipe_chan <= 1'b0;
       pipe_last <= 1'b0;
       pipe_node <= 1'b0;
       pipe_class <= NODE_SPLIT;
@@ -352,7 +352,6 @@ module atl_sc
         pipe_stage <= op_stage;
         pipe_type  <= op_type;
         pipe_chunk <= issue_chunk;
-        pipe_chan  <= op_stage == n_log2;
         pipe_last  <= issue_last;
         pipe_node  <= child_node;
         pipe_class <= child_class;
@@ -485,6 +484,8 @@ module atl_sc
   llr_t [PeNum-1:0] alpha_far_b[L_MAX];
   llr_t [PeNum-1:0] pe_a[L_MAX];
   llr_t [PeNum-1:0] pe_b[L_MAX];
+  logic [L_MAX-1:0][SelectCopies-1:0] take_near;  // copies of !pipe_valid
+  logic [L_MAX-1:0][SelectCopies-1:0] take_chan;  // copies of the channel read flag
   logic [L_MAX-1:0] gclk;
   logic [L_MAX-1:0] path_write;
 
@@ -565,16 +566,35 @@ module atl_sc
       end
     end
 
+    // PE input select
+    // Registered once for every four PEs and kept apart in synthesis, because a single select
+    // flop for every input bit needs a buffer chain that takes much of the cycle ahead of the
+    // g adders.
+    for (genvar c = 0; c < SelectCopies; c++) begin : g_select
+      (* keep *)
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          take_near[p][c] <= 1'b1;
+          take_chan[p][c] <= 1'b0;
+        end else begin
+          take_near[p][c] <= !rd_issue;
+          take_chan[p][c] <= rd_issue && op_stage == n_log2;
+        end
+      end
+    end
+
     always_comb begin
-      if (!pipe_valid) begin
-        pe_a[p] = alpha_near_a[p];
-        pe_b[p] = alpha_near_b[p];
-      end else if (pipe_chan) begin
-        pe_a[p] = chan.data_a;
-        pe_b[p] = chan.data_b;
-      end else begin
-        pe_a[p] = pipe_a;
-        pe_b[p] = pipe_b;
+      for (int unsigned i = 0; i < PeNum; i++) begin
+        if (take_near[p][i/SelectPes]) begin
+          pe_a[p][i] = alpha_near_a[p][i];
+          pe_b[p][i] = alpha_near_b[p][i];
+        end else if (take_chan[p][i/SelectPes]) begin
+          pe_a[p][i] = chan.data_a[i];
+          pe_b[p][i] = chan.data_b[i];
+        end else begin
+          pe_a[p][i] = pipe_a[i];
+          pe_b[p][i] = pipe_b[i];
+        end
       end
     end
 

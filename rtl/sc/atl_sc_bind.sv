@@ -1,7 +1,8 @@
 // Checker binding for the SC controller.
 bind atl_sc atl_sc_chk #(
     .L_MAX(L_MAX),
-    .N_MAX(N_MAX)
+    .N_MAX(N_MAX),
+    .SELECT_COPIES(SelectCopies)
 ) u_atl_sc_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -43,6 +44,8 @@ bind atl_sc atl_sc_chk #(
     .llr_ptr(llr_ptr),
     .read_near(read_near),
     .read_owner(read_owner),
+    .take_near(take_near),
+    .take_chan(take_chan),
     .node_wait(node_wait),
     .node_commit(node_commit),
     .node_commit_pc(node_done_pc),

@@ -2,10 +2,11 @@
 module atl_sc_chk
   import atl_pkg::*;
 #(
-    parameter  int unsigned L_MAX     = 8,
-    parameter  int unsigned N_MAX     = 512,
-    localparam int unsigned Stages    = $clog2(N_MAX),
-    localparam int unsigned SlotWidth = $clog2(L_MAX)
+    parameter  int unsigned L_MAX         = 8,
+    parameter  int unsigned N_MAX         = 512,
+    parameter  int unsigned SELECT_COPIES = 4,
+    localparam int unsigned Stages        = $clog2(N_MAX),
+    localparam int unsigned SlotWidth     = $clog2(L_MAX)
 ) (
     input logic clk,
     input logic rst_n,
@@ -51,6 +52,8 @@ module atl_sc_chk
     input logic [Stages-1:0][SlotWidth-1:0] llr_ptr[L_MAX],
     input logic [PeNumLog2:0] read_near,
     input logic [L_MAX-1:0] read_owner[L_MAX],
+    input logic [L_MAX-1:0][SELECT_COPIES-1:0] take_near,
+    input logic [L_MAX-1:0][SELECT_COPIES-1:0] take_chan,
 
     // Node hand-off and node state
     input logic node_wait,
@@ -196,6 +199,24 @@ module atl_sc_chk
     end
   end
 
+  // Every copy of the PE input select follows the pipeline valid and the channel read
+  logic chan_read_q;
+  logic inputs_match;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) chan_read_q <= 1'b0;
+    else chan_read_q <= chan_en;
+  end
+
+  always_comb begin
+    inputs_match = 1'b1;
+    for (int unsigned p = 0; p < L_MAX; p++) begin
+      for (int unsigned c = 0; c < SELECT_COPIES; c++) begin
+        if (take_near[p][c] != !pipe_valid || take_chan[p][c] != chan_read_q) inputs_match = 1'b0;
+      end
+    end
+  end
+
   logic origins_live;
 
   always_comb begin
@@ -307,6 +328,8 @@ module atl_sc_chk
   assert property (@(posedge clk) disable iff (!rst_n) reading |-> fresh);
   a_read_selects :
   assert property (@(posedge clk) disable iff (!rst_n) selects_match);
+  a_input_selects :
+  assert property (@(posedge clk) disable iff (!rst_n) inputs_match);
 
   // FORMAL TWINS
   // The ownership properties that the core proofs close, in the proofs' own form. The record
