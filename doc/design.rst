@@ -366,7 +366,7 @@ Units
    * - ``atl_out``
      - Record writes, up to four outstanding, PBCH payload recovery, status FIFO
      - 128-word status FIFO in flops, with one spare slot that keeps ``STATUS_POP`` off its
-       write enables
+       write enables and a head register that drives ``stat_data``
    * - ``atl_pwr``
      - Clock enables, list size and escalation decisions, Q-channel
      - Flops
@@ -1143,12 +1143,14 @@ Synthesis
 
 ``make synth`` runs the synthesis step of the OpenROAD flow on ``SYN_TOP`` at the size that
 ``SYN_PARAMS`` gives. A unit is synthesized through its wrapper (``atl_regs_syn`` and so on)
-and mapped flat. ``atl_top`` is mapped module by module, because the final ABC pass does not
-get through the flat netlist of the whole block within an hour. ``make synth-report`` times
-the netlist with OpenSTA at the slow corner under the same SDC and prints the cells, flops,
-macros, area and worst path of every unit. With ``SYN_HIER=1`` a unit wrapper is mapped with
-every module kept, in a work folder of its own, and the report adds the cells, flops and area
-of each module instance.
+and mapped flat, except for ``atl_load_reg``, the head register of the status FIFO. It is kept
+as a module of its own, because ABC maps without input arrival times and would otherwise fold
+the late ``stat_pop`` load enable into the read select in front of the register. ``atl_top``
+is mapped module by module, because the final ABC pass does not get through the flat netlist
+of the whole block within an hour. ``make synth-report`` times the netlist with OpenSTA at
+the slow corner under the same SDC and prints the cells, flops, macros, area and worst path
+of every unit. With ``SYN_HIER=1`` a unit wrapper is mapped with every module kept, in a work
+folder of its own, and the report adds the cells, flops and area of each module instance.
 
 The report times data pins only, so the paths from ``rst_n`` into the units are not in it.
 They are timed in the layouts, once the reset is buffered.
@@ -1371,7 +1373,11 @@ tables further down hold the runs under the earlier SDC, which no longer sign of
   enable of the full status FIFO into its words. The status FIFO now has a spare slot, so the
   write pointer never names a held word and the pop reaches only the pointers. The second run (``76fdeeb``) was at -8.0 ps of WC setup at global routing, from the read pointer
   through the 129-word read select into ``stat_data``, and its detailed route was killed by
-  the kernel for lack of memory.
+  the kernel for lack of memory. The read select now ends at a head register, so
+  ``stat_data`` comes straight from flops and the register file takes it at the flop share.
+  Taken to placement only (ideal clock, estimated wires), the run has +11.2 ps of WC setup,
+  on ``res_idle`` at its 75% output share, with ``stat_data`` at +544.1 ps and ``stat_pop``
+  at +96.3 ps. No complete run has been made since.
 - The register run fails WC setup by 20.4 ps, from ``rst_n`` through the reset buffer tree
   into a slot context flop. Its reset is a port of the block at 40% of the period with the
   skew allowance, and the tree to about 1,500 flops takes the rest. The slot contexts now

@@ -23,6 +23,7 @@ rtl/if/atl_surv_if.sv
 rtl/lib/atl_clkgate.sv
 rtl/lib/atl_sync2.sv
 rtl/lib/atl_fifo.sv
+rtl/lib/atl_load_reg.sv
 rtl/lib/atl_fakeram_256x128.sv
 rtl/lib/atl_fakeram7_128x64.sv
 rtl/lib/atl_ram_1p.sv

@@ -237,14 +237,14 @@ dict set flop_outputs atl_sched_syn {dec_abort res_addr res_payload res_tail}
 
 # REGISTERS
 # Slot status and events from scheduler, LLR store and result writer flops, the status queue
-# level, and the power unit's stopped flop. The status head and empty flag are logic in the
-# result writer.
+# level and head register, and the power unit's stopped flop. The status empty flag is logic
+# in the result writer.
 dict set flop_inputs atl_regs_syn {
   stopped
   slot_ctx_busy slot_half_sealed slot_release_valid slot_release_ctx
   evt_stream_err evt_desc_err evt_invalid evt_llr_missing evt_budget evt_slot_done
   evt_escalated evt_dci_found evt_result_err evt_fifo_overflow
-  stat_level
+  stat_level stat_data
 }
 dict set flop_outputs atl_regs_syn {}
 

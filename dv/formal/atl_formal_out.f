@@ -7,6 +7,7 @@ atl_stat_if.sv
 atl_evt_if.sv
 atl_pwr_if.sv
 atl_fifo.sv
+atl_load_reg.sv
 atl_out_pbch.sv
 atl_out.sv
 atl_out_chk_pkg.sv

@@ -383,6 +383,59 @@ module atl_formal_out
     end
   end
 
+  // STATUS HEAD
+  // stat.data must be the word that the read select of the status FIFO gives at its read
+  // pointer, with the valid bit, or zero when the FIFO is empty. Induction needs the write
+  // pointer tied to the read pointer and level, because the spare slot takes every offered word.
+  localparam int unsigned StatusSlots = StatusFifoDepth + 1;
+  localparam int unsigned StatusPtrWidth = $clog2(StatusSlots);
+
+  logic [InfoWidth-1:0] status_mem[StatusSlots];
+  logic [StatusPtrWidth-1:0] status_read;
+  logic [StatusPtrWidth-1:0] status_write;
+  logic [LevelWidth-1:0] status_level;
+  logic [StatusPtrWidth:0] status_write_sum;
+  logic [InfoWidth-1:0] status_stored;
+  logic [31:0] status_word;
+  logic status_ptrs_match;
+
+  assign status_mem = u_out.u_status_fifo.mem;
+  assign status_read = u_out.u_status_fifo.read_ptr;
+  assign status_write = u_out.u_status_fifo.write_ptr;
+  assign status_level = u_out.u_status_fifo.level;
+  assign status_write_sum = (StatusPtrWidth + 1)'(status_read) + (StatusPtrWidth + 1)'(status_level);
+  assign status_stored = status_mem[status_read];
+
+  always_comb begin
+    status_word = '0;
+    if (status_level != '0) begin
+      status_word[31] = 1'b1;
+      status_word[23:16] = status_stored[20:13];
+      status_word[14] = status_stored[InfoUci];
+      status_word[13] = status_stored[InfoPbch];
+      status_word[12:0] = status_stored[12:0];
+    end
+  end
+
+  always_comb begin
+    status_ptrs_match = status_level <= LevelWidth'(StatusFifoDepth);
+    status_ptrs_match &= status_read < StatusPtrWidth'(StatusSlots);
+    status_ptrs_match &= status_write < StatusPtrWidth'(StatusSlots);
+    if (status_write_sum < (StatusPtrWidth + 1)'(StatusSlots)) begin
+      status_ptrs_match &= (StatusPtrWidth + 1)'(status_write) == status_write_sum;
+    end else begin
+      status_ptrs_match &= (StatusPtrWidth + 1)'(status_write) ==
+          status_write_sum - (StatusPtrWidth + 1)'(StatusSlots);
+    end
+  end
+
+  always_comb begin
+    if (rst_n && !Live) begin
+      a_status_ptrs : assert (status_ptrs_match);
+      a_status_head : assert (stat.data == status_word);
+    end
+  end
+
   // REACH
   // A reset with records in flight is followed by another record's response.
   logic abandoned_q = 1'b0;

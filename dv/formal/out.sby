@@ -39,6 +39,7 @@ atl_formal_out.f
 ../../rtl/if/atl_evt_if.sv
 ../../rtl/if/atl_pwr_if.sv
 ../../rtl/lib/atl_fifo.sv
+../../rtl/lib/atl_load_reg.sv
 ../../rtl/out/atl_out_pbch.sv
 ../../rtl/out/atl_out.sv
 ../../rtl/out/atl_out_chk_pkg.sv

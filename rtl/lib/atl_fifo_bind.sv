@@ -1,6 +1,8 @@
 // Checker binding for the flop FIFO.
 bind atl_fifo atl_fifo_chk #(
     .DEPTH(DEPTH),
+    .WIDTH(WIDTH),
+    .HEAD_REGISTER(HEAD_REGISTER),
     .LevelWidth(LevelWidth)
 ) u_atl_fifo_chk (
     .clk(clk),
@@ -9,6 +11,8 @@ bind atl_fifo atl_fifo_chk #(
     .in_ready(in_ready),
     .out_valid(out_valid),
     .out_ready(out_ready),
+    .out_data(out_data),
+    .stored_head(mem[read_ptr]),
     .full(full),
     .empty(empty),
     .level(level)

@@ -1,6 +1,8 @@
 // Assertions for the flop FIFO.
 module atl_fifo_chk #(
     parameter int unsigned DEPTH = 4,
+    parameter int unsigned WIDTH = 8,
+    parameter bit HEAD_REGISTER = 1'b0,
     parameter int unsigned LevelWidth = 3
 ) (
     input logic clk,
@@ -9,6 +11,8 @@ module atl_fifo_chk #(
     input logic in_ready,
     input logic out_valid,
     input logic out_ready,
+    input logic [WIDTH-1:0] out_data,
+    input logic [WIDTH-1:0] stored_head,  // the word at the read pointer
     input logic full,
     input logic empty,
     input logic [LevelWidth-1:0] level
@@ -50,5 +54,15 @@ module atl_fifo_chk #(
 
   a_valid_is_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == !empty);
+
+  // HEAD REGISTER
+  if (HEAD_REGISTER) begin : g_head
+    a_head_word :
+    assert property (@(posedge clk) disable iff (!rst_n) out_data == (empty ? '0 : stored_head));
+  end else begin : g_select
+    // Without the head register out_data is the read select itself.
+    logic head_unused;
+    assign head_unused = ^{out_data, stored_head};
+  end
 
 endmodule

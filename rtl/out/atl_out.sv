@@ -228,11 +228,13 @@ module atl_out
   logic  status_full_unused;
 
   // The pop comes late in the cycle from the register file, so the spare slot keeps it off
-  // the write enables of all 128 words.
+  // the write enables of all 128 words. The head register ends the 129-word read select at a
+  // flop, because the register file takes stat.data through its own read select.
   atl_fifo #(
       .DEPTH(StatusFifoDepth),
       .WIDTH(InfoWidth),
-      .SPARE_ENTRY(1'b1)
+      .SPARE_ENTRY(1'b1),
+      .HEAD_REGISTER(1'b1)
   ) u_status_fifo (
       .clk(clk),
       .rst_n(rst_n),
@@ -247,17 +249,17 @@ module atl_out
       .level(stat.level)
   );
 
+  // The head reads zero while the FIFO is empty, so every bit of the word is a flop or a
+  // constant.
   always_comb begin
     stat.data = '0;
-    if (status_valid) begin
-      stat.data.valid = 1'b1;
-      stat.data.uci = status_head.uci;
-      stat.data.pbch = status_head.pbch;
-      stat.data.seq = status_head.seq;
-      stat.data.rnti_idx = status_head.rnti_idx;
-      stat.data.status = status_head.status;
-      stat.data.entry = status_head.entry;
-    end
+    stat.data.valid = status_valid;
+    stat.data.uci = status_head.uci;
+    stat.data.pbch = status_head.pbch;
+    stat.data.seq = status_head.seq;
+    stat.data.rnti_idx = status_head.rnti_idx;
+    stat.data.status = status_head.status;
+    stat.data.entry = status_head.entry;
   end
 
   // EVENTS

@@ -229,6 +229,9 @@ module tb_atl_out;
     check(stat.empty == (expect_fifo.size() == 0), "status FIFO empty flag");
     check(stat.level == 8'(expect_fifo.size()), $sformatf(
           "status FIFO level %0d, expected %0d", stat.level, expect_fifo.size()));
+    check(32'(stat.data) == (expect_fifo.size() != 0 ? expect_fifo[0] : 32'd0), $sformatf(
+          "status head 0x%08h, expected 0x%08h", 32'(stat.data),
+          expect_fifo.size() != 0 ? expect_fifo[0] : 32'd0));
     check(res.idle == (sent.size() == 0), "idle when nothing is in flight");
     check(
         !pwr.out_busy == (sent.size() == 0 && !res.valid && !evt.result_err &&
