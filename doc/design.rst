@@ -51,7 +51,10 @@ stages, each holding at most one job:
 
 - Prepare. ``atl_rrec`` and ``atl_cons`` take the job through separate handshakes and work in
   parallel. Rate recovery fills the channel half that the decoding job does not read, and
-  construction returns a cache entry.
+  construction returns a cache entry. Each ready comes straight from a flop of its unit, set
+  for the cycles in which the unit is idle and low in the first cycle after reset. The
+  scheduler offers no job under a cancel or in that first cycle. Neither unit takes a job in
+  reset, and construction also refuses one under a cancel.
 - Decode. ``atl_core`` decodes from the channel half and the cache entry. A job that fails at
   L = 2 and meets the escalation rule is decoded again at L = 8 from the same inputs.
 - Report. The scheduler walks the job's entries, one record per cycle, and ``atl_out`` writes
@@ -1214,7 +1217,7 @@ period spent outside the unit, and the shares compose across units:
   has neither enable nor synchronous-reset flops. An enable that fans out to a register bank
   does not.
 - A net between two units with logic at both ends takes 50% at each end.
-- Twenty-four nets are split unevenly, each listed in the SDC with its reason. The sender's
+- Twenty-two nets are split unevenly, each listed in the SDC with its reason. The sender's
   output takes its share and every receiver's input the rest of the period, so the two ends
   of a net add up to the period. The end that gives up time has a few gates or a wire behind
   its port.

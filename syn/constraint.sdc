@@ -127,11 +127,6 @@ split_net atl_regs_syn stat_pop 0.35 {atl_out_syn stat_pop}
 # Slot start, the pending start flops masked by the scheduler's busy flags, into the scheduler
 # and the LLR store
 split_net atl_regs_syn slot_start 0.70 {atl_sched_syn slot_start atl_llrbuf_syn slot_start}
-# Construction and rate recovery ready, gated by the cancel and the reset, into the
-# scheduler's wait flags
-split_net atl_cons_syn cons_ready 0.25 {atl_sched_syn job_cons_ready}
-split_net atl_rrec_syn rrec_ready 0.30 {atl_sched_syn job_rrec_ready}
-split_net atl_rrec_core_syn rrec_ready 0.30 {atl_sched_syn job_rrec_ready}
 # Enable of the rate recovery output registers, a compare of the SC read pipeline that fans
 # out to the hold muxes of every channel register
 split_net atl_sc_syn chan_en 0.40 {atl_rrec_syn chan_en atl_rrec_core_syn chan_en}
@@ -224,10 +219,10 @@ dict set flop_inputs atl_rrec_tile_syn {start e word_base read_valid}
 dict set flop_outputs atl_rrec_tile_syn {}
 
 # SLOT SCHEDULER
-# Slot contexts, unit done flags and entry, SC result, power hold and LLR written map
+# Slot contexts, unit ready and done flags and entry, SC result, power hold and LLR written map
 dict set flop_inputs atl_sched_syn {
   slot_ctx
-  job_rrec_done job_rrec_llr_missing job_cons_done job_cons_entry
+  job_rrec_ready job_rrec_done job_rrec_llr_missing job_cons_ready job_cons_done job_cons_entry
   dec_done dec_result
   pwr_hold
   llr_written

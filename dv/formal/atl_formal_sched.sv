@@ -187,8 +187,10 @@ module atl_formal_sched
 
   // RATE RECOVERY AND CONSTRUCTION
   // Each takes one job at a time and ends it with one done pulse, or drops it on a cancel.
+  // Ready is free while the unit is idle, a cancel included.
   logic rrec_busy_q;
   logic cons_busy_q;
+  logic past_reset_q;
 
   assign job.rrec_ready = !rrec_busy_q && rrec_ready_free;
   assign job.rrec_done = rrec_busy_q && rrec_finish;
@@ -197,7 +199,7 @@ module atl_formal_sched
   assign job.rrec_below_floor = job.rrec_done && rrec_floor_free;
   assign job.rrec_busy = rrec_busy_q;
 
-  assign job.cons_ready = !cons_busy_q && !job.cancel && cons_ready_free;
+  assign job.cons_ready = !cons_busy_q && cons_ready_free;
   assign job.cons_done = cons_busy_q && cons_finish;
   assign job.cons_entry = cons_entry_free;
   assign job.cons_busy = cons_busy_q;
@@ -211,6 +213,16 @@ module atl_formal_sched
       else if (job.rrec_done || job.cancel) rrec_busy_q <= 1'b0;
       if (job.cons_valid && job.cons_ready) cons_busy_q <= 1'b1;
       else if (job.cons_done || job.cancel) cons_busy_q <= 1'b0;
+    end
+  end
+
+  // No job is offered under a cancel or in the first cycle after reset
+  always_ff @(posedge clk) past_reset_q <= !rst_n;
+
+  always_comb begin
+    if (rst_n) begin
+      if (job.cancel) a_no_offer_in_cancel : assert (!job.rrec_valid && !job.cons_valid);
+      if (past_reset_q) a_no_offer_after_reset : assert (!job.rrec_valid && !job.cons_valid);
     end
   end
 

@@ -78,6 +78,8 @@ module atl_cons
   // CONTROL AND CACHE TAGS
 
   state_e state;
+  state_e state_next;
+  logic ready_q;  // idle, but low in the first cycle after reset
   logic key_uci;
   k_t key_k;
   e_t key_e;
@@ -106,12 +108,14 @@ module atl_cons
   logic touch;
   entry_idx_t touch_entry;
 
-  assign job.cons_ready = state == ST_IDLE && !job.cancel;
+  // Ready is driven straight from a flop for the scheduler's port budget, so the cancel is
+  // applied to the accept instead.
+  assign job.cons_ready = ready_q;
   assign job.cons_busy = state != ST_IDLE;
   assign job.cons_done = done_q;
   assign job.cons_entry = done_entry;
 
-  assign accept = job.cons_valid && job.cons_ready;
+  assign accept = job.cons_valid && ready_q && !job.cancel;
   assign cancel_active = job.cancel && state != ST_IDLE;
 
   // Entries dropped in this cycle count as free
@@ -159,9 +163,28 @@ module atl_cons
   assign touch = (state == ST_LOOKUP && !job.cancel && hit) || build_finish;
   assign touch_entry = build_finish ? build_entry : hit_entry;
 
+  // Next state
+  always_comb begin
+    state_next = state;
+    if (cancel_active) begin
+      state_next = ST_IDLE;
+    end else begin
+      case (state)
+        ST_IDLE: if (accept) state_next = ST_LOOKUP;
+        ST_LOOKUP: begin
+          if (hit) state_next = ST_IDLE;
+          else if (victim_found) state_next = ST_BUILD;
+        end
+        ST_BUILD: if (build_finish) state_next = ST_IDLE;
+        default: state_next = ST_IDLE;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= ST_IDLE;
+      ready_q <= 1'b0;
       key_uci <= 1'b0;
       key_k <= '0;
       key_e <= '0;
@@ -170,6 +193,8 @@ module atl_cons
       done_q <= 1'b0;
       done_entry <= '0;
     end else begin
+      state <= state_next;
+      ready_q <= state_next == ST_IDLE;
       done_q <= 1'b0;
       if (accept) begin
         key_uci <= job.job.uci;
@@ -178,30 +203,14 @@ module atl_cons
         key_rm  <= job.job.rm;
       end
 
-      if (cancel_active) begin
-        state <= ST_IDLE;
-      end else begin
-        case (state)
-          ST_IDLE: if (accept) state <= ST_LOOKUP;
-          ST_LOOKUP: begin
-            if (hit) begin
-              state <= ST_IDLE;
-              done_q <= 1'b1;
-              done_entry <= hit_entry;
-            end else if (victim_found) begin
-              state <= ST_BUILD;
-              build_entry <= victim;
-            end
-          end
-          ST_BUILD: begin
-            if (build_finish) begin
-              state <= ST_IDLE;
-              done_q <= 1'b1;
-              done_entry <= build_entry;
-            end
-          end
-          default: state <= ST_IDLE;
-        endcase
+      if (state == ST_LOOKUP && !job.cancel && hit) begin
+        done_q <= 1'b1;
+        done_entry <= hit_entry;
+      end
+      if (build_start) build_entry <= victim;
+      if (build_finish) begin
+        done_q <= 1'b1;
+        done_entry <= build_entry;
       end
     end
   end

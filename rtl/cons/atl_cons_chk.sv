@@ -64,13 +64,16 @@ module atl_cons_chk
   localparam int unsigned ChunkNum = NMax / ChunkLanes;
 
   logic accept;
+  logic past_reset;  // rst_n was low at the edge before
   logic pending;  // accepted, neither done nor cancelled
   logic [NMaxLog2:0] info_count;
   logic [NMaxLog2:0] pc_count;
   logic [NMaxLog2:0] chunk_count;
   logic [7:0] wait_cycles;
 
-  assign accept = cons_valid && cons_ready;
+  assign accept = cons_valid && cons_ready && !cancel;
+
+  always_ff @(posedge clk) past_reset <= !rst_n;
 
   // Failures are counted, so a testbench that raises the error limit can report them. Only the
   // first few are printed to keep a broken run readable.
@@ -108,9 +111,19 @@ module atl_cons_chk
   end
 
   // HANDSHAKES
+  // Ready is the registered idle flag, low in the first cycle after reset. A cancel does not
+  // drop it, and the accept excludes the cancel instead.
   a_ready_only_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) cons_ready == (!cons_busy && !cancel))
+  assert property (@(posedge clk) disable iff (!rst_n) cons_ready == (!cons_busy && !past_reset))
   else fail("a_ready_only_idle");
+
+  a_no_start_unless_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) !cons_busy && !accept |=> !cons_busy)
+  else fail("a_no_start_unless_accept");
+
+  a_start_on_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |=> cons_busy)
+  else fail("a_start_on_accept");
 
   a_busy_while_pending :
   assert property (@(posedge clk) disable iff (!rst_n) cons_busy |-> pending)

@@ -4,7 +4,9 @@ interface atl_job_if;
 
   job_t job;  // stable while either valid is high
 
-  // Separate handshakes, so each unit takes the job when it is free
+  // Separate handshakes, so each unit takes the job when it is free. Each ready comes straight
+  // from a flop of its unit and is low in the first cycle after reset. Valid is never raised
+  // with the cancel or in that cycle.
   logic rrec_valid;
   logic rrec_ready;
   logic cons_valid;

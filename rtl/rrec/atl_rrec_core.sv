@@ -62,8 +62,7 @@ module atl_rrec_core
   logic accept;
   logic finish;
 
-  assign job.rrec_ready = (state == ST_IDLE) && (outstanding == '0) && rst_n;
-  assign accept = job.rrec_valid && job.rrec_ready;
+  assign accept = job.rrec_valid && job.rrec_ready && rst_n;
   assign job.rrec_busy = state != ST_IDLE;
 
   // A PBCH job is gathered as AL 8 in a one-symbol non-interleaved CORESET based at its first
@@ -279,6 +278,31 @@ module atl_rrec_core
       end
     end
   end
+
+  // READY
+  // Ready comes straight from a flop for the scheduler's budget. It is set for every cycle in
+  // which the controller is idle with no read outstanding, so its next value repeats the
+  // transitions above and the read count, and must follow any change to them.
+  logic ready_q;
+  logic idle_next;
+
+  always_comb begin
+    case (state)
+      ST_IDLE: idle_next = !accept;
+      ST_CHECK: idle_next = job.cancel || missing;
+      ST_SETUP, ST_RANK, ST_READ, ST_TILE: idle_next = job.cancel;
+      ST_DRAIN: idle_next = job.cancel || finish;
+      default: idle_next = 1'b1;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ready_q <= 1'b0;
+    else ready_q <= idle_next && outstanding + OutstandingWidth'(llr.req)
+        - OutstandingWidth'(llr.rvalid) == '0;
+  end
+
+  assign job.rrec_ready = ready_q;
 
   // CHANNEL FILL
   atl_rrec_fill #(

@@ -152,6 +152,16 @@ module atl_sched_chk
   ));
 
   // PREPARATION HANDSHAKES
+  // Each ready is its unit's registered idle flag, with no cancel or reset term. The
+  // scheduler offers no job under a cancel or in the first cycle after reset, so a handshake
+  // below is taken on valid and ready alone.
+  a_no_offer_in_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n) cancel |-> !rrec_valid && !cons_valid);
+
+  a_no_offer_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_reset |-> !rrec_valid && !cons_valid);
+
   a_rrec_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       rrec_valid && !rrec_ready |=> rrec_valid || cancel);

@@ -249,8 +249,7 @@ module tb_atl_cons;
     job.cons_lock = value;
   endtask
 
-  // Presents the job and returns at the negedge after the accepting edge
-  task automatic offer(int c, output int unsigned accept_cycle);
+  function automatic job_t job_of(int c);
     job_t value;
     value = '0;
     value.uci = case_uci[c];
@@ -260,7 +259,12 @@ module tb_atl_cons;
     value.e = e_t'(case_e[c]);
     value.rm.n_log2 = NLog2Width'(case_n_log2[c]);
     value.rm.mode = rm_mode_e'(case_mode[c]);
-    job.job = value;
+    return value;
+  endfunction
+
+  // Presents the job and returns at the negedge after the accepting edge
+  task automatic offer(int c, output int unsigned accept_cycle);
+    job.job = job_of(c);
     job.cons_valid = 1'b1;
     while (!job.cons_ready) @(negedge clk);
     accept_cycle = cycle;
@@ -674,6 +678,59 @@ module tb_atl_cons;
     check_cached();
   endtask
 
+  // A job held through reset is taken only from the second cycle after it, and a job offered
+  // under a cancel is not taken at all
+  task automatic test_refusals();
+    int c;
+    int entry;
+    int unsigned cycles;
+    int unsigned accept_cycle;
+    $display("refusals: a job offered in reset, right after it and under a cancel");
+    c = find_case(40, 2);
+    rst_n = 1'b0;
+    job.job = job_of(c);
+    job.cons_valid = 1'b1;
+    repeat (3) begin
+      @(negedge clk);
+      check(!job.cons_ready && !job.cons_busy, "ready or busy in reset");
+    end
+    rst_n = 1'b1;
+    model_reset();
+    #1;
+    check(!job.cons_ready, "ready in the first cycle after reset");
+    @(negedge clk);
+    check(!job.cons_busy, "job taken in the first cycle after reset");
+    check(job.cons_ready, "not ready in the second cycle after reset");
+    accept_cycle = cycle;
+    @(negedge clk);
+    job.cons_valid = 1'b0;
+    check(job.cons_busy, "job not taken in the second cycle after reset");
+    wait_done(accept_cycle, entry, cycles);
+    check(entry == 0 && cycles > HitCycles, $sformatf(
+          "job taken after reset: entry %0d after %0d cycles", entry, cycles));
+    if (entry >= 0) begin
+      model_touch(entry, c);
+      check_entry(c, entry);
+    end
+
+    // The idle unit stays ready under the cancel
+    job.job = job_of(c);
+    job.cons_valid = 1'b1;
+    job.cancel = 1'b1;
+    repeat (3) begin
+      @(negedge clk);
+      check(job.cons_ready && !job.cons_busy && !job.cons_done, "job taken under a cancel");
+    end
+    job.cancel = 1'b0;
+    accept_cycle = cycle;
+    @(negedge clk);
+    job.cons_valid = 1'b0;
+    check(job.cons_busy, "job not taken after the cancel");
+    wait_done(accept_cycle, entry, cycles);
+    check(entry == 0 && cycles == HitCycles, $sformatf(
+          "job taken after the cancel: entry %0d after %0d cycles", entry, cycles));
+  endtask
+
   // Reads with idle cycles between them, and decodes abandoned part way and restarted on
   // another entry, as after an abort
   task automatic test_reads();
@@ -763,6 +820,7 @@ module tb_atl_cons;
     test_locks();
     test_invalidate();
     test_cancel();
+    test_refusals();
     test_reads();
     test_soak();
     if (build_count != 0) begin
