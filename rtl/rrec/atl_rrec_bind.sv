@@ -11,6 +11,7 @@ bind atl_rrec atl_rrec_chk #(
     .rrec_llr_missing(job.rrec_llr_missing),
     .rrec_busy(job.rrec_busy),
     .cancel(job.cancel),
+    .outstanding(u_core.outstanding),
     .duration(u_core.geometry.duration),
     .bundle(u_core.geometry.bundle),
     .interleaved(u_core.geometry.interleaved),

@@ -14,6 +14,7 @@ module atl_rrec_chk
     input logic rrec_llr_missing,
     input logic rrec_busy,
     input logic cancel,
+    input logic [2:0] outstanding,  // LLR reads in flight
     input logic [1:0] duration,
     input logic [2:0] bundle,
     input logic interleaved,
@@ -69,6 +70,11 @@ module atl_rrec_chk
 
   a_ready_only_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) rrec_ready |-> !rrec_busy);
+
+  // Ready is registered from the controller's next state, so it must follow the state it repeats
+  a_ready_is_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || past_reset)
+      rrec_ready == (!rrec_busy && outstanding == '0));
 
   a_done_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) rrec_done |=> !rrec_done);
