@@ -1203,7 +1203,10 @@ the specification leaves it free. After the slot the test checks the following:
 - ``IRQ_STATUS`` holds exactly ``SLOT_DONE``, ``STATUS_AVAIL`` and the found cause of each kind
   of record the model expects as found (``DCI_FOUND``, ``PBCH_FOUND`` and ``UCI_FOUND``).
 
-The make target adds a wall-clock limit (``GATE_TIMEOUT``, one hour).
+The make target adds a wall-clock limit (``GATE_TIMEOUT``, one hour). A write channel at X
+never completes a burst, so the record test stops waiting for records and fails once the
+control outputs have stayed unknown for 256 cycles. Both tests print a line every 1,000
+cycles (``+progress=N``, 0 for none) and flush their output, because Icarus buffers it.
 
 The default netlist is the full-size one with an AL 4 candidate (``GATE_AL=2``, N = 512, L = 8).
 The reduced netlist at L_MAX = 2 and N_MAX = 256 takes

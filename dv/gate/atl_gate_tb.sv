@@ -12,6 +12,7 @@ module atl_gate_tb;
   localparam int LlrsPerCce = 108;
   localparam int ResetCycles = 8;
   localparam int ResetWatchCycles = 256;  // cycles of the X check after reset
+  localparam int UnknownStopCycles = 256;  // unknown control outputs that end the record wait
 
   localparam logic [11:0] RegId = 12'h000;
   localparam logic [11:0] RegStatus = 12'h008;
@@ -169,6 +170,7 @@ module atl_gate_tb;
   int failed;
   longint cycle;
   longint max_cycles = 200_000;
+  longint progress_cycles = 1000;
   string test_name;
 
   task automatic note(input bit ok, input string message);
@@ -176,12 +178,14 @@ module atl_gate_tb;
     else begin
       failed++;
       if (failed <= 20) $display("cycle %0d: FAIL %s", cycle, message);
+      $fflush;
     end
   endtask
 
   task automatic finish();
     $display("gate %s: %0d cycles", test_name, cycle);
     $display("%0d passed, %0d failed", passed, failed);
+    $fflush;
     if (failed > 0 || passed == 0) $fatal(1, "gate %s: FAIL", test_name);
     $display("gate %s: PASS", test_name);
     $finish;
@@ -204,6 +208,8 @@ module atl_gate_tb;
   bit watch_controls;
   int samples;
   int unknown_samples;
+  int unknown_run;  // samples since the outputs were last all known
+  longint unknown_since;
 
   wire [11:0] controls = {
     pready,
@@ -225,9 +231,11 @@ module atl_gate_tb;
     if (watch_controls) samples++;
     if (watch_controls && ^controls === 1'bx) begin
       unknown_samples++;
+      if (unknown_run == 0) unknown_since = cycle;
+      unknown_run++;
       if (unknown_samples <= 10)
         $display("cycle %0d: control outputs %b (in the order of controls)", cycle, controls);
-    end
+    end else unknown_run = 0;
   end
 
   // RESET
@@ -523,6 +531,17 @@ module atl_gate_tb;
     end
   end
 
+  // PROGRESS
+  // Icarus buffers its output, so each line is flushed and a slow netlist run shows how far
+  // it got when the wall-clock limit stops it.
+  always @(posedge clk) begin
+    if (progress_cycles > 0 && cycle > 0 && cycle % progress_cycles == 0) begin
+      $display("cycle %0d: %0d records written, control outputs %b", cycle, records_seen,
+               controls);
+      $fflush;
+    end
+  end
+
   // TESTS
   int reset_reads;
 
@@ -738,12 +757,21 @@ module atl_gate_tb;
     note(reg_count > 0 && reg_offset[reg_count-1] == RegSlotStart,
          "SLOT_START is not the last register write of the slot");
     $display("cycle %0d: slot started", cycle);
+    $fflush;
 
     // Records and slot end
+    // A write channel at X never completes a burst, so the wait ends once the control outputs
+    // have stayed unknown for UnknownStopCycles instead of running into the watchdog.
     waited = 0;
-    while (records_seen < expect_count && waited < max_cycles) begin
+    while (records_seen < expect_count && waited < max_cycles &&
+           unknown_run < 2 * UnknownStopCycles) begin
       @(posedge clk);
       waited++;
+    end
+    if (unknown_run >= 2 * UnknownStopCycles) begin
+      note(0, $sformatf("control outputs unknown since cycle %0d (%b), %0d of %0d records written",
+                        unknown_since, controls, records_seen, expect_count));
+      finish();
     end
     waited = 0;
     forever begin
@@ -810,6 +838,7 @@ module atl_gate_tb;
     int limit;
     if (!$value$plusargs("test=%s", test_name)) test_name = "reset";
     if ($value$plusargs("max_cycles=%d", limit)) max_cycles = longint'(limit);
+    if ($value$plusargs("progress=%d", limit)) progress_cycles = longint'(limit);
     $display("gate test %s", test_name);
     if (test_name == "reset") test_reset();
     else if (test_name == "record") test_record();
