@@ -168,11 +168,22 @@ module atl_rrec_fill_window
     assign slot_lane[w] = SlotWidth'(w) - first_slot;
   end
 
+  // The values are reset because the store's clear reads them through logic that keeps an
+  // unknown value unknown in a simulation from X, although a clear ignores them.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_value <= '0;
+    end else if (s1_valid) begin
+      for (int w = 0; w < SlotNum; w++) begin
+        s2_value[w] <= (slot_lane[w] < SlotWidth'(Lanes)) ? s1_lane[slot_lane[w]] : '0;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (s1_valid) begin
       for (int w = 0; w < SlotNum; w++) begin
         s2_used[w]  <= slot_lane[w] < SlotWidth'(s1_count);
-        s2_value[w] <= (slot_lane[w] < SlotWidth'(Lanes)) ? s1_lane[slot_lane[w]] : '0;
         s2_in_a[w]  <= SlotWidth'(w) >= first_slot;
       end
       s2_hot_a <= BlockNum'(1) << block_a;

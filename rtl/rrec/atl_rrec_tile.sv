@@ -485,8 +485,13 @@ module atl_rrec_tile
     end
   end
 
+  // Reset although every tile loads them at its first row: synthesis builds the first-row
+  // select so that an unknown start value stays unknown in a simulation from X.
   always_ff @(posedge clk) begin
-    if (drain_fire) begin
+    if (!rst_n) begin
+      row_index <= '0;
+      row_start <= '0;
+    end else if (drain_fire) begin
       row_index <= row_index_now + 1'b1;
       row_start <= row_start_now + e_t'(side) - e_t'(row_index_now);
     end
