@@ -182,9 +182,9 @@ module atl_crc
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (ctl.commit || read_valid) window_q <= window_next;
-  end
+  // Loaded in every cycle, because a cycle without a commit or a read leaves window_next equal
+  // to window_q. The commit then reaches the entries only through the shift selects.
+  always_ff @(posedge clk) window_q <= window_next;
 
   assign ctl.ready = ready_q;
 
@@ -496,8 +496,10 @@ module atl_crc
     best_upper = quad_rank_q[1] < quad_rank_q[0];
   end
 
+  // The ranks follow the paths while the final request waits and hold from the cycle of
+  // final_go, so the late commit input never reaches their enables.
   always_ff @(posedge clk) begin
-    if (final_go) begin
+    if (final_pending) begin
       for (int unsigned s = 0; s < LMax; s++) begin
         rank_q[s].fail <= s >= L_MAX || !slot_pass[s];
         rank_q[s].pm   <= metric.pm[s];
