@@ -29,19 +29,48 @@ in reset is given in the Reset section of the interface specification.
 stop the clock in Q_STOPPED, and these two paths let an access or a stream beat ask for it
 back. The controller synchronizes ``qactive``, so the SDC makes the paths false paths.
 
-The two slot contexts in ``atl_regs`` (about 1,400 flops) take their reset from a register of
-``rst_n``, one flop per context, because the reset port's share of the period leaves too little
-for a buffer tree to them. A context is therefore cleared at the edge after each edge that
-samples ``rst_n`` low, which is one edge later than the rest of the unit and, for a reset of one
-edge, the edge that ends it. This cannot be seen at the ports:
+Most flops of ``atl_regs`` take their reset from registers of ``rst_n`` rather than from the
+port, because the reset port's share of the period leaves too little for a buffer tree to them.
+Each copy carries a keep attribute, so synthesis keeps it apart and it drives a bounded tree.
 
-- No start is accepted before that edge, because the APB access is gated with ``rst_n`` and
-  with ``alive``, which is low until the edge that ends reset.
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Flops
+     - Copies of ``rst_n``
+   * - Slot contexts
+     - about 1,400
+     - 2, one per context
+   * - Next-slot registers
+     - 711
+     - 4, by word index
+   * - ``CNT_START_REFUSED``, ``CNT_HALF_REFUSED``, ``CNT_TABLE_OVERRUN``
+     - 48
+     - 1
+
+A group on a copy is cleared at the edge after each edge that samples ``rst_n`` low. That is
+one edge later than the rest of the unit, and for a reset of one edge the group holds its old
+values in the first cycle after reset. This cannot be seen at the ports:
+
+- No access is performed and no start is accepted before the group is cleared, because the APB
+  access is gated with ``alive``, which is low until the edge that ends reset. A next-slot write
+  whose access phase meets the edge that starts reset is not gated with ``rst_n`` and is cleared
+  at the next edge.
+- An access whose setup phase is the first cycle after reset takes its read data in that
+  cycle. The read select shows the reset value of a next-slot word or moved counter while its
+  copy of ``rst_n`` is low.
+- The three counters count only refused and truncated starts, which need an access. Every
+  counter of an event input stays on ``rst_n``, because an event in the first cycle after reset
+  is counted at the edge that ends it.
 - The scheduler, the rate recovery and the register file's own half lookups read a context only
   for a slot that a start has written, and every flag that names such a slot is reset directly.
 
-``alive`` is itself a register of ``rst_n``. It and the two copies carry a keep attribute, so
-synthesis keeps three flops and ``pready`` does not wait for the context reset tree.
+The flops that must hold their reset values from the first edge stay on ``rst_n`` (about 290).
+These are the APB decode, error and read data registers, the start flags and sequence number,
+the control bit, the interrupt status, enable and output, the copies of the status FIFO level
+and pop, and the twelve event counters. ``alive`` is itself a register of ``rst_n`` with a keep
+attribute, so ``pready`` does not wait for the reset trees of the copies.
 
 Job pipeline
 ------------

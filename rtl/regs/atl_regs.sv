@@ -77,6 +77,10 @@ module atl_regs
   localparam int unsigned CntPbchFound = 13;
   localparam int unsigned CntUciFound = 14;
 
+  // Counters moved only by APB accesses, which take a registered reset
+  localparam logic [CounterNum-1:0] CounterLateReset =
+      CounterNum'((1 << CntStartRefused) | (1 << CntHalfRefused) | (1 << CntTableOverrun));
+
   localparam logic [7:0] TableCountMax = 8'(CandMax);
   localparam logic [7:0] UciCountMax = 8'(UciNum);
 
@@ -129,6 +133,17 @@ module atl_regs
     else if (((idx - NsCoreset) & 1) == 0) mask = 32'h7173_FF7F;
     else mask = 32'h0000_01FF;
     return mask;
+  endfunction
+
+  function automatic logic [31:0] ns_init(int unsigned idx);
+    return idx == NsPbchFloor ? PbchFloorInit : '0;
+  endfunction
+
+  // Reset copy of each next-slot word
+  localparam int unsigned NsResetNum = 4;
+
+  function automatic int unsigned ns_group(int unsigned idx);
+    return idx * NsResetNum / NsWords;
   endfunction
 
   function automatic logic [31:0] strobe_mask(logic [ApbDataWidth/8-1:0] strb);
@@ -214,6 +229,8 @@ module atl_regs
   logic [SeqWidth-1:0] seq_q;
   logic [StatusLevelWidth-1:0] level_q;
   logic pop_q;
+  logic [NsResetNum-1:0] ns_rst_n;
+  logic counter_rst_n;
 
   // APB ADDRESS PHASE
   decode_t decode_now;
@@ -269,6 +286,9 @@ module atl_regs
     for (int i = 0; i < CounterNum; i++) hit_counter[i] = apb.paddr == counter_addr(i);
   end
 
+  // A word on a registered reset reads as its reset value while its reset copy is low, because
+  // after a reset of one edge it still holds its old value in the first cycle after reset, and
+  // an access may take its read data in that cycle.
   always_comb begin
     rdata_now = {ApbDataWidth{hit_id}} & IdValue;
     rdata_now |= {ApbDataWidth{hit_ctrl}} & 32'(ctrl_q);
@@ -276,9 +296,13 @@ module atl_regs
     rdata_now |= {ApbDataWidth{hit_irq_status}} & 32'(irq_status_q);
     rdata_now |= {ApbDataWidth{hit_irq_enable}} & 32'(irq_enable_q);
     rdata_now |= {ApbDataWidth{hit_status_pop}} & pop_word;
-    for (int i = 0; i < NsWords; i++) rdata_now |= {ApbDataWidth{hit_ns[i]}} & ns_q[i];
+    for (int i = 0; i < NsWords; i++) begin
+      rdata_now |= {ApbDataWidth{hit_ns[i] && ns_rst_n[ns_group(i)]}} & ns_q[i];
+      rdata_now |= {ApbDataWidth{hit_ns[i] && !ns_rst_n[ns_group(i)]}} & ns_init(i);
+    end
     for (int i = 0; i < CounterNum; i++) begin
-      rdata_now |= {ApbDataWidth{hit_counter[i]}} & 32'(counter_q[i]);
+      rdata_now |= {ApbDataWidth{hit_counter[i] && (counter_rst_n || !CounterLateReset[i])}} &
+          32'(counter_q[i]);
     end
   end
 
@@ -286,8 +310,8 @@ module atl_regs
   // there before the access is performed.
   assign ready = alive && !stopped;
 
-  // alive is a register of rst_n like the context resets below. The keep stops synthesis from
-  // merging them, so pready and the access enables do not wait for the context reset tree.
+  // alive is a register of rst_n like the reset copies below. The keep stops synthesis from
+  // merging them, so pready and the access enables do not wait for their reset trees.
   (* keep *)
   always_ff @(posedge clk) alive <= rst_n;
 
@@ -481,14 +505,24 @@ module atl_regs
   assign slot.ctx = ctx_q;
 
   // NEXT-SLOT REGISTERS
+  // The next-slot words take their reset from four registered copies of rst_n for the same
+  // reason as the contexts, and clear at the same edge. They are written without rst_n. A write
+  // at the edge that starts reset is cleared at the next edge and is never read in between,
+  // because the read select shows the reset value and no start is accepted there.
+  logic ns_write;
+
+  assign ns_write = apb.psel && apb.penable && ready && apb.pwrite && decode_q.kind == SEL_NS;
+
+  for (genvar g = 0; g < NsResetNum; g++) begin : g_ns_reset
+    (* keep *)
+    always_ff @(posedge clk) ns_rst_n[g] <= rst_n;
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int i = 0; i < NsWords; i++) ns_q[i] <= i == NsPbchFloor ? PbchFloorInit : '0;
-    end else begin
-      for (int i = 0; i < NsWords; i++) begin
-        if (write && decode_q.kind == SEL_NS && decode_q.ns_idx == NsIdxWidth'(i)) begin
-          ns_q[i] <= ((ns_q[i] & ~write_mask) | (apb.pwdata & write_mask)) & ns_mask(i);
-        end
+    for (int i = 0; i < NsWords; i++) begin
+      if (!ns_rst_n[ns_group(i)]) ns_q[i] <= ns_init(i);
+      else if (ns_write && decode_q.ns_idx == NsIdxWidth'(i)) begin
+        ns_q[i] <= ((ns_q[i] & ~write_mask) | (apb.pwdata & write_mask)) & ns_mask(i);
       end
     end
   end
@@ -586,11 +620,17 @@ module atl_regs
     end
   end
 
+  // The counters of refused starts and table overruns count only on an APB access, which no
+  // cycle with a reset copy low can take, so they clear from a registered copy as well. Every
+  // counter of an event input stays on rst_n, because an event in the first cycle after reset
+  // must be counted at the edge where a registered reset would still clear the counter.
+  (* keep *)
+  always_ff @(posedge clk) counter_rst_n <= rst_n;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int i = 0; i < CounterNum; i++) counter_q[i] <= '0;
-    end else begin
-      for (int i = 0; i < CounterNum; i++) counter_q[i] <= counter_next[i];
+    for (int i = 0; i < CounterNum; i++) begin
+      if (CounterLateReset[i] ? !counter_rst_n : !rst_n) counter_q[i] <= '0;
+      else counter_q[i] <= counter_next[i];
     end
   end
 

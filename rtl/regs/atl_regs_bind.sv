@@ -2,6 +2,10 @@
 bind atl_regs atl_regs_chk #(
     .CounterNum     (CounterNum),
     .CounterWidth   (CounterWidth),
+    .NsWords        (NsWords),
+    .NsPbchFloor    (NsPbchFloor),
+    .CntStartRefused(CntStartRefused),
+    .CntHalfRefused (CntHalfRefused),
     .CntTableOverrun(CntTableOverrun),
     .CntPbchFound   (CntPbchFound),
     .CntUciFound    (CntUciFound)
@@ -38,6 +42,8 @@ bind atl_regs atl_regs_chk #(
       32'(ctrl_q),
       IdValue
     }),
+    .read_late_reset(decode_now.kind == SEL_NS || decode_now.kind == SEL_COUNTER),
+    .read_floor(decode_now.kind == SEL_NS && decode_now.ns_idx == NsIdxWidth'(NsPbchFloor)),
     .start(slot.start),
     .start_ctx(slot.start_ctx),
     .start_half(slot.start_half),
@@ -52,6 +58,7 @@ bind atl_regs atl_regs_chk #(
     .uci_addr_lo(ns_q[NsUciAddrLo][31:4]),
     .uci_addr_hi(ns_q[NsUciAddrHi]),
     .uci_count(ns_q[NsUciCount]),
+    .ns_word(ns_q),
     .pop(stat.pop),
     .empty(stat.empty),
     .irq_status(irq_status_q),

@@ -4,6 +4,10 @@ module atl_regs_chk
 #(
     parameter int unsigned CounterNum      = 15,
     parameter int unsigned CounterWidth    = 16,
+    parameter int unsigned NsWords         = 36,
+    parameter int unsigned NsPbchFloor     = 32,
+    parameter int unsigned CntStartRefused = 1,
+    parameter int unsigned CntHalfRefused  = 2,
     parameter int unsigned CntTableOverrun = 3,
     parameter int unsigned CntPbchFound    = 13,
     parameter int unsigned CntUciFound     = 14,
@@ -24,6 +28,8 @@ module atl_regs_chk
     input logic [ApbDataWidth-1:0] rdata,
     input logic [ReadKindNum-1:0] read_kind,  // decode() of paddr
     input logic [ReadKindNum-1:0][ApbDataWidth-1:0] read_word,  // the register of each kind
+    input logic read_late_reset,  // paddr names a next-slot word or a counter
+    input logic read_floor,  // paddr names NS_PBCH_FLOOR
 
     input logic start,
     input logic start_ctx,
@@ -40,6 +46,7 @@ module atl_regs_chk
     input logic [31:4] uci_addr_lo,  // the context clears the low bits
     input logic [31:0] uci_addr_hi,
     input logic [31:0] uci_count,
+    input logic [31:0] ns_word[NsWords],
 
     input logic pop,
     input logic empty,
@@ -55,6 +62,10 @@ module atl_regs_chk
 );
 
   localparam logic [CounterWidth-1:0] CounterMax = {CounterWidth{1'b1}};
+
+  logic rst_q;  // rst_n at the last edge
+
+  always_ff @(posedge clk) rst_q <= rst_n;
 
   // APB
   a_pready_after_reset :
@@ -77,7 +88,8 @@ module atl_regs_chk
   a_error_response :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && pready |-> error == decode_none);
 
-  // The read data taken in a setup phase is the register that decode() names
+  // The read data taken in a setup phase is the register that decode() names. In a cycle after
+  // an edge with rst_n low, a next-slot word or a counter reads as its reset value.
   logic [ApbDataWidth-1:0] decoded_word;
   logic read_due;
   logic [ApbDataWidth-1:0] read_expected;
@@ -85,6 +97,7 @@ module atl_regs_chk
   always_comb begin
     decoded_word = '0;
     for (int k = 0; k < ReadKindNum; k++) if (read_kind[k]) decoded_word = read_word[k];
+    if (!rst_q && read_late_reset) decoded_word = read_floor ? 32'(PbchFloorReset) : '0;
   end
 
   always_ff @(posedge clk) begin
@@ -148,16 +161,33 @@ module atl_regs_chk
   localparam logic [31:0] PbchJobReserved = 32'hFC00_8080;
   localparam logic [31:0] PbchFloorReserved = 32'hFFFF_0000;
 
+  // The next-slot words take a registered reset, so they may hold old values in the first cycle
+  // after a reset of one edge and are checked from the cycle after that.
   for (genvar p = 0; p < PbchNum; p++) begin : g_pbch_word
     a_pbch_job_reserved :
-    assert property (@(posedge clk) disable iff (!rst_n) (pbch_job[p] & PbchJobReserved) == 0);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_q |-> (pbch_job[p] & PbchJobReserved) == 0);
   end
 
   a_pbch_floor_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) (pbch_floor & PbchFloorReserved) == 0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_q |-> (pbch_floor & PbchFloorReserved) == 0);
 
   a_pbch_floor_reset :
-  assert property (@(posedge clk) rst_n && !$past(rst_n) |-> pbch_floor == 32'(PbchFloorReset));
+  assert property (@(posedge clk) rst_n && !$past(rst_n) |=> pbch_floor == 32'(PbchFloorReset));
+
+  // Every next-slot word clears at the edge after each edge that samples rst_n low
+  logic ns_at_reset;
+
+  always_comb begin
+    ns_at_reset = 1'b1;
+    for (int i = 0; i < NsWords; i++) begin
+      if (ns_word[i] != (i == NsPbchFloor ? 32'(PbchFloorReset) : '0)) ns_at_reset = 1'b0;
+    end
+  end
+
+  a_ns_reset :
+  assert property (@(posedge clk) !rst_n |-> ##2 ns_at_reset);
 
   // The words seen at an accepted start are checked in the context one cycle later
   logic copy_due;
@@ -199,7 +229,7 @@ module atl_regs_chk
 
   a_uci_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (uci_addr_hi & UciByteReserved) == 0 && (uci_count & UciByteReserved) == 0);
+      rst_q |-> (uci_addr_hi & UciByteReserved) == 0 && (uci_count & UciByteReserved) == 0);
 
   a_uci_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -224,11 +254,20 @@ module atl_regs_chk
 
   logic [CounterWidth-1:0] counter_prev[CounterNum];
   logic counter_prev_valid;
+  logic late_prev_valid;  // also for the counters on a registered reset
 
   always_ff @(posedge clk) begin
     counter_prev <= counter;
     counter_prev_valid <= rst_n;
+    late_prev_valid <= rst_n && rst_q;
   end
+
+  // The counters of refused starts and table overruns clear at the edge after each edge that
+  // samples rst_n low
+  a_counter_late_reset :
+  assert property (@(posedge clk) !rst_n |-> ##2
+      counter[CntStartRefused] == 0 && counter[CntHalfRefused] == 0 &&
+          counter[CntTableOverrun] == 0);
 
   for (genvar i = 0; i < CounterNum; i++) begin : g_counter
     a_counter_saturates :
@@ -281,7 +320,7 @@ module atl_regs_chk
 
   a_overrun_counted_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      counter_prev_valid && !overrun_clear_due |-> counter[CntTableOverrun] ==
+      late_prev_valid && !overrun_clear_due |-> counter[CntTableOverrun] ==
           counter_prev[CntTableOverrun] + (overrun_due ? overrun_step : '0));
 
   a_overrun_cause :

@@ -932,6 +932,101 @@ module tb_atl_regs;
     release_slot(1'b0);
   endtask
 
+  // REGISTERED RESETS
+  // A reset of the given length, then an access whose setup phase is the first cycle after it.
+  // Events listed in events arrive in that same cycle.
+  task automatic access_after_reset(int cycles, logic write, logic [11:0] addr,
+                                    logic [31:0] wdata, logic [EventNum-1:0] events,
+                                    output logic [31:0] rdata);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    forget_expected();
+    apb.psel = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite = write;
+    apb.paddr = addr;
+    apb.pwdata = wdata;
+    apb.pstrb = write ? 4'hF : 4'h0;
+    event_drive = events;
+    @(negedge clk);
+    event_drive = '0;
+    apb.penable = 1'b1;
+    #1
+    check(apb.pready && !apb.pslverr, $sformatf(
+          "access to 0x%03h completes in the second cycle after a reset of %0d edges",
+          addr, cycles));
+    rdata = apb.prdata;
+    @(posedge clk);
+    #1;
+    apb.psel = 1'b0;
+    apb.penable = 1'b0;
+    for (int ev = 0; ev < EventNum; ev++) begin
+      if (!events[ev]) continue;
+      if (event_counter(ev) != "") expected_counter[event_counter(ev)]++;
+      if (event_cause(ev) != "") expected_irq |= cause_bit(event_cause(ev));
+    end
+  endtask
+
+  // One of each refused start and one table overrun, from a clean state
+  task automatic raise_start_counters();
+    do_reset();
+    write_shadow(reg_addr("NS_TABLE_COUNT"), field_put("NS_TABLE_COUNT", "COUNT", 200));
+    write_shadow(reg_addr("NS_SLOT_CFG"), slot_cfg(1'b0));
+    slot_start("accept");
+    slot_start("half");
+    ctx_busy[1] = 1'b1;  // scheduler holds context 1
+    write_shadow(reg_addr("NS_SLOT_CFG"), slot_cfg(1'b1));
+    slot_start("busy");
+    ctx_busy[1] = 1'b0;
+    check_counters("before a reset");
+    check(expected_counter["CNT_START_REFUSED"] == 1 && expected_counter["CNT_HALF_REFUSED"] == 1 &&
+          expected_counter["CNT_TABLE_OVERRUN"] == 1, "refusal and overrun counters raised");
+  endtask
+
+  // The next-slot registers and the counters of refused starts and table overruns clear one
+  // edge after the rest of the unit. Every one of them reads as its reset value at the
+  // earliest access after resets of 1, 2 and 3 edges, and a write at that access is kept.
+  // Every event input that arrives in the first cycle after reset is counted.
+  task automatic late_reset_registers(int cycles);
+    string late_counter[3] = '{"CNT_START_REFUSED", "CNT_HALF_REFUSED", "CNT_TABLE_OVERRUN"};
+    logic [31:0] data;
+
+    do_reset();
+    foreach (ns_addr[i]) begin
+      foreach (ns_addr[j]) write_shadow(ns_addr[j], ~reset_word(ns_addr[j]));
+      check(shadow[ns_addr[i]] != reset_word(ns_addr[i]), $sformatf(
+            "0x%03h written with a value other than its reset value", ns_addr[i]));
+      read_expect(ns_addr[i], shadow[ns_addr[i]], "before a reset");
+      access_after_reset(cycles, 1'b0, ns_addr[i], 32'h0, '0, data);
+      check(data == reset_word(ns_addr[i]), $sformatf(
+            "0x%03h read at the earliest access after a reset of %0d edges: 0x%08h, expected 0x%08h",
+            ns_addr[i], cycles, data, reset_word(ns_addr[i])));
+    end
+
+    foreach (ns_addr[i]) begin
+      write_shadow(ns_addr[i], $urandom);
+      access_after_reset(cycles, 1'b1, ns_addr[i], ~reset_word(ns_addr[i]), '0, data);
+      shadow[ns_addr[i]] = ~reset_word(ns_addr[i]) & rw_mask(ns_addr[i]);
+      foreach (ns_addr[j]) begin
+        read_expect(ns_addr[j], shadow[ns_addr[j]], $sformatf(
+                    "after a write to 0x%03h at the earliest access after a reset of %0d edges",
+                    ns_addr[i], cycles));
+      end
+    end
+
+    foreach (late_counter[k]) begin
+      raise_start_counters();
+      access_after_reset(cycles, 1'b0, reg_addr(late_counter[k]), 32'h0, '1, data);
+      check(data == 0, $sformatf(
+            "%s read at the earliest access after a reset of %0d edges: 0x%08h, expected 0",
+            late_counter[k], cycles, data));
+      check_counters($sformatf("after events in the first cycle after a reset of %0d edges",
+                               cycles));
+    end
+  endtask
+
   // PBCH JOB REGISTERS
   function automatic logic [31:0] pbch_word(pbch_cfg_t job);
     /* verilator no_inline_task */
@@ -1933,6 +2028,7 @@ module tb_atl_regs;
     stopped_accesses();
     stopped_after_reset();
     for (int cycles = 1; cycles <= 3; cycles++) contexts_cleared_by_reset(cycles);
+    for (int cycles = 1; cycles <= 3; cycles++) late_reset_registers(cycles);
     pbch_registers();
     uci_registers();
 
