@@ -548,6 +548,67 @@ decision two cycles after that edge, so budgets up to one cycle after the edge m
 and later ones must not. The model writes each slot twice, once with the counts and causes of a
 budget that ran out before the slot end, and every run checks that the timing repeated.
 
+Register reset and the status FIFO head
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both tests take the reset values and writable bits from the register map and the decoded slots
+from ``atl_model.topcases slow``. Every access after a reset has its setup phase in the first
+cycle after it, and the rest follow back to back. With ``qreq_n`` high that access must
+complete at the third edge after reset with one wait state. With ``qreq_n`` low through reset
+and raised 6 to 40 cycles later, it must wait until the block runs.
+
+``make test-top-resetregs`` sets every writable register to a value other than its reset
+value, reads them back, resets the block and reads every register against the register map:
+
+- Each of the 57 registers is read first after reset, once after a reset of one edge and once
+  after two edges with ``qreq_n`` high, and once after one edge with ``qreq_n`` low.
+- Six resets (one, two and 37 edges, each with ``qreq_n`` high and low) hit a block with every
+  cause set, both contexts busy and both halves sealed, the FIFO full after dropped words, and
+  every counter above zero except ``CNT_START_REFUSED``, which the registers cannot reach, and
+  ``CNT_ESCALATED``.
+- ``SLOT_START`` as the first access after reset must start one slot of reset values, which
+  ends without an AXI request and raises ``SLOT_DONE`` alone.
+- A case slot then runs with only the registers that differ from reset written, the first in
+  the first cycle after reset and its packets beside them. The programmed values left behind
+  (a budget of 64 to 400 cycles, ``NS_SLOT_CFG`` naming half 1 with early termination and
+  escalation, enabled PBCH jobs, a floor of 65535, a UCI count) would each change the records,
+  counters or causes that the model gives.
+- A write whose setup phase is sampled by the edge that ends reset, or by the last edge of
+  reset, must complete at the third edge after reset with two or three wait states and take
+  effect, and a ``SLOT_START`` written that way starts a slot of reset values.
+
+``make test-top-statusfifo`` keeps the record addresses in the order of their write responses.
+Every word read from ``STATUS_POP`` must be the next one in that order, with the entry, status,
+RNTI index, PBCH and UCI bits of the model's record and the slot's sequence number. Once the
+block is quiet, ``STATUS[15:8]`` must equal the words pushed less those read and dropped. When
+``STATUS`` and ``STATUS_POP`` alternate back to back, a ``STATUS`` read that shows a word makes
+the next pop valid, and the level plus the words read never falls and never exceeds the write
+responses seen. The cases are:
+
+- A pop moved over 36 cycles from the write address of one record answered 20 cycles after its
+  data, with back-to-back pops after it, with no, one or two words held and with ``STATUS``
+  reads between the pops. With none held the first pop must read empty up to one point and the
+  word from there on.
+- Back-to-back pops from the start of the mixed slot and of the four AL 16 candidates on a
+  memory with random latency, and of 64 invalid entries pending beside the mixed slot.
+- A pop that waits in Q_STOPPED with five words held, once with the clock running and once with
+  the clock stopped until the controller's wake, and back-to-back pops through a drain in the
+  AL 16 slot. The waiting pop must return the head and remove exactly one word.
+- A pop moved over 36 cycles across the acceptance of a drain that waits for the write response
+  of one record, the FIFO empty before it. A pop that waits in Q_STOPPED reads the FIFO as it
+  stood in the cycle before its completing access phase, after the drain, so it must return the
+  record's word.
+- A full FIFO (level 128) that drops the eight words of the mixed slot, 127 words and two
+  records of which the second is dropped, back-to-back pops from full while 64 records push,
+  and a pop moved over 17 cycles across the push of one more record. Words read and words
+  counted by ``CNT_FIFO_OVERFLOW`` must add up to the records written.
+- Resets of one, two and 37 edges with ``qreq_n`` high and low while the FIFO holds 1, 70 or
+  128 words, and a one-edge reset moved over 17 cycles across a push. The FIFO must read empty
+  at the first access after reset, and later slots give only their own words.
+
+On this tree's RTL at seed 1, ``test-top-resetregs`` passes 23,973 checks in 148,545 cycles and
+``test-top-statusfifo`` 35,455 checks in 87,925 cycles, with none failed.
+
 Accuracy
 --------
 

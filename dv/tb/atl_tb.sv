@@ -756,6 +756,8 @@ module atl_tb #(
   `include "atl_tb_tests_uci.svh"
   `include "atl_tb_tests_slow.svh"
   `include "atl_tb_tests_qwake.svh"
+  `include "atl_tb_tests_resetregs.svh"
+  `include "atl_tb_tests_statusfifo.svh"
 
   bit test_go = 1'b0;
   bit test_done = 1'b0;
@@ -788,7 +790,7 @@ module atl_tb #(
                             "merge", "budget", "multi", "slot64", "energy", "etinv", "midreset",
                             "mergerate", "meet", "escslots", "pbch", "pbchcases",
                             "latencypbch", "uci", "ucicases", "ucilatency", "slowaxi",
-                            "slowbudget", "qwake"})) begin
+                            "slowbudget", "qwake", "resetregs", "statusfifo"})) begin
       note(0, $sformatf("unknown test %s", test_name));
       test_done = 1'b1;
     end
@@ -990,6 +992,22 @@ module atl_tb #(
     wait (test_go);
     if (test_name == "qwake") begin
       test_qwake();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "resetregs") begin
+      test_resetregs();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "statusfifo") begin
+      test_statusfifo();
       test_done = 1'b1;
     end
   end

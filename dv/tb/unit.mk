@@ -4,7 +4,8 @@ TB_SOURCES := $(shell cat dv/tb/atl_tb.f) dv/tb/atl_tb_tests.svh dv/tb/atl_tb_en
   dv/tb/atl_tb_cover.svh dv/tb/atl_tb_tests_decode.svh dv/tb/atl_tb_tests_meet.svh \
   dv/tb/atl_tb_tests_escslots.svh dv/tb/atl_tb_tests_pbch.svh dv/tb/atl_tb_tests_uci.svh \
   dv/tb/atl_tb_tests_slow.svh
-TB_SOURCES += dv/tb/atl_tb_tests_qwake.svh
+TB_SOURCES += dv/tb/atl_tb_tests_qwake.svh dv/tb/atl_tb_tests_resetregs.svh \
+  dv/tb/atl_tb_tests_statusfifo.svh
 TB_SEED ?= 1
 # Single-candidate slots; CI runs 200 and the full bit-exact set is TB_COUNT=2000
 TB_COUNT ?= 200
@@ -119,7 +120,7 @@ TB_UCICASES_CASES := $(TB_BUILD)/ucicases_$(TB_SEED).txt
 # Slow AXI subordinates, one-edge resets, and budgets that run out near the slot end
 TB_SLOW_CASES := $(TB_BUILD)/slow_$(TB_SEED).txt
 TB_DECODE_TESTS := etinv midreset mergerate meet escslots pbch pbchcases uci ucicases slowaxi \
-  slowbudget
+  slowbudget resetregs statusfifo
 TB_DECODE_TARGETS := $(addprefix test-top-,$(TB_DECODE_TESTS))
 TB_TOPCASES := PYTHONPATH=dv/model $(PYTHON) -m atl_model.topcases
 
@@ -196,6 +197,11 @@ test-top-slowaxi: TB_DECODE_CASES = $(TB_SLOW_CASES)
 test-top-slowaxi: $(TB_SLOW_CASES)
 test-top-slowbudget: TB_DECODE_CASES = $(TB_SLOW_CASES)
 test-top-slowbudget: $(TB_SLOW_CASES)
+# Register reset values after resets of every length, and the status FIFO head against pushes
+test-top-resetregs: TB_DECODE_CASES = $(TB_SLOW_CASES)
+test-top-resetregs: $(TB_SLOW_CASES)
+test-top-statusfifo: TB_DECODE_CASES = $(TB_SLOW_CASES)
+test-top-statusfifo: $(TB_SLOW_CASES)
 
 $(TB_DECODE_TARGETS): test-top-%: $(TB_SIM)
 	@$(TB_SIM) +test=$* +cases=$(TB_DECODE_CASES) $(TB_RUN_ARGS) $(call cov_file,$@) \
