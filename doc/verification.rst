@@ -560,12 +560,11 @@ and raised 6 to 40 cycles later, it must wait until the block runs.
 ``make test-top-resetregs`` sets every writable register to a value other than its reset
 value, reads them back, resets the block and reads every register against the register map:
 
-- Each of the 57 registers is read first after reset, once after a reset of one edge and once
-  after two edges with ``qreq_n`` high, and once after one edge with ``qreq_n`` low.
-- Six resets (one, two and 37 edges, each with ``qreq_n`` high and low) hit a block with every
-  cause set, both contexts busy and both halves sealed, the FIFO full after dropped words, and
-  every counter above zero except ``CNT_START_REFUSED``, which the registers cannot reach, and
-  ``CNT_ESCALATED``.
+- Each of the 57 registers is read first after each of six resets: one, two and 37 edges, each
+  with ``qreq_n`` high and with ``qreq_n`` low.
+- The same six resets then hit a block with every cause set, both contexts busy and both halves
+  sealed, the FIFO full after dropped words, and every counter above zero except
+  ``CNT_START_REFUSED``, which the registers cannot reach, and ``CNT_ESCALATED``.
 - ``SLOT_START`` as the first access after reset must start one slot of reset values, which
   ends without an AXI request and raises ``SLOT_DONE`` alone.
 - A case slot then runs with only the registers that differ from reset written, the first in
@@ -606,8 +605,17 @@ responses seen. The cases are:
   128 words, and a one-edge reset moved over 17 cycles across a push. The FIFO must read empty
   at the first access after reset, and later slots give only their own words.
 
-On this tree's RTL at seed 1, ``test-top-resetregs`` passes 23,973 checks in 148,545 cycles and
-``test-top-statusfifo`` 35,455 checks in 87,925 cycles, with none failed.
+At seed 1 on this tree's RTL the sweeps place pops on both sides of each push:
+
+- After a push into an empty FIFO the first pop reads the word from a gap of 22 cycles on.
+- The read of the last held word completes from 20 cycles before to 15 cycles after the new
+  word's write response (18 before to 17 after with two words held).
+- In the drain sweep, the pops at gaps 23 to 35 wait in Q_STOPPED. The drain through the AL 16
+  slot is accepted after two of its four write responses.
+- The full FIFO drops the extra word for pops at gaps of 21 cycles and more.
+
+``test-top-resetregs`` passes 40,560 checks in 201,225 cycles and ``test-top-statusfifo``
+35,537 checks in 88,084 cycles, with none failed.
 
 Accuracy
 --------

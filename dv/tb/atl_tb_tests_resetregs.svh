@@ -444,15 +444,14 @@ task automatic resetregs_run(input slot_case single, input slot_case mixed,
   axis.gap_percent = 0;
   mem.set_profile(0, 0, 100, 0);
 
-  // Each register first after reset, after one and two edges with qreq_n high and one edge
-  // with qreq_n low
+  // Each register first after resets of one, two and many edges, with qreq_n high and low
   $display("cycle %0d: %0d registers, each read first after reset", cycle, count);
-  for (int variant = 0; variant < 3; variant++) begin
+  for (int variant = 0; variant < 6; variant++) begin
     for (int first = 0; first < count; first++) begin
       int edges;
       bit qreq_low;
-      edges = variant == 1 ? 2 : 1;
-      qreq_low = variant == 2;
+      edges = variant % 3 == 0 ? 1 : variant % 3 == 1 ? 2 : ResetManyEdges;
+      qreq_low = variant >= 3;
       raise = $urandom_range(ResetRaiseMax, ResetRaiseMin);
       what = $sformatf("%s, %s first", reset_kind(edges, qreq_low, raise),
                        reg_name(reset_regs[first].offset));

@@ -19,6 +19,8 @@ bit fifo_may_drop;  // the FIFO can be full, so a word can be missing
 longint fifo_address_edge;  // last write address handshake
 longint fifo_response_edge;  // last write response
 longint fifo_pop_edge;  // last STATUS_POP read completed
+int fifo_mark;  // index of a word whose read is timed
+longint fifo_mark_edge;  // edge that completed the read of that word
 
 always @(posedge clk) begin
   if (!rst_n) fifo_open_writes.delete();
@@ -49,6 +51,7 @@ function automatic logic [31:0] status_word(record_t record, logic [7:0] slot_se
 endfunction
 
 function automatic void fifo_books_clear();
+  fifo_mark = -1;
   fifo_responses.delete();
   fifo_next = 0;
   fifo_popped = 0;
@@ -100,6 +103,7 @@ function automatic void fifo_take(input logic [31:0] word, input string what);
   note(word === fifo_word_at[fifo_responses[fifo_next]], $sformatf(
        "%s: status word %0d reads %h, expected %h (record at %h)", what, fifo_next, word,
        fifo_word_at[fifo_responses[fifo_next]], fifo_responses[fifo_next]));
+  if (fifo_next == fifo_mark) fifo_mark_edge = fifo_pop_edge;
   fifo_next++;
   fifo_popped++;
 endfunction
@@ -254,12 +258,13 @@ endtask
 // follow back to back, or with a STATUS read before each. held words are in the FIFO first.
 task automatic fifo_sweep(input int held, input bit paired, input string what);
   bit first_valid[$];
+  longint meet_offsets[$];  // completion of the read of the last held word, from the response
   int crossings;
+  int first_word_gap;
   for (int gap = 0; gap < FifoSweepGaps; gap++) begin
     fifo_slot_t started;
     fifo_slot_t earlier;
     logic [31:0] word;
-    logic [31:0] unused;
     logic error;
     string id;
     id = $sformatf("%s, pop %0d cycles after the write address", what, gap);
@@ -269,6 +274,7 @@ task automatic fifo_sweep(input int held, input bit paired, input string what);
       fifo_plan_start(held, gap, 2, 1'b0, earlier);
       fifo_slot_done(earlier);
     end
+    fifo_mark = held - 1;
     mem.set_profile(FifoSweepLatency, FifoSweepLatency, 100, 0);
     fifo_address_edge = -1;
     fifo_plan_start(1, gap + 5, 3, 1'b1, started);
@@ -283,6 +289,7 @@ task automatic fifo_sweep(input int held, input bit paired, input string what);
            fifo_response_edge - fifo_pop_edge));
     if (paired) fifo_paired_pops(held + 1, id);
     else fifo_pop_stream(held + 1, id);
+    if (held > 0) meet_offsets.push_back(fifo_mark_edge - fifo_response_edge);
     fifo_slot_done(started);
     fifo_drain(id);
     fifo_level_expect(id);
@@ -292,11 +299,27 @@ task automatic fifo_sweep(input int held, input bit paired, input string what);
   mem.set_profile(0, 0, 100, 0);
   if (held == 0) begin
     crossings = 0;
-    for (int i = 1; i < first_valid.size(); i++)
+    first_word_gap = -1;
+    for (int i = 1; i < first_valid.size(); i++) begin
       crossings += int'(first_valid[i] != first_valid[i-1]);
+      if (first_valid[i] && !first_valid[i-1]) first_word_gap = i;
+    end
     note(!first_valid[0] && first_valid[first_valid.size()-1] && crossings == 1, $sformatf(
          "%s: first pop valid %p, expected empty then the word with one crossing", what,
          first_valid));
+    $display("statusfifo: %s: the first pop reads the word from a gap of %0d cycles on", what,
+             first_word_gap);
+  end else begin
+    longint earliest;
+    longint latest;
+    earliest = meet_offsets[0];
+    latest = meet_offsets[0];
+    foreach (meet_offsets[i]) begin
+      if (meet_offsets[i] < earliest) earliest = meet_offsets[i];
+      if (meet_offsets[i] > latest) latest = meet_offsets[i];
+    end
+    $display("statusfifo: %s: the last held word is read from %0d to %0d cycles after the new word's write response",
+             what, earliest, latest);
   end
   reg_write(RegIrqStatus, IrqMask);
 endtask
@@ -348,11 +371,11 @@ task automatic fifo_wait_states(input slot_case wide);
   q_outcome_e outcome;
   fifo_slot_t started;
   logic [31:0] word;
-  logic [31:0] unused;
   logic error;
   bit ok;
   bit drain_over;
   int waited_runs;
+  int waited_gaps[$];
   int stop_cycles;
   string what;
   reg_write(RegCtrl, 32'd0);
@@ -435,6 +458,7 @@ task automatic fifo_wait_states(input slot_case wide);
     fifo_take(word, what);
     if (apb.wait_states > 0) begin
       waited_runs++;
+      waited_gaps.push_back(gap);
       note(word[31], $sformatf("%s: waited %0d cycles in Q_STOPPED and read %h", what,
                                apb.wait_states, word));
     end
@@ -447,6 +471,8 @@ task automatic fifo_wait_states(input slot_case wide);
   note(waited_runs > 0 && waited_runs < FifoSweepGaps, $sformatf(
        "pops across the acceptance of a drain: %0d of %0d waited, expected some", waited_runs,
        FifoSweepGaps));
+  $display("statusfifo: pops across the acceptance of a drain: pops at gaps %p waited in Q_STOPPED",
+           waited_gaps);
   mem.set_profile(0, 0, 100, 0);
 
   // A drain during a slot while pops run back to back: pops in the drain meet the pushes of
@@ -460,10 +486,12 @@ task automatic fifo_wait_states(input slot_case wide);
   drain_over = 1'b0;
   fork
     begin
-      repeat ($urandom_range(3000, 1500)) @(posedge clk);
+      repeat ($urandom_range(1000, 300)) @(posedge clk);
       qch.request(40_000, outcome);
       note(outcome == Q_ACCEPTED, $sformatf("%s: request in the slot was %s", what,
                                             outcome.name()));
+      $display("statusfifo: %s: accepted at cycle %0d after %0d of %0d write responses", what,
+               cycle, fifo_responses.size(), wide.expects.size());
       repeat ($urandom_range(ResetRaiseMax, ResetRaiseMin)) @(posedge clk);
       qch.release_request(4000, ok);
       note(ok, $sformatf("%s: no return to run", what));
@@ -555,7 +583,6 @@ task automatic fifo_full(input slot_case mixed);
   // completes by the response edge leaves room for the word.
   overflow_at.delete();
   for (int gap = FifoFullGapMin; gap <= FifoFullGapMax; gap++) begin
-    logic [31:0] unused;
     logic error;
     what = $sformatf("full FIFO, pop %0d cycles after the write address of one more record", gap);
     fifo_books_clear();
@@ -586,6 +613,8 @@ task automatic fifo_full(input slot_case mixed);
   note(overflow_at[0] == 0 && overflow_at[overflow_at.size()-1] == 1 && crossings == 1,
        $sformatf("pop moved across a push to a full FIFO: overflow %p, expected 0 then 1 with one crossing",
                  overflow_at));
+  $display("statusfifo: full FIFO, words dropped with the pop at gaps %0d to %0d: %p",
+           FifoFullGapMin, FifoFullGapMax, overflow_at);
   fifo_clear_causes();
 endtask
 
@@ -604,7 +633,8 @@ task automatic fifo_reset(input slot_case single);
     qreq_low = variant >= 3;
     raise = $urandom_range(ResetRaiseMax, ResetRaiseMin);
     held = variant == 2 ? StatusFifoDepth : variant % 2 == 0 ? 1 : 70;
-    what = $sformatf("%0d words, then a %s", held, reset_kind(edges, qreq_low, raise));
+    if (held == 1) what = {"one word, then a ", reset_kind(edges, qreq_low, raise)};
+    else what = $sformatf("%0d words, then a %s", held, reset_kind(edges, qreq_low, raise));
     $display("cycle %0d: %s", cycle, what);
     fifo_books_clear();
     mem.set_profile(0, 0, 100, 0);
