@@ -53,7 +53,8 @@ function automatic string reg_name(logic [11:0] offset);
   end
   for (int a = 0; a < 5; a++)
     if (offset == RegEscThreshold + 12'(4 * a)) return $sformatf("NS_ESC_THRESHOLD[%0d]", a);
-  for (int k = 0; k < 8; k++) if (offset == RegRnti + 12'(4 * k)) return $sformatf("NS_RNTI[%0d]", k);
+  for (int k = 0; k < 8; k++)
+    if (offset == RegRnti + 12'(4 * k)) return $sformatf("NS_RNTI[%0d]", k);
   for (int c = 0; c < 4; c++) begin
     if (offset == RegCoresetGeom + 12'(8 * c)) return $sformatf("NS_CORESET_GEOM[%0d]", c);
     if (offset == RegCoresetShift + 12'(8 * c)) return $sformatf("NS_CORESET_SHIFT[%0d]", c);
@@ -445,7 +446,8 @@ task automatic resetregs_run(input slot_case single, input slot_case mixed,
   mem.set_profile(0, 0, 100, 0);
 
   // Each register first after resets of one, two and many edges, with qreq_n high and low
-  $display("cycle %0d: %0d registers, each read first after reset", cycle, count);
+  $display("cycle %0d, %0d passed: %0d registers, each read first after reset",
+           cycle, passed + sb.passed, count);
   for (int variant = 0; variant < 6; variant++) begin
     for (int first = 0; first < count; first++) begin
       int edges;
@@ -470,7 +472,8 @@ task automatic resetregs_run(input slot_case single, input slot_case mixed,
     qreq_low = variant >= 3;
     raise = $urandom_range(ResetRaiseMax, ResetRaiseMin);
     what = reset_kind(edges, qreq_low, raise);
-    $display("cycle %0d: %s from a block away from reset", cycle, what);
+    $display("cycle %0d, %0d passed: %s from a block away from reset",
+             cycle, passed + sb.passed, what);
     reset_dirty(mixed, what);
     reset_apply(edges, qreq_low);
     reset_read_all($urandom_range(count - 1, 0), qreq_low, raise, {what, ", after traffic"});
@@ -488,7 +491,7 @@ task automatic resetregs_run(input slot_case single, input slot_case mixed,
     qreq_low = variant >= 3;
     raise = $urandom_range(ResetRaiseMax, ResetRaiseMin);
     what = reset_kind(edges, qreq_low, raise);
-    $display("cycle %0d: SLOT_START first after a %s", cycle, what);
+    $display("cycle %0d, %0d passed: SLOT_START first after a %s", cycle, passed + sb.passed, what);
     reset_program_junk(what);
     reset_apply(edges, qreq_low);
     reset_first_access(1'b1, RegSlotStart, 32'd1, qreq_low, raise, what, unused);
@@ -515,7 +518,7 @@ task automatic resetregs_run(input slot_case single, input slot_case mixed,
     else where = "its last edge";
     what = $sformatf("%s, a write to %s set up at %s", reset_kind(edges, qreq_low, raise),
                      reg_name(target.offset), where);
-    $display("cycle %0d: %s", cycle, what);
+    $display("cycle %0d, %0d passed: %s", cycle, passed + sb.passed, what);
     reset_program_junk(what);
     value = junk_value(target);
     reset_with_write(edges, setup_edge, qreq_low, raise, target.offset, value, what);

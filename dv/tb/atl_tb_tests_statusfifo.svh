@@ -7,7 +7,7 @@ localparam int FifoSweepGaps = 36;  // pop gaps from the record's write address,
 localparam int FifoFullGapMin = 14;
 localparam int FifoFullGapMax = 30;
 localparam longint FifoStreamCycles = 300_000;  // limit of one run of pops
-localparam longint FifoQuiet = 16;  // cycles after the last write response before an empty read ends a run
+localparam longint FifoQuiet = 16;  // from the last write response to an empty read that ends a run
 
 logic [39:0] fifo_open_writes[$];  // write addresses awaiting their response
 logic [39:0] fifo_responses[$];  // record addresses in write response order
@@ -335,7 +335,7 @@ task automatic fifo_streams(input slot_case mixed, input slot_case wide);
     slot_case slot;
     slot = pick == 0 ? mixed : wide;
     what = $sformatf("back-to-back pops during slot %s", slot.id);
-    $display("cycle %0d: %s", cycle, what);
+    $display("cycle %0d, %0d passed: %s", cycle, passed + sb.passed, what);
     fifo_books_clear();
     mem.clear();
     mem.set_profile(0, 40, 70, 30);
@@ -348,7 +348,7 @@ task automatic fifo_streams(input slot_case mixed, input slot_case wide);
 
   // 64 invalid entries and a case slot pending together, STATUS and STATUS_POP in turns
   what = "STATUS and STATUS_POP in turns during two slots";
-  $display("cycle %0d: %s", cycle, what);
+  $display("cycle %0d, %0d passed: %s", cycle, passed + sb.passed, what);
   fifo_books_clear();
   mem.clear();
   mem.set_profile(0, 30, 80, 20);
@@ -385,7 +385,7 @@ task automatic fifo_wait_states(input slot_case wide);
     int raise;
     int wakes_before;
     what = stopped_clock != 0 ? "pop presented with clk stopped" : "pop presented while stopped";
-    $display("cycle %0d: %s", cycle, what);
+    $display("cycle %0d, %0d passed: %s", cycle, passed + sb.passed, what);
     fifo_books_clear();
     fifo_plan_start(5, 11, 5, 1'b0, started);
     fifo_slot_done(started);
@@ -432,6 +432,8 @@ task automatic fifo_wait_states(input slot_case wide);
   // A drain that waits for the write response of one record, with the FIFO empty before it.
   // A pop moves a cycle at a time across the acceptance. One that meets Q_STOPPED waits until
   // the return to run and must then read the word, which the drain pushed before it accepted.
+  $display("cycle %0d, %0d passed: pops swept across the acceptance of a drain", cycle,
+           passed + sb.passed);
   waited_runs = 0;
   stop_cycles = $urandom_range(ResetRaiseMax, ResetRaiseMin);
   for (int gap = 0; gap < FifoSweepGaps; gap++) begin
@@ -478,7 +480,7 @@ task automatic fifo_wait_states(input slot_case wide);
   // A drain during a slot while pops run back to back: pops in the drain meet the pushes of
   // the records it finishes, and the pop that meets the acceptance waits
   what = "pops back to back through a drain";
-  $display("cycle %0d: %s", cycle, what);
+  $display("cycle %0d, %0d passed: %s", cycle, passed + sb.passed, what);
   fifo_books_clear();
   mem.clear();
   mem.set_profile(0, 10, 90, 10);
@@ -520,7 +522,7 @@ task automatic fifo_full(input slot_case mixed);
 
   // Full, then every word of a slot dropped
   what = "full FIFO, a slot's words dropped";
-  $display("cycle %0d: %s", cycle, what);
+  $display("cycle %0d, %0d passed: %s", cycle, passed + sb.passed, what);
   fifo_books_clear();
   fifo_clear_causes();
   fifo_fill(what);
@@ -545,7 +547,7 @@ task automatic fifo_full(input slot_case mixed);
 
   // 127 words and two records: the first fills the FIFO and the second is dropped
   what = "127 words and two records";
-  $display("cycle %0d: %s", cycle, what);
+  $display("cycle %0d, %0d passed: %s", cycle, passed + sb.passed, what);
   fifo_books_clear();
   fifo_clear_causes();
   fifo_fill(what);
@@ -562,7 +564,7 @@ task automatic fifo_full(input slot_case mixed);
 
   // Full, with pops back to back while 64 records push
   what = "full FIFO popped back to back during a slot";
-  $display("cycle %0d: %s", cycle, what);
+  $display("cycle %0d, %0d passed: %s", cycle, passed + sb.passed, what);
   fifo_books_clear();
   fifo_clear_causes();
   fifo_fill(what);
@@ -581,6 +583,8 @@ task automatic fifo_full(input slot_case mixed);
 
   // Full, one pop moved a cycle at a time across the push of one more word. A pop that
   // completes by the response edge leaves room for the word.
+  $display("cycle %0d, %0d passed: full FIFO, a pop swept across a push", cycle,
+           passed + sb.passed);
   overflow_at.delete();
   for (int gap = FifoFullGapMin; gap <= FifoFullGapMax; gap++) begin
     logic error;
@@ -635,7 +639,7 @@ task automatic fifo_reset(input slot_case single);
     held = variant == 2 ? StatusFifoDepth : variant % 2 == 0 ? 1 : 70;
     if (held == 1) what = {"one word, then a ", reset_kind(edges, qreq_low, raise)};
     else what = $sformatf("%0d words, then a %s", held, reset_kind(edges, qreq_low, raise));
-    $display("cycle %0d: %s", cycle, what);
+    $display("cycle %0d, %0d passed: %s", cycle, passed + sb.passed, what);
     fifo_books_clear();
     mem.set_profile(0, 0, 100, 0);
     if (held == StatusFifoDepth) fifo_fill(what);
@@ -670,6 +674,8 @@ task automatic fifo_reset(input slot_case single);
   end
 
   // A one-edge reset moved a cycle at a time across the push of a word, three words held
+  $display("cycle %0d, %0d passed: one-edge reset swept across a push", cycle,
+           passed + sb.passed);
   for (int gap = FifoFullGapMin; gap <= FifoFullGapMax; gap++) begin
     string what;
     what = $sformatf("three words, a one-edge reset %0d cycles after a write address", gap);
@@ -704,12 +710,17 @@ task automatic test_statusfifo();
     apb.max_gap = 0;
     axis.gap_percent = 0;
     mem.set_profile(0, 0, 100, 0);
-    $display("cycle %0d: push into an empty FIFO", cycle);
+    $display("cycle %0d, %0d passed: push into an empty FIFO", cycle, passed + sb.passed);
     fifo_sweep(0, 1'b0, "push into an empty FIFO");
+    $display("cycle %0d, %0d passed: push into an empty FIFO, STATUS before each pop", cycle,
+             passed + sb.passed);
     fifo_sweep(0, 1'b1, "push into an empty FIFO, STATUS before each pop");
-    $display("cycle %0d: last word popped as one is pushed", cycle);
+    $display("cycle %0d, %0d passed: last word popped as one is pushed", cycle, passed + sb.passed);
     fifo_sweep(1, 1'b0, "one word held");
+    $display("cycle %0d, %0d passed: one word held, STATUS before each pop", cycle,
+             passed + sb.passed);
     fifo_sweep(1, 1'b1, "one word held, STATUS before each pop");
+    $display("cycle %0d, %0d passed: two words held", cycle, passed + sb.passed);
     fifo_sweep(2, 1'b0, "two words held");
     fifo_streams(mixed, wide);
     fifo_wait_states(wide);
