@@ -1397,30 +1397,38 @@ figures and counts the hold buffers in the final netlist, because the resizer's 
 count gives only its last pass (the scheduler run has 13,297 hold buffers in its netlist).
 
 The port drive and load (see Port budgets) change the SDC of every run, so every run of the
-layout plan must be made again under them. The table below gives the runs made so far. The
-tables further down hold the runs under the earlier SDC, which no longer sign off their units.
+layout plan is made again under them. The table below gives the runs made so far under this
+SDC, and the tables further down hold the runs under the earlier SDC, which no longer sign off
+their units. Runs that failed are kept in the table with the RTL they ran on.
 
-- The partial-sum run passes.
-- The first result writer run fails WC setup by 11.3 ps, from ``stat_pop`` through the write
-  enable of the full status FIFO into its words. The status FIFO now has a spare slot, so the
-  write pointer never names a held word and the pop reaches only the pointers. The second run (``76fdeeb``) was at -8.0 ps of WC setup at global routing, from the read pointer
-  through the 129-word read select into ``stat_data``, and its detailed route was killed by
-  the kernel for lack of memory. The read select now ends at a head register, so
-  ``stat_data`` comes straight from flops and the register file takes it at the flop share.
-  Taken to placement only (ideal clock, estimated wires), the run has +11.2 ps of WC setup,
-  on ``res_idle`` at its 75% output share, with ``stat_data`` at +544.1 ps and ``stat_pop``
-  at +96.3 ps. No complete run has been made since.
-- The register run fails WC setup by 20.4 ps, from ``rst_n`` through the reset buffer tree
-  into a slot context flop. Its reset is a port of the block at 40% of the period with the
-  skew allowance, and the tree to about 1,500 flops takes the rest. The slot contexts now
-  take a registered reset (see Clocking and reset), and the run has not been made again.
-- The SC controller run (``d1aa863``) was at -7.3 ps of WC setup at global routing, on an
-  internal path from ``pipe_valid`` through its buffer tree into the node datapath's input
-  registers, and its detailed route was killed by the kernel for lack of memory. Under the
-  earlier SDC the same RTL passed by 5.0 ps. Synthesis merges a copied flop with its
-  original, so a copy of ``pipe_valid`` needs more than a second register in the RTL.
-- The scheduler, path, LLR store, construction, CRC unit and both rate recovery runs have not
-  been made under this SDC.
+- The path, LLR store, partial-sum, result writer and register runs pass. The register run is
+  the third attempt under this SDC, with the slot contexts, the next-slot registers and the
+  start counters on registered copies of ``rst_n`` (see Clocking and reset). The result writer
+  run is the third, with the status FIFO's spare slot and head register.
+- The CRC unit's first run (``7f55dd5``) failed WC setup by 16.8 ps, from the input
+  ``ctl_commit`` through its buffer tree into the rank and window load enables. With the
+  commit kept off those enables (``67b12be``) the second run passes.
+- The tile deinterleaver run (``67b12be``) reached global routing with +97.4 ps of WC setup and
+  +20.1 ps of WC hold. Its detailed route was stopped in its first iteration, so that the
+  core run and CI could have the machine.
+- The rate recovery core run (``67b12be``) reached global routing with +1.6 ps of WC setup on
+  ``rrec_busy`` and -18.0 ps of WC hold, from the input ``tile_addr`` into the store address
+  register. That input has 20% of the period inside the core under the split of
+  ``read_addr``, so hold repair has no room there. Its detailed route was stopped in its third
+  iteration.
+- The SC controller run with the copied PE input select (``adcbd72``) reached global routing
+  at -14.2 ps of WC setup on one endpoint, the output ``ps_commit``, from the input
+  ``cons_node_data`` through the commit decode. The ``pipe_valid`` path of the run before is
+  gone. Its detailed route was not made, because its memory went to other runs.
+- The scheduler run (``cc2f320``), with the construction and rate recovery readies from flops,
+  reached global routing with +7.4 ps of WC setup and no failing endpoint. The run before it
+  (``7f55dd5``) was at -5.4 ps there, from ``job_cons_ready`` into the request flag. Its
+  detailed route was not made, so its BC hold at the candidate macro (review row T18) is not
+  known under this SDC.
+- The construction run (``cc2f320``) reached global routing at -3.1 ps of WC setup, from the
+  input ``rd_entry`` through its buffer tree and the entry read select into a read register.
+  Its detailed route was stopped after its first iteration (8,172 violations) to free memory
+  for other runs.
 
 .. list-table::
    :header-rows: 1
@@ -1443,6 +1451,60 @@ tables further down hold the runs under the earlier SDC, which no longer sign of
      - 0.53 h, 4.2 GB
      - ``d1aa863``, ``de50036f27d4``
      - pass
+   * - ``atl_path_syn`` ``L_MAX=8``
+     - ``u_path.child_pm_q[0]$_DFFE_PP_/CLK``
+     - 14,989, 15,049, 0
+     - 102.3, 84.3
+     - 452.3, 17.5
+     - 1,074
+     - 1.25 h, 5.5 GB
+     - ``7f55dd5``, ``948a4a3b734f``
+     - pass
+   * - ``atl_llrbuf_syn``
+     - ``u_llrbuf.assembly[0]$_DFFE_PP_/CLK``
+     - 11,276, 12,037, 0
+     - 98.2, 82.3
+     - 416.9, 8.5
+     - 3,828
+     - 1.67 h, 6.7 GB
+     - ``7f55dd5``, ``780a688c26e1``
+     - pass
+   * - ``atl_crc_syn`` ``L_MAX=2``
+     - ``u_crc.check_metric_q[0]$_SDFFE_PP0P_/CLK``
+     - 28,162, 28,428, 0
+     - -16.8, 81.7
+     - 195.9, 16.1
+     - 2,755
+     - 2.11 h, 9.1 GB
+     - ``7f55dd5``, ``97d991b1b640``
+     - fail, WC setup, commit into the rank and window enables
+   * - ``atl_out_syn``
+     - ``_32796_/CLK``
+     - 30,209, 30,322, 0
+     - 19.4, 93.8
+     - 183.4, 17.3
+     - 10,392
+     - 1.63 h, 8.2 GB
+     - ``3be95a9``, ``f0e2f82fe999``
+     - pass
+   * - ``atl_regs_syn``
+     - ``u_regs.apb.prdata[0]$_SDFFE_PN0P_/CLK``
+     - 15,251, 15,249, 0
+     - 8.7, 81.2
+     - 101.7, 16.2
+     - 3,355
+     - 0.89 h, 4.8 GB
+     - ``13dd7b1``, ``d22e7eec4581``
+     - pass
+   * - ``atl_crc_syn`` ``L_MAX=2``
+     - ``u_crc.check_metric_q[0]$_SDFFE_PP0P_/CLK``
+     - 27,820, 28,079, 0
+     - 2.8, 72.8
+     - 209.0, 10.9
+     - 2,817
+     - 2.48 h, 9.3 GB
+     - ``67b12be``, ``97d991b1b640``
+     - pass
    * - ``atl_out_syn``
      - ``_34738_/CLK``
      - 31,095, 31,204, 0
@@ -1451,7 +1513,7 @@ tables further down hold the runs under the earlier SDC, which no longer sign of
      - 10,320
      - 1.21 h, 7.7 GB
      - ``d1aa863``, ``e3efaedb7580``
-     - fail, WC setup, before the spare slot of the status FIFO
+     - fail, WC setup, before the spare slot and head register of the status FIFO
    * - ``atl_regs_syn``
      - ``u_regs.apb.prdata[0]$_SDFFE_PN0P_/CLK``
      - 15,417, 15,405, 0
@@ -1460,10 +1522,11 @@ tables further down hold the runs under the earlier SDC, which no longer sign of
      - 3,200
      - 1.20 h, 4.9 GB
      - ``c89489b``, ``c6c972cfa95e``
-     - fail, WC setup, on the reset tree
+     - fail, WC setup, on the reset tree, before the registered resets
 
-The RTL of ``d1aa863`` is that of this tree for the partial sums. The register file's and
-the result writer's RTL changed after their runs.
+The RTL of each passing run is that of this tree for its unit. The run times of this SDC's
+runs are long because up to eight runs and several testbench builds shared the machine's eight
+cores.
 
 UCI decoding changed the RTL of the register, scheduler, rate recovery, construction, CRC
 unit, SC controller and result writer runs, and the rate recovery is now laid out as two runs.
