@@ -743,7 +743,7 @@ Port review
 
 The block was checked at its ports against the AMBA Low Power Interface, the AXI and APB
 protocols and the interface specification, with the checkers bound, and the layout
-constraints were read against the assembled block. Rows P1 to P7 are the faults found.
+constraints were read against the assembled block. Rows P1 to P10 are the faults found.
 
 .. list-table::
    :header-rows: 1
@@ -819,9 +819,46 @@ constraints were read against the assembled block. Rows P1 to P7 are the faults 
      - The layout runs of this SDC in the design notes
    * - P7
      - Under the new drive and load the result writer's run failed WC setup by 11.3 ps, from
-       ``stat_pop`` through the write enable of the full status FIFO into its 128 words.
+       ``stat_pop`` through the write enable of the full status FIFO into its 128 words. With
+       that path gone, the next run was 8.0 ps short at global routing on the 129-word read
+       select into ``stat_data``.
      - medium
      - The status FIFO has a spare slot, so the write pointer never names a held word and
-       the pop reaches only the pointers. The second run still fails, on the read select of
-       the 129 words into ``stat_data``, and is listed in the README.
-     - ``make test-out``, the two ``atl_out`` runs in the design notes
+       the pop reaches only the pointers. ``stat_data`` comes from a head register loaded from
+       the slot past the read pointer, so the read select ends at a flop and the register file
+       takes ``stat_data`` at the flop share.
+     - ``make test-out``, ``make formal-out-safe`` (``a_status_head``), the ``atl_out`` runs in
+       the design notes
+   * - P8
+     - The register run failed WC setup by 20.4 ps from ``rst_n``, a port of the block at 40%
+       of the period, through a buffer chain into about 1,500 slot-context flops. With the
+       contexts moved, it was 8.1 ps short at global routing into the next-slot registers.
+     - medium
+     - The slot contexts, the next-slot registers and the three counters that only APB
+       accesses move take their reset from registered copies of ``rst_n``, kept apart in
+       synthesis. While a copy is low the read select returns the reset value.
+     - ``make test-regs`` (resets of one to three edges, every word read at the earliest
+       access), ``make test-top-reset``, ``make test-top-qwake``, the ``atl_regs`` run
+   * - P9
+     - Under the new drive and load one control flop or input with a wide fan-out missed in
+       four more runs, each through a chain of placement buffers: ``pipe_valid`` into the PE
+       input selects (SC controller, -7.3 ps at global routing), the commit input into the
+       CRC unit's rank and window enables (-16.8 ps), the construction ready into the
+       scheduler's request flags (-5.4 ps at global routing) and the written-map check into
+       ``tile_start`` (rate recovery core, -21.5 ps at global routing).
+     - medium
+     - The PE select is two kept flops per four PEs. The ranks load while the final request
+       waits and the window loads in every cycle. Each ready is a flop in its unit, so the
+       scheduler takes it at the flop share. ``tile_start`` is registered in the core.
+     - ``make test-core``, ``make test-crc``, ``make test-cons``, ``make test-sched``,
+       ``make test-rrec``, the layout runs in the design notes
+   * - P10
+     - On the full-size netlist the gate-level record test hung with the result writer's write
+       channel at X. The fill window's values and the tile's row index had no reset and fed
+       logic of the form v | ~v, which stays X in a simulation from X. A channel store clear
+       kept one LLR at X, and from there the path metrics, the CRC result and the result
+       writer's clock enable.
+     - medium
+     - Both registers are reset. The record test fails once the control outputs stay unknown
+       for 256 cycles and prints its progress.
+     - ``make gate-synth gate-reset gate-test``
