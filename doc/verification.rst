@@ -933,10 +933,13 @@ payload in bits 31:0 of a found PBCH record is not compared, because ``a_pbch_pa
 by encoding it again in simulation.
 
 Both proofs are k-induction, at depth 12 for ``formal-out-safe`` and 24 for ``formal-out-live``.
-Induction needs two more assertions that read the writer's internals, and they have no twin.
+Induction needs four more assertions that read the writer's internals, and they have no twin.
 ``a_queues_match`` ties the levels and pointers of the address, data and response queues and the
 beat register to the counts, and ``a_track_held`` places the followed record's address, beats
 and status in those queues. PDR did not finish the safety proof in 10 minutes without them.
+``a_status_ptrs`` ties the status FIFO's write pointer to its read pointer and level, and
+``a_status_head`` requires ``stat_data`` to equal the word at the read pointer, so the safety
+proof shows that the head register gives the read select's word.
 
 The two bounds count only the writer's own cycles. A cycle is not counted while the subordinate
 refuses an address or a beat, or owes the response of the oldest record in flight, whose
@@ -1329,11 +1332,11 @@ Each of three changes, made on a copy of the tree, fails a test:
 Netlist runs
 ~~~~~~~~~~~~
 
-On the full-size netlist of ``71e227a``, whose synthesized RTL is this tree's, ``gate-reset``
-passes 61 checks in 94 s, with every control output known after reset. ``gate-test`` timed out
-after 3,600 s and printed nothing, because Icarus had not flushed its output, so the run does
-not show whether the simulation hung or was slow. On the RTL of this tree ``gate-rtl-reset``
-and ``gate-rtl-test`` pass (61 and 39 checks).
+On the full-size netlist of ``13dd7b1``, whose synthesized RTL is this tree's, ``gate-reset``
+passes 61 checks in 63 s, with every control output known after reset, and ``gate-test``
+passes 39 checks in 623 s over 2,515 cycles, on the slot that ``gate-rtl-test`` uses. The
+testbench build took 217 s. On the netlist of ``71e227a`` the record test hung at the first
+record with the result writer's write channel at X (design review row P10).
 
 Before UCI decoding, the reset test of
 that time (54 register reads, 14 counters) and a record test of a DCI candidate beside a PBCH
