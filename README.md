@@ -148,7 +148,7 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | UCI directed cases | review rows U1 to U5, read errors, INVALID and LLR_MISSING, budget, Q-channel, resets | 3,823 checks against the model, including the slot of 64 candidates, both PBCH jobs and 16 UCI jobs drained once (82 status words, no overflow) | `make test-top-ucicases` |
 | PBCH directed cases | review rows PB1 to PB5, budget, Q-channel, reset, INVALID, LLR_MISSING, table count 0 | 3,344 checks against the model | `make test-top-pbchcases` |
 | Merges at full descriptor rate | | jobs of 3 to 12 back-to-back entries, every record equal to the model | `make test-top-mergerate`, `make test-sched` |
-| Early termination never changes a successful result | invariant | no difference in 1,024 candidate pairs (1,000 DCI pairs, noise-only, BLER 1e-2 and 1e-3, 12 PBCH pairs and 12 UCI pairs, 31,381 checks, 660 found) on `4c43876`, whose design RTL predates this tree's Q-channel, budget and status FIFO changes (the 1,000-pair run was not repeated on this tree's RTL), 36 DCI, 12 PBCH and 12 UCI pairs per CI run | `make test-top-etinv TB_ETINV_COUNT=1000` |
+| Early termination never changes a successful result | invariant | no difference in 1,024 candidate pairs (1,000 DCI pairs, noise-only, BLER 1e-2 and 1e-3, 12 PBCH pairs and 12 UCI pairs, 31,381 checks, 660 found) on `4c43876`, whose design RTL predates this tree's Q-channel, budget, status FIFO, reset and layout changes (the 1,000-pair run was not repeated on this tree's RTL), 36 DCI, 12 PBCH and 12 UCI pairs per CI run | `make test-top-etinv TB_ETINV_COUNT=1000` |
 | Requests that meet on one address or resource | outcome given for each | 18,546 checks against the specification or the model | `make test-top-meet` |
 | Escalated job stopped by the budget | record fields specified | stops at 2%, 50% and 95% of the second decode and 33 budgets across the first, every record equal to the model | `make test-top-budget` |
 | Q-channel wake with the clock stopped, and the Q-channel device reset | an access or stream beat raises `qactive` with no clock edge and waits until the return to run, reset values of the specification | 168 checks on the delivered build and 168 on the L_MAX = 2 build (an access and a stream beat with `clk` stopped, `SLOT_START` with `clk` stopped, a requester on a running clock, `qactive` through a slot start, four reset cases with an access in the first cycle after each) | `make test-top-qwake`, `make test-top-qwake-l2` |
@@ -168,15 +168,16 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Scheduler records, path-memory ownership and result writer AXI writes | proved | 13 of 13 sby tasks pass: core ownership and four result writer tasks unbounded, the result writer's progress bounds also to depth 30 with a free subordinate, scheduler safety to depth 17 and 19 and progress to depth 21 with the AXI subordinate and the result writer free (one task of table, PBCH and UCI jobs, one of UCI jobs alone), with both PBCH jobs and up to two UCI jobs of a slot in the scheduler proofs, and the covers of a UCI decode and of a slot end after UCI records reached | `make formal` |
 | Line and branch coverage per unit | 90% each | at least 97.2% of lines and 96.4% of branches in every unit, 244 of 245 cover-point bins hit (every PBCH and UCI bin), on `37f7c73` | `make coverage` |
 | Mutants | 30 rows, 6 on the PBCH lines, 2 on the registered write data beats, 10 on the UCI lines and 6 on the rate recovery lines of its area reduction, each killed or proved equivalent, at most two waived | 46 killed, 5 proved equivalent, 2 waived, on `37f7c73` | `make mutants` |
-| Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met with the port drive and load, worst slack +280.9 ps (754,800 cells, 90,209 flops, 10 macros, 108,197 um2) on `71e227a`, whose synthesized RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
-| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | Under the port drive and load, WC setup and BC hold in ps: `atl_psum` passes (+7.8, +11.5). `atl_out` fails (-11.3, +12.7); its second run, with the status FIFO's spare slot, was at -8.0 ps WC setup at global routing when its detailed route was killed for memory. `atl_regs` fails (-20.4, +15.5) on its reset tree. `atl_sc` was at -7.3 ps at global routing when its detailed route was killed for memory. The scheduler, path, LLR store, construction, CRC unit and both rate recovery runs have not been made under this SDC. Runs under the earlier SDC, commits and SDC hashes are in the design notes | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
-| Gate level, full-size netlist | one slot with a DCI candidate, a PBCH job and a UCI job equal to the model, reset from X | On the netlist of `71e227a` (this tree's synthesized RTL), `gate-reset` passes 61 checks: every control output known and all 57 registers at their reset values. `gate-test` fails: it timed out after 3,600 s with no output, where the release 1.1 netlist took 288 s without a UCI job. The same testbench passes on the RTL in Verilator (`gate-rtl-reset` 61 checks, `gate-rtl-test` 39: all three records, every status word and all 15 counters equal the model's) | `make gate-synth gate-reset gate-test`, `make gate-rtl-reset gate-rtl-test` |
+| Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met with the port drive and load, worst slack +315.1 ps in the scheduler (757,926 cells, 90,306 flops, 24 clock gates, 10 macros, 108,834 um2, 42 minutes on two cores) on `13dd7b1`, whose synthesized RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
+| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | Under the port drive and load, WC setup and BC hold in ps: `atl_path` (+102.3, +17.5), `atl_llrbuf` (+98.2, +8.5), `atl_psum` (+7.8, +11.5), `atl_out` (+19.4, +17.3), `atl_regs` (+8.7, +16.2) and `atl_crc` (+2.8, +10.9) pass. `atl_sc` (-14.2 WC setup), `atl_sched` (+7.4), `atl_cons` (-3.1), `atl_rrec_tile_syn` (+97.4) and `atl_rrec_core_syn` (+1.6, with -18.0 ps of hold) reached global routing only. The failed earlier runs, commits and SDC hashes are in the design notes | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
+| Gate level, full-size netlist | one slot with a DCI candidate, a PBCH job and a UCI job equal to the model, reset from X | On the netlist of `13dd7b1` (this tree's synthesized RTL), `gate-reset` passes 61 checks: every control output known and all 57 registers at their reset values. `gate-test` passes 39 checks in 623 s: all three records, every status word and all 15 counters equal the model's, over 2,515 cycles. The same testbench passes on the RTL in Verilator (`gate-rtl-reset` 61 checks, `gate-rtl-test` 39: all three records, every status word and all 15 counters equal the model's) | `make gate-synth gate-reset gate-test`, `make gate-rtl-reset gate-rtl-test` |
 | CI | about 30 minutes on eight cores | 49 minutes (2,964 s) on eight cores, 56 checks passed, 0 failed, on `37f7c73` (later commits change documents only). A gate-level simulation and a Verilator build shared the machine for its first half hour. The second top-level testbench of `test-top-qwake-l2` is part of that time. Not timed on two cores with UCI decoding, where the release 1.1 tree took 42 minutes | `.ci/run` |
 
 The energy figures were measured again with UCI decoding on `4c43876` and are unchanged. They
-were not measured again on this tree's RTL, which changes the Q-channel, the budget and the
-status FIFO but no decode or enable logic. The
-accuracy figures come from the bit-exact model on 4,000 codewords per point. The accuracy
+were not measured again on this tree's RTL. Its changes since then are the Q-channel, the
+budget, the status FIFO, the reset of some registers, and registers added or restructured for
+timing, which leave every decode cycle and clock enable as it was and add one cycle to a UCI
+job's preparation. The accuracy figures come from the bit-exact model on 4,000 codewords per point. The accuracy
 run does not simulate the RTL, which matches the model on every vector tested.
 
 ## Release status
@@ -184,59 +185,59 @@ run does not simulate the RTL, which matches the model on every vector tested.
 This tree is not a release. It is release 1.1 with UCI decoding added, complete in the RTL,
 the model and the tests, with the Q-channel wake and device reset, the budget counted to the
 slot end and checkers that bound no partner's latency, and `.ci/run` passes on it. Every
-layout run now sees a driven input and a loaded output (see the design notes, Port budgets),
-so every run of the layout plan must be made again. What stands between this tree and
-release 1.2:
+layout run now sees a driven input and a loaded output (see the design notes, Port budgets).
+What stands between this tree and release 1.2:
 
-- Under the port drive and load, `atl_psum` passes. `atl_out` failed WC setup by 11.3 ps and,
-  after its RTL fix, was 8.0 ps short at global routing when its detailed route was killed
-  for memory. `atl_regs` fails WC setup by 20.4 ps on its reset tree. `atl_sc` was 7.3 ps
-  short at global routing when its detailed route was killed for memory. The `atl_sched`,
-  `atl_path`, `atl_llrbuf`, `atl_cons`, `atl_crc` and both rate recovery runs have not been
-  made under this SDC.
+- Under the port drive and load, the path, LLR store, partial-sum, result writer, register
+  and CRC unit runs pass. The SC controller, scheduler, construction and both rate recovery
+  runs reached global routing but have no finished detailed route. The SC
+  controller was 14.2 ps short of WC setup there on `ps_commit`, and the construction 3.1 ps
+  short on `rd_entry`.
 - The power unit is never laid out alone, so its timing, including the new `qactive` paths,
   is checked only in the full-size synthesis before placement.
-- `make gate-test` on the full-size netlist of this tree timed out (see Known issues).
 
 ## Known issues
 
 - Release 1.2 is not signed off (see Release status). The layout figures in the design notes
   under the earlier SDC (ideal drivers, no load) no longer sign off any unit.
-- The `atl_regs` run fails WC setup by 20.4 ps from `rst_n` into a slot context flop. The
-  reset is a port of the block at 40% of the period with the skew allowance, and its buffer
-  tree to about 1,500 flops takes the rest. This was the first attempt under the port drive
-  and load.
-- The `atl_out` run failed WC setup by 11.3 ps from `stat_pop` into the status FIFO's write
-  enables. With the spare slot that path is gone, and the second run was 8.0 ps short at
-  global routing from the read pointer through the 129-word read select into `stat_data`
-  before its detailed route was killed for memory. Two attempts were made.
-- The `atl_sc` run was 7.3 ps short of WC setup at global routing on an internal path from
-  `pipe_valid` through its buffer tree, and its detailed route was killed for memory. The
-  same RTL passed by 5.0 ps under the earlier SDC. Synthesis merges a copied register with its
-  original, so the fan-out needs another RTL change. One attempt was made.
-- The last `atl_sched` run (CAND_MAX = 16, under the earlier SDC) fails BC hold by 4.5 ps from
-  a fetched entry register through the write-enable gate into the candidate macro's write
-  data, the path of review row T18. It has not been laid out under the port drive and load.
+- The `atl_sc` run with the copied PE input select reached global routing 14.2 ps short of
+  WC setup on one endpoint, the output `ps_commit`, from the input `cons_node_data` through
+  the commit decode of the construction's node class word. Its detailed route was not made.
+  The run before it, with a single `pipe_valid` select, was 7.3 ps short there on the select's
+  buffer tree. Two attempts were made, and the `ps_commit` path has no RTL fix.
+- The `atl_cons` run reached global routing 3.1 ps short of WC setup, from the input
+  `rd_entry` through its buffer tree into the entry read select, and its detailed route was
+  stopped after its first iteration. One attempt was made, and the path has no RTL fix in
+  this tree.
+- The `atl_sched` run (CAND_MAX = 16) reached global routing with +7.4 ps of WC setup, and
+  its detailed route was not made. The run under the earlier SDC failed BC hold by 4.5 ps
+  from a fetched entry register through the write-enable gate into the candidate macro's
+  write data, the path of review row T18, which this SDC does not change.
+- The `atl_rrec_tile_syn` run reached global routing with +97.4 ps of WC setup, and its
+  detailed route was stopped in its first iteration.
+- The `atl_rrec_core_syn` run (N_MAX = 64) reached global routing with +1.6 ps of WC setup and
+  -18.0 ps of hold, from the input `tile_addr` into the core's store address register. That
+  input has 20% of the period inside the core (the split of `read_addr`), which leaves hold
+  repair no room. Its detailed route was stopped in its third iteration.
 - When the budgets of both slot contexts run out in the same cycle, the scheduler raises one
   budget event, so `CNT_BUDGET` counts one slot for two. Both contexts must be busy with their
   budgets ending in the same cycle. No test makes that case.
 - The 1,000-pair early-termination run and the energy figures come from `4c43876`, before this
-  tree's Q-channel, budget and status FIFO changes.
+  tree's Q-channel, budget, status FIFO, reset and layout changes.
 - `test-top-qwake-l2` builds a second top-level testbench at L_MAX = 2, which adds about
   20 minutes of one build to `.ci/run`.
 - The testbench's APB model gives up after 64 wait states, and a wake from a stopped clock
   takes about 30 cycles in `test-top-qwake`.
 - The result writer's `a_response_bound` of seven own cycles is proved unbounded only with a
   fair subordinate, and to depth 30 with a free one.
-- `make gate-test` on the full-size netlist of this tree timed out after 3,600 s without printing, so no record of a netlist of this tree has been checked. Icarus buffered its output, so the run does not show whether the simulation hung or was slow. `gate-reset` passes on that netlist, and the same slot passes on the RTL in Verilator, whose two-state logic cannot show an X.
-- The new flat ports of the unit wrappers (the UCI found event, the parity register and commit ports between `atl_sc` and `atl_crc`, the PC map of the construction) take the default port share of the SDC, because listing them as flop ports would ease their constraint. The `atl_sc` run under the earlier SDC passed with them, and the `atl_crc` and `atl_cons` runs have not been made on the UCI RTL.
+- The new flat ports of the unit wrappers (the UCI found event, the parity register and commit ports between `atl_sc` and `atl_crc`, the PC map of the construction) take the default port share of the SDC, because listing them as flop ports would ease their constraint. The `atl_crc` run passes with them under this SDC, and the `atl_sc` and `atl_cons` runs reached only global routing.
 - A UCI job waits the eight-cycle `PBCH_SETTLE` before the scheduler reads the written map for its CCEs, as a PBCH job does, so that an unwritten CCE reports `LLR_MISSING` even when the budget runs out first. The scheduler proofs run with a wait of one cycle.
 - Release 1.1 software that masks `STATUS` with 0x7F00 for the status FIFO level reads a level of 128 as 0. The level only reaches 128 when software leaves more than 127 words unpopped.
 - The candidate macro's write data in `atl_sched` has no hold margin at BC. The macro's clock arrives before the entry flops', and its Liberty view asks for 50 ps of hold. The write data is gated by the write enable, which added about 30 ps to each path (review row T18), and hold repair meets its 20 ps margin at global routing, but detailed routing takes it back. The assembled block's clock tree decides this margin, and no run checks it.
 - The rate recovery core is laid out at N_MAX = 64, where its read port selects from 4 of the 32 groups of each half, so the full-size read path from `chan_addr` (+104.8 ps before placement at N_MAX = 512) is timed only before placement. The unit test at N_MAX = 64 runs UCI jobs only, because no DCI or PBCH code fits that size.
 - The rate recovery's channel halves are clocked through their own clock gates inside the unit, whose enables are not part of the power unit's clock enables and whose skew to the rest of the unit's tree no unit run checks beyond its own.
 - Synthesis may fold a synchronous reset into next-state logic that reads the flop's own output in both polarities, which a gate-level simulation from X never resolves (review row T19). The counters now take their next value from a kept net, and `gate-reset` reads every register after reset, but state that no register, output or record shows is not checked from X on the netlist.
-- Each gate-level run decodes one DCI candidate and at most one PBCH job, so no multi-candidate slot, error, Q-channel handshake or reset under traffic has run on a netlist.
+- Each gate-level run decodes one DCI candidate, one PBCH job and one UCI job, so no multi-candidate slot, error, Q-channel handshake or reset under traffic has run on a netlist.
 - A PBCH job reads the LLR store's written map eight cycles after its slot starts (`PBCH_SETTLE`), because the store marks a CCE written only after its six word writes. The scheduler proofs run with a wait of one cycle, because their written map is a free input.
 - The `formal-sched-reach` proof is the longest CI job, 577 s in the last `.ci/run` with PBCH and UCI jobs, against the 20-minute timeout of its sby task.
 - Only the model's own round trip checks the PBCH payload recovery at `L_max` 64 and with nonzero values of the three bits after the half-frame bit, because py3gpp's `nrBCH` leaves those bits at zero and its `nrBCHDecode` assumes `L_max` 8.
