@@ -154,6 +154,7 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Q-channel wake with the clock stopped, and the Q-channel device reset | an access or stream beat raises `qactive` with no clock edge and waits until the return to run, reset values of the specification | 168 checks on the delivered build and 168 on the L_MAX = 2 build (an access and a stream beat with `clk` stopped, `SLOT_START` with `clk` stopped, a requester on a running clock, `qactive` through a slot start, four reset cases with an access in the first cycle after each) | `make test-top-qwake`, `make test-top-qwake-l2` |
 | Slow AXI subordinates and resets of one edge | no bound on a subordinate's latency, each reset alone | 1,102 checks: write responses 4,500 cycles late, `awready`, `wready` and `arready` low for 6,000 to 20,000 cycles, read data 20,000 cycles late, and eight resets of one edge in a gather, a late response and a stalled read, every record, status word and counter equal to the model | `make test-top-slowaxi` |
 | Budget up to the slot end | a budget that runs out before the slot ends is counted | 3,021 checks on three slots with write responses 200 cycles late, budgets from after the last record to past the last response, swept cycle by cycle around it | `make test-top-slowbudget` |
+| Register reset values and the status FIFO head | reset values at the earliest access after every reset, status words in order under every meeting of pop and push | 40,560 checks (every register read first after six kinds of reset, dirty blocks reset, a slot of reset values) and 35,537 checks (pops against pushes, wait states, a full and overflowing FIFO, resets with words held), every record, status word and counter equal to the model | `make test-top-resetregs`, `make test-top-statusfifo` |
 | Reset in mid-decode | each reset alone, in mid-traffic, access in the first cycle after it | resets in an L = 8 tree walk, an escalated decode and a Q-channel drain, each slot equal to the model | `make test-top-midreset`, `make test-top-reset` |
 | Core against the model | | 213 decodes per CI run, 1,545 in the full set, every step equal | `make test-core CORE_COUNT=56` |
 | BLER at the float peer's 1e-2 SNR, A = 40, AL 1 | at most 1.5e-2 | 1.26e-2 | `make accuracy` |
@@ -171,7 +172,7 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met with the port drive and load, worst slack +315.1 ps in the scheduler (757,926 cells, 90,306 flops, 24 clock gates, 10 macros, 108,834 um2, 42 minutes on two cores) on `13dd7b1`, whose synthesized RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
 | Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | Under the port drive and load, WC setup and BC hold in ps: `atl_path` (+102.3, +17.5), `atl_llrbuf` (+98.2, +8.5), `atl_psum` (+7.8, +11.5), `atl_out` (+19.4, +17.3), `atl_regs` (+8.7, +16.2) and `atl_crc` (+2.8, +10.9) pass. `atl_sc` (-14.2 WC setup), `atl_sched` (+7.4), `atl_cons` (-3.1), `atl_rrec_tile_syn` (+97.4) and `atl_rrec_core_syn` (+1.6, with -18.0 ps of hold) reached global routing only. The failed earlier runs, commits and SDC hashes are in the design notes | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
 | Gate level, full-size netlist | one slot with a DCI candidate, a PBCH job and a UCI job equal to the model, reset from X | On the netlist of `13dd7b1` (this tree's synthesized RTL), `gate-reset` passes 61 checks: every control output known and all 57 registers at their reset values. `gate-test` passes 39 checks in 623 s: all three records, every status word and all 15 counters equal the model's, over 2,515 cycles. The same testbench passes on the RTL in Verilator (`gate-rtl-reset` 61 checks, `gate-rtl-test` 39: all three records, every status word and all 15 counters equal the model's) | `make gate-synth gate-reset gate-test`, `make gate-rtl-reset gate-rtl-test` |
-| CI | about 30 minutes on eight cores | 49 minutes (2,964 s) on eight cores, 56 checks passed, 0 failed, on `37f7c73` (later commits change documents only). A gate-level simulation and a Verilator build shared the machine for its first half hour. The second top-level testbench of `test-top-qwake-l2` is part of that time. Not timed on two cores with UCI decoding, where the release 1.1 tree took 42 minutes | `.ci/run` |
+| CI | about 30 minutes on eight cores | On this tree (`b4fe274`) a clean-clone run had passed 53 checks with none failed after 57 minutes: the tools, lint, elab, every unit test and every top-level test except `test-top-qwake-l2`. Its top-level testbench build with coverage took 55 minutes beside the mutant and proof jobs. The rest of that run (`test-top-qwake-l2`, coverage, the proofs and the mutant rows) had not finished when this tree landed, so no complete run of this tree is recorded here. The last complete run took 49 minutes (2,964 s) on eight cores, 56 checks passed, on `37f7c73` | `.ci/run` |
 
 The energy figures were measured again with UCI decoding on `4c43876` and are unchanged. They
 were not measured again on this tree's RTL. Its changes since then are the Q-channel, the
@@ -257,4 +258,4 @@ What stands between this tree and release 1.2:
 - The CRC compare reads the information bits of the window past the commit, which are not reset, and relies on the interleaver order to keep them from every compared remainder bit (`make test-model` checks that order).
 - The register test links the header's field names to the register map's words for them through a list in its table script, so a field added to the specification fails the test until it gets a name there.
 - Mutant row 12 is waived as an unobservable reset value, and row 38 as a read past the end of N_ID^cell that no simulation can see and eqy cannot prove. Rows 2, 21, 30, 48 and 59 are proved equivalent, and row 57 (the rate recovery state's unused code) is killed only by forcing that code in the unit test.
-- `.ci/run` took 49 minutes on eight cores, over its aim of about 30, with a gate-level simulation and a Verilator build beside it for its first half hour. The top-level testbench builds are its longest path, and `test-top-qwake-l2` adds a second one. It has not been timed on two cores since UCI decoding added its tests.
+- `.ci/run` took 49 minutes on eight cores on `37f7c73`, over its aim of about 30. On this tree its top-level testbench build with coverage alone took 55 minutes beside the mutant and proof jobs, and `test-top-qwake-l2` builds a second one, so a run takes well over an hour on eight cores. It has not been timed on two cores since UCI decoding added its tests.
