@@ -886,6 +886,21 @@ module tb_atl_regs;
                 "write presented in the first cycle after a release into Q_STOPPED");
   endtask
 
+  // A reset of the given length, then the setup phase of an access in the first cycle after it
+  task automatic reset_into_setup(int cycles, logic write, logic [11:0] addr, logic [31:0] wdata);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    forget_expected();
+    apb.psel = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite = write;
+    apb.paddr = addr;
+    apb.pwdata = wdata;
+    apb.pstrb = write ? 4'hF : 4'h0;
+  endtask
+
   // Both contexts are cleared by a reset of any length, from the edge that ends it. A start
   // presented as the reset ends is copied into a cleared context.
   task automatic contexts_cleared_by_reset(int cycles);
@@ -900,17 +915,7 @@ module tb_atl_regs;
     check(slot.ctx[0] != cleared && slot.ctx[1] != cleared && ctx_busy == 2'b11,
           "both contexts loaded before the reset");
 
-    @(negedge clk);
-    rst_n = 1'b0;
-    repeat (cycles) @(negedge clk);
-    rst_n = 1'b1;
-    forget_expected();
-    apb.psel = 1'b1;
-    apb.penable = 1'b0;
-    apb.pwrite = 1'b1;
-    apb.paddr = reg_addr("SLOT_START");
-    apb.pwdata = field_bits("SLOT_START", "GO");
-    apb.pstrb = 4'hF;
+    reset_into_setup(cycles, 1'b1, reg_addr("SLOT_START"), field_bits("SLOT_START", "GO"));
     @(posedge clk);
     #1
     check(slot.ctx[0] == cleared && slot.ctx[1] == cleared, $sformatf(
@@ -938,17 +943,7 @@ module tb_atl_regs;
   task automatic access_after_reset(int cycles, logic write, logic [11:0] addr,
                                     logic [31:0] wdata, logic [EventNum-1:0] events,
                                     output logic [31:0] rdata);
-    @(negedge clk);
-    rst_n = 1'b0;
-    repeat (cycles) @(negedge clk);
-    rst_n = 1'b1;
-    forget_expected();
-    apb.psel = 1'b1;
-    apb.penable = 1'b0;
-    apb.pwrite = write;
-    apb.paddr = addr;
-    apb.pwdata = wdata;
-    apb.pstrb = write ? 4'hF : 4'h0;
+    reset_into_setup(cycles, write, addr, wdata);
     event_drive = events;
     @(negedge clk);
     event_drive = '0;
