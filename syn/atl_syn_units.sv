@@ -819,7 +819,7 @@ module atl_sched_syn
     output logic evt_desc_err,
     output logic evt_invalid,
     output logic evt_llr_missing,
-    output logic evt_budget,
+    output logic [CtxNum-1:0] evt_budget,
     output logic evt_slot_done,
     output logic evt_escalated,
 
@@ -992,7 +992,7 @@ module atl_regs_syn
     input logic evt_desc_err,
     input logic evt_invalid,
     input logic evt_llr_missing,
-    input logic evt_budget,
+    input logic [CtxNum-1:0] evt_budget,
     input logic evt_slot_done,
     input logic evt_escalated,
     input logic evt_dci_found,

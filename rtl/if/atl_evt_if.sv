@@ -6,7 +6,7 @@ interface atl_evt_if;
   logic desc_err;  // descriptor beat with an error response
   logic invalid;  // invalid descriptor
   logic llr_missing;  // candidate with an unwritten CCE
-  logic budget;  // cycle budget ran out
+  logic [CtxNum-1:0] budget;  // cycle budget of each context ran out
   logic slot_done;  // every entry of a slot has its record
   logic escalated;  // job decoded again at L = 8
   logic dci_found;  // DCI record with status FOUND written

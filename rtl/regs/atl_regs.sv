@@ -548,7 +548,7 @@ module atl_regs
     cause_set[CAUSE_DESC_ERR] = evt.desc_err;
     cause_set[CAUSE_RESULT_ERR] = evt.result_err;
     cause_set[CAUSE_FIFO_OVERFLOW] = evt.fifo_overflow;
-    cause_set[CAUSE_BUDGET] = evt.budget;
+    cause_set[CAUSE_BUDGET] = |evt.budget;
     cause_set[CAUSE_PBCH_FOUND] = evt.pbch_found;
     cause_set[CAUSE_UCI_FOUND] = evt.uci_found;
   end
@@ -582,40 +582,47 @@ module atl_regs
   assign irq = irq_q;
 
   // COUNTERS
-  logic [CounterNum-1:0] count_event;
+  // The budgets of both contexts can run out in one cycle, so the budget counter adds one per
+  // context. Every other event input counts one.
+  localparam int unsigned StepWidth = $clog2(CtxNum + 1);
+
+  logic [CounterNum-1:0][StepWidth-1:0] count_step;
 
   always_comb begin
-    count_event = '0;
-    count_event[CntStreamErr] = evt.stream_err;
-    count_event[CntStartRefused] = ctx_refused;
-    count_event[CntHalfRefused] = half_refused;
-    count_event[CntTableOverrun] = count_truncated;
-    count_event[CntDescErr] = evt.desc_err;
-    count_event[CntInvalid] = evt.invalid;
-    count_event[CntLlrMissing] = evt.llr_missing;
-    count_event[CntResultErr] = evt.result_err;
-    count_event[CntFifoOverflow] = evt.fifo_overflow;
-    count_event[CntBudget] = evt.budget;
-    count_event[CntEscalated] = evt.escalated;
-    count_event[CntDciFound] = evt.dci_found;
-    count_event[CntSlotsDone] = evt.slot_done;
-    count_event[CntPbchFound] = evt.pbch_found;
-    count_event[CntUciFound] = evt.uci_found;
+    count_step = '0;
+    count_step[CntStreamErr] = StepWidth'(evt.stream_err);
+    count_step[CntStartRefused] = StepWidth'(ctx_refused);
+    count_step[CntHalfRefused] = StepWidth'(half_refused);
+    count_step[CntTableOverrun] = StepWidth'(count_truncated);
+    count_step[CntDescErr] = StepWidth'(evt.desc_err);
+    count_step[CntInvalid] = StepWidth'(evt.invalid);
+    count_step[CntLlrMissing] = StepWidth'(evt.llr_missing);
+    count_step[CntResultErr] = StepWidth'(evt.result_err);
+    count_step[CntFifoOverflow] = StepWidth'(evt.fifo_overflow);
+    for (int c = 0; c < CtxNum; c++) count_step[CntBudget] += StepWidth'(evt.budget[c]);
+    count_step[CntEscalated] = StepWidth'(evt.escalated);
+    count_step[CntDciFound] = StepWidth'(evt.dci_found);
+    count_step[CntSlotsDone] = StepWidth'(evt.slot_done);
+    count_step[CntPbchFound] = StepWidth'(evt.pbch_found);
+    count_step[CntUciFound] = StepWidth'(evt.uci_found);
   end
 
-  // A clearing write wins over an increment in the same cycle. The next value is a kept net,
-  // so synthesis ends each counter's flop input in its reset gate. Folded into the increment,
-  // the reset read the counter's own bits in both polarities, and a gate-level simulation
-  // from X never left X.
+  // A clearing write wins over an increment in the same cycle, and a carry out of the sum
+  // saturates. The next value is a kept net, so synthesis ends each counter's flop input in
+  // its reset gate. Folded into the increment, the reset read the counter's own bits in both
+  // polarities, and a gate-level simulation from X never left X.
+  logic [CounterNum-1:0][CounterWidth:0] counter_sum;
   (* keep *) logic [CounterNum-1:0][CounterWidth-1:0] counter_next;
 
   always_comb begin
     for (int i = 0; i < CounterNum; i++) begin
-      counter_next[i] = counter_q[i];
+      counter_sum[i] = {1'b0, counter_q[i]} + (CounterWidth + 1)'(count_step[i]);
       if (write && decode_q.kind == SEL_COUNTER && decode_q.cnt_idx == CntIdxWidth'(i)) begin
         counter_next[i] = '0;
-      end else if (count_event[i] && counter_q[i] != '1) begin
-        counter_next[i] = counter_q[i] + 1'b1;
+      end else if (counter_sum[i][CounterWidth]) begin
+        counter_next[i] = '1;
+      end else begin
+        counter_next[i] = counter_sum[i][CounterWidth-1:0];
       end
     end
   end

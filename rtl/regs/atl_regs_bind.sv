@@ -7,6 +7,7 @@ bind atl_regs atl_regs_chk #(
     .CntStartRefused(CntStartRefused),
     .CntHalfRefused (CntHalfRefused),
     .CntTableOverrun(CntTableOverrun),
+    .CntBudget      (CntBudget),
     .CntPbchFound   (CntPbchFound),
     .CntUciFound    (CntUciFound)
 ) u_atl_regs_chk (
@@ -66,6 +67,7 @@ bind atl_regs atl_regs_chk #(
     .irq(irq),
     .pbch_found(evt.pbch_found),
     .uci_found(evt.uci_found),
+    .budget(evt.budget),
     .counter_write(write && decode_q.kind == SEL_COUNTER),
     .counter_idx(decode_q.cnt_idx),
     .counter(counter_q)

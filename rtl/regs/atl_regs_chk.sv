@@ -9,6 +9,7 @@ module atl_regs_chk
     parameter int unsigned CntStartRefused = 1,
     parameter int unsigned CntHalfRefused  = 2,
     parameter int unsigned CntTableOverrun = 3,
+    parameter int unsigned CntBudget       = 9,
     parameter int unsigned CntPbchFound    = 13,
     parameter int unsigned CntUciFound     = 14,
     parameter int unsigned ReadKindNum     = 8
@@ -56,6 +57,7 @@ module atl_regs_chk
     input logic irq,
     input logic pbch_found,
     input logic uci_found,
+    input logic [CtxNum-1:0] budget,
     input logic counter_write,
     input logic [3:0] counter_idx,
     input logic [CounterWidth-1:0] counter[CounterNum]
@@ -322,6 +324,34 @@ module atl_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       late_prev_valid && !overrun_clear_due |-> counter[CntTableOverrun] ==
           counter_prev[CntTableOverrun] + (overrun_due ? overrun_step : '0));
+
+  // Each context's budget event is a slot of its own, so two in one cycle count two, up to
+  // saturation, and nothing else moves the counter but a clearing write.
+  logic [CtxNum-1:0] budget_prev;
+  logic budget_clear_due;
+  logic [CounterWidth:0] budget_sum;
+
+  always_ff @(posedge clk) begin
+    budget_prev <= budget;
+    budget_clear_due <= rst_n && counter_write && counter_idx == 4'(CntBudget);
+  end
+
+  assign budget_sum = (CounterWidth + 1)'(counter_prev[CntBudget]) +
+      (CounterWidth + 1)'($countones(budget_prev));
+
+  a_budget_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      counter_prev_valid && !budget_clear_due |-> counter[CntBudget] ==
+          (budget_sum > (CounterWidth + 1)'(CounterMax) ? CounterMax :
+                                                          budget_sum[CounterWidth-1:0]));
+
+  a_budget_counter_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      budget_clear_due |-> counter[CntBudget] == 0);
+
+  a_budget_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && $past(budget) != '0 |-> irq_status[CAUSE_BUDGET]);
 
   a_overrun_cause :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -619,10 +619,10 @@ module atl_sched
   // EVENTS AND ACTIVITY
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      evt.budget <= 1'b0;
+      evt.budget <= '0;
       evt.slot_done <= 1'b0;
     end else begin
-      evt.budget <= |expire_now;
+      evt.budget <= expire_now;
       evt.slot_done <= release_fire;
     end
   end

@@ -57,6 +57,7 @@ module atl_sched_chk
     input logic      [ AxiAddrWidth-1:5] head_result_row,  // result address without its low bits
     input pbch_cfg_t [      PbchNum-1:0] head_pbch,
     input logic      [UciCountWidth-1:0] head_uci_count,
+    input logic      [       CtxNum-1:0] budget,  // budget event of each context
 
     // Merging, found map and early stop of the head slot
     input logic                 head_merged,
@@ -74,7 +75,9 @@ module atl_sched_chk
     input logic                 prep_valid,
     input logic                 prep_single,    // the prepared job is a PBCH or UCI job
 
-    // INVALID events of PBCH records waiting for a free cycle
+    // INVALID events of the descriptor checks, and of PBCH records waiting for a free cycle
+    input logic table_invalid,
+    input logic uci_invalid,
     input logic pbch_invalid_record,
     input logic pbch_invalid_owed_full,
 
@@ -299,6 +302,10 @@ module atl_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       pbch_invalid_record |-> !pbch_invalid_owed_full);
 
+  // The two descriptor checks share one INVALID pulse, which counts one entry or UCI job.
+  a_invalid_checks_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(table_invalid && uci_invalid));
+
   // SLOTS
   a_start_free_context :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -311,6 +318,24 @@ module atl_sched_chk
   a_release_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
       release_valid |-> written == expected && res_idle && !res_valid && !rrec_busy);
+
+  // A context raises its budget event at most once per slot, while the slot is busy and before
+  // the slot_done pulse of its release.
+  logic [CtxNum-1:0] budget_counted;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CtxNum; c++) begin
+      if (!rst_n || start && start_ctx == 1'(c)) budget_counted[c] <= 1'b0;
+      else if (budget[c]) budget_counted[c] <= 1'b1;
+    end
+  end
+
+  for (genvar c = 0; c < CtxNum; c++) begin : g_budget
+    a_budget_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        budget[c] |-> ctx_busy[c] && !budget_counted[c] &&
+            !(release_valid && release_ctx == 1'(c)));
+  end
 
   a_uci_count_clamped :
   assert property (@(posedge clk) disable iff (!rst_n) head_uci_count <= 5'(UciNum));

@@ -386,13 +386,15 @@ module tb_atl_regs;
   endfunction
 
   // EVENTS
+  // EV_BUDGET is the budget of context 0, and budget_second that of context 1.
   logic [EventNum-1:0] event_drive;
+  logic budget_second;
 
   assign evt.stream_err = event_drive[EV_STREAM_ERR];
   assign evt.desc_err = event_drive[EV_DESC_ERR];
   assign evt.invalid = event_drive[EV_INVALID];
   assign evt.llr_missing = event_drive[EV_LLR_MISSING];
-  assign evt.budget = event_drive[EV_BUDGET];
+  assign evt.budget = {budget_second, event_drive[EV_BUDGET]};
   assign evt.slot_done = event_drive[EV_SLOT_DONE];
   assign evt.escalated = event_drive[EV_ESCALATED];
   assign evt.dci_found = event_drive[EV_DCI_FOUND];
@@ -408,6 +410,16 @@ module tb_atl_regs;
       @(negedge clk);
       event_drive[ev] = 1'b0;
     end
+  endtask
+
+  // Budget events of both contexts in each of the given number of cycles
+  task automatic both_budgets(int cycles);
+    @(negedge clk);
+    event_drive[EV_BUDGET] = 1'b1;
+    budget_second = 1'b1;
+    repeat (cycles) @(negedge clk);
+    event_drive[EV_BUDGET] = 1'b0;
+    budget_second = 1'b0;
   endtask
 
   // APB REQUESTER
@@ -1607,6 +1619,7 @@ module tb_atl_regs;
     apb.pstrb = '0;
     apb.pprot = '0;
     event_drive = '0;
+    budget_second = 1'b0;
     release_valid = 1'b0;
     release_ctx = 1'b0;
     core_busy = 1'b0;
@@ -1768,6 +1781,44 @@ module tb_atl_regs;
     apb_write(reg_addr("CNT_STREAM_ERR"), 32'h0, 4'h0);
     expected_counter["CNT_STREAM_ERR"] = 0;
     check_counters("cleared by a write without strobes");
+    clear_all();
+
+    // Budgets of both contexts in one cycle count two slots
+    both_budgets(1);
+    expected_counter["CNT_BUDGET"] += 2;
+    expected_irq |= cause_bit("BUDGET");
+    check_counters("after both budgets in one cycle");
+    apb_write(reg_addr("IRQ_STATUS"), cause_bit("BUDGET"));
+    expected_irq &= ~cause_bit("BUDGET");
+    @(negedge clk);
+    budget_second = 1'b1;
+    @(negedge clk);
+    budget_second = 1'b0;
+    expected_counter["CNT_BUDGET"]++;
+    expected_irq |= cause_bit("BUDGET");
+    check_counters("after the budget of context 1 alone");
+
+    // Two budgets one below saturation, and two at it
+    both_budgets(32_765);
+    pulse_event(EV_BUDGET);
+    expected_counter["CNT_BUDGET"] = 65_534;
+    check_counters("one below saturation");
+    both_budgets(1);
+    expected_counter["CNT_BUDGET"] = 65_535;
+    check_counters("two budgets saturate");
+    both_budgets(1);
+    check_counters("two budgets at saturation");
+
+    // Both budgets and a clearing write in one cycle
+    fork
+      apb_write(reg_addr("CNT_BUDGET"), 32'h0);
+      begin
+        @(negedge clk);
+        both_budgets(1);
+      end
+    join
+    expected_counter["CNT_BUDGET"] = 0;
+    check_counters("both budgets meet a clear");
     clear_all();
 
     // SLOT START

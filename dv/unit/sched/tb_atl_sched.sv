@@ -1407,7 +1407,7 @@ module tb_atl_sched;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (evt.budget) budget_pulses++;
+      budget_pulses += $countones(evt.budget);
       if (evt.desc_err) desc_err_pulses++;
       if (evt.invalid) invalid_pulses++;
       if (evt.llr_missing) llr_missing_pulses++;
@@ -2682,7 +2682,9 @@ module tb_atl_sched;
   longint unsigned accept_edge[CtxNum];
   longint unsigned record_edge;
   longint unsigned budget_edge;
+  longint unsigned budget_ctx_edge[CtxNum];
   longint unsigned done_edge;
+  longint unsigned done_edges[$];
   longint unsigned end_response_edge[$];  // last response edge of each slot at its release
   logic [CtxNum-1:0] busy_seen = '0;
 
@@ -2691,9 +2693,11 @@ module tb_atl_sched;
     for (int c = 0; c < CtxNum; c++)
       if (slot.ctx_busy[c] && !busy_seen[c]) accept_edge[c] = cycle - 1;
     if (res.valid && res.ready) record_edge = cycle;
-    if (evt.budget) budget_edge = cycle;
+    if (evt.budget != '0) budget_edge = cycle;
+    for (int c = 0; c < CtxNum; c++) if (evt.budget[c]) budget_ctx_edge[c] = cycle;
     if (evt.slot_done) begin
       done_edge = cycle;
+      done_edges.push_back(cycle);
       end_response_edge.push_back(response_edge);
     end
   end
@@ -2825,7 +2829,6 @@ module tb_atl_sched;
   // A slot in context 0 waits 200 cycles for its write response while the next slot in
   // context 1 is fetched. The second budget runs out as the first slot is released and must
   // count, while the first runs out three or four cycles after its last response and must not.
-  // The two never run out in one cycle, because their events would merge into one pulse.
   task automatic case_budget_next_context();
     slot_ctx_t first;
     slot_ctx_t second;
@@ -2877,6 +2880,73 @@ module tb_atl_sched;
     end
     response_hold = 0;
     finish_case("budget of the next slot at the release of the head slot");
+  endtask
+
+  // The two slots above with both budgets running out at one edge, 20 cycles before the first
+  // slot's last write response and then two cycles after it, the last edge at which the first
+  // still counts. Each context has its own event bit, so that edge must carry two events.
+  task automatic case_budget_both_contexts();
+    int offset[2] = '{-20, 2};
+    slot_ctx_t first;
+    slot_ctx_t second;
+    plan_t plan[CandMax];
+    plan_t second_plan[CandMax];
+    longint unsigned to_response;
+    longint unsigned between;
+    response_hold = 200;
+    first = uci_cfg(1, 0, 0, 38);
+    first.expected = '0;
+    plan[0] = make_plan(make_good_desc(first, 0));
+    second = uci_cfg(3, 0, 1, 39);
+    for (int i = 0; i < 3; i++) second_plan[i] = make_plan(make_good_desc(second));
+    for (int run = -1; run < 2; run++) begin
+      string what;
+      int budget_before;
+      longint unsigned due;
+      what = run < 0 ? "measuring run" :
+          $sformatf("both budgets due %0d after the first slot's last response", offset[run]);
+      replay_point(run < 0);
+      first.budget = run < 0 ? '0 : 24'(longint'(to_response) + longint'(offset[run]));
+      second.budget = run < 0 ? '0 :
+          24'(longint'(to_response) + longint'(offset[run]) - longint'(between));
+      budget_before = status_seen[ST_BUDGET];
+      budget_pulses = 0;
+      budget_ctx_edge = '{default: 0};
+      done_edges.delete();
+      budget_watch = 1;
+      add_slot(first, plan, 0);
+      repeat (20) @(posedge clk);
+      add_slot(second, second_plan, 1);
+      wait_slots_done(what);
+      repeat (8) @(posedge clk);
+      budget_watch = 0;
+      if (slots[slots.size()-2].ctx != 0 || slots[slots.size()-1].ctx != 1)
+        fail($sformatf("%s: slots in contexts %0d and %0d", what, slots[slots.size()-2].ctx,
+                       slots[slots.size()-1].ctx));
+      if (run < 0) begin
+        to_response = end_response_edge[end_response_edge.size()-2] - accept_edge[0];
+        between = accept_edge[1] - accept_edge[0];
+        if (budget_pulses != 0) fail($sformatf("%s: %0d budget events", what, budget_pulses));
+        continue;
+      end
+      if (accept_edge[1] - accept_edge[0] != between ||
+          end_response_edge[end_response_edge.size()-2] - accept_edge[0] != to_response)
+        fail($sformatf("%s: timing differs from the measuring run", what));
+      due = accept_edge[0] + longint'(first.budget);
+      if (accept_edge[1] + longint'(second.budget) != due)
+        fail($sformatf("%s: budgets due at edges %0d and %0d", what, due,
+                       accept_edge[1] + longint'(second.budget)));
+      if (budget_pulses != 2 || budget_ctx_edge[0] != due || budget_ctx_edge[1] != due)
+        fail($sformatf("%s: %0d budget events, at edges %0d and %0d, expected two at %0d", what,
+                       budget_pulses, budget_ctx_edge[0], budget_ctx_edge[1], due));
+      if (done_edges.size() != 2 || due >= done_edges[0])
+        fail($sformatf("%s: budget events not ahead of the first slot_done", what));
+      if (status_seen[ST_BUDGET] - budget_before != 3)
+        fail($sformatf("%s: %0d budget records, expected 3", what,
+                       status_seen[ST_BUDGET] - budget_before));
+    end
+    response_hold = 0;
+    finish_case("budgets of both contexts at one edge");
   endtask
 
 
@@ -3605,6 +3675,7 @@ module tb_atl_sched;
     case_budget_after_record();
     case_budget_at_slot_end();
     case_budget_next_context();
+    case_budget_both_contexts();
     if (starts_held == 0) begin
       fail("no slot start had to wait for the scheduler clock");
       cases_failed++;

@@ -220,9 +220,6 @@ What stands between this tree and release 1.2:
   -18.0 ps of hold, from the input `tile_addr` into the core's store address register. That
   input has 20% of the period inside the core (the split of `read_addr`), which leaves hold
   repair no room. Its detailed route was stopped in its third iteration.
-- When the budgets of both slot contexts run out in the same cycle, the scheduler raises one
-  budget event, so `CNT_BUDGET` counts one slot for two. Both contexts must be busy with their
-  budgets ending in the same cycle. No test makes that case.
 - The 1,000-pair early-termination run and the energy figures come from `4c43876`, before this
   tree's Q-channel, budget, status FIFO, reset and layout changes.
 - `test-top-qwake-l2` builds a second top-level testbench at L_MAX = 2, which adds about
