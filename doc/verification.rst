@@ -548,6 +548,22 @@ decision two cycles after that edge, so budgets up to one cycle after the edge m
 and later ones must not. The model writes each slot twice, once with the counts and causes of a
 budget that ran out before the slot end, and every run checks that the timing repeated.
 
+``make test-top-budgetpair`` runs the two slots of ``atl_model.topcases budgetpair`` on both
+contexts. The first has eleven entries, PBCH job 0 and a UCI job on half 0, and the second has
+four entries, PBCH job 1 and a UCI job on half 1. The second start is accepted 300 cycles after
+the first and waits behind it. The testbench takes the edge of each accepted start from the APB
+ports and sets the second budget so that it runs out ``d`` cycles after the first, for ``d``
+from -3 to 3, while the first slot still decodes. The first budgets are 700, 850 and 1,000
+cycles and one half and three quarters of the first slot's length without a budget. One more
+sweep swaps the halves, with a first budget of a third of that length and the second start a
+sixth of it after the first. Counters and causes are cleared before every pair. ``CNT_BUDGET``
+must count each slot whose budget ran out by one cycle after the edge of its last write
+response, which is both slots in every run, and ``BUDGET`` must be raised. ``SLOT_DONE``, the
+other counters, the records and the status words must be those of the model. The model does
+not time the decoder, so it writes each slot whole and once per budget stop the specification
+allows (before each job, in its first decode, and in its second when the job escalates), and
+the records seen must equal one of those outcomes in full.
+
 Register reset and the status FIFO head
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -758,6 +758,7 @@ module atl_tb #(
   `include "atl_tb_tests_qwake.svh"
   `include "atl_tb_tests_resetregs.svh"
   `include "atl_tb_tests_statusfifo.svh"
+  `include "atl_tb_tests_budgetpair.svh"
 
   bit test_go = 1'b0;
   bit test_done = 1'b0;
@@ -790,7 +791,7 @@ module atl_tb #(
                             "merge", "budget", "multi", "slot64", "energy", "etinv", "midreset",
                             "mergerate", "meet", "escslots", "pbch", "pbchcases",
                             "latencypbch", "uci", "ucicases", "ucilatency", "slowaxi",
-                            "slowbudget", "qwake", "resetregs", "statusfifo"})) begin
+                            "slowbudget", "qwake", "resetregs", "statusfifo", "budgetpair"})) begin
       note(0, $sformatf("unknown test %s", test_name));
       test_done = 1'b1;
     end
@@ -1008,6 +1009,14 @@ module atl_tb #(
     wait (test_go);
     if (test_name == "statusfifo") begin
       test_statusfifo();
+      test_done = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (test_go);
+    if (test_name == "budgetpair") begin
+      test_budgetpair();
       test_done = 1'b1;
     end
   end

@@ -5,7 +5,7 @@ TB_SOURCES := $(shell cat dv/tb/atl_tb.f) dv/tb/atl_tb_tests.svh dv/tb/atl_tb_en
   dv/tb/atl_tb_tests_escslots.svh dv/tb/atl_tb_tests_pbch.svh dv/tb/atl_tb_tests_uci.svh \
   dv/tb/atl_tb_tests_slow.svh
 TB_SOURCES += dv/tb/atl_tb_tests_qwake.svh dv/tb/atl_tb_tests_resetregs.svh \
-  dv/tb/atl_tb_tests_statusfifo.svh
+  dv/tb/atl_tb_tests_statusfifo.svh dv/tb/atl_tb_tests_budgetpair.svh
 TB_SEED ?= 1
 # Single-candidate slots; CI runs 200 and the full bit-exact set is TB_COUNT=2000
 TB_COUNT ?= 200
@@ -87,7 +87,8 @@ test-top: $(TB_TARGETS)
 build-top: $(TB_SIM) $(TB_CASES) $(TB_BITEXACT_CASES) $(TB_LATENCY_CASES) $(TB_MULTI_CASES) \
   $(TB_SLOT64_CASES) $(TB_MIDRESET_CASES) $(TB_MERGERATE_CASES) $(TB_MEET_CASES) \
   $(TB_BUDGET_CASES) $(TB_ESCSLOTS_CASES) $(TB_PBCH_CASES) $(TB_PBCHCASES_CASES) \
-  $(TB_SLOT64PBCH_CASES) $(TB_UCI_CASES) $(TB_UCICASES_CASES) $(TB_SLOW_CASES)
+  $(TB_SLOT64PBCH_CASES) $(TB_UCI_CASES) $(TB_UCICASES_CASES) $(TB_SLOW_CASES) \
+  $(TB_BUDGETPAIR_CASES)
 
 # DECODE TESTS
 # Early-termination pairs at the BLER 1e-2 and 1e-3 points and on noise. CI runs the default
@@ -119,8 +120,10 @@ TB_UCI_CASES := $(TB_BUILD)/uci_$(TB_UCI_COUNT)_$(TB_SEED).txt
 TB_UCICASES_CASES := $(TB_BUILD)/ucicases_$(TB_SEED).txt
 # Slow AXI subordinates, one-edge resets, and budgets that run out near the slot end
 TB_SLOW_CASES := $(TB_BUILD)/slow_$(TB_SEED).txt
+# Two slots whose budgets run out in one cycle, with each slot under every stop the model allows
+TB_BUDGETPAIR_CASES := $(TB_BUILD)/budgetpair_$(TB_SEED).txt
 TB_DECODE_TESTS := etinv midreset mergerate meet escslots pbch pbchcases uci ucicases slowaxi \
-  slowbudget resetregs statusfifo
+  slowbudget resetregs statusfifo budgetpair
 TB_DECODE_TARGETS := $(addprefix test-top-,$(TB_DECODE_TESTS))
 TB_TOPCASES := PYTHONPATH=dv/model $(PYTHON) -m atl_model.topcases
 
@@ -171,6 +174,10 @@ $(TB_BUILD)/slow_%.txt: $(wildcard dv/model/atl_model/*.py)
 	mkdir -p $(TB_BUILD)
 	$(TB_TOPCASES) slow --out $@ --seed $*
 
+$(TB_BUILD)/budgetpair_%.txt: $(wildcard dv/model/atl_model/*.py)
+	mkdir -p $(TB_BUILD)
+	$(TB_TOPCASES) budgetpair --out $@ --seed $*
+
 $(TB_BUILD)/escslots_%.txt: dv/tb/atl_tb_escslots.py $(wildcard dv/model/atl_model/*.py)
 	mkdir -p $(TB_BUILD)
 	PYTHONPATH=dv/model $(PYTHON) dv/tb/atl_tb_escslots.py --out $@ --seed $*
@@ -202,6 +209,8 @@ test-top-resetregs: TB_DECODE_CASES = $(TB_SLOW_CASES)
 test-top-resetregs: $(TB_SLOW_CASES)
 test-top-statusfifo: TB_DECODE_CASES = $(TB_SLOW_CASES)
 test-top-statusfifo: $(TB_SLOW_CASES)
+test-top-budgetpair: TB_DECODE_CASES = $(TB_BUDGETPAIR_CASES)
+test-top-budgetpair: $(TB_BUDGETPAIR_CASES)
 
 $(TB_DECODE_TARGETS): test-top-%: $(TB_SIM)
 	@$(TB_SIM) +test=$* +cases=$(TB_DECODE_CASES) $(TB_RUN_ARGS) $(call cov_file,$@) \

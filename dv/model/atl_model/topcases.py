@@ -1240,6 +1240,128 @@ def slow(args):
     return not failures
 
 
+# BOTH BUDGETS AT ONCE
+# Two slots on both contexts whose budgets run out in one cycle, or a few cycles apart. The
+# first slot is still decoding and the second has not begun. Each slot is written whole, and
+# then once per budget stop the specification allows, as its records, counters and causes
+# alone. The model does not time the decoder, so the testbench takes the stop that matches
+# the records it sees.
+
+def pair_first_slot(rng):
+    """Eleven entries on a 32-CCE CORESET of half 0 (five DCIs, a merged pair and an INVALID
+    entry), PBCH job 0 and one UCI job, every job at L = 8."""
+    c_inits = [int(value) for value in rng.integers(0, 1 << 31, 11)]
+    descriptors = [slot.Descriptor(0, 0, 4, 60, c_inits[0], 0x01, 0),
+                   slot.Descriptor(0, 16, 3, 40, c_inits[1], 0xFF, 1),
+                   slot.Descriptor(0, 24, 3, 50, c_inits[2], 0x04, 2),
+                   slot.Descriptor(0, 16, 2, 30, c_inits[3], 0xFF, 3),
+                   slot.Descriptor(0, 20, 2, 36, c_inits[4], 0xFF, 4),
+                   slot.Descriptor(0, 16, 1, 24, c_inits[5], 0xFF, 5),
+                   slot.Descriptor(0, 18, 1, 24, c_inits[6], 0x08, 6),
+                   slot.Descriptor(0, 22, 1, 30, c_inits[7], 0x01, 7),
+                   slot.Descriptor(0, 22, 1, 30, c_inits[7], 0x02, 8),
+                   slot.Descriptor(0, 20, 0, 12, c_inits[9], 0xFF, 9),
+                   slot.Descriptor(0, 8, 0, 8, c_inits[10], 0x01, 10)]
+    dcis = [(0, 4, 60, c_inits[0], 0), (24, 3, 50, c_inits[2], 2), (18, 1, 24, c_inits[6], 3),
+            (22, 1, 30, c_inits[7], 1)]
+    case = vectors.directed_slot(rng, WIDE_CORESET, dcis, descriptors,
+                                 ss_lsize=[LSIZE_L8] * 16)
+    on_half(case, 0)
+    add_pbch(rng, case, 0, 40, int(rng.integers(0, 1008)), int(rng.integers(0, 8)), 0, LSIZE_L8)
+    vectors.add_uci(rng, case, 56, 30, 300, LSIZE_L8, "noiseless")
+    return case
+
+
+def pair_second_slot(rng):
+    """Four entries on a 16-CCE CORESET of half 1 (a DCI, an INVALID entry and an entry whose
+    CCE is not sent), PBCH job 1 and one UCI job."""
+    c_inits = [int(value) for value in rng.integers(0, 1 << 31, 4)]
+    descriptors = [slot.Descriptor(0, 0, 3, 44, c_inits[0], 0x04, 0),
+                   slot.Descriptor(0, 8, 2, 30, c_inits[1], 0xFF, 1),
+                   slot.Descriptor(0, 12, 1, 150, c_inits[2], 0xFF, 2),
+                   slot.Descriptor(0, 15, 0, 20, c_inits[3], 0xFF, 3)]
+    case = vectors.directed_slot(rng, SMALL_CORESET, [(0, 3, 44, c_inits[0], 2)], descriptors,
+                                 ss_lsize=[LSIZE_L8] * 16)
+    on_half(case, 1)
+    case.packets = [packet for packet in case.packets if packet[1] != 15]
+    add_pbch(rng, case, 1, 80, int(rng.integers(0, 1008)), int(rng.integers(0, 8)), 0, LSIZE_L8)
+    vectors.add_uci(rng, case, 100, 20, 216, LSIZE_L8, "noiseless")
+    return case
+
+
+def decode_order_of(case):
+    """The slot's jobs in decode order. model_records must have run on the case first, because
+    it copies the UCI table into the configuration."""
+    store = slot.LlrStore()
+    for half, cce, llrs in case.packets:
+        store.write(half, cce, llrs)
+    _, jobs = slot.build_jobs(case.config, case.descriptors, store)
+    return slot.decode_order(jobs)
+
+
+def budget_stops_of(case, whole):
+    """Every stop of the slot as (position, decode): before each job, in its first decode
+    unless the job is skipped or below the PBCH floor, and in its second when it escalates."""
+    stops = []
+    for position, job in enumerate(decode_order_of(case)):
+        stops.append((position, 0))
+        if whole[job.entries[0]].status == slot.SKIPPED or job.below_floor:
+            continue
+        stops.append((position, 1))
+        if whole[job.entries[0]].escalated:
+            stops.append((position, 2))
+    return stops
+
+
+def write_outcome(out, name, records, counts, causes):
+    """Records, counters and causes of one outcome of a slot written before it in the file."""
+    out.write(f"slot {name}\n")
+    for entry in sorted(records):
+        out.write(f"expect {entry} {records[entry].pack():064x} {slot.RECORD_COMPARE_MASK:064x}\n")
+    out.write("counters " + " ".join(str(value) for value in counts) + "\n")
+    out.write(f"irq {causes:03x}\n")
+    out.write("end\n")
+
+
+def budgetpair(args):
+    rng = np.random.default_rng(args.seed)
+    first = pair_first_slot(rng)
+    second = pair_second_slot(rng)
+    spans = [(case.config.table_addr & ~0xFFFF, case.config.result_addr & ~0xFFFF,
+              case.uci_addr & ~0xFFFF) for case in (first, second)]
+    if set(spans[0]) & set(spans[1]):
+        raise ValueError("the two slots share a memory page")
+    first.config.seq = 1
+    second.config.seq = 2
+    wholes = records_of([first, second])
+    failures = []
+    wanted = {"pair_a": (first, wholes[0], {0: slot.FOUND, 1: slot.NOT_FOUND, 2: slot.FOUND,
+                                            6: slot.FOUND, 7: slot.NOT_FOUND, 8: slot.FOUND,
+                                            10: slot.INVALID, 64: slot.FOUND, 66: slot.FOUND}),
+              "pair_b": (second, wholes[1], {0: slot.FOUND, 1: slot.NOT_FOUND,
+                                             2: slot.INVALID, 3: slot.LLR_MISSING,
+                                             65: slot.FOUND, 66: slot.FOUND})}
+    with open(args.out, "w") as out:
+        out.write(f"# Generated by python3 -m atl_model.topcases {args.command_line}\n")
+        for name, (case, whole, rows) in wanted.items():
+            for row, status in rows.items():
+                if whole[row].status != status:
+                    failures.append(f"{name} row {row}: status {whole[row].status}, the case "
+                                    f"needs {status}")
+            counts = vectors.slot_counts(case, whole)
+            vectors.write_slot(out, name, case, whole, counts, vectors.slot_causes(counts, whole))
+            stops = budget_stops_of(case, whole)
+            for stop, records in zip(stops, records_of([case] * len(stops), stops)):
+                counts = vectors.slot_counts(case, records)
+                write_outcome(out, f"{name}_stop_{stop[0]}_{stop[1]}", records, counts,
+                              vectors.slot_causes(counts, records))
+            print(f"{name}: {len(whole)} records, {len(stops)} budget stops")
+    for line in failures:
+        print(line)
+    print(f"wrote {args.out}")
+    return not failures
+
+
 # COMMAND LINE
 
 def main(argv=None):
@@ -1291,6 +1413,11 @@ def main(argv=None):
     command.add_argument("--out", required=True)
     command.add_argument("--seed", type=int, default=1)
     command.set_defaults(handler=slow)
+
+    command = commands.add_parser("budgetpair", help="two slots whose budgets run out together")
+    command.add_argument("--out", required=True)
+    command.add_argument("--seed", type=int, default=1)
+    command.set_defaults(handler=budgetpair)
 
     command = commands.add_parser("meet", help="slots for requests that meet")
     command.add_argument("--out", required=True)
