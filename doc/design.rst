@@ -754,9 +754,18 @@ the time the decoder can reach it. A chunk holds two groups, so reads in consecu
 are covered. A read that breaks this order would return wrong data, and the checker flags it,
 as well as a macro read of the row being written.
 
-Synthesized alone (``make synth synth-report SYN_TOP=atl_cons_syn``), the unit maps to 27,738
-cells and the three macros, with 790 ps of register-to-register slack at the slow corner. The
-same run on the unit without UCI support gives 19,121 cells and 2,545 flops, against 3,122
+The entry of the read port comes from the scheduler through the SC controller and takes half
+the period outside the unit, so the store does not select on it directly. It registers the
+entry every cycle and selects the first chunk, the first interleaver word and the PC positions
+on that copy. A new entry must therefore be presented a cycle before the first read on it. The
+scheduler loads the entry with the job, so it is in place by the cycle of the decoder's start
+at the latest, and the first frozen read comes a cycle after the start and the first
+interleaver read two cycles after it. No cycle is added. The checker asserts that the copy
+equals the entry in every cycle with a read (``a_entry_settled``).
+
+Synthesized alone (``make synth synth-report SYN_TOP=atl_cons_syn``), the unit maps to 27,876
+cells and the three macros, with 798 ps of register-to-register slack at the slow corner. The
+same run on the unit without UCI support gives 19,121 cells and 2,545 flops, against 3,125
 flops now.
 
 UCI entries
@@ -1428,7 +1437,10 @@ their units. Runs that failed are kept in the table with the RTL they ran on.
 - The construction run (``cc2f320``) reached global routing at -3.1 ps of WC setup, from the
   input ``rd_entry`` through its buffer tree and the entry read select into a read register.
   Its detailed route was stopped after its first iteration (8,172 violations) to free memory
-  for other runs.
+  for other runs. The store now selects on a registered copy of the entry (see Code
+  construction), so the input ends at that register. Before placement its worst path went from
+  +169.0 ps to +712.6 ps of slow-corner slack, and the select from the copy has +1008.2 ps. The
+  layout has not been made again.
 
 .. list-table::
    :header-rows: 1

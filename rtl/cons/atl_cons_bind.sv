@@ -37,6 +37,7 @@ bind atl_cons atl_cons_chk #(
     .rd_pi_en(rd.pi_en),
     .rd_pi_addr(rd.pi_addr),
     .rd_entry(rd.entry),
+    .read_entry(u_store.read_entry),
     .rd_frozen_data(rd.frozen_data),
     .rd_pc_data(rd.pc_data),
     .rd_node_data(rd.node_data),

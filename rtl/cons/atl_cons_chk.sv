@@ -48,6 +48,7 @@ module atl_cons_chk
     input logic rd_pi_en,
     input k_t rd_pi_addr,
     input logic [CacheIdxWidth-1:0] rd_entry,
+    input logic [CacheIdxWidth-1:0] read_entry,
     input logic [PeNum-1:0] rd_frozen_data,
     input logic [PeNum-1:0] rd_pc_data,
     input node_word_t rd_node_data,
@@ -216,6 +217,13 @@ module atl_cons_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       building && (rd_frozen_en || rd_pi_en) |-> rd_entry != build_entry)
   else fail("a_no_read_while_built");
+
+  // The store selects on its copy of the entry from the cycle before, so the entry must not
+  // change in the cycle of a read.
+  a_entry_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_frozen_en || rd_pi_en |-> read_entry == rd_entry)
+  else fail("a_entry_settled");
 
   // READ ORDER
   // The store answers from flops only when the decoder walks each sequence from its start, one

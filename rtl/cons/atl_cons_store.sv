@@ -51,6 +51,17 @@ module atl_cons_store
   // flops, and each later word is fetched from its macro when the decoder enters the word
   // before it, so every read is answered from flops one cycle after the address.
 
+  // READ ENTRY
+  // Reads select on a copy of the entry from the cycle before, so the port drives one
+  // register instead of the head and PC selects. The entry is held for the whole decode and
+  // is presented at least one cycle ahead of the first read of either sequence.
+  logic [CacheIdxWidth-1:0] read_entry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) read_entry <= '0;
+    else read_entry <= rd.entry;
+  end
+
   // FROZEN MAP AND NODE CLASSES
   // One macro per group of a chunk, one row per chunk of every entry
   chunk_word_t frozen_wword;
@@ -103,7 +114,7 @@ module atl_cons_store
 
   // A chunk is entered at its first group, at the earliest in the cycle its fetch lands
   always_comb begin
-    if (read_first) chunk_enter = frozen_head[rd.entry];
+    if (read_first) chunk_enter = frozen_head[read_entry];
     else if (frozen_land) chunk_enter = frozen_rword;
     else chunk_enter = chunk_next;
   end
@@ -120,7 +131,7 @@ module atl_cons_store
 
   always_ff @(posedge clk) begin
     if (rd.frozen_en && read_group == '0) begin
-      frozen_fetch_entry <= rd.entry;
+      frozen_fetch_entry <= read_entry;
       frozen_fetch_chunk <= read_chunk + 1'b1;
       chunk_q <= chunk_enter;
     end
@@ -169,7 +180,7 @@ module atl_cons_store
 
   assign read_word = PiWordWidth'(rd.pi_addr >> PiLaneWidth);
   assign read_lane = rd.pi_addr[PiLaneWidth-1:0];
-  assign pi_enter  = read_word == '0 ? pi_head[rd.entry] : pi_next;
+  assign pi_enter  = read_word == '0 ? pi_head[read_entry] : pi_next;
   assign pi_source = read_lane == '0 ? pi_enter : pi_q;
 
   always_ff @(posedge clk) begin
@@ -184,7 +195,7 @@ module atl_cons_store
 
   always_ff @(posedge clk) begin
     if (rd.pi_en && read_lane == '0) begin
-      pi_fetch_entry <= rd.entry;
+      pi_fetch_entry <= read_entry;
       pi_fetch_word <= read_word + 1'b1;
       pi_q <= pi_enter;
     end
@@ -215,9 +226,9 @@ module atl_cons_store
   always_comb begin
     pc_read = '0;
     for (int unsigned i = 0; i < UciPcNum; i++) begin
-      if (pc_entry_valid[rd.entry] &&
-          pc_entry_position[rd.entry][i][NMaxLog2-1:PeNumLog2] == rd.frozen_addr) begin
-        pc_read[pc_entry_position[rd.entry][i][PeNumLog2-1:0]] = 1'b1;
+      if (pc_entry_valid[read_entry] &&
+          pc_entry_position[read_entry][i][NMaxLog2-1:PeNumLog2] == rd.frozen_addr) begin
+        pc_read[pc_entry_position[read_entry][i][PeNumLog2-1:0]] = 1'b1;
       end
     end
   end

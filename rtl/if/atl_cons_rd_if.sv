@@ -3,7 +3,9 @@ interface atl_cons_rd_if;
   import atl_pkg::*;
 
   // Each sequence is read in order from address 0, one step at a time, on one entry, because
-  // the construction unit fetches the next word from its macro ahead of the read.
+  // the construction unit fetches the next word from its macro ahead of the read. The unit
+  // selects on a registered copy of the entry, so a new entry must be presented at least one
+  // cycle before the first read on it.
   logic [CacheIdxWidth-1:0] entry;  // held for the whole decode
 
   // Frozen map, sixteen leaves per read, one cycle latency; bit i is leaf 16 x addr + i.

@@ -383,7 +383,9 @@ module tb_atl_cons;
     int pi_errors;
     int pi_first_bad;
     name = $sformatf("%s entry %0d", case_name(c), entry);
+    // The decoder presents its entry at least one cycle before the first read
     rd.entry = CacheIdxWidth'(entry);
+    @(negedge clk);
     fork
       read_frozen(c, words, max_gap, errors, first_bad, node_errors, node_first_bad);
       read_pi(c, entries, max_gap, pi_errors, pi_first_bad);
