@@ -499,6 +499,16 @@ At E = 8,192 (T = 128, 35 tiles) a job reads 583 REG words and takes 804 cycles 
 acceptance to ``rrec_done``. The target is 1,100 cycles, and ``make test-rrec`` fails a job of
 E = 8,192 that takes longer.
 
+The tile's read address reaches the core with a fifth of the period left (the split of
+``read_addr``, see Port budgets). Its hold at the fast corner needs about 82 ps of delay,
+which costs about 185 ps at the slow corner, so the register that takes it can afford no more
+than one gate in front. The store address and half registers therefore load on every cycle,
+the tile's address in the tile state and the gather's otherwise, with no hold select and no
+select on the tile's request. The store reads them only with a request. The checker asserts
+that the tile requests only in the tile state and that every request carries the address of
+its source from the cycle before. ``rrec_busy`` comes from its own flop, which takes the
+controller's next state in the same way as ``rrec_ready``.
+
 Repetition is combined at every N from 32 to 512, with up to 32 terms at N = 256. The tiles
 deliver the repeats of a position out of e order, and a sum that is rounded or saturated
 before it is complete depends on that order. Every entry therefore keeps its exact sum, which

@@ -141,10 +141,9 @@ split_net atl_rrec_syn rrec_busy 0.75 {atl_sched_syn job_rrec_busy}
 split_net atl_rrec_core_syn rrec_busy 0.75 {atl_sched_syn job_rrec_busy}
 # Store read request and address of the tile deinterleaver, from its column walk through the
 # run length compare and the word increment, into the core's store request registers. There
-# the address passes the select of the gather's address and the hold select, and the request
-# one gate and the hold selects of the address. At 50% the tile end missed by 287.3 ps
-# (request) and 433.5 ps (address) before placement, where the core end had +588.5 ps and
-# +634.5 ps.
+# the address passes one select by the controller state, and the request one gate. At 50%,
+# with the hold select of the address there, the tile end missed by 287.3 ps (request) and
+# 433.5 ps (address) before placement, where the core end had +588.5 ps and +634.5 ps.
 split_net atl_rrec_tile_syn read_req 0.25 {atl_rrec_core_syn tile_req}
 split_net atl_rrec_tile_syn read_addr 0.20 {atl_rrec_core_syn tile_addr}
 

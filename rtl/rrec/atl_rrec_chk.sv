@@ -24,6 +24,12 @@ module atl_rrec_chk
     input logic llr_half,
     input store_addr_t llr_addr,
     input logic llr_rvalid,
+    input logic controller_busy,  // state out of idle
+    input logic tile_state,
+    input logic tile_req,
+    input store_addr_t tile_addr,
+    input logic gather_read,
+    input store_addr_t gather_addr,
 
     input logic chan_en,
     input logic chan_half,
@@ -76,6 +82,10 @@ module atl_rrec_chk
   assert property (@(posedge clk) disable iff (!rst_n || past_reset)
       rrec_ready == (!rrec_busy && outstanding == '0));
 
+  // Busy is registered from the next state, so it must follow the state it repeats
+  a_busy_is_state :
+  assert property (@(posedge clk) disable iff (!rst_n) rrec_busy == controller_busy);
+
   a_done_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) rrec_done |=> !rrec_done);
 
@@ -114,6 +124,23 @@ module atl_rrec_chk
   // MEMORIES
   a_read_own_half :
   assert property (@(posedge clk) disable iff (!rst_n) llr_req |-> llr_half == job_half);
+
+  // The address register follows tile_addr through the tile state with no request select, so
+  // the tile may only request there.
+  a_tile_reads_in_tile_state :
+  assert property (@(posedge clk) disable iff (!rst_n) tile_req |-> tile_state);
+
+  a_tile_read_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_req && $past(tile_req) |-> llr_addr == $past(tile_addr));
+
+  a_gather_read_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_req && $past(gather_read) |-> llr_addr == $past(gather_addr));
+
+  a_request_has_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_req |-> $past(tile_req) || $past(gather_read));
 
   a_no_data_without_request :
   assert property (@(posedge clk) disable iff (!rst_n || past_reset) llr_rvalid |-> $past(llr_req));

@@ -63,7 +63,6 @@ module atl_rrec_core
   logic finish;
 
   assign accept = job.rrec_valid && job.rrec_ready && rst_n;
-  assign job.rrec_busy = state != ST_IDLE;
 
   // A PBCH job is gathered as AL 8 in a one-symbol non-interleaved CORESET based at its first
   // store CCE, and the slot's CORESET registers play no part. A UCI job takes the same base.
@@ -153,14 +152,12 @@ module atl_rrec_core
     end
   end
 
+  // The address and half load on every cycle with no hold or request select, so that tile_addr
+  // passes a single select and its hold buffers can use the fifth of the period that the port
+  // leaves the core. The store reads them only with a request.
   always_ff @(posedge clk) begin
-    if (state == ST_READ) begin
-      llr.addr <= read_addr;
-      llr.half <= job_half;
-    end else if (tile_req) begin
-      llr.addr <= tile_addr;
-      llr.half <= job_half;
-    end
+    llr.addr <= (state == ST_TILE) ? tile_addr : read_addr;
+    llr.half <= job_half;
   end
 
   always_ff @(posedge clk) begin
@@ -207,6 +204,7 @@ module atl_rrec_core
   // CONTROL
   logic fill_busy;
   logic fill_init;
+  logic running;  // state out of idle
 
   // Registered, so that the written-map check of E ends in the core and the tile's start
   // logic sees only a clock to output. The tile and the fill start a cycle after the check.
@@ -215,6 +213,7 @@ module atl_rrec_core
     else tile_start <= (state == ST_CHECK) && job_uci && !missing && !job.cancel;
   end
 
+  assign running = state != ST_IDLE;
   assign tile_read_enable = state == ST_TILE;
   assign fill_init = ((state == ST_SETUP) && setup_first) || tile_start;
   assign word_valid = llr.rvalid && !job_uci && ((state == ST_READ) || (state == ST_DRAIN));
@@ -270,7 +269,7 @@ module atl_rrec_core
       endcase
 
       // A cancel drops everything, and late read data is ignored in idle.
-      if (job.cancel && (state != ST_IDLE)) begin
+      if (job.cancel && running) begin
         state <= ST_IDLE;
         job.rrec_done <= 1'b0;
         job.rrec_llr_missing <= 1'b0;
@@ -279,11 +278,14 @@ module atl_rrec_core
     end
   end
 
-  // READY
+  // READY AND BUSY
   // Ready comes straight from a flop for the scheduler's budget. It is set for every cycle in
   // which the controller is idle with no read outstanding, so its next value repeats the
-  // transitions above and the read count, and must follow any change to them.
+  // transitions above and the read count, and must follow any change to them. Busy is the
+  // controller's own state out of idle, and is likewise registered from the next state for the
+  // power unit's budget.
   logic ready_q;
+  logic busy_q;
   logic idle_next;
 
   always_comb begin
@@ -303,6 +305,13 @@ module atl_rrec_core
   end
 
   assign job.rrec_ready = ready_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) busy_q <= 1'b0;
+    else busy_q <= !idle_next;
+  end
+
+  assign job.rrec_busy = busy_q;
 
   // CHANNEL FILL
   atl_rrec_fill #(
