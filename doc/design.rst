@@ -852,10 +852,21 @@ CRC unit in the cycle of an early-termination step (``a_step_crc_idle``) or of t
 request (``a_final_crc_idle``).
 
 Before it computes a child of at most sixteen leaves, the walk looks up the child's class in
-the node word of the current group. A leaf or a classified node stops the descent. The
-operation that computes its input also hands the f or g outputs of every path to
-``atl_sc_node``, so the node input is never read back. The node datapath is a pipeline of
-three registered stages:
+the node word of the current group. A leaf or a classified node stops the descent.
+
+In the cycle of a read the walk stands on the first leaf of the new group, with a child of
+stage four or more, so only the class of the whole group is taken from the read data. A
+single-cycle f operation never starts in that cycle, and it takes its child from the stored
+word alone. When the word is stored, one fast-node flag and one rate-0 flag per node are
+registered with it, and the flags of the nodes over the walk leaf are selected by the one-hot
+stage select of the single-cycle read. The commit strobe of a rate-0 node then starts at SC
+flops, without the read data or the class decode in its path. The checker asserts where reads
+fall (``a_read_group_start``, ``a_direct_after_read``) and that the flags follow the stored
+word (``a_node_flags``, ``a_direct_flags``).
+
+The operation that computes the input of a node or leaf also hands the f or g outputs of
+every path to ``atl_sc_node``, so the node input is never read back. The node datapath is a
+pipeline of three registered stages:
 
 - Input. The outputs of the operation, sixteen LLRs per path.
 - Magnitudes. ``|alpha|``, the signs ``h`` and group sums of four magnitudes for ``z`` and ``o``.
@@ -961,7 +972,7 @@ small adders and no divider.
 
 ``atl_sc`` walks a PC leaf as an information leaf. It clears the PC bits from the frozen word
 as the word is stored, so the leaf goes through the node datapath and the walk holds until its
-partial sum is committed. A DCI decode can take the first node of a group from the read data
+partial sum is committed. A DCI decode can take the class of a whole group from the read data
 in the cycle of the read. A UCI decode waits one cycle for the stored word, to keep the PC map
 off the path from the construction read register to the commit strobe.
 

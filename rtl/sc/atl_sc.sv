@@ -34,6 +34,14 @@ module atl_sc
   typedef logic [LMaxLog2:0] count_t;
   typedef logic [PhaseWidth-1:0] phase_t;
 
+  // One flag per node of a group, in the order of node_word_t
+  typedef struct packed {
+    logic stage4;
+    logic [1:0] stage3;
+    logic [3:0] stage2;
+    logic [7:0] stage1;
+  } node_flags_t;
+
   // Operation types of the walk
   typedef enum logic [1:0] {
     OP_F,
@@ -73,6 +81,29 @@ module atl_sc
       stage_t'(4): return nodes.stage4;
       default: return NODE_SPLIT;
     endcase
+  endfunction
+
+  // Fast nodes, or rate-0 nodes, of a node word
+  function automatic node_flags_t node_flags(node_word_t nodes, logic rate0);
+    node_flags_t flags;
+    flags.stage4 = rate0 ? nodes.stage4 == NODE_RATE0 : nodes.stage4 != NODE_SPLIT;
+    for (int unsigned j = 0; j < 2; j++) begin
+      flags.stage3[j] = rate0 ? nodes.stage3[j] == NODE_RATE0 : nodes.stage3[j] != NODE_SPLIT;
+    end
+    for (int unsigned j = 0; j < 4; j++) begin
+      flags.stage2[j] = rate0 ? nodes.stage2[j] == NODE_RATE0 : nodes.stage2[j] != NODE_SPLIT;
+    end
+    for (int unsigned j = 0; j < 8; j++) begin
+      flags.stage1[j] = rate0 ? nodes.stage1[j] == NODE_RATE0 : nodes.stage1[j] != NODE_SPLIT;
+    end
+    return flags;
+  endfunction
+
+  // Flags of the nodes over a leaf, bit s for the node of stage s
+  function automatic logic [NodeMaxLog2:0] leaf_flags(node_flags_t flags, logic [PeNum-1:0] leaves,
+                                                      logic [PeNumLog2-1:0] index);
+    return {flags.stage4, flags.stage3[index[3]], flags.stage2[index[3:2]],
+            flags.stage1[index[3:1]], leaves[index]};
   endfunction
 
   // (n + 1) mod 5 of a leaf n, folded on 16 = 1 mod 5 with no divider
@@ -123,6 +154,7 @@ module atl_sc
   logic pipe_node;
   node_e pipe_class;
   logic pipe_pc;
+  logic [PeNumLog2:0] read_near;  // one-hot single-cycle stage, bit s - 1 for stage s
 
   // GROUP OF SIXTEEN LEAVES
   logic [PeNum-1:0] frozen_word;
@@ -132,9 +164,9 @@ module atl_sc
   logic frozen_capture;
   logic early_capture;  // the read data can be used in its own cycle
   logic [PeNum-1:0] read_pc;
-  logic [PeNum-1:0] group_frozen;
-  node_word_t group_nodes;
   logic group_valid;
+  node_flags_t fast_word;  // fast nodes of the stored word
+  node_flags_t zero_word;  // rate-0 nodes of the stored word
 
   // STEPS AND COMMITS
   logic in_flight;
@@ -170,9 +202,13 @@ module atl_sc
   leaf_t last_leaf;
   count_t start_list;  // list size of a new decode, at most L_MAX
   stage_t child_stage;
+  node_e stored_class;
+  node_e read_class;
   node_e child_class;
   logic child_pc;
   logic child_node;
+  logic direct_node;  // child_node and a rate-0 child, from the node flags
+  logic direct_zero;
   logic stop_now;
   logic at_boundary;
   logic et_ok;
@@ -180,8 +216,9 @@ module atl_sc
   logic step_fire;
   logic op_direct;
   chunk_t op_chunks;
-  logic op_ready;
-  logic start_op;
+  logic op_free;
+  logic pipe_ready;
+  logic direct_ready;
   logic start_direct;
   logic start_pipe;
   logic rd_issue;
@@ -218,16 +255,27 @@ module atl_sc
   // frozen bit is cleared as the word is stored. A UCI decode waits for the stored word, so
   // the PC map stays off the path from the read data to the commit strobe.
   assign read_pc = cons_frozen.pc_data & {PeNum{uci}};
-  assign group_frozen = frozen_capture ? cons_frozen.frozen_data : frozen_word;
-  assign group_nodes = frozen_capture ? cons_frozen.node_data : node_word;
   assign group_valid = frozen_valid || early_capture;
 
-  // The child that the next operation computes stops the walk when it is a leaf or a fast node
+  // The child that the next operation computes stops the walk when it is a leaf or a fast node.
+  // In the cycle of a read the walk stands on the first leaf of the group with a child of stage
+  // four or more, so the read data gives only the class of the whole group, and the class
+  // select stays off the path from the read register to the read strobes.
   assign child_stage = op_stage - stage_t'(1);
-  assign child_class = node_class(group_nodes, group_frozen, child_stage, walk_leaf[PeNumLog2-1:0]);
+  assign stored_class = node_class(node_word, frozen_word, child_stage, walk_leaf[PeNumLog2-1:0]);
+  assign read_class = read_near[NodeMaxLog2] ? cons_frozen.node_data.stage4 : NODE_SPLIT;
+  assign child_class = frozen_capture ? read_class : stored_class;
   assign child_pc = uci && child_stage == '0 && pc_word[walk_leaf[PeNumLog2-1:0]];
   assign child_node = child_stage <= stage_t'(NodeMaxLog2) &&
       (child_stage == '0 || child_class != NODE_SPLIT);
+
+  // A direct operation never starts in the cycle of a read, so it takes its child from the
+  // stored word alone, through node flags that are decoded as the word is stored. The flags are
+  // selected by the registered stage select of the LLR arrays, whose bit s stands for a child
+  // of stage s. This keeps the read data, the class select and the stage decode off the commit
+  // strobe.
+  assign direct_node = |(leaf_flags(fast_word, '1, walk_leaf[PeNumLog2-1:0]) & read_near);
+  assign direct_zero = |(leaf_flags(zero_word, frozen_word, walk_leaf[PeNumLog2-1:0]) & read_near);
 
   assign stop_now = abort_seen || abort_q || (et_enable && crc.fail_all);
   assign at_boundary = !rd_active && !pipe_valid;
@@ -246,11 +294,14 @@ module atl_sc
   assign op_direct = op_stage <= stage_t'(DirectStage) && op_stage != n_log2 && op_type == OP_F;
   assign op_chunks = op_stage > stage_t'(DirectStage) ?
       chunk_t'((1 << (op_stage - stage_t'(DirectStage))) - 1) : '0;  // chunks minus one
-  assign op_ready = !walk_done && !node_wait && !zero_pending && at_boundary &&
-      (child_stage > stage_t'(NodeMaxLog2) || group_valid) && (!child_node || node_in_ready);
-  assign start_op = state == ST_RUN && op_ready && !stop_now;
-  assign start_direct = start_op && op_direct;
-  assign start_pipe = start_op && !op_direct;
+  assign op_free = state == ST_RUN && !walk_done && !node_wait && !zero_pending && at_boundary &&
+      !stop_now;
+  assign pipe_ready = (child_stage > stage_t'(NodeMaxLog2) || group_valid) &&
+      (!child_node || node_in_ready);
+  assign direct_ready = (child_stage > stage_t'(NodeMaxLog2) || frozen_valid) &&
+      (!direct_node || node_in_ready);
+  assign start_direct = op_free && op_direct && direct_ready;
+  assign start_pipe = op_free && !op_direct && pipe_ready;
 
   assign rd_issue = start_pipe || rd_active;
   assign issue_chunk = rd_active ? rd_chunk : '0;
@@ -265,10 +316,11 @@ module atl_sc
   // Node hand-off. A rate-0 node or frozen leaf commits zero partial sums at once, outside map
   // cycles; an information node commits after its last map.
   assign child_of_op = (pipe_valid ? pipe_stage : op_stage) - stage_t'(1);
-  assign capture = op_done && (pipe_valid ? pipe_node : child_node);
-  assign capture_class = pipe_valid ? pipe_class : child_class;
+  assign capture = op_done && (pipe_valid ? pipe_node : direct_node);
+  assign capture_class = pipe_valid ? pipe_class : stored_class;
   assign capture_pc = pipe_valid ? pipe_pc : child_pc;
-  assign zero_commit = ((capture && capture_class == NODE_RATE0) || zero_pending) && !surv.valid;
+  assign zero_commit = ((op_done && (pipe_valid ? pipe_node && pipe_class == NODE_RATE0 :
+      direct_zero)) || zero_pending) && !surv.valid;
   assign node_commit = node_done;
   assign commit = zero_commit || node_commit;
   // Taken from registers only, because the commit stage sets up the partial-sum write masks
@@ -324,6 +376,8 @@ module atl_sc
       frozen_valid <= 1'b0;
       frozen_capture <= 1'b0;
       early_capture <= 1'b0;
+      fast_word <= '0;
+      zero_word <= '0;
       in_flight <= 1'b0;
       crc_pending <= 1'b0;
       done <= 1'b0;
@@ -340,6 +394,8 @@ module atl_sc
         frozen_word  <= cons_frozen.frozen_data & ~read_pc;
         pc_word      <= read_pc;
         node_word    <= cons_frozen.node_data;
+        fast_word    <= node_flags(cons_frozen.node_data, 1'b0);
+        zero_word    <= node_flags(cons_frozen.node_data, 1'b1);
         frozen_valid <= 1'b1;
       end
       if (cons_frozen.frozen_en) frozen_valid <= 1'b0;
@@ -472,7 +528,6 @@ module atl_sc
   // DATAPATHS
   logic [StageSelWidth-1:0] read_sel_next;
   logic [StageSelWidth-1:0] write_sel;
-  logic [PeNumLog2:0] read_near;  // one-hot single-cycle stage, bit s - 1 for stage s
   logic [L_MAX-1:0] read_owner[L_MAX];  // one-hot owner of each path's array at op_stage
   llr_t [PeNum-1:0] near_a[L_MAX];
   llr_t [PeNum-1:0] near_b[L_MAX];

@@ -47,6 +47,15 @@ module atl_sc_chk
     input logic [NLog2Width-1:0] cmp_stage,
     input logic [NMaxLog2-PeNumLog2-1:0] cmp_chunk,
     input logic start_direct,
+    input logic direct_open,  // the walk runs and stands on a direct operation
+    input logic read_capture,  // construction read data arrives
+    input node_e child_class,  // from the read data in its own cycle, else the stored word
+    input logic child_node,
+    input logic direct_node,
+    input logic direct_zero,
+    input node_word_t node_word,
+    input logic [NodeMax-2:0] fast_word,  // one flag per node, in the order of node_word_t
+    input logic [NodeMax-2:0] zero_word,
     input logic rd_issue,
     input logic [NLog2Width-1:0] op_stage,
     input logic [Stages-1:0][SlotWidth-1:0] llr_ptr[L_MAX],
@@ -291,6 +300,29 @@ module atl_sc_chk
       busy && !leaf_start && node_active_info |-> node_wait && !capture);
   a_capture_ready :
   assert property (@(posedge clk) disable iff (!rst_n) capture |-> node_in_ready);
+  // The read data gives only the class of a whole group, and a direct operation takes its child
+  // from the node flags of the stored word
+  logic [NodeMax-2:0] fast_expected;
+  logic [NodeMax-2:0] zero_expected;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NodeMax - 1; i++) begin
+      fast_expected[i] = node_e'(node_word[$bits(node_e)*i+:$bits(node_e)]) != NODE_SPLIT;
+      zero_expected[i] = node_e'(node_word[$bits(node_e)*i+:$bits(node_e)]) == NODE_RATE0;
+    end
+  end
+
+  a_read_group_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_capture |-> walk_leaf[PeNumLog2-1:0] == '0 && op_stage > NLog2Width'(NodeMaxLog2));
+  a_direct_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) read_capture |-> !direct_open);
+  a_node_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fast_word == fast_expected && zero_word == zero_expected);
+  a_direct_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      direct_open |-> direct_node == child_node && direct_zero == (child_class == NODE_RATE0));
   a_step_index_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       node_active_info |-> node_step_index <= node_step_last && node_act_class != NODE_SPLIT);
