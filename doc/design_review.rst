@@ -862,3 +862,14 @@ constraints were read against the assembled block. Rows P1 to P10 are the faults
      - Both registers are reset. The record test fails once the control outputs stay unknown
        for 256 cycles and prints its progress.
      - ``make gate-synth gate-reset gate-test``
+   * - P11
+     - When the budgets of both slot contexts ran out in one cycle, the scheduler raised one
+       budget event for both and ``CNT_BUDGET`` counted one slot for two. Every record was
+       right. The case needs the first slot still decoding and the second waiting behind it.
+     - medium
+     - The budget event carries one bit per context, flopped from each context's expiry as
+       before, and the counters add a step that is the number of bits for ``CNT_BUDGET``. The
+       other event inputs have one source per cycle, and the scheduler checker asserts that
+       the two sources of ``INVALID`` that share the descriptor stage never meet.
+     - ``make test-sched``, ``make test-regs``, ``make test-top-budgetpair`` (the second
+       budget running out from three cycles before to three after the first, six pairs)

@@ -132,7 +132,8 @@ unit targets are described here and the top-level ones under Top level and Energ
   into the slot context, counters and causes, the status FIFO and reset in mid-access are
   checked with the header's offsets and field positions, and so are the PBCH job registers, the
   floor's reset value, a write right after ``SLOT_START`` that must reach only the next slot,
-  ``CNT_PBCH_FOUND`` and the ``PBCH_FOUND`` cause.
+  ``CNT_PBCH_FOUND`` and the ``PBCH_FOUND`` cause. Both budget events in one cycle must add
+  two to ``CNT_BUDGET``, also one below and at saturation and against a clearing write.
 - ``test-out``, ``test-pwr`` and ``test-sched`` check record layout and write errors, the status
   FIFO, the escalation table, path enables that follow the core's live set and end with its
   walk, the Q-channel at random phases, fetch bursts, validation, merging, decode order, the
@@ -142,7 +143,9 @@ unit targets are described here and the top-level ones under Top level and Energ
   withdrawn in the drain, an early stop after the first job, descriptors on an empty CORESET,
   budget stops that cancel a running preparation with the decoder idle or aborted, and budgets
   that run out while the last write response is held for 200 cycles, placed to the cycle
-  around the slot end in both contexts. Jobs that
+  around the slot end in both contexts. Two slots whose budgets run out at one edge, before
+  and at the last counted edge of the first slot, must raise a budget event for each context
+  at that edge. Jobs that
   start at L = 2 and L = 4 meet threshold fields that differ and reverse the outcome, with three
   escalations and three refusals on each field, and the first decision of each of three queued
   slots with different thresholds must follow its own slot.
