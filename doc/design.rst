@@ -1431,16 +1431,14 @@ layout plan is made again under them. The table below gives the runs made so far
 SDC, and the tables further down hold the runs under the earlier SDC, which no longer sign off
 their units. Runs that failed are kept in the table with the RTL they ran on.
 
-- The path, LLR store, partial-sum, result writer and register runs pass. The register run is
-  the third attempt under this SDC, with the slot contexts, the next-slot registers and the
-  start counters on registered copies of ``rst_n`` (see Clocking and reset). The result writer
-  run is the third, with the status FIFO's spare slot and head register.
+- The path, LLR store, partial-sum, result writer, register and tile deinterleaver runs pass.
+  The register run passed for the third time under this SDC with the slot contexts, the
+  next-slot registers and the start counters on registered copies of ``rst_n`` (see Clocking
+  and reset), and the row is its run made again with one budget event per slot context. The
+  result writer run is the third, with the status FIFO's spare slot and head register.
 - The CRC unit's first run (``7f55dd5``) failed WC setup by 16.8 ps, from the input
   ``ctl_commit`` through its buffer tree into the rank and window load enables. With the
   commit kept off those enables (``67b12be``) the second run passes.
-- The tile deinterleaver run (``67b12be``) reached global routing with +97.4 ps of WC setup and
-  +20.1 ps of WC hold. Its detailed route was stopped in its first iteration, so that the
-  core run and CI could have the machine.
 - The rate recovery core run (``67b12be``) reached global routing with +1.6 ps of WC setup on
   ``rrec_busy`` and -18.0 ps of WC hold, from the input ``tile_addr`` into the store address
   register. That input has 20% of the period inside the core under the split of
@@ -1522,12 +1520,21 @@ their units. Runs that failed are kept in the table with the RTL they ran on.
      - pass
    * - ``atl_regs_syn``
      - ``u_regs.apb.prdata[0]$_SDFFE_PN0P_/CLK``
-     - 15,251, 15,249, 0
-     - 8.7, 81.2
-     - 101.7, 16.2
-     - 3,355
-     - 0.89 h, 4.8 GB
-     - ``13dd7b1``, ``d22e7eec4581``
+     - 15,426, 15,422, 0
+     - 9.4, 83.3
+     - 107.3, 12.9
+     - 3,479
+     - 1.02 h, 4.9 GB
+     - ``87856f4``, ``56bab631f86d``
+     - pass
+   * - ``atl_rrec_tile_syn``
+     - ``u_tile.band[0]$_SDFFE_PP0P_/CLK``
+     - 38,871, 38,793, 0
+     - 129.6, 83.9
+     - 462.4, 14.8
+     - 9,708
+     - 1.24 h, 10.8 GB
+     - ``462da83``, ``5849da1207d9``
      - pass
    * - ``atl_crc_syn`` ``L_MAX=2``
      - ``u_crc.check_metric_q[0]$_SDFFE_PP0P_/CLK``
