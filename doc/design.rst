@@ -1218,46 +1218,47 @@ The report times data pins only, so the paths from ``rst_n`` into the units are 
 They are timed in the layouts, once the reset is buffered.
 
 At full size (``make gate-synth GATE_SYN_CORES=2``, then
-``make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"`` on commit ``71e227a``, whose synthesized
-RTL and SDC are those of this tree) the block maps to 754,800 cells with 90,209 flops, 24 clock
-gates and 10 macros in 108,197 um2, in 43 minutes on two cores beside two layout runs. Every
+``make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"`` on commit ``b9ce5e7``, whose synthesized
+RTL and SDC are those of this tree) the block maps to 757,755 cells with 90,341 flops, 24 clock
+gates and 10 macros in 108,707 um2, in 35 minutes on two cores beside one layout run. Every
 path meets 575 MHz at the slow corner before placement, with the port drive and load. The
-worst slack is +280.9 ps, inside the tile deinterleaver of the rate recovery, and the worst
-per unit are:
+worst slack is +331.6 ps, inside the scheduler, and the worst per unit are:
 
 .. list-table::
    :header-rows: 1
 
    * - Endpoints in
      - Worst slack (ps)
-   * - rate recovery
-     - 280.9
-   * - partial sums
-     - 320.5
    * - scheduler
-     - 334.8
-   * - SC controller
-     - 421.1
-   * - registers
-     - 457.0
+     - 331.6
    * - result writer
-     - 472.9
+     - 367.1
+   * - SC controller
+     - 416.1
+   * - registers
+     - 446.5
+   * - rate recovery
+     - 459.9
+   * - partial sums
+     - 488.1
    * - CRC unit
-     - 504.0
+     - 494.9
    * - construction
-     - 524.1
-   * - path manager
-     - 591.1
+     - 645.0
    * - block outputs
      - 650.7
    * - LLR store
-     - 677.5
+     - 654.3
+   * - path manager
+     - 665.9
    * - clock-gate enables
-     - 683.5 or more
+     - 681.2 or more
    * - power unit
-     - 762.6
+     - 760.3
 
-The release 1.1 netlist (``191a547``) mapped to 679,898 cells with a worst slack of +290.9 ps.
+The netlist of ``71e227a``, before the registered resets, status FIFO head and timing
+registers of this tree, mapped to 754,800 cells with a worst slack of +280.9 ps in the tile
+deinterleaver. The release 1.1 netlist (``191a547``) mapped to 679,898 cells with a worst slack of +290.9 ps.
 The netlist of ``f62385f`` mapped to 679,689 cells with a worst slack of +302.1 ps in the
 scheduler. Between the two, only the register file and the scheduler's candidate table
 changed in the synthesized RTL, so the new worst path runs through logic that is unchanged

@@ -1351,10 +1351,10 @@ Each of three changes, made on a copy of the tree, fails a test:
 Netlist runs
 ~~~~~~~~~~~~
 
-On the full-size netlist of ``13dd7b1``, whose synthesized RTL is this tree's, ``gate-reset``
-passes 61 checks in 63 s, with every control output known after reset, and ``gate-test``
-passes 39 checks in 623 s over 2,515 cycles, on the slot that ``gate-rtl-test`` uses. The
-testbench build took 217 s. On the netlist of ``71e227a`` the record test hung at the first
+On the full-size netlist of ``b9ce5e7``, whose synthesized RTL is this tree's, ``gate-reset``
+passes 61 checks in 57 s, with every control output known after reset, and ``gate-test``
+passes 39 checks in 537 s over 2,515 cycles, on the slot that ``gate-rtl-test`` uses. The
+netlist of ``13dd7b1`` passed the same two tests. On the netlist of ``71e227a`` the record test hung at the first
 record with the result writer's write channel at X (design review row P10).
 
 Before UCI decoding, the reset test of
