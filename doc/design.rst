@@ -1449,11 +1449,13 @@ their units. Runs that failed are kept in the table with the RTL they ran on.
   at -14.2 ps of WC setup on one endpoint, the output ``ps_commit``, from the input
   ``cons_node_data`` through the commit decode. The ``pipe_valid`` path of the run before is
   gone. Its detailed route was not made, because its memory went to other runs.
-- The scheduler run (``cc2f320``), with the construction and rate recovery readies from flops,
-  reached global routing with +7.4 ps of WC setup and no failing endpoint. The run before it
-  (``7f55dd5``) was at -5.4 ps there, from ``job_cons_ready`` into the request flag. Its
-  detailed route was not made, so its BC hold at the candidate macro (review row T18) is not
-  known under this SDC.
+- The scheduler run with one budget event per context (``87856f4``) routed every net with no
+  violation and met WC setup at +11.4 ps, but failed BC hold by 3.2 ps from a descriptor field
+  of the beat register (``entry_data[23]``) through the write gate into the candidate macro's
+  write data (review row T18). Hold repair had met its margin there at global routing. The
+  table's write data now comes from a copy of the beat register that loads nothing else
+  (``69c359f``), so its hold buffers sit on no setup path. The runs before it (``7f55dd5`` and
+  ``cc2f320``) reached global routing only, at -5.4 ps and +7.4 ps of WC setup.
 - The construction run (``cc2f320``) reached global routing at -3.1 ps of WC setup, from the
   input ``rd_entry`` through its buffer tree and the entry read select into a read register.
   Its detailed route was stopped after its first iteration (8,172 violations) to free memory
@@ -1501,6 +1503,15 @@ their units. Runs that failed are kept in the table with the RTL they ran on.
      - 1.67 h, 6.7 GB
      - ``7f55dd5``, ``780a688c26e1``
      - pass
+   * - ``atl_sched_syn`` ``CAND_MAX=16``
+     - ``_64061_/CLK``
+     - 55,289, 56,966, 0
+     - 11.4, 78.8
+     - 146.5, -3.2
+     - 16,658
+     - 1.12 h, 15.2 GB
+     - ``87856f4``, ``c369ff8ac078``
+     - fail, BC hold, descriptor field into the candidate macro write data (review row T18)
    * - ``atl_crc_syn`` ``L_MAX=2``
      - ``u_crc.check_metric_q[0]$_SDFFE_PP0P_/CLK``
      - 28,162, 28,428, 0
