@@ -1458,11 +1458,12 @@ their units. Runs that failed are kept in the table with the RTL they ran on.
   ``cc2f320``) reached global routing only, at -5.4 ps and +7.4 ps of WC setup.
 - The construction run (``cc2f320``) reached global routing at -3.1 ps of WC setup, from the
   input ``rd_entry`` through its buffer tree and the entry read select into a read register.
-  Its detailed route was stopped after its first iteration (8,172 violations) to free memory
-  for other runs. The store now selects on a registered copy of the entry (see Code
-  construction), so the input ends at that register. Before placement its worst path went from
-  +169.0 ps to +712.6 ps of slow-corner slack, and the select from the copy has +1008.2 ps. The
-  layout has not been made again.
+  The store now selects on a registered copy of the entry (see Code construction). The run on
+  that RTL (``bffe420``) routed every net with no violation and met WC setup at +27.8 ps, but
+  failed BC hold by 9.6 ps on the output ``cons_busy``, which the state flops drive through two
+  gates to the power unit. That output keeps the skew allowance in its minimum delay, and its
+  0.75 split leaves a quarter of the period for the gates and their hold buffers at WC. A
+  ``cons_busy`` from its own flop, as the rate recovery core has, was not laid out.
 
 .. list-table::
    :header-rows: 1
@@ -1512,6 +1513,15 @@ their units. Runs that failed are kept in the table with the RTL they ran on.
      - 1.12 h, 15.2 GB
      - ``87856f4``, ``c369ff8ac078``
      - fail, BC hold, descriptor field into the candidate macro write data (review row T18)
+   * - ``atl_cons_syn``
+     - ``u_cons.age[0][0]$_SDFFCE_PN0P_/CLK``
+     - 30,719, 30,800, 0
+     - 27.8, 77.6
+     - 185.9, -9.6
+     - 4,162
+     - 1.16 h, 9.2 GB
+     - ``bffe420``, ``9695d3b84d15``
+     - fail, BC hold, ``cons_busy`` to the power unit
    * - ``atl_crc_syn`` ``L_MAX=2``
      - ``u_crc.check_metric_q[0]$_SDFFE_PP0P_/CLK``
      - 28,162, 28,428, 0
