@@ -1448,7 +1448,11 @@ their units. Runs that failed are kept in the table with the RTL they ran on.
 - The SC controller run with the copied PE input select (``adcbd72``) reached global routing
   at -14.2 ps of WC setup on one endpoint, the output ``ps_commit``, from the input
   ``cons_node_data`` through the commit decode. The ``pipe_valid`` path of the run before is
-  gone. Its detailed route was not made, because its memory went to other runs.
+  gone. With the child of a direct operation taken from node flags stored with the node word
+  (``b9ce5e7``), the commit no longer starts at the construction read data, and the next run
+  reached global routing at +5.6 ps of WC setup with no failing endpoint, the worst from
+  ``crc_check_idle`` to ``leaf_valid``. Neither run's detailed route was made, because the
+  scheduler, construction and rate recovery runs took the machine's memory.
 - The scheduler run with one budget event per context (``87856f4``) routed every net with no
   violation and met WC setup at +11.4 ps, but failed BC hold by 3.2 ps from a descriptor field
   of the beat register (``entry_data[23]``) through the write gate into the candidate macro's
