@@ -1442,9 +1442,13 @@ their units. Runs that failed are kept in the table with the RTL they ran on.
   commit kept off those enables (``67b12be``) the second run passes.
 - The rate recovery core run (``67b12be``) reached global routing with +1.6 ps of WC setup on
   ``rrec_busy`` and -18.0 ps of WC hold, from the input ``tile_addr`` into the store address
-  register. That input has 20% of the period inside the core under the split of
-  ``read_addr``, so hold repair has no room there. Its detailed route was stopped in its third
-  iteration.
+  register. With the store address loaded through one select by the controller state and
+  ``rrec_busy`` from a flop (``4bcff16``), the second run routed every net with no violation
+  and met WC setup at +4.2 ps, but failed BC hold by 11.6 ps on the same path. That input has
+  20% of the period inside the core under the split of ``read_addr``, and its minimum delay
+  is the flop share less the skew allowance, so the hold buffers it needs do not fit in its
+  setup budget at WC. A register at the tile end or a split moved toward the core would change
+  the tile deinterleaver's RTL or run, and neither was made.
 - The SC controller run with the copied PE input select (``adcbd72``) reached global routing
   at -14.2 ps of WC setup on one endpoint, the output ``ps_commit``, from the input
   ``cons_node_data`` through the commit decode. The ``pipe_valid`` path of the run before is
@@ -1526,6 +1530,15 @@ their units. Runs that failed are kept in the table with the RTL they ran on.
      - 1.16 h, 9.2 GB
      - ``bffe420``, ``9695d3b84d15``
      - fail, BC hold, ``cons_busy`` to the power unit
+   * - ``atl_rrec_core_syn`` ``N_MAX=64``
+     - ``u_core.geometry[0]$_SDFFCE_PP0P_/CLK``
+     - 36,322, 37,014, 0
+     - 4.2, 66.1
+     - 132.3, -11.6
+     - 5,624
+     - 1.34 h, 10.3 GB
+     - ``4bcff16``, ``59ec19386d22``
+     - fail, BC hold, ``tile_addr`` into the store address register
    * - ``atl_crc_syn`` ``L_MAX=2``
      - ``u_crc.check_metric_q[0]$_SDFFE_PP0P_/CLK``
      - 28,162, 28,428, 0
