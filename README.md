@@ -170,7 +170,7 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Line and branch coverage per unit | 90% each | at least 97.2% of lines and 96.4% of branches in every unit, 244 of 245 cover-point bins hit (every PBCH and UCI bin), on `37f7c73` | `make coverage` |
 | Mutants | 30 rows, 6 on the PBCH lines, 2 on the registered write data beats, 10 on the UCI lines and 6 on the rate recovery lines of its area reduction, each killed or proved equivalent, at most two waived | 46 killed, 5 proved equivalent, 2 waived, on `37f7c73` | `make mutants` |
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met with the port drive and load, worst slack +331.6 ps in the scheduler (757,755 cells, 90,341 flops, 24 clock gates, 10 macros, 108,707 um2, 35 minutes on two cores) on `b9ce5e7`, whose synthesized RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
-| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | Under the port drive and load, WC setup and BC hold in ps: `atl_path` (+102.3, +17.5), `atl_llrbuf` (+98.2, +8.5), `atl_psum` (+7.8, +11.5), `atl_out` (+19.4, +17.3), `atl_regs` (+9.4, +12.9), `atl_crc` (+2.8, +10.9) and `atl_rrec_tile_syn` (+129.6, +14.8) pass. `atl_sc` (-14.2 WC setup), `atl_sched` (+7.4), `atl_cons` (-3.1) and `atl_rrec_core_syn` (+1.6, with -18.0 ps of hold) reached global routing only. The failed earlier runs, commits and SDC hashes are in the design notes | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
+| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | Under the port drive and load, WC setup and BC hold in ps: `atl_path` (+102.3, +17.5), `atl_llrbuf` (+98.2, +8.5), `atl_psum` (+7.8, +11.5), `atl_out` (+19.4, +17.3), `atl_regs` (+9.4, +12.9), `atl_crc` (+2.8, +10.9) and `atl_rrec_tile_syn` (+129.6, +14.8) pass. `atl_cons` (+27.8, -9.6) and `atl_rrec_core_syn` (+4.2, -11.6) fail BC hold. `atl_sched` (+11.4, -3.2) fails BC hold on the RTL before the write data copy, and `atl_sc` (+5.6 WC setup) reached global routing only. The failed earlier runs, commits and SDC hashes are in the design notes | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
 | Gate level, full-size netlist | one slot with a DCI candidate, a PBCH job and a UCI job equal to the model, reset from X | On the netlist of `b9ce5e7` (this tree's synthesized RTL), `gate-reset` passes 61 checks: every control output known and all 57 registers at their reset values. `gate-test` passes 39 checks in 537 s: all three records, every status word and all 15 counters equal the model's, over 2,515 cycles. The same testbench passes on the RTL in Verilator (`gate-rtl-reset` 61 checks, `gate-rtl-test` 39: all three records, every status word and all 15 counters equal the model's) | `make gate-synth gate-reset gate-test`, `make gate-rtl-reset gate-rtl-test` |
 | CI | about 30 minutes on eight cores | On this tree (`b4fe274`) a clean-clone run had passed 53 checks with none failed after 57 minutes: the tools, lint, elab, every unit test and every top-level test except `test-top-qwake-l2`. Its top-level testbench build with coverage took 55 minutes beside the mutant and proof jobs. The rest of that run (`test-top-qwake-l2`, coverage, the proofs and the mutant rows) had not finished when this tree landed, so no complete run of this tree is recorded here. The last complete run took 49 minutes (2,964 s) on eight cores, 56 checks passed, on `37f7c73` | `.ci/run` |
 
@@ -189,11 +189,10 @@ slot end and checkers that bound no partner's latency, and `.ci/run` passes on i
 layout run now sees a driven input and a loaded output (see the design notes, Port budgets).
 What stands between this tree and release 1.2:
 
-- Under the port drive and load, the path, LLR store, partial-sum, result writer, register
-  and CRC unit runs pass. The SC controller, scheduler, construction and both rate recovery
-  runs reached global routing but have no finished detailed route. The SC
-  controller was 14.2 ps short of WC setup there on `ps_commit`, and the construction 3.1 ps
-  short on `rd_entry`.
+- Under the port drive and load, the path, LLR store, partial-sum, result writer, register,
+  CRC unit and tile deinterleaver runs pass. The construction and rate recovery core runs fail
+  BC hold (see Known issues), the scheduler run has not finished on this tree's RTL, and the
+  SC controller run reached global routing only.
 - The power unit is never laid out alone, so its timing, including the new `qactive` paths,
   is checked only in the full-size synthesis before placement.
 
@@ -201,25 +200,28 @@ What stands between this tree and release 1.2:
 
 - Release 1.2 is not signed off (see Release status). The layout figures in the design notes
   under the earlier SDC (ideal drivers, no load) no longer sign off any unit.
-- The `atl_sc` run with the copied PE input select reached global routing 14.2 ps short of
-  WC setup on one endpoint, the output `ps_commit`, from the input `cons_node_data` through
-  the commit decode of the construction's node class word. Its detailed route was not made.
-  The run before it, with a single `pipe_valid` select, was 7.3 ps short there on the select's
-  buffer tree. Two attempts were made, and the `ps_commit` path has no RTL fix.
-- The `atl_cons` run reached global routing 3.1 ps short of WC setup, from the input
-  `rd_entry` through its buffer tree into the entry read select, and its detailed route was
-  stopped after its first iteration. One attempt was made, and the path has no RTL fix in
-  this tree.
-- The `atl_sched` run (CAND_MAX = 16) reached global routing with +7.4 ps of WC setup, and
-  its detailed route was not made. The run under the earlier SDC failed BC hold by 4.5 ps
-  from a fetched entry register through the write-enable gate into the candidate macro's
-  write data, the path of review row T18, which this SDC does not change.
-- The `atl_rrec_core_syn` run (N_MAX = 64) reached global routing with +1.6 ps of WC setup and
-  -18.0 ps of hold, from the input `tile_addr` into the core's store address register. That
-  input has 20% of the period inside the core (the split of `read_addr`), which leaves hold
-  repair no room. Its detailed route was stopped in its third iteration.
+- The `atl_sc` run has no finished detailed route. The run with the copied PE input select
+  reached global routing 14.2 ps short of WC setup on the output `ps_commit`, from the input
+  `cons_node_data` through the commit decode. The RTL now takes the child of a direct
+  operation from node flags stored with the node word, and the run on it reached global
+  routing at +5.6 ps of WC setup with no failing endpoint. Its detailed route was not made.
+- The `atl_cons` run fails BC hold by 9.6 ps on the output `cons_busy`, which the state flops
+  drive through two gates to the power unit, with every net routed and WC setup at +27.8 ps.
+  The run before it was 3.1 ps short of WC setup at global routing on `rd_entry`, which the
+  registered read entry removed. Two attempts were made. A `cons_busy` from its own flop was
+  not laid out.
+- The `atl_sched` run (CAND_MAX = 16) on the RTL with one budget event per context fails BC
+  hold by 3.2 ps from a descriptor field into the candidate macro's write data (review row
+  T18), with every net routed and WC setup at +11.4 ps. The write data now comes from its own
+  copy of the descriptor beat, and the run on that RTL has not finished.
+- The `atl_rrec_core_syn` run (N_MAX = 64) fails BC hold by 11.6 ps from the input
+  `tile_addr` into the core's store address register, with every net routed and WC setup at
+  +4.2 ps. The first run was at -18.0 ps there at global routing. That input has 20% of the
+  period inside the core (the split of `read_addr`), so its hold buffers do not fit in its
+  setup budget at WC. Two attempts were made.
 - The 1,000-pair early-termination run and the energy figures come from `4c43876`, before this
-  tree's Q-channel, budget, status FIFO, reset and layout changes.
+  tree's Q-channel, budget, status FIFO, reset and layout changes, and were not repeated on
+  this tree's RTL.
 - `test-top-qwake-l2` builds a second top-level testbench at L_MAX = 2, which adds about
   20 minutes of one build to `.ci/run`.
 - The testbench's APB model gives up after 64 wait states, and a wake from a stopped clock
