@@ -61,7 +61,6 @@ module atl_sched
   logic entry_ctx;
   entry_t entry;
   cand_t entry_data;
-  cand_t entry_write_data;
   logic table_ready;
   cand_t table_data;
   job_sum_t table_job;
@@ -101,7 +100,6 @@ module atl_sched
       .entry_ctx(entry_ctx),
       .entry(entry),
       .entry_data(entry_data),
-      .entry_write_data(entry_write_data),
       .uci_valid(uci_desc_valid),
       .uci_ctx(uci_desc_ctx),
       .uci_index(uci_desc_index),
@@ -125,7 +123,6 @@ module atl_sched
       .entry_ctx(entry_ctx),
       .entry(entry),
       .entry_data(entry_data),
-      .entry_write_data(entry_write_data),
       .read_ctx(head_q),
       .read_entry(dispatch_entry),
       .read_ready(table_ready),

@@ -78,11 +78,6 @@ module atl_sched_chk
     // INVALID events of the descriptor checks, and of PBCH records waiting for a free cycle
     input logic table_invalid,
     input logic uci_invalid,
-
-    // Fetched entry and the candidate macro's write data from the copy of the beat register
-    input logic  entry_valid,
-    input cand_t entry_data,
-    input cand_t entry_write_data,
     input logic pbch_invalid_record,
     input logic pbch_invalid_owed_full,
 
@@ -310,11 +305,6 @@ module atl_sched_chk
   // The two descriptor checks share one INVALID pulse, which counts one entry or UCI job.
   a_invalid_checks_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(table_invalid && uci_invalid));
-
-  // The macro's write data comes from its own copy of the descriptor and must equal the entry.
-  a_write_data_copy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      entry_valid |-> entry_write_data == entry_data);
 
   // SLOTS
   a_start_free_context :

@@ -21,7 +21,6 @@ module atl_sched_fetch
     output logic   entry_ctx,
     output entry_t entry,
     output cand_t  entry_data,
-    output cand_t  entry_write_data,
 
     // UCI descriptors in UCI table order, checked by the UCI unit
     output logic      uci_valid,
@@ -220,19 +219,6 @@ module atl_sched_fetch
     if (beat) beat_desc_q <= desc_t'(axi.rdata);
   end
 
-  // The candidate macro's write data takes the descriptor fields from a copy of the beat
-  // register that loads nothing else. Those fields reach the macro through one gate, and the
-  // macro asks for 50 ps of hold, so hold repair must delay them. On the copy its buffers
-  // sit on no setup path of the table. The keep holds the copy apart from the beat register.
-  /* verilator lint_off UNUSEDSIGNAL */  // the table reads only the fields it stores unchanged
-  desc_t write_desc_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  (* keep *)
-  always_ff @(posedge clk) begin
-    if (beat) write_desc_q <= desc_t'(axi.rdata);
-  end
-
   // VALIDATION
   logic  beat_invalid;
   cand_t checked;
@@ -254,15 +240,6 @@ module atl_sched_fetch
   assign entry_ctx = beat_ctx_q;
   assign entry = beat_entry_q;
   assign entry_data = checked;
-
-  always_comb begin
-    entry_write_data = checked;
-    entry_write_data.coreset = write_desc_q.coreset;
-    entry_write_data.first_cce = write_desc_q.first_cce;
-    entry_write_data.c_init = write_desc_q.c_init;
-    entry_write_data.rnti_mask = write_desc_q.rnti_mask;
-    entry_write_data.ss = write_desc_q.ss;
-  end
 
   assign uci_valid = beat_valid_q && beat_uci_q;
   assign uci_ctx = beat_ctx_q;

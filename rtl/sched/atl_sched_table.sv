@@ -17,7 +17,6 @@ module atl_sched_table
     input logic   entry_ctx,
     input entry_t entry,
     input cand_t  entry_data,
-    input cand_t  entry_write_data,
 
     // Dispatch read of the read context, data one cycle after read_en
     input  logic     read_ctx,
@@ -62,9 +61,10 @@ module atl_sched_table
   assign ram_addr = entry_valid ? {entry_ctx, index_t'(entry)} : {read_ctx, index_t'(read_entry)};
   assign read_data = cand_t'(ram_rdata);
 
-  // The write data is zero outside a write, and the gate adds to the short hold paths from the
-  // fetch stage's copy of the descriptor.
-  assign ram_wdata = entry_valid ? entry_write_data : '0;
+  // The write data is zero outside a write. The gate also lengthens the path from the entry
+  // flops, whose clock arrives after the macro's, which otherwise ends within a picosecond of
+  // the macro's BC hold limit after routing.
+  assign ram_wdata = entry_valid ? entry_data : '0;
 
   atl_ram_1p #(
       .DEPTH(WordNum),
