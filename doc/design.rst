@@ -1460,9 +1460,11 @@ their units. Runs that failed are kept in the table with the RTL they ran on.
 - The scheduler run with one budget event per context (``87856f4``) routed every net with no
   violation and met WC setup at +11.4 ps, but failed BC hold by 3.2 ps from a descriptor field
   of the beat register (``entry_data[23]``) through the write gate into the candidate macro's
-  write data (review row T18). Hold repair had met its margin there at global routing. The
-  table's write data now comes from a copy of the beat register that loads nothing else
-  (``69c359f``), so its hold buffers sit on no setup path. The runs before it (``7f55dd5`` and
+  write data (review row T18). Hold repair had met its margin there at global routing. A
+  second run with the write data from a copy of the beat register that loaded nothing else
+  (``69c359f``) met WC setup at +23.3 ps and failed BC hold by 7.8 ps on the same macro pins,
+  from the copy through one hold buffer and the write gate, so the copy was removed again and
+  the scheduler's RTL is that of the first run. The runs before them (``7f55dd5`` and
   ``cc2f320``) reached global routing only, at -5.4 ps and +7.4 ps of WC setup.
 - The construction run (``cc2f320``) reached global routing at -3.1 ps of WC setup, from the
   input ``rd_entry`` through its buffer tree and the entry read select into a read register.
@@ -1539,6 +1541,15 @@ their units. Runs that failed are kept in the table with the RTL they ran on.
      - 1.34 h, 10.3 GB
      - ``4bcff16``, ``59ec19386d22``
      - fail, BC hold, ``tile_addr`` into the store address register
+   * - ``atl_sched_syn`` ``CAND_MAX=16``
+     - ``_64733_/CLK``
+     - 54,674, 56,345, 0
+     - 23.3, 62.0
+     - 151.7, -7.8
+     - 15,726
+     - 1.09 h, 15.0 GB
+     - ``69c359f``, ``2e85e920a287``
+     - fail, BC hold, write data copy into the candidate macro, copy removed again
    * - ``atl_crc_syn`` ``L_MAX=2``
      - ``u_crc.check_metric_q[0]$_SDFFE_PP0P_/CLK``
      - 28,162, 28,428, 0

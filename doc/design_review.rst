@@ -878,16 +878,17 @@ constraints were read against the assembled block. Rows P1 to P10 are the faults
        setup at global routing from ``rd_entry`` into the entry read select, the SC controller
        by 14.2 ps from ``cons_node_data`` through the commit decode into ``ps_commit``, the
        rate recovery core by 18.0 ps of hold from ``tile_addr`` into the store address
-       register, and the scheduler by 3.2 ps of BC hold from a descriptor field into the
-       candidate macro's write data.
+       register. The scheduler run on the RTL with one budget event per context failed BC
+       hold by 3.2 ps from a descriptor field into the candidate macro's write data.
      - medium
      - The construction store selects on a registered copy of the entry. The SC controller
        takes the child of a direct operation from node flags stored with the node word. The
        core loads the store address through one select by its state, and ``rrec_busy`` is a
-       flop. The macro's write data comes from a copy of the descriptor beat that loads
-       nothing else. Each is cycle-exact at the block's ports, and the construction and core
-       runs still fail BC hold (see the layout runs in the design notes).
+       flop. Each is cycle-exact at the block's ports, and the construction and core runs
+       still fail BC hold. A copy of the descriptor beat for the macro's write data made the
+       scheduler's miss 7.8 ps and was removed again (see the layout runs in the design
+       notes).
      - ``make test-cons``, ``make test-core``, ``make test-rrec``, ``make test-sched``
-       (``a_entry_settled``, ``a_node_flags``, ``a_direct_flags``, the core's request source
-       assertions and ``a_write_data_copy``, each shown to fire on a planted copy), the
+       (``a_entry_settled``, ``a_node_flags``, ``a_direct_flags`` and the core's request
+       source assertions, each shown to fire on a planted copy), the
        layout runs in the design notes

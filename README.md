@@ -170,7 +170,7 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Line and branch coverage per unit | 90% each | at least 97.2% of lines and 96.4% of branches in every unit, 244 of 245 cover-point bins hit (every PBCH and UCI bin), on `37f7c73` | `make coverage` |
 | Mutants | 30 rows, 6 on the PBCH lines, 2 on the registered write data beats, 10 on the UCI lines and 6 on the rate recovery lines of its area reduction, each killed or proved equivalent, at most two waived | 46 killed, 5 proved equivalent, 2 waived, on `37f7c73` | `make mutants` |
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met with the port drive and load, worst slack +331.6 ps in the scheduler (757,755 cells, 90,341 flops, 24 clock gates, 10 macros, 108,707 um2, 35 minutes on two cores) on `b9ce5e7`, whose synthesized RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
-| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | Under the port drive and load, WC setup and BC hold in ps: `atl_path` (+102.3, +17.5), `atl_llrbuf` (+98.2, +8.5), `atl_psum` (+7.8, +11.5), `atl_out` (+19.4, +17.3), `atl_regs` (+9.4, +12.9), `atl_crc` (+2.8, +10.9) and `atl_rrec_tile_syn` (+129.6, +14.8) pass. `atl_cons` (+27.8, -9.6) and `atl_rrec_core_syn` (+4.2, -11.6) fail BC hold. `atl_sched` (+11.4, -3.2) fails BC hold on the RTL before the write data copy, and `atl_sc` (+5.6 WC setup) reached global routing only. The failed earlier runs, commits and SDC hashes are in the design notes | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
+| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | Under the port drive and load, WC setup and BC hold in ps: `atl_path` (+102.3, +17.5), `atl_llrbuf` (+98.2, +8.5), `atl_psum` (+7.8, +11.5), `atl_out` (+19.4, +17.3), `atl_regs` (+9.4, +12.9), `atl_crc` (+2.8, +10.9) and `atl_rrec_tile_syn` (+129.6, +14.8) pass. `atl_cons` (+27.8, -9.6) and `atl_rrec_core_syn` (+4.2, -11.6) fail BC hold. `atl_sched` (+11.4, -3.2) fails BC hold after two attempts, and `atl_sc` (+5.6 WC setup) reached global routing only. The failed earlier runs, commits and SDC hashes are in the design notes | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
 | Gate level, full-size netlist | one slot with a DCI candidate, a PBCH job and a UCI job equal to the model, reset from X | On the netlist of `b9ce5e7` (this tree's synthesized RTL), `gate-reset` passes 61 checks: every control output known and all 57 registers at their reset values. `gate-test` passes 39 checks in 537 s: all three records, every status word and all 15 counters equal the model's, over 2,515 cycles. The same testbench passes on the RTL in Verilator (`gate-rtl-reset` 61 checks, `gate-rtl-test` 39: all three records, every status word and all 15 counters equal the model's) | `make gate-synth gate-reset gate-test`, `make gate-rtl-reset gate-rtl-test` |
 | CI | about 30 minutes on eight cores | On this tree (`b4fe274`) a clean-clone run had passed 53 checks with none failed after 57 minutes: the tools, lint, elab, every unit test and every top-level test except `test-top-qwake-l2`. Its top-level testbench build with coverage took 55 minutes beside the mutant and proof jobs. The rest of that run (`test-top-qwake-l2`, coverage, the proofs and the mutant rows) had not finished when this tree landed, so no complete run of this tree is recorded here. The last complete run took 49 minutes (2,964 s) on eight cores, 56 checks passed, on `37f7c73` | `.ci/run` |
 
@@ -190,9 +190,9 @@ layout run now sees a driven input and a loaded output (see the design notes, Po
 What stands between this tree and release 1.2:
 
 - Under the port drive and load, the path, LLR store, partial-sum, result writer, register,
-  CRC unit and tile deinterleaver runs pass. The construction and rate recovery core runs fail
-  BC hold (see Known issues), the scheduler run has not finished on this tree's RTL, and the
-  SC controller run reached global routing only.
+  CRC unit and tile deinterleaver runs pass. The scheduler, construction and rate recovery
+  core runs fail BC hold by 3.2, 9.6 and 11.6 ps (see Known issues), and the SC controller run
+  reached global routing only.
 - The power unit is never laid out alone, so its timing, including the new `qactive` paths,
   is checked only in the full-size synthesis before placement.
 
@@ -210,10 +210,13 @@ What stands between this tree and release 1.2:
   The run before it was 3.1 ps short of WC setup at global routing on `rd_entry`, which the
   registered read entry removed. Two attempts were made. A `cons_busy` from its own flop was
   not laid out.
-- The `atl_sched` run (CAND_MAX = 16) on the RTL with one budget event per context fails BC
-  hold by 3.2 ps from a descriptor field into the candidate macro's write data (review row
-  T18), with every net routed and WC setup at +11.4 ps. The write data now comes from its own
-  copy of the descriptor beat, and the run on that RTL has not finished.
+- The `atl_sched` run (CAND_MAX = 16) fails BC hold by 3.2 ps from a descriptor field into
+  the candidate macro's write data (review row T18), with every net routed and WC setup at
+  +11.4 ps. Hold repair meets its margin there at global routing, and detailed routing takes
+  more than the margin. A second run with the write data from its own copy of the descriptor
+  beat failed by 7.8 ps, so that copy is not in this tree. Two attempts were made. The macro's
+  clock arrives with the entry flops' within a picosecond, and its Liberty view asks for 50 ps
+  of hold.
 - The `atl_rrec_core_syn` run (N_MAX = 64) fails BC hold by 11.6 ps from the input
   `tile_addr` into the core's store address register, with every net routed and WC setup at
   +4.2 ps. The first run was at -18.0 ps there at global routing. That input has 20% of the
