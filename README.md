@@ -154,6 +154,7 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Q-channel wake with the clock stopped, and the Q-channel device reset | an access or stream beat raises `qactive` with no clock edge and waits until the return to run, reset values of the specification | 168 checks on the delivered build and 168 on the L_MAX = 2 build (an access and a stream beat with `clk` stopped, `SLOT_START` with `clk` stopped, a requester on a running clock, `qactive` through a slot start, four reset cases with an access in the first cycle after each) | `make test-top-qwake`, `make test-top-qwake-l2` |
 | Slow AXI subordinates and resets of one edge | no bound on a subordinate's latency, each reset alone | 1,102 checks: write responses 4,500 cycles late, `awready`, `wready` and `arready` low for 6,000 to 20,000 cycles, read data 20,000 cycles late, and eight resets of one edge in a gather, a late response and a stalled read, every record, status word and counter equal to the model | `make test-top-slowaxi` |
 | Budget up to the slot end | a budget that runs out before the slot ends is counted | 3,021 checks on three slots with write responses 200 cycles late, budgets from after the last record to past the last response, swept cycle by cycle around it | `make test-top-slowbudget` |
+| Budgets of both slot contexts running out together | `CNT_BUDGET` counts every slot whose budget ran out | 9,502 checks: a slot of eleven entries, a PBCH and a UCI job decoding while a second slot waits, the second budget running out from three cycles before to three after the first at six budget pairs and with the halves swapped, every record, status word and counter equal to one of the model's outcomes | `make test-top-budgetpair` |
 | Register reset values and the status FIFO head | reset values at the earliest access after every reset, status words in order under every meeting of pop and push | 40,560 checks (every register read first after six kinds of reset, dirty blocks reset, a slot of reset values) and 35,537 checks (pops against pushes, wait states, a full and overflowing FIFO, resets with words held), every record, status word and counter equal to the model | `make test-top-resetregs`, `make test-top-statusfifo` |
 | Reset in mid-decode | each reset alone, in mid-traffic, access in the first cycle after it | resets in an L = 8 tree walk, an escalated decode and a Q-channel drain, each slot equal to the model | `make test-top-midreset`, `make test-top-reset` |
 | Core against the model | | 213 decodes per CI run, 1,545 in the full set, every step equal | `make test-core CORE_COUNT=56` |
