@@ -168,8 +168,8 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Noise-only SC-datapath enabled cycles against a full decode | at most 50% | 41.8% at the top level (1,000 candidates), 39.4% in the model (5,000), over all ALs | `make energy` |
 | Escalation to L = 8 at the BLER 1e-3 SNR, A = 40 AL 1, A = 40 AL 4, A = 100 AL 8 | at most 10% | 0, 0 and 0 of 1,000 at the top level, 0, 5 and 34 of 20,000 in the model | `make energy` |
 | Scheduler records, path-memory ownership and result writer AXI writes | proved | 13 of 13 sby tasks pass: core ownership and four result writer tasks unbounded, the result writer's progress bounds also to depth 30 with a free subordinate, scheduler safety to depth 17 and 19 and progress to depth 21 with the AXI subordinate and the result writer free (one task of table, PBCH and UCI jobs, one of UCI jobs alone), with both PBCH jobs and up to two UCI jobs of a slot in the scheduler proofs, and the covers of a UCI decode and of a slot end after UCI records reached | `make formal` |
-| Line and branch coverage per unit | 90% each | at least 97.2% of lines and 96.4% of branches in every unit, 244 of 245 cover-point bins hit (every PBCH and UCI bin), on `37f7c73` | `make coverage` |
-| Mutants | 30 rows, 6 on the PBCH lines, 2 on the registered write data beats, 10 on the UCI lines and 6 on the rate recovery lines of its area reduction, each killed or proved equivalent, at most two waived | 46 killed, 5 proved equivalent, 2 waived, on `37f7c73` | `make mutants` |
+| Line and branch coverage per unit | 90% each | at least 97.2% of lines and 96.4% of branches in every unit, 244 of 245 cover-point bins hit (every PBCH and UCI bin), on `18c325e` | `make coverage` |
+| Mutants | 30 rows, 6 on the PBCH lines, 2 on the registered write data beats, 10 on the UCI lines and 6 on the rate recovery lines of its area reduction, each killed or proved equivalent, at most two waived | 46 killed, 5 proved equivalent, 2 waived, on `18c325e` | `make mutants` |
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met with the port drive and load, worst slack +331.6 ps in the scheduler (757,755 cells, 90,341 flops, 24 clock gates, 10 macros, 108,707 um2, 35 minutes on two cores) on `b9ce5e7`, whose synthesized RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
 | Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | Under the port drive and load, WC setup and BC hold in ps: `atl_path` (+102.3, +17.5), `atl_llrbuf` (+98.2, +8.5), `atl_psum` (+7.8, +11.5), `atl_out` (+19.4, +17.3), `atl_regs` (+9.4, +12.9), `atl_crc` (+2.8, +10.9) and `atl_rrec_tile_syn` (+129.6, +14.8) pass. `atl_cons` (+27.8, -9.6) and `atl_rrec_core_syn` (+4.2, -11.6) fail BC hold. `atl_sched` (+11.4, -3.2) fails BC hold after two attempts, and `atl_sc` (+5.6 WC setup) reached global routing only. The failed earlier runs, commits and SDC hashes are in the design notes | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
 | Gate level, full-size netlist | one slot with a DCI candidate, a PBCH job and a UCI job equal to the model, reset from X | On the netlist of `b9ce5e7` (this tree's synthesized RTL), `gate-reset` passes 61 checks: every control output known and all 57 registers at their reset values. `gate-test` passes 39 checks in 537 s: all three records, every status word and all 15 counters equal the model's, over 2,515 cycles. The same testbench passes on the RTL in Verilator (`gate-rtl-reset` 61 checks, `gate-rtl-test` 39: all three records, every status word and all 15 counters equal the model's) | `make gate-synth gate-reset gate-test`, `make gate-rtl-reset gate-rtl-test` |
