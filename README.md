@@ -259,4 +259,4 @@ What stands between this tree and release 1.2:
 - The CRC compare reads the information bits of the window past the commit, which are not reset, and relies on the interleaver order to keep them from every compared remainder bit (`make test-model` checks that order).
 - The register test links the header's field names to the register map's words for them through a list in its table script, so a field added to the specification fails the test until it gets a name there.
 - Mutant row 12 is waived as an unobservable reset value, and row 38 as a read past the end of N_ID^cell that no simulation can see and eqy cannot prove. Rows 2, 21, 30, 48 and 59 are proved equivalent, and row 57 (the rate recovery state's unused code) is killed only by forcing that code in the unit test.
-- `.ci/run` took 49 minutes on eight cores on `37f7c73`, over its aim of about 30. On this tree its top-level testbench build with coverage alone took 55 minutes beside the mutant and proof jobs, and `test-top-qwake-l2` builds a second one, so a run takes well over an hour on eight cores. It has not been timed on two cores since UCI decoding added its tests.
+- `.ci/run` took 86 minutes (5,141 s) on eight cores on `18c325e`, well over its aim of about 30. Its top-level testbench build with coverage takes most of an hour beside the mutant and proof jobs, and `test-top-qwake-l2` builds a second one. It has not been timed on two cores since UCI decoding added its tests.
