@@ -1258,7 +1258,8 @@ worst slack is +331.6 ps, inside the scheduler, and the worst per unit are:
 
 The netlist of ``71e227a``, before the registered resets, status FIFO head and timing
 registers of this tree, mapped to 754,800 cells with a worst slack of +280.9 ps in the tile
-deinterleaver. The release 1.1 netlist (``191a547``) mapped to 679,898 cells with a worst slack of +290.9 ps.
+deinterleaver. The release 1.1 netlist (``191a547``) mapped to 679,898 cells with a worst slack
+of +290.9 ps.
 The netlist of ``f62385f`` mapped to 679,689 cells with a worst slack of +302.1 ps in the
 scheduler. Between the two, only the register file and the scheduler's candidate table
 changed in the synthesized RTL, so the new worst path runs through logic that is unchanged

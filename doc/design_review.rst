@@ -874,12 +874,13 @@ constraints were read against the assembled block. Rows P1 to P10 are the faults
      - ``make test-sched``, ``make test-regs``, ``make test-top-budgetpair`` (the second
        budget running out from three cycles before to three after the first, six pairs)
    * - P12
-     - Under the new drive and load four more runs missed: the construction by 3.1 ps of WC
-       setup at global routing from ``rd_entry`` into the entry read select, the SC controller
-       by 14.2 ps from ``cons_node_data`` through the commit decode into ``ps_commit``, the
-       rate recovery core by 18.0 ps of hold from ``tile_addr`` into the store address
-       register. The scheduler run on the RTL with one budget event per context failed BC
-       hold by 3.2 ps from a descriptor field into the candidate macro's write data.
+     - Under the new drive and load four more runs missed. At global routing the
+       construction was 3.1 ps short of WC setup from ``rd_entry`` into the entry read
+       select, the SC controller 14.2 ps short from ``cons_node_data`` through the commit
+       decode into ``ps_commit``, and the rate recovery core 18.0 ps short of hold from
+       ``tile_addr`` into the store address register. The scheduler run on the RTL with one
+       budget event per context failed BC hold by 3.2 ps from a descriptor field into the
+       candidate macro's write data.
      - medium
      - The construction store selects on a registered copy of the entry. The SC controller
        takes the child of a direct operation from node flags stored with the node word. The

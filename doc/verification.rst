@@ -1354,8 +1354,8 @@ Netlist runs
 On the full-size netlist of ``b9ce5e7``, whose synthesized RTL is this tree's, ``gate-reset``
 passes 61 checks in 57 s, with every control output known after reset, and ``gate-test``
 passes 39 checks in 537 s over 2,515 cycles, on the slot that ``gate-rtl-test`` uses. The
-netlist of ``13dd7b1`` passed the same two tests. On the netlist of ``71e227a`` the record test hung at the first
-record with the result writer's write channel at X (design review row P10).
+netlist of ``13dd7b1`` passed the same two tests. On the netlist of ``71e227a`` the record test
+hung at the first record with the result writer's write channel at X (design review row P10).
 
 Before UCI decoding, the reset test of
 that time (54 register reads, 14 counters) and a record test of a DCI candidate beside a PBCH
