@@ -80,6 +80,7 @@ module atl_cons
   state_e state;
   state_e state_next;
   logic ready_q;  // idle, but low in the first cycle after reset
+  logic busy_q;  // out of idle
   logic key_uci;
   k_t key_k;
   e_t key_e;
@@ -108,10 +109,11 @@ module atl_cons
   logic touch;
   entry_idx_t touch_entry;
 
-  // Ready is driven straight from a flop for the scheduler's port budget, so the cancel is
-  // applied to the accept instead.
+  // Ready and busy are driven straight from flops for the port budgets, so the cancel is
+  // applied to the accept instead. Busy must then repeat the state out of idle, and the
+  // power unit's hold at the fast corner needs more delay than two gates after the state.
   assign job.cons_ready = ready_q;
-  assign job.cons_busy = state != ST_IDLE;
+  assign job.cons_busy = busy_q;
   assign job.cons_done = done_q;
   assign job.cons_entry = done_entry;
 
@@ -185,6 +187,7 @@ module atl_cons
     if (!rst_n) begin
       state <= ST_IDLE;
       ready_q <= 1'b0;
+      busy_q <= 1'b0;
       key_uci <= 1'b0;
       key_k <= '0;
       key_e <= '0;
@@ -195,6 +198,7 @@ module atl_cons
     end else begin
       state <= state_next;
       ready_q <= state_next == ST_IDLE;
+      busy_q <= state_next != ST_IDLE;
       done_q <= 1'b0;
       if (accept) begin
         key_uci <= job.job.uci;

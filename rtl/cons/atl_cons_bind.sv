@@ -22,6 +22,7 @@ bind atl_cons atl_cons_chk #(
     .key_k(key_k),
     .key_e(key_e),
     .job_n_log2(job.job.rm.n_log2),
+    .controller_busy(state != ST_IDLE),
     .building(state == ST_BUILD),
     .build_finish(build_finish),
     .build_entry(build_entry),

@@ -29,6 +29,7 @@ module atl_cons_chk
     input k_t key_k,
     input e_t key_e,
     input logic [NLog2Width-1:0] job_n_log2,
+    input logic controller_busy,  // state out of idle
     input logic building,
     input logic build_finish,
     input logic [CacheIdxWidth-1:0] build_entry,
@@ -117,6 +118,11 @@ module atl_cons_chk
   a_ready_only_idle :
   assert property (@(posedge clk) disable iff (!rst_n) cons_ready == (!cons_busy && !past_reset))
   else fail("a_ready_only_idle");
+
+  // Busy is registered from the next state, so it must follow the state it repeats
+  a_busy_is_state :
+  assert property (@(posedge clk) disable iff (!rst_n) cons_busy == controller_busy)
+  else fail("a_busy_is_state");
 
   a_no_start_unless_accept :
   assert property (@(posedge clk) disable iff (!rst_n) !cons_busy && !accept |=> !cons_busy)
