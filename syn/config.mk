@@ -20,9 +20,8 @@ export SDC_FILE = $(SYN_ROOT)/syn/constraint.sdc
 # 256 words, 6,144 bits. Every writable array stays at or under 4,096 bits or is a macro.
 export SYNTH_MEMORY_MAX_BITS = 8192
 
-# The whole block maps about 660,000 cells, which the final ABC pass does not get through in
-# an hour as one flat netlist, so atl_top is mapped module by module.
-# The unit wrappers stay flat unless SYN_HIER is 1.
+# The final ABC pass does not get through the whole block as one flat netlist in an hour, so
+# atl_top is mapped module by module. The unit wrappers stay flat unless SYN_HIER is 1.
 ifeq ($(SYN_TOP),atl_top)
   export SYNTH_HIERARCHICAL = 1
 endif

@@ -39,13 +39,13 @@ targets ASAP7 at 575 MHz on one clock.
   contexts sit in one SRAM macro, and the fields that merging changes stay in flops.
 - Merging of identical candidates across search spaces in one CAM compare per descriptor, so
   one decode serves all their RNTIs. Decoding starts once the table is merged and runs in
-  descending AL, with a found map (an AL 16 DCI marks its first eight CCEs), an early stop on
-  the expected DCI counts, a cycle budget and a table overrun flag.
+  descending AL, with a found map, an early stop on the expected DCI counts, a cycle budget and
+  a table overrun flag.
 - Rate recovery that rebuilds the 3GPP TS 38.211 REG order for interleaved and multi-symbol
   CORESETs, Gold-sequence descrambling, repetition combining, puncturing and shortening, and
   sub-block deinterleaving.
-- Code construction per (K, E) in 45 cycles into a four-entry cache held in register-file
-  macros, with the fast-node classes of every tree node of up to 16 leaves.
+- Code construction per (K, E) into a four-entry cache held in register-file macros, with the
+  fast-node classes of every tree node of up to 16 leaves.
 - SCL decoding with eight datapaths of sixteen processing elements, pointer-based lazy copy of
   path memories, rate-0, rate-1, repetition and single-parity-check nodes of up to 16 leaves, a
   bitonic 2L-to-L selection, per-path distributed CRC checks taken a node at a time with early
@@ -56,9 +56,7 @@ targets ASAP7 at 575 MHz on one clock.
   the Q-channel device reset, and a register access or stream beat that meets Q_STOPPED
   raises `qactive` without a clock edge and waits until the block runs again.
 - Every output of the block except `qactive` is a flop or a function of flops, with no path
-  from an input, so the block boundary is timed from registers at both ends. `qactive` also
-  takes `psel` and `s_axis_tvalid` directly, because the controller may have stopped the
-  clock.
+  from an input, so the block boundary is timed from registers at both ends.
 - PBCH decoding (3GPP TS 38.212 section 7.1) of up to two PBCH jobs per slot, programmed in
   next-slot registers so that release 1.0 descriptors keep their meaning. A PBCH job is
   gathered from eight store CCEs, descrambled from c(864v) by a constant jump of the Gold
@@ -90,13 +88,16 @@ review are in `doc/`.
 
 ```
 make lint          # Verilator -Wall and slang on the full build and the reduced L_MAX = 2 build
-make elab          # Yosys reads the whole design: no unintended latch, loop, undriven or multiply driven net, no input-to-output path
+make elab          # Yosys reads the whole design: no unintended latch, loop, undriven or
+                   # multiply driven net, no input-to-output path
 make test          # model, unit and top-level tests, with the core also at L_MAX = 4, N_MAX = 256
 make coverage      # the CI test set built and run with COVERAGE=1, then make coverage-report
 make coverage-report  # line, branch and cover-point coverage per unit from the tests' data
-make formal        # SymbiYosys proofs of the scheduler, the decoder core and the result writer (FORMAL_JOBS at a time)
+make formal        # SymbiYosys proofs of the scheduler, the decoder core and the result
+                   # writer (FORMAL_JOBS at a time)
 make mutants       # the mutant table, each row on a copy of the tree
-make accuracy      # bit-exact model against the floating-point CA-SCL peer, DCI and PBCH (about seven minutes)
+make accuracy      # bit-exact model against the floating-point CA-SCL peer, DCI and PBCH
+                   # (about seven minutes)
 make accuracy-pbch # the PBCH point alone (about three minutes)
 make accuracy-uci  # the three UCI points (about two minutes)
 make energy        # both energy figures at the top level and in the model, per AL for information
@@ -104,9 +105,11 @@ make energy-distributions  # the share of failed L = 2 decodes that escalate, pe
 make test-top-etinv TB_ETINV_COUNT=1000  # the early-termination invariant on 1,000 pairs
 make test-top-pbch TB_PBCH_COUNT=500     # at least 500 PBCH codewords against the model
 make test-top-uci TB_UCI_COUNT=500       # UCI codewords against the model (500 in CI)
-make synth         # OpenROAD flow synthesis of SYN_TOP (atl_top or a wrapper such as atl_sc_syn) at SYN_PARAMS
+make synth         # OpenROAD flow synthesis of SYN_TOP (atl_top or a wrapper such as
+                   # atl_sc_syn) at SYN_PARAMS
 make synth-report  # cells, flops, macros, area and slow-corner slack per unit of that netlist
-make synth synth-report SYN_HIER=1  # a unit wrapper with its modules kept, cells and flops per instance
+make synth synth-report SYN_HIER=1  # a unit wrapper with its modules kept, cells and flops
+                                    # per instance
 make pnr           # layout of every run in syn/pnr_plan.txt (make pnr-unit runs one)
 make gate-synth gate-reset gate-test  # the synthesized netlist in Icarus with the cell models
 make gate-rtl-reset gate-rtl-test    # the same testbench on the RTL in Verilator
@@ -139,7 +142,7 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Fork at L = 2, 4, 8 | at most 5 cycles at L = 8 | 3, 4, 5 cycles | `make test-path` |
 | One UCI job, A = 140, E = 576 (N = 512), L = 8, `SLOT_START` on an idle block with an empty construction cache to its record | 1,400 cycles | 1,301 cycles | `make test-top-latency-uci` |
 | Preparation of a UCI job with E = 8,192, acceptance to the end of rate recovery | 1,100 cycles | 804 cycles (24 jobs at N = 256 and 512) | `make test-rrec` |
-| Rate recovery cells at N_MAX = 512, flat, before placement | | 119,073 (172,514 before its area reduction), 17,336 flops, 2 clock gates, worst slack +104.8 ps | `make synth synth-report SYN_TOP=atl_rrec_syn SYN_PARAMS="N_MAX=512"` |
+| Rate recovery cells at N_MAX = 512, flat, before placement | | 119,073, 17,336 flops, 2 clock gates, worst slack +104.8 ps | `make synth synth-report SYN_TOP=atl_rrec_syn SYN_PARAMS="N_MAX=512"` |
 | Construction cache miss | about 100 cycles | 45 cycles, DCI and UCI entries alike | `make test-cons` |
 | Bit-exact against the model, single candidates | 2,000 codewords | 2,000 slots, every record equal (every AL, A from 12 to 140, random list size, early termination and escalation), 200 per CI run | `make test-top-bitexact TB_COUNT=2000` |
 | Multi-candidate slots against the model | 64 candidates, zero to four DCIs | 8,761 checks, every record and event counter equal | `make test-top-multi` |
@@ -167,7 +170,7 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Same, UCI A = 100, E = 480 (N = 512, puncturing) | at most 1.5e-2 | 1.08e-2 at -2.27 dB | `make accuracy-uci` |
 | Noise-only SC-datapath enabled cycles against a full decode | at most 50% | 41.8% at the top level (1,000 candidates), 39.4% in the model (5,000), over all ALs | `make energy` |
 | Escalation to L = 8 at the BLER 1e-3 SNR, A = 40 AL 1, A = 40 AL 4, A = 100 AL 8 | at most 10% | 0, 0 and 0 of 1,000 at the top level, 0, 5 and 34 of 20,000 in the model | `make energy` |
-| Scheduler records, path-memory ownership and result writer AXI writes | proved | 13 of 13 sby tasks pass: core ownership and four result writer tasks unbounded, the result writer's progress bounds also to depth 30 with a free subordinate, scheduler safety to depth 17 and 19 and progress to depth 21 with the AXI subordinate and the result writer free (one task of table, PBCH and UCI jobs, one of UCI jobs alone), with both PBCH jobs and up to two UCI jobs of a slot in the scheduler proofs, and the covers of a UCI decode and of a slot end after UCI records reached | `make formal` |
+| Scheduler records, path-memory ownership and result writer AXI writes | proved | 13 of 13 sby tasks pass. Path-memory ownership at two sizes, the result writer's safety and its progress bounds under a fair subordinate are proved unbounded, and the progress bounds hold to depth 30 under a free one. Scheduler safety holds to depth 17 and 19 and progress to depth 21 with the AXI subordinate and the result writer free, in one task of table, PBCH and UCI jobs and one of UCI jobs alone, with both PBCH jobs and up to two UCI jobs of a slot. The covers of the scheduler (to depth 24, a UCI decode and a slot end after UCI records among them), the core (depth 30) and the result writer (depth 40 and 30) are reached | `make formal` |
 | Line and branch coverage per unit | 90% each | at least 97.2% of lines and 96.4% of branches in every unit, 244 of 245 cover-point bins hit (every PBCH and UCI bin), on `18c325e` | `make coverage` |
 | Mutants | 30 rows, 6 on the PBCH lines, 2 on the registered write data beats, 10 on the UCI lines and 6 on the rate recovery lines of its area reduction, each killed or proved equivalent, at most two waived | 46 killed, 5 proved equivalent, 2 waived, on `18c325e` | `make mutants` |
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met with the port drive and load, worst slack +331.6 ps in the scheduler (757,755 cells, 90,341 flops, 24 clock gates, 10 macros, 108,707 um2, 35 minutes on two cores) on `b9ce5e7`, whose synthesized RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
@@ -226,37 +229,82 @@ What stands between this tree and release 1.2:
 - The 1,000-pair early-termination run and the energy figures come from `4c43876`, before this
   tree's Q-channel, budget, status FIFO, reset and layout changes, and were not repeated on
   this tree's RTL.
-- `test-top-qwake-l2` builds a second top-level testbench at L_MAX = 2, which adds about
-  20 minutes of one build to `.ci/run`.
 - The testbench's APB model gives up after 64 wait states, and a wake from a stopped clock
   takes about 30 cycles in `test-top-qwake`.
-- The result writer's `a_response_bound` of seven own cycles is proved unbounded only with a
-  fair subordinate, and to depth 30 with a free one.
-- The new flat ports of the unit wrappers (the UCI found event, the parity register and commit ports between `atl_sc` and `atl_crc`, the PC map of the construction) take the default port share of the SDC, because listing them as flop ports would ease their constraint. The `atl_crc` run passes with them under this SDC, and the `atl_sc` and `atl_cons` runs reached only global routing.
-- A UCI job waits the eight-cycle `PBCH_SETTLE` before the scheduler reads the written map for its CCEs, as a PBCH job does, so that an unwritten CCE reports `LLR_MISSING` even when the budget runs out first. The scheduler proofs run with a wait of one cycle.
-- Release 1.1 software that masks `STATUS` with 0x7F00 for the status FIFO level reads a level of 128 as 0. The level only reaches 128 when software leaves more than 127 words unpopped.
+- The result writer's response and intake bounds are proved unbounded only with a fair
+  subordinate (see the verification notes, Formal).
+- The flat ports of the unit wrappers for UCI decoding (the UCI found event, the parity register
+  and commit ports between `atl_sc` and `atl_crc`, the PC map of the construction) take the
+  default port share of the SDC, because listing them as flop ports would ease their
+  constraint. With them the `atl_crc` run passes, the `atl_cons` run routed every net and the
+  `atl_sc` run reached global routing only.
+- A PBCH or UCI job reads the written map of its CCEs no earlier than `PBCH_SETTLE` (eight)
+  cycles after its slot start reaches the scheduler, because the LLR store marks a CCE written
+  only after its six word writes. The scheduler proofs run with a wait of one cycle, because
+  their written map is a free input (see the verification notes, Formal).
+- Release 1.1 software that masks `STATUS` with 0x7F00 for the status FIFO level reads a level
+  of 128 as 0. The level only reaches 128 when software leaves more than 127 words unpopped.
 - The candidate macro's write data in `atl_sched` has no hold margin at BC. The macro's clock arrives before the entry flops', and its Liberty view asks for 50 ps of hold. The write data is gated by the write enable, which added about 30 ps to each path (review row T18), and hold repair meets its 20 ps margin at global routing, but detailed routing takes it back. The assembled block's clock tree decides this margin, and no run checks it.
-- The rate recovery core is laid out at N_MAX = 64, where its read port selects from 4 of the 32 groups of each half, so the full-size read path from `chan_addr` (+104.8 ps before placement at N_MAX = 512) is timed only before placement. The unit test at N_MAX = 64 runs UCI jobs only, because no DCI or PBCH code fits that size.
-- The rate recovery's channel halves are clocked through their own clock gates inside the unit, whose enables are not part of the power unit's clock enables and whose skew to the rest of the unit's tree no unit run checks beyond its own.
-- Synthesis may fold a synchronous reset into next-state logic that reads the flop's own output in both polarities, which a gate-level simulation from X never resolves (review row T19). The counters now take their next value from a kept net, and `gate-reset` reads every register after reset, but state that no register, output or record shows is not checked from X on the netlist.
-- Each gate-level run decodes one DCI candidate, one PBCH job and one UCI job, so no multi-candidate slot, error, Q-channel handshake or reset under traffic has run on a netlist.
-- A PBCH job reads the LLR store's written map eight cycles after its slot starts (`PBCH_SETTLE`), because the store marks a CCE written only after its six word writes. The scheduler proofs run with a wait of one cycle, because their written map is a free input.
-- The `formal-sched-reach` proof is the longest CI job, 577 s in the last `.ci/run` with PBCH and UCI jobs, against the 20-minute timeout of its sby task.
-- Only the model's own round trip checks the PBCH payload recovery at `L_max` 64 and with nonzero values of the three bits after the half-frame bit, because py3gpp's `nrBCH` leaves those bits at zero and its `nrBCHDecode` assumes `L_max` 8.
-- The CRC does not cover the `L_max` class, so a PBCH job programmed with the wrong class still reports `FOUND`, with a payload descrambled with the wrong M.
-- `atl_llrbuf` needs the hold-repair buffer limit of `syn/hold_repair.tcl`, because its 3,802 hold buffers pass the flow's 20% of the instances.
-- The 60 ps skew allowance of the port delays is a requirement on the assembled block's clock tree, which no run checks, because the block is laid out unit by unit.
-- ABC maps without a delay target, because the SDC gives the clock period through a Tcl variable, where the flow does not find it. A fix changes every netlist and layout run.
-- A first CRC check that fails at once gives the whole metric, so 19% of the AL 4 and 10% of the AL 8 failures that L = 8 decodes cannot escalate under the derived thresholds (review row E6).
-- The noise-only figure meets its target over all ALs but is 53.0% for AL 4 alone at the top level and 50.6% for AL 8 alone in the model, which no requirement checks (review row E7).
-- A candidate of another DCI size on the CCEs of a real DCI escalates in about half the cases (48% at A = 44 over an A = 40 AL 4 DCI) and fails again at L = 8 (review row E8).
-- The power unit is never laid out alone, so its path-enable gates between the SC controller and the partial sums get no unit budget and are timed only in the full-size run.
-- The scheduler dispatches at most one job every two cycles, because each dispatch reads the candidate macro, and the progress bound of its proof is 14 cycles.
-- The construction cache answers from flops only for reads in order from address 0, and the core testbench models the cache, so only `make test-cons` and the top-level tests check the order.
-- The scheduler proofs are bounded (depth 17, 19 and 21), because PDR does not converge on the scheduler, and do not reach the end of a four-entry slot.
-- Of the planted-fault twins, `a_map_gap` fires first only on a fault outside the path manager and `a_record_head_busy` only at the top level.
-- The node cover bin `spc_2` is never hit, because single-parity-check nodes start at four leaves.
-- The CRC compare reads the information bits of the window past the commit, which are not reset, and relies on the interleaver order to keep them from every compared remainder bit (`make test-model` checks that order).
-- The register test links the header's field names to the register map's words for them through a list in its table script, so a field added to the specification fails the test until it gets a name there.
-- Mutant row 12 is waived as an unobservable reset value, and row 38 as a read past the end of N_ID^cell that no simulation can see and eqy cannot prove. Rows 2, 21, 30, 48 and 59 are proved equivalent, and row 57 (the rate recovery state's unused code) is killed only by forcing that code in the unit test.
-- `.ci/run` took 86 minutes (5,141 s) on eight cores on `18c325e`, well over its aim of about 30. Its top-level testbench build with coverage takes most of an hour beside the mutant and proof jobs, and `test-top-qwake-l2` builds a second one. It has not been timed on two cores since UCI decoding added its tests.
+- The rate recovery core is laid out at N_MAX = 64, where its read port selects from 4 of the
+  32 groups of each half, so the full-size read path from `chan_addr_a` is timed only in the
+  synthesis before placement (the rate recovery row of Measured results). The unit test at
+  N_MAX = 64 runs UCI jobs only, because no DCI or PBCH code fits that size.
+- The rate recovery's channel halves are clocked through their own clock gates inside the
+  unit. Their enables are not part of the power unit's clock enables, and no run other than
+  the unit's own checks their skew to the rest of its clock tree.
+- Synthesis may fold a synchronous reset into next-state logic that reads the flop's own
+  output in both polarities, which a gate-level simulation from X never resolves (review row
+  T19). The counters take their next value from a kept net (`counter_next`), and `gate-reset`
+  reads every register after reset, but state that no register, output or record shows is not
+  checked from X on the netlist.
+- Each gate-level run decodes a single slot, so no multi-candidate slot, error case, Q-channel
+  handshake or reset under traffic has run on a netlist (see the verification notes, Limits).
+- `formal-sched-reach` runs against a 20-minute wall-clock time-out in its sby file, so
+  `.ci/run` starts it at a higher priority (its run time is in the verification notes, Formal).
+- Only the model's own round trip checks the PBCH payload recovery at `L_max` 64 and with
+  nonzero bits after the half-frame bit (see the verification notes, Reference model).
+- The CRC does not cover the `L_max` class, so a PBCH job programmed with the wrong class still
+  reports `FOUND`, with a payload descrambled with the wrong M.
+- The hold buffers of the LLR store, scheduler, result writer, register and tile deinterleaver
+  runs come to more than 20% of their cells, where the flow stops timing repair, so
+  `syn/hold_repair.tcl` raises that limit for every run (`make pnr-unit`, see the design
+  notes, Layout runs).
+- The 60 ps skew allowance of the port delays is a requirement on the assembled block's clock
+  tree, which no run checks, because the block is laid out unit by unit.
+- ABC maps without a delay target, because the SDC gives the clock period through a Tcl
+  variable, where the flow does not find it. A fix changes every netlist and layout run.
+- A first CRC check that fails at once gives the whole metric, so 19% of the AL 4 and 10% of
+  the AL 8 failures that L = 8 decodes cannot escalate under the derived thresholds (review
+  row E6).
+- The noise-only figure meets its target over all ALs but is 53.0% for AL 4 alone at the top
+  level and 50.6% for AL 8 alone in the model (`make energy`, review row E7), which no
+  requirement checks.
+- A candidate of another DCI size on the CCEs of a real DCI escalates in about half the cases
+  (48% at A = 44 over an A = 40 AL 4 DCI) and fails again at L = 8 (review row E8).
+- The power unit is never laid out alone, so its path-enable gates between the SC controller
+  and the partial sums get no unit budget and are timed only in the full-size run.
+- The scheduler dispatches at most one job every two cycles, because each dispatch reads the
+  candidate macro, and the progress bound of `formal-sched-live` is 14 cycles.
+- The construction cache answers from flops only for reads in order from address 0, and only
+  `make test-cons` and the top-level tests check that order (see the verification notes,
+  Limits).
+- The scheduler proofs are bounded and do not reach the end of a four-entry slot (see the
+  verification notes, Limits).
+- Of the planted-fault twins, `a_map_gap` fires first only on a fault outside the path manager
+  and `a_record_head_busy` only at the top level (see the verification notes, Simulation
+  twins).
+- The node cover bin `spc_2` cannot be reached (see the verification notes, Coverage).
+- The CRC compare reads the information bits of the window past the commit, which are not
+  reset, and relies on the interleaver order to keep them from every compared remainder bit
+  (`make test-model` checks that order).
+- A field added to the specification fails the register test until its table script names it
+  (see the verification notes, Limits).
+- Mutant row 12 is waived as an unobservable reset value, and row 38 as a read past the end of
+  N_ID^cell that no simulation can see and eqy cannot prove. Rows 2, 21, 30, 48 and 59 are
+  proved equivalent, and row 57 (the rate recovery state's unused code) is killed only by
+  forcing that code in the unit test.
+- `.ci/run` takes well over its aim of about 30 minutes on eight cores (the CI row of Measured
+  results). Its top-level testbench build with coverage (`make COVERAGE=1 build-top`) takes
+  most of an hour beside the mutant and proof jobs, and `make test-top-qwake-l2` builds a
+  second top-level testbench at L_MAX = 2, about 20 minutes more of one build. Its time on two cores
+  with the present tests is not measured.
