@@ -17,7 +17,8 @@ synchronous reset needs the clock. The only asynchronous input is ``qreq_n``, wh
 
 Every output of the block except ``qactive`` comes from flops with a synchronous reset and
 has no path from ``rst_n`` or any other input, because such a path cannot meet both its setup
-and its hold at the block boundary once each port delay carries a 60 ps skew allowance.
+and its hold at the block boundary once each port delay carries the skew allowance (see Clock
+model).
 ``pready``, ``irq``, ``s_axis_tready`` and the AXI valid and ready outputs of ``atl_out`` are
 not gated with ``rst_n``. ``pready`` is low while ``atl_pwr`` shows the Q-channel stopped
 (``stopped``), and an access is performed only with ``pready`` high. ``pslverr`` comes from an
@@ -25,9 +26,9 @@ error flop that ``atl_regs`` sets in the setup phase and in every waiting access
 access that names no register, and it is shown only with ``pready``. The value of each output
 in reset is given in the Reset section of the interface specification.
 
-``qactive`` is the OR of its flop with ``psel`` and ``s_axis_tvalid``. The power controller may
-stop the clock in Q_STOPPED, and these two paths let an access or a stream beat ask for it
-back. The controller synchronizes ``qactive``, so the SDC makes the paths false paths.
+``qactive`` is the OR of its flop with ``psel`` and ``s_axis_tvalid``, which gives the rule of
+the interface specification, Q-channel. The SDC makes the two paths false paths (see Port
+budgets).
 
 Most flops of ``atl_regs`` take their reset from registers of ``rst_n`` rather than from the
 port, because the reset port's share of the period leaves too little for a buffer tree to them.
@@ -127,25 +128,24 @@ cycles. At dispatch a job whose CCEs are not all in the written map reports
 in a budget stop. The same check is repeated when a prepared job would enter the decoder,
 which is the moment its turn comes.
 
-A found job marks its store CCEs in the slot's 128-bit found map, an AL 16 job only its first
-eight, and adds one to the 4-bit saturating count of its winning RNTI. The slot is stopped
-when some expected count is nonzero and every nonzero one is met. The map and the counts
-belong to the head slot and are cleared at its release.
+The found map has one bit per store CCE (128 bits), and every RNTI has a 4-bit saturating
+found count. A found job marks the map and counts by the rules of the interface
+specification, Search order, merging and early stop. The map and the counts belong to the
+head slot and are cleared at its release.
 
 Records are written by one walker that takes a job from the decoder, the preparation stage
 or dispatch, in that priority, and writes one record per member per cycle. A decoded entry
 reports ``FOUND`` only when the winning RNTI is in its own mask. The walker counts the
 records of the head slot for the release.
 
-Each context counts its budget from the edge that takes its start, and the budget runs out at
-the edge that many cycles later. The count stops in the cycle in which the release fires, not
-when the last record is handed over, because the slot ends only with its last write response.
-It stays stopped until the context's busy flag drops. The release condition must hold for two
-cycles, so with the last write response as the last condition the release fires in the second
-cycle after the edge that takes it. A budget that runs out at most two edges after that
-response is counted, and its event comes at least one cycle ahead of ``slot_done``. The
-records are all with the result writer by then and do not change. The budget of the other
-context counts on through the release.
+Each context counts its budget from the edge that takes its start. The count stops in the
+cycle in which the release fires, not when the last record is handed over, because the slot
+ends only with its last write response, and it stays stopped until the context's busy flag
+drops. The release condition must hold for two cycles, so with the last write response as the
+last condition the release fires in the second cycle after the edge that takes it. This is
+the slot end of the budget rule in the interface specification, Search order, merging and
+early stop, and the budget event comes at least one cycle ahead of ``slot_done``. The budget
+of the other context counts on through the release.
 
 Candidate memory
 ~~~~~~~~~~~~~~~~
@@ -187,16 +187,16 @@ Dispatch reads the macro one cycle ahead of the candidate register. The entries 
 the macro and not in flops, because the path from ``head_q`` through a 64-way read of a table
 in flops and the CORESET base add to the candidate CCE register does not fit the cycle at
 575 MHz. That path starts at the macro output instead. The macro read adds a cycle to each
-dispatch, which is hidden behind the decode, except once per slot. ``make test-top-slot64``
-gives 77,060 cycles and ``make test-latency-target`` 1,337 cycles.
+dispatch, which is hidden behind the decode, except once per slot. The slot and
+single-candidate latencies are in the project overview, Measured results.
 
 ``CAND_MAX`` sets the table depth per context, so that the unit fits one layout run. The
 block uses 64. A reduced build is for layout only and must not be given a table longer than
 ``CAND_MAX``. Most of the unit's flops are the per-entry arrays above, which scale with
 ``CAND_MAX``. At ``CAND_MAX`` = 32 the unit is still over the 40,000 cells of one layout run,
 so the layout size is 16. At that size ``make synth synth-report SYN_TOP=atl_sched_syn
-SYN_PARAMS="CAND_MAX=16"`` maps the unit to 38,492 cells and the macro with the UCI jobs
-(see UCI jobs in the scheduler).
+SYN_PARAMS="CAND_MAX=16"`` mapped the unit with its UCI jobs to 38,492 cells and the macro on
+``eba4b8f``.
 
 PBCH jobs
 ~~~~~~~~~
@@ -243,8 +243,7 @@ record.
   column of every set bit of N_ID^cell. Each of the 32 positions then selects its bit by
   ``L_max`` class and v' (an 8-way select), and a fixed permutation gives the payload order.
   The selections are computed at elaboration from ``PBCH_G``. The recovery drives only the data
-  input of the write queue, never ``res.ready``, and a standalone synthesis at the slow
-  corner gave 456 ps for it.
+  input of the write queue, never ``res.ready``.
 
 The constant tables (``GOLD_X1_PBCH``, ``GOLD_X2_PBCH``, ``PBCH_SCRAMBLE_X1``,
 ``PBCH_SCRAMBLE_COL`` and ``PBCH_G``) are written into ``atl_tables_pkg`` by
@@ -298,8 +297,8 @@ We handle UCI jobs as follows:
   CCE, E, A, list size) take 33 bits, kept in flops for 16 jobs per context beside the
   candidate table, with one bit per job that marks its descriptor as checked. K, N and the
   mode are taken again for the candidate, because keeping them for every job cost 2,454
-  cells more in the synthesis below. UCI jobs never enter the merge keys, the found map or
-  the expected counts.
+  cells in the synthesis of Candidate memory (``eba4b8f`` against its parent). UCI jobs never
+  enter the merge keys, the found map or the expected counts.
 - Dispatch. The UCI candidate takes the head slot's jobs in UCI table order, once the PBCH
   jobs have left and the job's own descriptor is checked, and not before the written map has
   settled (``PBCH_SETTLE``). One cycle after the load it reads the written map over the job's
@@ -313,44 +312,13 @@ We handle UCI jobs as follows:
   The walker counts the head slot's UCI records, and the slot is released only when the count
   equals the slot's UCI count.
 
-PBCH and UCI jobs carry a zero CCE window in the preparation and decode registers. Before,
-a PBCH job kept the window of the previous table job there, which every user masked.
+PBCH and UCI jobs carry a zero CCE window in the preparation and decode registers.
 
 The checks, the job state and the UCI candidate are registered on both sides. The
 preparation load and the record select take a PBCH or UCI job from one select ahead of the
 table candidate, so the table candidate's paths gain only an OR of two flops on the select.
-The descriptor request now selects between the UCI and candidate table addresses and
-counts, which adds a multiplexer behind the address adders.
-
-The unit has been synthesized with the UCI logic but not laid out. ``make synth
-synth-report SYN_TOP=atl_sched_syn SYN_PARAMS="CAND_MAX=16"`` gives the figures below, with
-the same run on the tree before the UCI logic for comparison. The worst path at the ports
-is the existing one from ``head_q`` to ``dec_et_enable`` through the buffer tree of
-``head_q``, which the UCI job select loads further. The worst path between registers is now
-the descriptor request, from the UCI issue counter to the candidate issue counter. The cell
-count stays below the 40,000 cells of one layout run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Before UCI
-     - With UCI
-   * - Cells
-     - 28,924
-     - 38,492
-   * - Flops
-     - 4,721
-     - 5,967
-   * - Area
-     - 4,302.9 um2
-     - 5,523.4 um2
-   * - Worst slack, ports (slow corner, 575 MHz)
-     - -89.8 ps
-     - -101.7 ps
-   * - Worst slack, register to register
-     - +739.5 ps
-     - +612.7 ps
+The descriptor request selects between the UCI and candidate table addresses and counts,
+which adds a multiplexer behind the address adders.
 
 Units
 -----
@@ -500,9 +468,9 @@ acceptance to ``rrec_done``. The target is 1,100 cycles, and ``make test-rrec`` 
 E = 8,192 that takes longer.
 
 The tile's read address reaches the core with a fifth of the period left (the split of
-``read_addr``, see Port budgets). Its hold at the fast corner needs about 82 ps of delay,
-which costs about 185 ps at the slow corner, so the register that takes it can afford no more
-than one gate in front. The store address and half registers therefore load on every cycle,
+``read_addr``, see Port budgets). The hold buffers that it needs at the fast corner take
+setup time at the slow corner, so the register that takes it can afford no more than one gate
+in front. The store address and half registers therefore load on every cycle,
 the tile's address in the tile state and the gather's otherwise, with no hold select and no
 select on the tile's request. The store reads them only with a request. The checker asserts
 that the tile requests only in the tile state and that every request carries the address of
@@ -512,9 +480,9 @@ controller's next state in the same way as ``rrec_ready``.
 Repetition is combined at every N from 32 to 512, with up to 32 terms at N = 256. The tiles
 deliver the repeats of a position out of e order, and a sum that is rounded or saturated
 before it is complete depends on that order. Every entry therefore keeps its exact sum, which
-needs 11 bits at N = 256, and adds its new term to its own stored value. Eighteen consecutive positions never
-meet the same entry, since N is at least 32, and consecutive rows are combined in
-consecutive cycles from the registered values.
+needs 11 bits at N = 256, and adds its new term to its own stored value. Eighteen consecutive
+positions never meet the same entry, since N is at least 32, and consecutive rows are combined
+in consecutive cycles from the registered values.
 
 At N_MAX = 512 the entries from 256 up are reached only by N = 512 codes. E is at most 8,192,
 so such an entry sums at most 16 terms and a rounding offset of 8, which fits 10 bits. These
@@ -526,7 +494,7 @@ Each channel half has its own ``atl_clkgate``. The fill half is clocked in the c
 ``init`` and in every cycle with a valid combine stage, and a half is never clocked while the
 decoder reads it. In a clocked cycle every entry of the half takes its adder's output, so its
 flops need no hold multiplexer, which ASAP7 builds from gates because it has no enable
-flops. The enables come from flops and have about 900 ps of slack at N_MAX = 512.
+flops. The enables come from flops.
 
 The adder of an entry takes one AND-OR of three terms as its first operand and the new term,
 or zero, as its second:
@@ -537,11 +505,11 @@ or zero, as its second:
 - Any other entry of the half takes its stored value and zero, so it keeps its value.
 
 Separate selects for the half, for repetition and for initialization would cost a
-multiplexer per bit each. With the half clocks the unit maps to 131,869 cells at N_MAX = 512
-and 80,873 at N_MAX = 128, against 149,852 and 85,924 with a hold multiplexer on every
-entry flop. The 10-bit entries bring the unit to 128,387 cells at N_MAX = 512.
+multiplexer per bit each. With the half clocks ``make synth synth-report SYN_TOP=atl_rrec_syn
+SYN_PARAMS="N_MAX=512"`` mapped the unit to 131,869 cells, against 149,852 with a hold
+multiplexer on every entry flop.
 
-We kept one adder per entry. A combiner per window slot needs only 32 adders, but each must
+Every entry has its own adder. A combiner per window slot needs only 32 adders, but each must
 read the old value of its target entry in the fill half. Over the five sizes a slot can
 target 21 to 29 entries at N_MAX = 512 and 5 to 7 at N_MAX = 128, so the read is an AND-OR
 of 816 entry terms of 11 bits for each half at N_MAX = 512 (200 at N_MAX = 128). That is
@@ -563,10 +531,10 @@ into the fill and the read:
 The read port selects the group in both halves and then takes the half and its w together
 as one of twelve fixed shifts. The one-hot w of each half is a register, and the half select
 settles while the group select is still running, so the shift adds one AND-OR level after
-the group select. A shifter per half after the group select missed the ``chan_addr_a``
-budget by 6 ps. Taking the half first on every entry, ahead of the group select, is larger,
-because synthesis already folds the half into the decoded terms of the group select and the
-half select then costs a multiplexer per stored bit.
+the group select. A shifter per half after the group select does not fit the
+``chan_addr_a`` budget. Taking the half first on every entry, ahead of the group select, is
+larger, because synthesis already folds the half into the decoded terms of the group select
+and the half select then costs a multiplexer per stored bit.
 
 The port keeps the low byte with no clamp. A rounded UCI value is within +-31, and a DCI or
 PBCH sum has at most four terms of +-31, so it never passes 124. The checker asserts on
@@ -590,97 +558,8 @@ take.
 Area
 ^^^^
 
-UCI decoding first doubled the unit, from 88,386 cells at N_MAX = 512 and 33,554 at
-N_MAX = 128 to 172,514 and 91,295. We measured where the cells went with each group of logic in
-its own module and the modules kept (``make synth synth-report SYN_TOP=atl_rrec_syn
-SYN_PARAMS="N_MAX=512" SYN_HIER=1``, and ``N_MAX=128``). The figures below are on the tree
-whose only change was that code motion. A synthesis with modules kept maps 8 to 10% more
-cells than a flat one.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Group
-     - Cells, N_MAX = 512
-     - Flops
-     - Cells, N_MAX = 128
-     - Flops
-   * - Channel entries with their adders and initial value
-     - 96,254
-     - 11,274
-     - 25,156
-     - 2,826
-   * - Read port, group select and rounding shifts
-     - 24,517
-     - 268
-     - 10,416
-     - 268
-   * - Window stage
-     - 7,248
-     - 645
-     - 7,272
-     - 621
-   * - Per-entry selection over the five code sizes
-     - 7,217
-     - 5
-     - 1,933
-     - 3
-   * - Tile buffers, two of 18 x 18
-     - about 17,200
-     - 3,996
-     - same
-     - same
-   * - Tile run shifter and kept words
-     - about 17,200
-     - 2,161
-     - same
-     - same
-   * - Tile walk and setup
-     - 5,208
-     - 681
-     - same
-     - same
-   * - Gather
-     - 7,742
-     - 876
-     - same
-     - same
-   * - Magnitude sum
-     - 1,274
-     - 138
-     - same
-     - same
-   * - Job control and store requests
-     - 4,771
-     - 266
-     - same
-     - same
-   * - Total with modules kept (flat)
-     - 189,117 (171,687)
-     - 20,310
-     - 98,658 (91,532)
-     - 11,836
-
-The tile buffers and the shifter with its kept words were one module at that point. Their
-flops are counted by register name and their cells split by an estimate from each cell's
-fan-in, so those two rows are not measured figures.
-
-The reduction took out what the job does not need:
-
-- The channel halves are clocked through their own clock gates, so the 11,264 entry flops
-  lost their hold multiplexers, and each entry's old value, initial value or zero reaches its
-  adder through one AND-OR (149,852 to 131,869 cells at N_MAX = 512).
-- The upper entries at N_MAX = 512 are 10 bits wide (to 128,387 cells).
-- The two tile buffers became one, written and drained in alternating directions, and the
-  kept words lost lane 0 and took over the previous-word register.
-- The run shifter became five levels of two-way selects, the column lengths are computed
-  from the column index, and the setup reads the triangle table through one port.
-
-A combiner per window slot, a rotation of the window lanes and a half select ahead of the read
-port's group select were costed or built and measured larger, as described above.
-
-After the reduction the unit maps as follows (flat, ``make synth synth-report
-SYN_TOP=atl_rrec_syn SYN_PARAMS="N_MAX=512"``, and with ``SYN_HIER=1`` for the groups):
+The unit maps as follows at N_MAX = 512 (``make synth synth-report SYN_TOP=atl_rrec_syn
+SYN_PARAMS="N_MAX=512"``, and with ``SYN_HIER=1`` for the groups):
 
 .. list-table::
    :header-rows: 1
@@ -724,9 +603,9 @@ SYN_TOP=atl_rrec_syn SYN_PARAMS="N_MAX=512"``, and with ``SYN_HIER=1`` for the g
 
 The flat netlist has 2 clock gates and 17,185.7 um2, and its worst slow-corner path before
 placement is +104.8 ps, from ``chan_addr_a`` into the read port's output register. The
-channel entries and the read port are now two thirds of the unit, and both scale with
-N_MAX. The tile deinterleaver does not, so no reduced N_MAX of the whole unit fits one
-layout run, and the layout plan lays the unit out as two runs (see Layout plan).
+channel entries and the read port are two thirds of the unit, and both scale with N_MAX. The
+tile deinterleaver does not, so no reduced N_MAX of the whole unit fits one layout run, and
+the layout plan lays the unit out as two runs (see Layout plan).
 
 Code construction
 ~~~~~~~~~~~~~~~~~
@@ -773,10 +652,16 @@ at the latest, and the first frozen read comes a cycle after the start and the f
 interleaver read two cycles after it. No cycle is added. The checker asserts that the copy
 equals the entry in every cycle with a read (``a_entry_settled``).
 
-Synthesized alone (``make synth synth-report SYN_TOP=atl_cons_syn``), the unit maps to 27,876
-cells and the three macros, with 798 ps of register-to-register slack at the slow corner. The
-same run on the unit without UCI support gives 19,121 cells and 2,545 flops, against 3,125
-flops now.
+``cons_ready`` and ``cons_busy`` each come from their own flop, loaded from the controller's
+next state, as ``rrec_ready`` and ``rrec_busy`` do in the rate recovery. The busy output has a
+quarter of the period inside the unit (the split of ``cons_busy``, see Port budgets) and keeps
+the skew allowance in its minimum delay toward the power unit, so its hold buffers do not fit
+behind gates after the state flops. The checker asserts that busy equals the state out of
+idle (``a_busy_is_state``).
+
+Synthesized alone on ``bffe420``, before the busy flop (``make synth synth-report
+SYN_TOP=atl_cons_syn``), the unit mapped to 27,876 cells with 3,125 flops and the three
+macros, with 798 ps of register-to-register slack at the slow corner.
 
 UCI entries
 ^^^^^^^^^^^
@@ -988,7 +873,7 @@ The step is a metric step with cost ``|lambda|`` on the slots whose parity bit d
 the hard decision, and that bit is the leaf's partial sum. A PC leaf has no information bit,
 so it owes no CRC commit. Because it holds the walk like an information leaf, a PC leaf takes
 a few cycles more than a frozen leaf, which overlaps the walk. DCI and PBCH decodes never see
-a PC leaf and take the same steps and cycles as before.
+a PC leaf, so the PC logic adds no step or cycle to them.
 
 Power
 ~~~~~
@@ -1024,121 +909,30 @@ it. The ``qactive`` flop also takes ``start_waiting``, so ``qactive`` stays high
 Escalation
 ~~~~~~~~~~
 
-A job that fails at L = 2 is decoded again at L = 8 when its escalation metric is below the
-slot's threshold for the job's AL. The escalation metric is taken at the first CRC check that
-no live path passes, the same leaf or node with early termination on or off. It is the growth
-of the best metric since the last passing check, and 65535 (never below the threshold) when
-the best path failed only on RNTI-masked bits or its metric is saturated. The CRC unit forms
-it. The scheduler passes the decoding job's AL and the head slot's thresholds to the power
-unit, which selects the threshold of that AL and starting list size and compares. Both come
-from registers, so the select adds a multiplexer of 16 bits in front of the compare and no
-pipeline stage.
-
-Each threshold is the 40th percentile of the model's L = 2 escalation metrics of that AL's
-noise-only candidates (``make energy-threshold``). A single threshold for every AL would let
-most AL 1 noise escalate, because short codes fail with small growth, while AL 16 noise would
-escalate far less often. The derivation gives 0, 6, 14, 25 and 47 for AL 1 to 16. More than
-40% of the AL 1 noise metrics are 0, so the AL 1 threshold is 0 and AL 1 jobs never escalate.
-
-A job that starts at L = 4 escalates only for a merged entry whose search space starts at
-L = 2. Its failing L = 4 decode keeps more paths, so on the same noise its growth is smaller
-than at L = 2, and an L = 2 threshold would let such jobs escalate far more often. These jobs
-have their own threshold per AL in the upper half of the same register, derived in the same
-way from the L = 4 decodes of the same noise-only candidates (0, 3, 6, 10 and 25 for AL 1 to
-16). The power unit selects it when the decode that has just ended ran at L = 4.
+The escalation rule is that of the interface specification, List size and escalation, and
+the CRC unit forms the escalation metric as its CRC checks section defines it. The scheduler
+passes the decoding job's AL and the head slot's thresholds to the power unit, which selects
+the threshold of that AL and starting list size and compares. Both come from registers, so the
+select adds a multiplexer of 16 bits in front of the compare and no pipeline stage. The power
+unit selects the L = 4 threshold when the decode that has just ended ran at L = 4.
 
 The scheduler takes the decision whether or not the budget has run out. An escalating job
 whose budget has run out goes back to the start state of its second decode, which reports
 ``BUDGET`` without starting the decoder, so the record shows list size 8 and the escalated
 flag, and the escalation pulse has already reached ``CNT_ESCALATED``.
 
-``make energy`` passes or fails on the two figures of the requirements, each taken at the top
-level and in the model. Both pass on the derived thresholds. The noise-only figure is the
-mean ratio of a noise-only candidate's SC-datapath enabled cycles to those of its full
-decode, over every AL. The escalation figure is the share of codewords that escalate at each
-BLER 1e-3 point. The noise figure of each AL alone is printed beside the check as
-information, because the requirements set no figure per AL.
+The thresholds are derived from the model's noise-only decodes by ``make energy-threshold``,
+and ``make energy`` checks the energy and escalation figures of the requirements. The rule of
+the derivation, the thresholds, the figures and the failure counts at the operating points
+are in the verification notes, Energy.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Target
-     - Top level
-     - Model
-   * - Noise-only, every AL
-     - at most 50%
-     - 41.75% (1,000 candidates, 328 escalated)
-     - 39.43% (5,000 candidates)
-   * - Noise-only, AL 1 alone
-     - none
-     - 8.3% (200 candidates, none escalated)
-     - 7.2%
-   * - Noise-only, AL 2 alone
-     - none
-     - 48.0% (200, 86 escalated)
-     - 43.5%
-   * - Noise-only, AL 4 alone
-     - none
-     - 53.0% (200, 85 escalated)
-     - 49.4%
-   * - Noise-only, AL 8 alone
-     - none
-     - 49.8% (200, 79 escalated)
-     - 50.6%
-   * - Noise-only, AL 16 alone
-     - none
-     - 49.7% (200, 78 escalated)
-     - 46.5%
-   * - Escalated, A = 40, AL 1
-     - at most 10%
-     - 0 of 1,000
-     - 0 of 20,000
-   * - Escalated, A = 40, AL 4
-     - at most 10%
-     - 0 of 1,000
-     - 5 of 20,000
-   * - Escalated, A = 100, AL 8
-     - at most 10%
-     - 0 of 1,000
-     - 34 of 20,000
-
-AL 4 alone at the top level and AL 8 alone in the model are above 50%, which no requirement
-checks.
-
-The escalation figure has a wide margin, but escalation reaches none of the AL 1 failures that
-L = 8 would decode and few of those at AL 4. The model steps of ``make energy`` count, at each
-BLER 1e-3 point, the failed L = 2 decodes that L = 8 decodes and how many of them escalate.
-They also give the BLER at the Es/N0 where the model's floating-point CA-SCL peer has BLER
-1e-2.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Point
-     - L = 2 failures that L = 8 decodes
-     - Of those, escalated
-     - BLER at the peer's 1e-2 point, L = 8
-     - L = 2 with escalation
-     - L = 2 alone
-   * - A = 40, AL 1
-     - 19
-     - 0
-     - 0.0126
-     - 0.0595
-     - 0.0595
-   * - A = 40, AL 4
-     - 33
-     - 5
-     - 0.0117
-     - 0.0750
-     - 0.0875
-   * - A = 100, AL 8
-     - 49
-     - 34
-     - 0.0099
-     - 0.0352
-     - 0.0830
+Each AL has its own threshold, because a single threshold for every AL would let most AL 1
+noise escalate, as short codes fail with small growth, while AL 16 noise would escalate far
+less often. A job that starts at L = 4 escalates only for a merged entry whose search space
+starts at L = 2. Its failing L = 4 decode keeps more paths, and on the same noise its growth
+is smaller than at L = 2, so such jobs have a threshold of their own. The escalation figure
+has a wide margin, but escalation reaches none of the AL 1 failures that L = 8 would decode
+and few of those at AL 4.
 
 We chose the measure from the model's distributions of failed L = 2 decodes (``make
 energy-distributions``). The best metric at the first failing check is lower on noise than on
@@ -1158,44 +952,9 @@ already takes, so we use it. The refusal of RNTI-only failures removes almost ev
 DCI. No all-saturated candidate reaches a saturated metric, because at N = 512 a decode adds
 at most 127 per leaf.
 
-On the derived thresholds and BLER 1e-3 points, ``make energy-distributions`` gives the
-following shares of the failed L = 2 decodes that escalate. Its failure counts differ from
-those of ``make energy`` because it draws its own codewords.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Population
-     - Escalated
-   * - Noise, every AL
-     - 0.322
-   * - Noise, AL 1
-     - 0.000
-   * - Noise, AL 2
-     - 0.412
-   * - Noise, AL 4
-     - 0.438
-   * - Noise, AL 8
-     - 0.383
-   * - Noise, AL 16
-     - 0.375
-   * - All-saturated noise, AL 16
-     - 0.260
-   * - A = 40, AL 1, the 25 failures that L = 8 decodes
-     - 0.000
-   * - A = 40, AL 4, the 40 failures that L = 8 decodes
-     - 0.225
-   * - A = 100, AL 8, the 75 failures that L = 8 decodes
-     - 0.640
-   * - Other-RNTI DCI, A = 40, AL 1
-     - 0.000
-   * - Other-RNTI DCI, A = 40, AL 4
-     - 0.001
-   * - Other-RNTI DCI, A = 100, AL 8
-     - 0.004
-
-All-saturated candidates escalate less often than AL 16 noise, and almost no other-RNTI DCI
-escalates.
+The shares of failed L = 2 decodes that escalate on the derived thresholds (``make
+energy-distributions``) are in the verification notes, Energy. All-saturated candidates
+escalate less often than AL 16 noise, and almost no other-RNTI DCI escalates.
 
 Implementation notes
 --------------------
@@ -1209,20 +968,21 @@ and mapped flat, except for ``atl_load_reg``, the head register of the status FI
 as a module of its own, because ABC maps without input arrival times and would otherwise fold
 the late ``stat_pop`` load enable into the read select in front of the register. ``atl_top``
 is mapped module by module, because the final ABC pass does not get through the flat netlist
-of the whole block within an hour. ``make synth-report`` times the netlist with OpenSTA at
-the slow corner under the same SDC and prints the cells, flops, macros, area and worst path
-of every unit. With ``SYN_HIER=1`` a unit wrapper is mapped with every module kept, in a work
-folder of its own, and the report adds the cells, flops and area of each module instance.
+of the whole block within an hour. ABC maps without a delay target (see the project overview,
+Known issues). ``make synth-report`` times the netlist with OpenSTA at the slow corner
+under the same SDC and prints the cells, flops, macros, area and worst path of every unit.
+With ``SYN_HIER=1`` a unit wrapper is mapped with every module kept, in a work folder of its
+own, and the report adds the cells, flops and area of each module instance.
 
 The report times data pins only, so the paths from ``rst_n`` into the units are not in it.
 They are timed in the layouts, once the reset is buffered.
 
-At full size (``make gate-synth GATE_SYN_CORES=2``, then
-``make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"`` on commit ``b9ce5e7``, whose synthesized
-RTL and SDC are those of this tree) the block maps to 757,755 cells with 90,341 flops, 24 clock
-gates and 10 macros in 108,707 um2, in 35 minutes on two cores beside one layout run. Every
-path meets 575 MHz at the slow corner before placement, with the port drive and load. The
-worst slack is +331.6 ps, inside the scheduler, and the worst per unit are:
+At full size (``make gate-synth GATE_SYN_CORES=2``, then ``make synth-report
+SYN_PARAMS="L_MAX=8 N_MAX=512"``) the block mapped on ``b9ce5e7``, before the construction
+busy flop, to 757,755 cells with 90,341 flops, 24 clock gates and 10 macros in 108,707 um2, in
+35 minutes on two cores. Every path met 575 MHz at the slow corner before placement, with
+the port drive and load. The worst slack was +331.6 ps, inside the scheduler, and the worst
+per unit were:
 
 .. list-table::
    :header-rows: 1
@@ -1256,16 +1016,6 @@ worst slack is +331.6 ps, inside the scheduler, and the worst per unit are:
    * - power unit
      - 760.3
 
-The netlist of ``71e227a``, before the registered resets, status FIFO head and timing
-registers of this tree, mapped to 754,800 cells with a worst slack of +280.9 ps in the tile
-deinterleaver. The release 1.1 netlist (``191a547``) mapped to 679,898 cells with a worst slack
-of +290.9 ps.
-The netlist of ``f62385f`` mapped to 679,689 cells with a worst slack of +302.1 ps in the
-scheduler. Between the two, only the register file and the scheduler's candidate table
-changed in the synthesized RTL, so the new worst path runs through logic that is unchanged
-and mapped differently. ABC maps without a delay target (see the README's known issues).
-The release 1.0 RTL (``5003826``) mapped to 666,042 cells with a worst slack of +202.2 ps.
-
 Port budgets
 ~~~~~~~~~~~~
 
@@ -1298,14 +1048,9 @@ unloaded output give the earliest arrivals, so the hold checks keep their harder
 
 No output of the block has a path from an input of the block, apart from the two asynchronous
 paths from ``psel`` and ``s_axis_tvalid`` to ``qactive``, and ``make elab`` fails on any other.
-Such a path takes 40% of the period and the allowance at each end, which leaves 178 ps inside
-the unit for setup, while its hold at the block boundary needs about 135 ps of delay at the
-fast corner. The first ``atl_regs`` and ``atl_out`` runs under this SDC showed it (``psel``
-and ``penable`` to ``pslverr`` and ``rst_n`` to ``pready``, ``irq``, ``m_axi_awvalid``,
-``m_axi_wvalid`` and ``m_axi_bready`` at -73 to -86 ps of hold after clock tree synthesis). So
-``pready``, ``irq``, ``s_axis_tready`` and the AXI valid and ready outputs come straight from
-flops, and ``pslverr`` comes from an error flop that is set in the APB setup phase. The Reset
-section of the interface specification gives the resulting value of every output in reset.
+Such a path would take 40% of the period and the allowance at each end, which leaves 178 ps
+inside the unit for setup, while its hold at the block boundary needs about 135 ps of delay at
+the fast corner. Every other output therefore comes from flops (see Clocking and reset).
 
 Clock model
 ~~~~~~~~~~~
@@ -1348,8 +1093,9 @@ The clock uncertainty stays at 50 ps and the hold repair margin (``HOLD_SLACK_MA
 20 ps. Timing repair in clock tree synthesis and before global routing may insert as many
 buffers as the unit has instances (``syn/hold_repair.tcl``), where the flow stops at 20%. The
 limit only stops a run, so a run whose hold buffers stay under 20% comes out the same either
-way. Of the runs in the table below, only ``atl_llrbuf`` needs it (3,802 hold buffers on about
-7,500 instances), and every other run stays under 20%.
+way. In the first table of Layout runs the hold buffers of the LLR store, scheduler, result
+writer, register and tile deinterleaver runs are more than 20% of their cells, and those of
+every other run less.
 
 Layout plan
 ~~~~~~~~~~~
@@ -1361,13 +1107,9 @@ out each run of the layout plan (``syn/pnr_plan.txt``) one after the other from 
 the worst setup and hold slack and the clock insertion delay at WC and BC, the run time and
 the peak memory, and fails the run on any miss. Each slack is the smallest of three figures:
 the corner timed alone, both corners timed in one session as the flow does, and the worst
-path that the flow's final report gives for that corner, if any. A corner timed alone came
-out 1.7 ps above the flow on BC hold of a small test design. Before UCI decoding every reduced size of the plan was
-under 40,000 cells, ``atl_sc`` only just, and the scheduler at CAND_MAX = 16 is now only just
-under it. Detailed routing takes 8 to 12 GB for the runs over 25,000 cells, so a machine of
-24 GB routes at most two of them at once.
+path that the flow's final report gives for that corner, if any.
 
-The rate recovery no longer fits one run at any N_MAX (see Rate recovery), because its tile
+The rate recovery does not fit one run at any N_MAX (see Rate recovery), because its tile
 deinterleaver does not shrink with N_MAX. We therefore lay it out as two runs.
 ``atl_rrec_tile_syn`` holds ``atl_rrec_tile`` at full size, and ``atl_rrec_core_syn`` holds
 ``atl_rrec_core``, which is the rest of the unit (job control, gather, magnitude sum and fill
@@ -1396,9 +1138,6 @@ two runs are:
      - 4,129.2
      - +84.4 (``rrec_busy`` port)
 
-At N_MAX = 128 the core mapped to 45,082 cells with 4,870 flops before the channel halves got
-their clock gates, over one run.
-
 The reduced runs leave out what only the full size has:
 
 - the L = 8 crossbar and six of the eight datapaths of ``atl_sc`` (the run has two, at
@@ -1411,45 +1150,42 @@ The reduced runs leave out what only the full size has:
   selects of the three code sizes from N = 128 to 512,
 - 48 of the 64 candidate entries of ``atl_sched``.
 
-The tile deinterleaver of the rate recovery is laid out at full size. These parts, the power unit and the wiring of ``atl_top`` are timed only in the full-size run,
-before placement.
+The tile deinterleaver of the rate recovery is laid out at full size. These parts, the power
+unit and the wiring of ``atl_top`` are timed only in the full-size run, before placement.
 
 Layout runs
 ~~~~~~~~~~~
 
-The table gives the figures that ``make pnr-unit SYN_TOP=... SYN_PARAMS=...`` printed for each
-run of the layout plan under this SDC. A run stays valid while the RTL it elaborates, the flow
-settings that ``syn/config.mk`` gives it and the SDC that the flow wrote for it after synthesis
-are unchanged, so the commit and the SDC hash of each run are given. The scheduler's core
-utilization of 40% and pin spacing are set for that run alone, so the other runs
-keep the settings they were made with. Slacks are in picoseconds with extracted parasitics.
+The tables give the figures that ``make pnr-unit SYN_TOP=... SYN_PARAMS=...`` printed for
+each run of the layout plan. A run stands for its unit while the RTL it elaborates, the flow
+settings that ``syn/config.mk`` gives it and the SDC that the flow wrote for it after
+synthesis are unchanged, so the commit and the SDC hash of each run are given. The
+scheduler's core utilization of 40% and pin spacing are set for that run alone, so the other
+runs keep the settings they were made with. Slacks are in picoseconds with extracted
+parasitics. The report script keeps the smallest of three slack figures and counts the hold
+buffers in the final netlist, because the resizer's closing count gives only its last pass.
 
-Every row comes from the present report script, which keeps the smallest of three slack
-figures and counts the hold buffers in the final netlist, because the resizer's closing
-count gives only its last pass (the scheduler run has 13,297 hold buffers in its netlist).
+Only the first table is under the present SDC with the port drive and load (see Port
+budgets), so only its runs can sign off a unit. A failed run stays in its table with the
+commit it ran on.
 
-The port drive and load (see Port budgets) change the SDC of every run, so every run of the
-layout plan is made again under them. The table below gives the runs made so far under this
-SDC, and the tables further down hold the runs under the earlier SDC, which no longer sign off
-their units. Runs that failed are kept in the table with the RTL they ran on.
-
-- The path, LLR store, partial-sum, result writer, register and tile deinterleaver runs pass.
-  The register run passed for the third time under this SDC with the slot contexts, the
-  next-slot registers and the start counters on registered copies of ``rst_n`` (see Clocking
-  and reset), and the row is its run made again with one budget event per slot context. The
-  result writer run is the third, with the status FIFO's spare slot and head register.
-- The CRC unit's first run (``7f55dd5``) failed WC setup by 16.8 ps, from the input
-  ``ctl_commit`` through its buffer tree into the rank and window load enables. With the
-  commit kept off those enables (``67b12be``) the second run passes.
-- The rate recovery core run (``67b12be``) reached global routing with +1.6 ps of WC setup on
-  ``rrec_busy`` and -18.0 ps of WC hold, from the input ``tile_addr`` into the store address
-  register. With the store address loaded through one select by the controller state and
-  ``rrec_busy`` from a flop (``4bcff16``), the second run routed every net with no violation
-  and met WC setup at +4.2 ps, but failed BC hold by 11.6 ps on the same path. That input has
-  20% of the period inside the core under the split of ``read_addr``, and its minimum delay
-  is the flop share less the skew allowance, so the hold buffers it needs do not fit in its
-  setup budget at WC. A register at the tile end or a split moved toward the core would change
-  the tile deinterleaver's RTL or run, and neither was made.
+- The path, LLR store, partial-sum, result writer, register, CRC unit and tile deinterleaver
+  runs pass, and the RTL of each is this tree's for its unit.
+- The register run of ``c89489b`` fails WC setup by 20.4 ps from ``rst_n`` through its buffer
+  tree into a slot context. The slot contexts, the next-slot registers and the start counters
+  take their reset from registered copies of ``rst_n`` (see Clocking and reset).
+- The result writer run of ``d1aa863`` fails WC setup by 11.3 ps from ``stat_pop`` through the
+  full status FIFO's write enable into its words. The FIFO's spare slot keeps the pop off the
+  write enables, and its head register drives ``stat_data`` (see Units).
+- The CRC unit run of ``7f55dd5`` fails WC setup by 16.8 ps, from the input ``ctl_commit``
+  through its buffer tree into the rank and window load enables. The commit is kept off those
+  enables from ``67b12be`` on.
+- The rate recovery core run (``4bcff16``) routes every net with no violation and meets WC
+  setup at +4.2 ps, but fails BC hold by 11.6 ps from the input ``tile_addr`` into the store
+  address register. That input has 20% of the period inside the core under the split of
+  ``read_addr``, and its minimum delay is the flop share less the skew allowance, so the hold
+  buffers it needs do not fit in its setup budget at WC. A fix needs a register at the tile
+  end or a split moved toward the core, which changes the tile deinterleaver's RTL or run.
 - The SC controller run with the copied PE input select (``adcbd72``) reached global routing
   at -14.2 ps of WC setup on one endpoint, the output ``ps_commit``, from the input
   ``cons_node_data`` through the commit decode. The ``pipe_valid`` path of the run before is
@@ -1458,15 +1194,14 @@ their units. Runs that failed are kept in the table with the RTL they ran on.
   reached global routing at +5.6 ps of WC setup with no failing endpoint, the worst from
   ``crc_check_idle`` to ``leaf_valid``. Neither run's detailed route was made, because the
   scheduler, construction and rate recovery runs took the machine's memory.
-- The scheduler run with one budget event per context (``87856f4``) routed every net with no
-  violation and met WC setup at +11.4 ps, but failed BC hold by 3.2 ps from a descriptor field
-  of the beat register (``entry_data[23]``) through the write gate into the candidate macro's
-  write data (review row T18). Hold repair had met its margin there at global routing. A
-  second run with the write data from a copy of the beat register that loaded nothing else
-  (``69c359f``) met WC setup at +23.3 ps and failed BC hold by 7.8 ps on the same macro pins,
-  from the copy through one hold buffer and the write gate, so the copy was removed again and
-  the scheduler's RTL is that of the first run. The runs before them (``7f55dd5`` and
-  ``cc2f320``) reached global routing only, at -5.4 ps and +7.4 ps of WC setup.
+- The scheduler run (``87856f4``) routes every net with no violation and meets WC setup at
+  +11.4 ps, but fails BC hold by 3.2 ps from a descriptor field of the beat register
+  (``entry_data[23]``) through the write gate into the candidate macro's write data (review
+  row T18). Hold repair meets its margin there at global routing, and detailed routing takes
+  more than the margin. In that run the macro's clock arrives within a picosecond of the entry
+  flops', and the macro's Liberty view asks for 50 ps of hold. Writing the macro from a copy
+  of the beat register (``69c359f``) fails the same pins by 7.8 ps, so the scheduler keeps the
+  RTL of ``87856f4``.
 - The construction run (``cc2f320``) reached global routing at -3.1 ps of WC setup, from the
   input ``rd_entry`` through its buffer tree and the entry read select into a read register.
   The store now selects on a registered copy of the entry (see Code construction). The run on
@@ -1615,42 +1350,18 @@ their units. Runs that failed are kept in the table with the RTL they ran on.
      - ``c89489b``, ``c6c972cfa95e``
      - fail, WC setup, on the reset tree, before the registered resets
 
-The RTL of each passing run is that of this tree for its unit. The run times of this SDC's
-runs are long because up to eight runs and several testbench builds shared the machine's eight
-cores.
+The table below holds the runs on the UCI RTL under the earlier SDC.
 
-UCI decoding changed the RTL of the register, scheduler, rate recovery, construction, CRC
-unit, SC controller and result writer runs, and the rate recovery is now laid out as two runs.
-The table below gives the runs made on the UCI RTL so far. The path, LLR store and
-partial-sum runs of the release 1.1 table further down still hold, because their RTL, flow
-settings and SDC are unchanged. The construction and CRC unit runs have not been made on the
-UCI RTL, and neither has a register run with the flat read select. The result writer run was
-stopped in detailed routing to keep memory for the rate recovery runs.
-
-- The SC controller passes.
-- The scheduler fails BC hold by 4.5 ps, on the path of review row T18 from a fetched entry
-  register through the write-enable gate into the candidate macro's write data. It has 54,201
-  cells with 15,488 hold buffers. Its detailed route was killed once for lack of memory and
-  restarted from the global route, so its run time counts only the second detailed route.
-- The register run failed WC setup by 2.7 ps, from ``paddr[4]`` through the address decode,
-  the read select and two hold buffers into ``prdata[12]``. UCI decoding added next-slot words
-  to that select. The read select is now one AND-OR of every readable word under a compare of
-  ``paddr`` with the word's constant address, with no range compare and no adder, and the
-  checker asserts that ``prdata`` holds the word that the address decode names. Before
-  placement that path went from +347.6 to +461.2 ps (``make synth synth-report
-  SYN_TOP=atl_regs_syn``). A second run was stopped for memory before it finished.
-- The two rate recovery runs reached detailed routing and were stopped there, so they have
-  no row. The tile deinterleaver run (``atl_rrec_tile_syn``, 32,201 cells before placement) had
-  +0.7 ps of WC setup at global routing, on the path from ``column`` to the ``read_addr``
-  output, and its detailed route was killed twice by the kernel for lack of memory while other
-  runs and ``.ci/run`` shared the machine. The core run (``atl_rrec_core_syn`` at N_MAX = 64,
-  31,265 cells with the clock-gated channel halves) had -21.5 ps of WC setup at global
-  routing, from the job's E register through the written-map check into the ``tile_start``
-  output, which the SDC gave 75% of the period inside the core. We stopped it in detailed
-  routing to leave memory for the tile run. Since then ``tile_start`` comes from a core flop
-  and the tile takes the length of its column from a register, so neither run holds for this
-  RTL. Before placement under the present SDC, the ``tile_start`` output went from +110.4 to
-  +639.1 ps, now at the logic share, and the ``read_addr`` output from +57.5 to +217.7 ps.
+- The SC controller run of ``cc174b9`` passes.
+- The scheduler run of ``cc174b9`` fails BC hold by 4.5 ps on the path of review row T18, from
+  a fetched entry register through the write-enable gate into the candidate macro's write
+  data.
+- The register run of ``c326489`` fails WC setup by 2.7 ps, from ``paddr[4]`` through the
+  address decode, the read select and two hold buffers into ``prdata[12]``. The read select
+  is one AND-OR of every readable word under a compare of ``paddr`` with the word's constant
+  address, with no range compare and no adder, and the checker asserts that ``prdata`` holds
+  the word that the address decode names. That select took the path from +347.6 to +461.2 ps
+  before placement (``make synth synth-report SYN_TOP=atl_regs_syn``).
 
 .. list-table::
    :header-rows: 1
@@ -1692,37 +1403,9 @@ stopped in detailed routing to keep memory for the rate recovery runs.
      - ``c326489``, ``f0d10c65962e``
      - fail, WC setup, before the flat read select
 
-The RTL of ``cc174b9`` and ``c326489`` is that of this tree for the SC controller and the
-scheduler. The register file's RTL changed after its run.
-
-The table below holds the runs on the release 1.1 RTL.
-
-PBCH decoding changed the RTL of the scheduler, rate recovery, CRC unit, result writer and
-register runs, and the wrappers of those units and of the SC controller gained ports. Every
-run of the plan passes on this tree. The register run was made again after the counter fix
-of review row T19, and the path, LLR store, construction and partial-sum runs were made again
-so that every hold buffer count comes from the final netlist.
-
-The scheduler run took five attempts (review row T18). The first two stopped in global
-routing with an overflow of 2,465 tracks at 40% core utilization and 5,749 at 35%, at the
-corner of the die where the pins crowded. With its pins three tracks apart the third routed
-clean and ended at -0.4 ps of BC hold, from a fetched entry register into the candidate
-macro's write data. The fourth repaired hold to 35 ps and was stopped in detailed routing,
-because its hold buffers had taken the WC setup slack at global routing from +1.6 to
--14.0 ps, and the flow repairs no timing after global routing. For the fifth, the macro's
-write data is gated by its write enable, which puts a cell of about 30 ps at BC on each of
-those paths. It passes, but its worst BC hold path is still a write data pin of the macro, at
-+0.4 ps. The macro's clock pin sees the clock about 10 ps before the entry flops, and the
-macro's Liberty view asks for 50 ps of hold. Its detailed route was killed by the kernel for
-lack of memory while two other routes ran and was started again from the global route, so its
-run time counts only the second detailed route.
-
-The CRC unit run passes on ``3c736c3``, whose RTL is this tree's and whose flow settings for
-that run are those of this tree. The SC controller run was held for eight minutes before
-detailed routing, to keep memory for the detailed route of another run, so its run time
-includes that wait. The ``atl_psum`` report was printed by the report script of ``191a547``
-from the results of its run on ``f87fad9``, because the earlier script refused a hold repair
-too short to print its run time.
+The table below holds the runs on the release 1.1 RTL under the earlier SDC, and every run of
+the release 1.1 layout plan passes on it. The ``atl_psum`` row was printed by the report
+script of ``191a547`` from the results of the run on ``f87fad9``.
 
 .. list-table::
    :header-rows: 1
@@ -1801,8 +1484,8 @@ too short to print its run time.
      - 13,297
      - 0.86 h, 11.9 GB
      - ``191a547``, ``46a8889e6299``
-     - pass, fifth attempt on this tree, with the pins three tracks apart and the candidate
-       macro's write data gated by its write enable (review row T18)
+     - pass, fifth attempt, with the pins three tracks apart and the candidate macro's write
+       data gated by its write enable (review row T18)
    * - ``atl_crc_syn`` ``L_MAX=2``
      - ``u_crc.check_metric_q[0]$_SDFFE_PP0P_/CLK``
      - 27,396, 27,626, 0
