@@ -1,10 +1,10 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it and
-worked from the requirements and the plan alone. A second review of the plan followed. Each
-row below is a fault they could show with a concrete case, the fix we made, and the test or
-run that covers it. The rule is in the interface specification and the case is in the
+The architecture was reviewed before design work, independently of the design and from the
+requirements and the plan alone. A second review of the plan followed. Each row below is a
+fault that the review showed with a concrete case, the fix we made, and the test or run that
+covers it. The rule is in the interface specification and the case is in the
 verification notes.
 
 First review
@@ -166,8 +166,8 @@ Second review
 PBCH review
 -----------
 
-PBCH decoding changed the architecture, so the PBCH plan got the same review. One reviewer
-who had no part in it read the requirements and the whole plan. The standard's facts in
+PBCH decoding changed the architecture, so the PBCH plan got the same independent review, of
+the requirements and the whole plan. The standard's facts in
 the plan (K = 56, E = 864, N = 512 with repetition, the pattern G, the excluded positions,
 M and the offset 864v) were checked against py3gpp.
 
@@ -226,8 +226,8 @@ M and the offset 864v) were checked against py3gpp.
 UCI review
 ----------
 
-UCI decoding changed the architecture again, so its plan got the same review. One reviewer
-who had no part in it read the requirements and the plan with its uplink control section.
+UCI decoding changed the architecture again, so its plan got the same independent review, of
+the requirements and the plan with its uplink control section.
 Row U7 was not found by the review. The accuracy run of the bit-exact model found it after
 the plan's datapath was built.
 
@@ -296,9 +296,9 @@ the plan's datapath was built.
 Code review
 -----------
 
-The built escalation rule was reviewed against the energy figures. One reviewer who had no
-part in it then read the changed rule in the specification and worked cases through the
-model (rows E6 to E12). Row E5 comes from the review of the memory changes.
+The built escalation rule was reviewed against the energy figures. An independent review
+then read the changed rule in the specification and worked cases through the model (rows E6
+to E12). Row E5 comes from the review of the memory changes.
 
 .. list-table::
    :header-rows: 1

@@ -214,9 +214,11 @@ For example, a one-symbol CORESET of 48 REGs with ``B = 2``, ``R = 2`` and shift
 A PBCH uses eight consecutive store CCEs of a half, and a UCI job ``ceil(E / 108)`` of them
 (see UCI jobs). The PBCH's 864 LLRs are in the bit order of
 3GPP TS 38.211 section 7.4.3.1.3 (the 432 QPSK symbols on the data resource elements of the
-SS/PBCH block's symbols 1 to 3, subcarrier first, two LLRs per symbol). LLR ``108m + t`` is
-sent at position ``t`` of packet ``m``, to store CCE ``first + m``, where position ``t`` is LLR
-``t mod 18`` of word ``floor(t / 18)``. The packets are ordinary packets in every other respect.
+SS/PBCH block's symbols 1 to 3, subcarrier first, two LLRs per symbol). LLR ``108m + t`` of a
+PBCH or UCI job is sent at position ``t`` of packet ``m``, to store CCE ``first + m``, where
+``first`` is the job's first store CCE and position ``t`` is LLR ``t mod 18`` of word
+``floor(t / 18)``. A UCI job has LLRs 0 to ``E - 1``, and the rest of its last packet is
+ignored. The packets are ordinary packets in every other respect.
 
 Each LLR is saturated to 6 bits (symmetric, -31 to +31) and stored. ``s_axis_tready`` comes
 from flops and never depends on the beat presented. A steady stream to a filling half is
@@ -441,9 +443,7 @@ and ``BUDGET`` are decided in the order ``DESC_ERROR``, ``INVALID``, ``LLR_MISSI
 ``BUDGET``, as for a table entry.
 
 The LLRs of a UCI job arrive in the order of the channel interleaver's output and already
-descrambled. LLR ``108m + t`` of the job, for ``108m + t < E``, is sent at position ``t`` of
-packet ``m``, to store CCE ``first_cce + m``, where position ``t`` is LLR ``t mod 18`` of word
-``floor(t / 18)``. The rest of the last packet is ignored. The job's LLRs go through the
+descrambled, placed in packets as the LLR stream section gives. The job's LLRs go through the
 steps of the next section with these changes:
 
 - Gather. ``r(i)`` for ``i = 108m + t`` is LLR ``t`` of store CCE ``first_cce + m``, for ``i``
@@ -460,9 +460,6 @@ steps of the next section with these changes:
   from 0 to 253,952.
 - Rate recovery with ``n_max = 10``, code construction with PC bits, decoding with PC leaves
   and CRC checks by the UCI rule (see the sections below).
-
-A UCI job decodes at the list size of its descriptor and never escalates.
-
 
 Candidate processing
 --------------------
@@ -723,7 +720,8 @@ shows list size 8 and the escalated flag.
 A PBCH job starts at the list size in its ``NS_PBCH_JOB`` register and is treated as a job at
 AL 8 whose only entry has that list size. It escalates when it is not found, escalation is
 enabled in the slot, its list size is 2 and its escalation metric is below the L = 2 field of
-``NS_ESC_THRESHOLD[3]``. A PBCH job that starts at L = 4 or 8 never escalates. A UCI job never escalates.
+``NS_ESC_THRESHOLD[3]``. A PBCH job that starts at L = 4 or 8 never escalates. A UCI job
+decodes at the list size of its descriptor and never escalates.
 
 The escalation metric is the growth of the best metric from the last passing CRC check to the
 first failing one. It is small when the paths left after the failing check fit the LLRs about
@@ -754,12 +752,16 @@ and after the slot's PBCH and UCI jobs. Table jobs are decoded in descending AL,
 order of their first entry within an AL.
 
 UCI jobs never merge, never mark or read the found map, count toward no RNTI's expected DCI
-count and are never ``SKIPPED``. A UCI job on store CCEs that a PBCH job or a CORESET also
-uses decodes from the same stored LLRs.
+count and are never ``SKIPPED``. PBCH jobs never merge with a table job or with each other,
+never mark or read the found map, and count toward no RNTI's expected DCI count. They are
+never ``SKIPPED``.
 
-PBCH jobs never merge with a table job or with each other, never mark or read the found map,
-and count toward no RNTI's expected DCI count. They are never ``SKIPPED``. Two PBCH jobs on the
-same store CCEs, or a PBCH job on a CORESET's CCEs, each decode from the same stored LLRs.
+PBCH and UCI jobs may share store CCEs with each other and with a CORESET, and each then
+decodes from the same stored LLRs:
+
+- Both PBCH jobs on the same store CCEs are each decoded and get their own record.
+- A PBCH job may overlap a CORESET's CCEs, and neither changes the other's record.
+- A UCI job may overlap the store CCEs of a PBCH job, a CORESET or another UCI job.
 
 A found DCI marks its CCEs in the slot's found map, except that an AL 16 job marks only its
 first eight CCEs, because an AL 8 DCI repeated over them decodes at AL 16 too. A job whose
@@ -914,10 +916,9 @@ its status word is still pushed.
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. ``pready`` is low only in Q_STOPPED, which the
-block is also in after reset (see Reset and Q-channel), so a transfer has no wait states
-while the block runs. ``pstrb`` selects the bytes written, also for the W1C
-bits of ``IRQ_STATUS`` and the start bit of ``SLOT_START``. Reserved bits read as zero. A
+Registers are 32 bits wide at word addresses. A transfer has no wait states while the block
+runs (see Q-channel). ``pstrb`` selects the bytes written, also for the W1C bits of
+``IRQ_STATUS`` and the start bit of ``SLOT_START``. Reserved bits read as zero. A
 write to a read-only register is ignored without error, and a write to ``STATUS_POP``
 removes nothing. An access to an address not listed, or not a multiple of four, returns
 ``pslverr`` and reads zero.
@@ -1145,8 +1146,7 @@ cycle. The outcome of every other meeting is below.
 - Two ``SLOT_START`` writes in consecutive transfers: the first is decided before the second.
   With ``NS_SLOT_CFG`` unchanged the second names the half that the first sealed and is
   refused with ``HALF_REFUSED``.
-- ``SLOT_START`` with both contexts busy: refused with ``HALF_REFUSED``, whichever half it
-  names (see Slots).
+- ``SLOT_START`` with both contexts busy: see Slots.
 - ``SLOT_START`` and a slot end in one cycle: the end is applied first, so a context or half
   freed in that cycle is available to the start.
 - Stream beats and ``SLOT_START`` sealing their half: the packet belongs to the slot when its
@@ -1170,16 +1170,13 @@ cycle. The outcome of every other meeting is below.
   record (see Search order, merging and early stop).
 - ``NS_PBCH_JOB`` or ``NS_PBCH_FLOOR`` written while a slot is pending: like every next-slot
   register, the write reaches only later slots, also when the slot's PBCH job is decoding.
-- A PBCH job whose store CCEs overlap a CORESET's CCEs: both decode from the same stored
-  LLRs, and neither changes the other's record.
-- Both PBCH jobs on the same store CCEs: each is decoded and gets its own record.
-- A UCI count above 16 and a descriptor error among the first 16 UCI descriptors: the count is
-  clamped at the start, the job with the error reports ``DESC_ERROR`` and no descriptor past
-  the sixteenth is read.
+- Jobs on shared store CCEs (PBCH jobs, UCI jobs and CORESETs): see Search order, merging
+  and early stop.
+- A UCI count above 16 (see UCI jobs) and a descriptor error among the first 16 UCI
+  descriptors: the job with the error reports ``DESC_ERROR`` and no descriptor past the
+  sixteenth is read.
 - A UCI job that is ``INVALID`` and has unwritten CCEs reports ``INVALID``. One that is
   ``LLR_MISSING`` when the budget runs out reports ``LLR_MISSING``.
-- A UCI job whose store CCEs overlap those of a PBCH job, a CORESET or another UCI job: each
-  decodes from the same stored LLRs.
 - The UCI table and the candidate table at overlapping addresses: each descriptor is read
   for its own table and interpreted in that table's format.
 - Reset and anything else: reset wins (see Reset).
@@ -1200,7 +1197,8 @@ descriptor is fetched, the job in the decoder and the prepared job are decoded a
 records written, outstanding AXI transactions complete and the stream is held off. Then
 ``qaccept_n`` falls. The construction cache is invalidated on acceptance. All other state is
 kept. While stopped, from the edge at which ``qaccept_n`` falls to the edge at which it
-rises, ``s_axis_tready`` and ``pready`` stay low. A register access or a stream beat that
+rises, ``s_axis_tready`` and ``pready`` stay low. ``pready`` is low only in Q_STOPPED, which
+the block is also in after reset (see Reset). A register access or a stream beat that
 meets Q_STOPPED raises ``qactive`` and waits. A waiting access is performed once, in the
 access phase that completes after the return to run, and a read returns the register as it
 stood in the cycle before that phase. When ``qreq_n`` rises, ``qaccept_n`` rises and work

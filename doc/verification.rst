@@ -2,12 +2,11 @@ Antlia-SCL verification
 =======================
 
 We verify the block against one bit-exact, transaction-level reference model, written in Python
-from the interface specification by engineers who did not read the RTL. Unit testbenches cover
-the units that are hardest to reach from the ports, and a module-based SystemVerilog testbench
-drives the top level through bus-functional models. Expected values come from the model or from
-an independent implementation in the testbench, never from the design. Every run uses fixed
-seeds, has assertions on, stops on a cycle watchdog and ends with an ``N passed, N failed``
-line.
+from the interface specification alone. Unit testbenches cover the units that are hardest to
+reach from the ports, and a module-based SystemVerilog testbench drives the top level through
+bus-functional models. Expected values come from the model or from an independent
+implementation in the testbench, never from the design. Every run uses fixed seeds, has
+assertions on, stops on a cycle watchdog and ends with an ``N passed, N failed`` line.
 
 Reference model
 ---------------
@@ -185,8 +184,9 @@ survivor map and live metrics and the final result with the model's core vectors
   zero, metrics held at 4095, and the smallest and largest K.
 - Four decodes of the metric-ceiling channels with early termination on and off.
 
-The sets cover nodes of every class and size, early termination on and off, and aborts. CI runs
-213 decodes, and ``make test-core CORE_COUNT=56`` runs the full set of 1,545.
+The sets cover nodes of every class and size, early termination on and off, and aborts.
+``make test-core CORE_COUNT=56`` runs the full set. The decode counts of the CI set and of the
+full set are in the Measured results section of the project overview.
 ``test-core-small`` builds the same testbench and checkers at L_MAX = 4 and N_MAX = 256, the
 size at which the partial sums are laid out, and decodes ``CORE_COUNT`` random codewords for
 every N from 32 to 256 at L = 2 and 4.
@@ -211,7 +211,7 @@ while the channel is in Q_STOPPED, and it can wake the block when ``qactive`` ri
 later it restarts the clock and raises ``qreq_n``. ``free_clk`` keeps running for partners on
 a clock of their own.
 
-- ``test-top-bitexact`` runs 200 single-candidate slots in CI and 2,000 with ``TB_COUNT=2000``.
+- ``test-top-bitexact`` runs ``TB_COUNT`` single-candidate slots (200 by default).
   Each slot draws the list size (2, 4 or 8 in every search space, or a random mix), early
   termination and escalation, with a threshold of 0 (never met), 65535 (met by every failed
   decode whose metric is not refused) or a random value.
@@ -270,9 +270,11 @@ of that kind exists.
   two PBCH jobs per slot, sometimes beside DCI candidates, over every v, both ``L_max``
   classes, N_ID^cell over 0 to 1007 with both ends and 1023, random BCCH-BCH messages, every
   value of the two SFN bits and the half-frame bit, random list sizes, early termination on and
-  off and escalation on, at SNRs that give both outcomes. CI runs 40 codewords, and
-  ``make test-top-pbch TB_PBCH_COUNT=500`` runs 514 PBCH jobs in 309 slots (326 ``FOUND``, 121
-  decoded ``NOT_FOUND``, 36 below the floor, 13 ``INVALID``, 18 ``LLR_MISSING``, 21 escalated).
+  off and escalation on, at SNRs that give both outcomes. CI runs 40 codewords.
+  ``make test-top-pbch TB_PBCH_COUNT=500`` runs at least 500, and the Measured results section
+  of the project overview gives its job and slot counts. Of its jobs, 326 are ``FOUND``, 121
+  decoded ``NOT_FOUND``, 36 below the floor, 13 ``INVALID``, 18 ``LLR_MISSING`` and 21
+  escalated.
 - ``test-top-pbchcases`` runs the directed cases: release 1.0 tables with random data in every
   reserved descriptor bit and PBCH jobs disabled (review row PB1), all-zero, near-zero and
   all-saturated inputs with the floor at reset and programmed (PB3), every v against every
@@ -351,8 +353,8 @@ N = 32 has no puncturing, because K is at least 18 and puncturing needs 16K <= 7
    * - U5
      - ``u5_full``
      - 64 candidates, both PBCH jobs and 16 UCI jobs. After the slot end ``STATUS[15:8]`` reads
-       82, one drain through ``STATUS_POP`` gives every word once, ``CNT_FIFO_OVERFLOW`` stays
-       0, and every record equals the model's
+       one word per record, one drain through ``STATUS_POP`` gives every word once,
+       ``CNT_FIFO_OVERFLOW`` stays 0, and every record equals the model's
 
 The other directed slots are:
 
@@ -375,8 +377,9 @@ The other directed slots are:
   registers (the UCI table registers included) and counters must read their reset values, and
   the slot runs again in full against the model.
 
-We ran the UCI tests at seed 1 on this tree's RTL (``1a3142e``, before its last test and
-document commits), with the rounding of UCI repetition sums and the reduced rate recovery.
+The UCI job counts of ``test-top-uci`` and the result of ``test-top-ucicases`` are in the
+Measured results section of the project overview. At seed 1 on ``1a3142e`` these runs gave
+the following check counts:
 
 .. list-table::
    :header-rows: 1
@@ -384,17 +387,11 @@ document commits), with the rounding of UCI repetition sums and the reduced rate
    * - Run
      - Result
    * - ``test-top-uci``
-     - 7,589 passed, 0 failed, 500 UCI jobs in 72 slots
-   * - ``test-top-ucicases``
-     - 3,823 passed, 0 failed
+     - 7,589 passed, 0 failed
    * - ``test-top-pbch``
      - 1,166 passed, 0 failed
    * - ``test-top-bitexact``
      - 2,800 passed, 0 failed
-
-``test-top-latency-uci`` and ``test-top-etinv`` run in ``.ci/run``, whose result the README
-gives. Before the rounding rule, on the tree of ``0bd04b5`` and with the model's sum clamped
-to +-127, ``test-top-uci`` passed 7,589 checks with none failed.
 
 Early-termination invariant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -418,9 +415,8 @@ when those records break the invariant. CI runs 36 pairs, and
 PBCH pairs follow, on noise and on codewords near the decoding threshold, and then
 ``TB_ETINV_UCI_COUNT`` (12 by default) UCI pairs, one job a slot with A and E drawn at random
 (E up to 1,200), on noise and on codewords from 3 dB below to 0.5 dB above the code's reference
-Es/N0. A found UCI record must be the same in both modes. On ``f62385f``, whose RTL was that of
-the tree before UCI jobs, the run without UCI pairs checked 1,012 pairs (657 found, 151
-escalated) with 31,018 checks and no difference between the modes.
+Es/N0. A found UCI record must be the same in both modes. The result of the 1,000-pair run is
+in the Measured results section of the project overview.
 
 Resets in mid-decode
 ~~~~~~~~~~~~~~~~~~~~
@@ -516,7 +512,7 @@ event to a cause, a counter or the FIFO is not specified. At seed 1 they give:
 - A second start on the half of an empty slot, moved over 24 cycles, is accepted from two cycles
   after the first.
 
-The run takes 260,235 cycles and passes 18,543 checks.
+The check count of the run is in the Measured results section of the project overview.
 
 Slow subordinates and the budget at the slot end
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -624,7 +620,7 @@ responses seen. The cases are:
   128 words, and a one-edge reset moved over 17 cycles across a push. The FIFO must read empty
   at the first access after reset, and later slots give only their own words.
 
-At seed 1 on this tree's RTL the sweeps place pops on both sides of each push:
+At seed 1 on ``9eebc5c`` the sweeps place pops on both sides of each push:
 
 - After a push into an empty FIFO the first pop reads the word from a gap of 22 cycles on.
 - The read of the last held word completes from 20 cycles before to 15 cycles after the new
@@ -633,8 +629,8 @@ At seed 1 on this tree's RTL the sweeps place pops on both sides of each push:
   slot is accepted after two of its four write responses.
 - The full FIFO drops the extra word for pops at gaps of 21 cycles and more.
 
-``test-top-resetregs`` passes 40,560 checks in 201,225 cycles and ``test-top-statusfifo``
-35,537 checks in 88,084 cycles, with none failed.
+The check counts of ``test-top-resetregs`` and ``test-top-statusfifo`` are in the Measured
+results section of the project overview.
 
 Accuracy
 --------
@@ -698,38 +694,44 @@ L = 4 with an L = 2 entry, so the L = 4 thresholds reach the top level only in
 
 ``make test-energy`` in CI derives its own thresholds from smaller sets and runs 20 noise-only
 candidates, 12 codewords per point, 6 other-RNTI DCIs per point and 12 all-saturated candidates,
-with the same top-level checks and at least one candidate per set. It passes 1,599 checks with a
-noise-only figure of 0.306.
+with the same top-level checks and at least one candidate per set.
 
-``make energy`` derived thresholds of 0, 6, 14, 25 and 47 for AL 1, 2, 4, 8 and 16, and 0, 3, 6,
-10 and 25 for jobs that start at L = 4. The BLER 1e-3 points of list size 2 with escalation are
-4.614, -2.707 and -3.294 dB. More than 40% of the AL 1 noise metrics are 0, so the AL 1
-threshold is 0 and AL 1 never escalates. Both sides passed their four checks, every decode count
-of the 5,800 top-level slots matched the model, and 87,009 checks passed with none failed.
-The run on ``f62385f``, whose RTL is this tree's, gave the same thresholds and figures.
+``make energy-threshold`` gives these thresholds:
 
-.. table:: Energy figures, ``make energy``
+.. table:: Escalation thresholds, ``make energy-threshold``
 
-   ========================  ============  ============================  ==============================
-   Figure                    Target        Top level                     Model
-   ========================  ============  ============================  ==============================
-   Noise-only, all ALs       at most 0.50  0.418 (1,000, 328 escalated)  0.394 (5,000, 31.3% escalated)
-   Noise-only, AL 1          information   0.083 (200, 0)                0.072 (1,000, 0%)
-   Noise-only, AL 2          information   0.480 (200, 86)               0.435 (1,000, 39.8%)
-   Noise-only, AL 4          information   0.530 (200, 85)               0.494 (1,000, 39.7%)
-   Noise-only, AL 8          information   0.498 (200, 79)               0.506 (1,000, 40.9%)
-   Noise-only, AL 16         information   0.497 (200, 78)               0.465 (1,000, 36.0%)
-   Escalated, A = 40, AL 1   at most 0.10  0 of 1,000                    0 of 20,000
-   Escalated, A = 40, AL 4   at most 0.10  0 of 1,000                    5 of 20,000
-   Escalated, A = 100, AL 8  at most 0.10  0 of 1,000                    34 of 20,000
-   ========================  ============  ============================  ==============================
+   =================  ====  ====  ====  ====  =====
+   Jobs               AL 1  AL 2  AL 4  AL 8  AL 16
+   =================  ====  ====  ====  ====  =====
+   Start at L = 2     0     6     14    25    47
+   Start at L = 4     0     3     6     10    25
+   =================  ====  ====  ====  ====  =====
 
-The noise-only figures are mean ratios to a full decode, with the candidates and the escalated
-ones in parentheses, and the model's are in path-leaves. The noise-only slots took 2,489 path
-cycles on average, against 5,289 for the full decodes. One of the 600 other-RNTI DCIs escalated
-(at AL 8) and 52 of the 200 all-saturated AL 16 candidates did, as the model predicts. In the
-model, jobs that start at L = 4 on noise spend 0.246, 0.644, 0.718, 0.734 and 0.747 of a full
-decode for AL 1 to 16, with 0%, 40.1%, 39.4%, 40.8% and 42.0% escalated.
+More than 40% of the AL 1 noise metrics are 0, so the AL 1 threshold is 0 and AL 1 never
+escalates. The BLER 1e-3 points of list size 2 with escalation are 4.614 dB (A = 40, AL 1),
+-2.707 dB (A = 40, AL 4) and -3.294 dB (A = 100, AL 8).
+
+The two figures of the target, at the top level and in the model, are in the Measured results
+section of the project overview. The information figures per AL are these:
+
+.. table:: Noise-only figure per AL, ``make energy``
+
+   =====  ===============  ====================
+   AL     Top level        Model
+   =====  ===============  ====================
+   1      0.083 (200, 0)   0.072 (1,000, 0%)
+   2      0.480 (200, 86)  0.435 (1,000, 39.8%)
+   4      0.530 (200, 85)  0.494 (1,000, 39.7%)
+   8      0.498 (200, 79)  0.506 (1,000, 40.9%)
+   16     0.497 (200, 78)  0.465 (1,000, 36.0%)
+   =====  ===============  ====================
+
+The figures are mean ratios to a full decode, with the candidates and the escalated ones in
+parentheses, and the model's are in path-leaves. The noise-only slots take 2,489 path cycles on
+average, against 5,289 for the full decodes. One of the 600 other-RNTI DCIs escalates (at AL 8)
+and 52 of the 200 all-saturated AL 16 candidates do, as the model predicts. In the model, jobs
+that start at L = 4 on noise spend 0.246, 0.644, 0.718, 0.734 and 0.747 of a full decode for
+AL 1 to 16, with 0%, 40.1%, 39.4%, 40.8% and 42.0% escalated.
 
 At each BLER 1e-3 point the model also counts the L = 2 failures, those of them that L = 8
 decodes and, of these, those that escalate. The last two columns give the BLER at the Es/N0
@@ -748,7 +750,8 @@ where the floating-point peer has BLER 1e-2 (see Accuracy).
 
 ``make energy-distributions`` runs on the same thresholds and operating points with 2,000
 noise-only candidates, 200 all-saturated AL 16 candidates and 20,000 codewords per point, and
-gives the share of failed L = 2 decodes that escalate. It has no target.
+gives the share of failed L = 2 decodes that escalate. It has no target. Its failure counts
+differ from those of ``make energy``, because it draws its own codewords.
 
 .. table:: Escalation of failed L = 2 decodes, ``make energy-distributions``
 
@@ -771,28 +774,32 @@ SymbiYosys proves at small sizes that the scheduler gives exactly one record per
 no live path writes a path memory another live path owns, and at full size that the result
 writer puts every record on AXI exactly once. ``make formal`` runs every proof,
 ``FORMAL_JOBS`` at a time (2 by default), and fails if any proof fails. Only a PASS counts, and
-a proof that is undecided at its 20-minute limit times out and fails. The seven scheduler and
-core proofs pass in CI. The five result writer proofs pass when run alone with
-``make formal-out-<task>`` and have not yet been part of a CI run.
+a proof that is undecided at its 20-minute limit times out and fails. ``make print-formal``
+lists the 13 proofs, and ``.ci/run`` runs every one of them as a job of its own. Their result
+is in the Measured results section of the project overview.
 
 .. table:: Formal proofs, ``make formal``
 
-   ============================  ==============================  ======================  =========  ======
-   Target                        Size                            Engine                  Depth      Result
-   ============================  ==============================  ======================  =========  ======
-   ``formal-sched-safe``         4 entries, 2 PBCH jobs          smtbmc bitwuzla         17         PASS
-   ``formal-sched-safe_two``     2 entries, 2 PBCH jobs          smtbmc bitwuzla         19         PASS
-   ``formal-sched-live``         1 entry, 2 PBCH jobs, prompt    smtbmc bitwuzla         21         PASS
-   ``formal-sched-reach``        2 entries, 2 PBCH jobs, prompt  smtbmc bitwuzla, cover  24         PASS
-   ``formal-core-prove_l4_n32``  L_MAX 4, N_MAX 32               abc pdr                 unbounded  PASS
-   ``formal-core-prove_l2_n64``  L_MAX 2, N_MAX 64               abc pdr                 unbounded  PASS
-   ``formal-core-reach``         L_MAX 4, N_MAX 32               smtbmc bitwuzla, cover  30         PASS
-   ``formal-out-safe``           full size                       smtbmc bitwuzla         unbounded  PASS
-   ``formal-out-live``           full size, stalls of 2 cycles   smtbmc bitwuzla         unbounded  PASS
-   ``formal-out-live_free``      full size, any stalls           smtbmc bitwuzla         30         PASS
-   ``formal-out-reach``          full size                       smtbmc bitwuzla, cover  40         PASS
-   ``formal-out-reach_fair``     full size, stalls of 2 cycles   smtbmc bitwuzla, cover  30         PASS
-   ============================  ==============================  ======================  =========  ======
+   ============================  ==============================  ======================  =========
+   Target                        Size                            Engine                  Depth
+   ============================  ==============================  ======================  =========
+   ``formal-sched-safe``         4 entries, 2 UCI jobs           smtbmc bitwuzla         17
+   ``formal-sched-safe_two``     2 entries, 1 UCI job            smtbmc bitwuzla         19
+   ``formal-sched-live``         1 entry, 1 UCI job, prompt      smtbmc bitwuzla         21
+   ``formal-sched-live_uci``     no entry, 2 UCI jobs, prompt    smtbmc bitwuzla         21
+   ``formal-sched-reach``        2 entries, 1 UCI job, prompt    smtbmc bitwuzla, cover  24
+   ``formal-core-prove_l4_n32``  L_MAX 4, N_MAX 32               abc pdr                 unbounded
+   ``formal-core-prove_l2_n64``  L_MAX 2, N_MAX 64               abc pdr                 unbounded
+   ``formal-core-reach``         L_MAX 4, N_MAX 32               smtbmc bitwuzla, cover  30
+   ``formal-out-safe``           full size                       smtbmc bitwuzla         unbounded
+   ``formal-out-live``           full size, stalls of 2 cycles   smtbmc bitwuzla         unbounded
+   ``formal-out-live_free``      full size, any stalls           smtbmc bitwuzla         30
+   ``formal-out-reach``          full size                       smtbmc bitwuzla, cover  40
+   ``formal-out-reach_fair``     full size, stalls of 2 cycles   smtbmc bitwuzla, cover  30
+   ============================  ==============================  ======================  =========
+
+The scheduler sizes are the largest table count (``TableCountMax``) and UCI count
+(``UciCountMax``) of a slot. Both PBCH jobs of a slot are free in every scheduler proof.
 
 Scheduler
 ~~~~~~~~~
@@ -801,7 +808,8 @@ The scheduler harness drives ``atl_sched`` through its ports only, with free res
 keep the rules of the specification:
 
 - Slot starts follow the register rules. A start takes the lower free context and is shown until
-  its context is busy, with at most ``TableCountMax`` entries per table.
+  its context is busy, with at most ``TableCountMax`` entries per table and at most
+  ``UciCountMax`` UCI jobs.
 - The AXI subordinate answers bursts in order, with any data and any response.
 - Rate recovery, construction and the decoder each take one job at a time and end it with one
   done pulse or drop it on a cancel. Results, escalation and list sizes are free.
@@ -810,12 +818,12 @@ keep the rules of the specification:
 The safety properties hold in every cycle. Every record belongs to an entry of the head slot's
 table and no entry gets two records (``a_record_once``, ``a_record_in_table``), records are
 written only while the head slot is busy (``a_record_head_busy``), slots end in start order
-(``a_release_in_order``) and a slot ends only with one record for every entry and every enabled
-PBCH job (``a_release_complete``), whose records go only to rows 64 and 65 and never twice.
-The head slot is kept from the slot ports alone. The PBCH job registers of each slot are free,
-and the harness runs the scheduler with ``PBCH_SETTLE`` = 1, because its written map is a free
-input, so that PBCH records fall within the depths. The scheduler proofs took 37, 74, 171, 121 and
-788 s on this machine (``safe``, ``safe_two``, ``live``, ``live_uci`` and ``reach``).
+(``a_release_in_order``) and a slot ends only with one record for every entry, every enabled
+PBCH job and every UCI job of its count (``a_release_complete``). PBCH records go only to rows
+64 and 65 and UCI records only to rows 66 to 81, never twice. The head slot is kept from the
+slot ports alone. The PBCH job registers of each slot are free, and the harness runs the
+scheduler with ``PBCH_SETTLE`` = 1, because its written map is a free input, so that PBCH and
+UCI records fall within the depths.
 
 Progress is checked with rate recovery, construction and the decoder prompt (answering in every
 cycle in which they are waited on) and no power hold. The AXI subordinate and the result writer
@@ -839,9 +847,12 @@ well inside the time-out.
 - ``formal-sched-live`` (``GapCyclesMax`` = 14) covers every gap that starts by step 6, the
   cycle after the first descriptor can arrive. The bound allows for the cycle that the read of
   the candidate macro adds to dispatch.
+- ``formal-sched-live_uci`` (``GapCyclesMax`` = 10) checks the same progress on slots with no
+  table entry and up to two UCI jobs.
 - ``formal-sched-reach`` reaches a full two-entry slot (``c_full_slot``), two ended slots
-  (``c_two_slots``), a gap of 12 cycles, two below the bound (``c_gap_near``), and a slot with
-  a PBCH record (``c_pbch_slot``, at step 15).
+  (``c_two_slots``), a gap of 12 cycles, two below the bound (``c_gap_near``), a slot with
+  a PBCH record (``c_pbch_slot``, at step 15), the end of a slot with UCI jobs
+  (``c_uci_slot``) and the decode start of a UCI job (``c_uci_decode``).
 
 Core
 ~~~~
@@ -971,9 +982,8 @@ or 2 fails, and ``formal-out-reach_fair`` reaches each bound less one (``c_respo
 ``c_intake_near``). ``formal-out-reach`` reaches four records
 in flight (``c_four_in_flight``), a data burst two ahead of the addresses (``c_w_ahead``), a found
 PBCH record's response (``c_tracked_answered``), a response after a reset that dropped records
-in flight (``c_after_reset``) and the wrap of the counts (``c_wrap``, at step 36). The five
-proofs took 15, 15, 29, 7 and 1 s on this machine. Each property of the table failed its proof on a
-one-line fault in a copy of ``atl_out``, and those runs are not kept in the tree.
+in flight (``c_after_reset``) and the wrap of the counts (``c_wrap``, at step 36). Each
+property of the table has failed its proof on a one-line fault in a copy of ``atl_out``.
 
 Simulation twins
 ~~~~~~~~~~~~~~~~
@@ -1025,48 +1035,49 @@ row runs at the top level.
 Mutants
 -------
 
-``dv/mutants.tsv`` holds 30 one-line faults drawn with ``shuf`` over every unit, half on control
-lines, each with the test that must catch it, and six more drawn with ``scripts/mutants.py draw
---since`` on the lines that PBCH decoding added (rows 35 to 40, three on control lines). Rows
-41 and 42 were drawn the same way on the registered write data beats of the result writer,
-one on a control line. Rows 43 to 52 were drawn the same way on the lines that UCI decoding
-added, ten over seven units and five on control lines. Row 37 moved to its line's new text
-when UCI decoding added the UCI rule to the CRC flag, with the same operator. Row 44 set the
-reset value of the scheduler's UCI check stage to 1, which writes a stale job and can raise a
-spurious ``INVALID``. ``test-sched`` missed it until the checker gained
-``a_uci_check_follows_desc``. Row 48 runs the loop that splits node classes over PC leaves
-one step past the eight classes of a stage, which writes no class, and eqy proves it
-equivalent. ``make mutants`` applies each row of the units
-listed in ``dv/mutant_units.txt`` (all eleven) to a copy of the tree and runs that test,
-``JOBS`` rows at a time. A row that no longer elaborates in Verilator or slang, whose line is gone or whose test
-times out fails, because none of these is a kill. A survivor needs a new test or an equivalence proof.
-Up to two rows may be waived with a reason in ``dv/mutant_waivers.tsv``, which holds two (rows
-12 and 38), and ``make mutants`` fails at once when that table holds more. Row 38 adds an
-eleventh pass over the 10-bit N_ID^cell in the payload recovery. The extra bit reads X, on
-which the ``if`` takes no branch, so no simulation can see it, and eqy cannot prove it
-equivalent, because synthesis may resolve the X either way. Row 34, the first draw on the
-scheduler, indexed past the two slot contexts in a generate loop. Verilator only warned and
-its test passed, but slang refuses it, so it left the table and row 40 was drawn in its place. Row 45
-inverted the load of the tile deinterleaver's previous-word register. That register went when
-the first of two reads of a column began to wait in the column's kept word, so the row left the
-table with its line.
+``dv/mutants.tsv`` holds 53 one-line faults, each with the test that must catch it:
 
-Rows 53 to 58 were drawn with ``scripts/mutants.py draw --since`` on the rate recovery lines that
-its area reduction changed or moved, three on control lines. Rows 53 (a width cast in the
-gather's interleaver product) and 56 (a loop one past the two channel halves) do not build, so
-they left the table and rows 59 and 60 were drawn in their place, both on data lines. Row 57
-sends the unused state code of the rate recovery's control state to itself instead of idle,
-which only a forced state can show, and the unit test's unused-state case kills it. Row 59
-runs the magnitude sum's last adder level one step past its two octet sums, a write with no
-target, and eqy proves it equivalent.
+- Rows 1 to 33, 30 rows drawn with ``shuf`` over every unit, half on control lines.
+- Rows 35 to 40, drawn with ``scripts/mutants.py draw --since`` on the lines that PBCH decoding
+  added, three on control lines.
+- Rows 41 and 42, drawn the same way on the registered write data beats of the result writer,
+  one on a control line.
+- Rows 43 to 52, nine rows drawn the same way on the lines that UCI decoding added, over seven
+  units and four on control lines.
+- Rows 54 to 60, six rows drawn the same way on the rate recovery lines that its area reduction
+  changed or moved, three on control lines.
+
+The number of a row that has left the table is not used again. ``make mutants`` applies each row
+of the units listed in ``dv/mutant_units.txt`` (all eleven) to a copy of the tree and runs that
+test, ``JOBS`` rows at a time. A row that no longer elaborates in Verilator or slang, whose line
+is gone or whose test times out fails, because none of these is a kill. A survivor needs a new
+test or an equivalence proof. Up to two rows may be waived with a reason in
+``dv/mutant_waivers.tsv``, which holds two (rows 12 and 38), and ``make mutants`` fails at once
+when that table holds more. The result of ``make mutants`` is in the Measured results section
+of the project overview.
+
+Five rows need a note:
+
+- Row 38 adds an eleventh pass over the 10-bit N_ID^cell in the payload recovery. The extra bit
+  reads X, on which the ``if`` takes no branch, so no simulation can see it, and eqy cannot
+  prove it equivalent, because synthesis may resolve the X either way. It is waived.
+- Row 44 sets the reset value of the scheduler's UCI check stage to 1, which writes a stale job
+  and can raise a spurious ``INVALID``. ``a_uci_check_follows_desc`` of the scheduler checker
+  catches it in ``test-sched``.
+- Row 48 runs the loop that splits node classes over PC leaves one step past the eight classes
+  of a stage, which writes no class, and eqy proves it equivalent.
+- Row 57 sends the unused state code of the rate recovery's control state to itself instead of
+  idle, which only a forced state can show, and the unit test's unused-state case kills it.
+- Row 59 runs the magnitude sum's last adder level one step past its two octet sums, a write
+  with no target, and eqy proves it equivalent.
 
 An equivalence proof runs only on a row that its test did not kill. It runs eqy with the ``sat``
 strategy at depth 5 on the unit's instance in the original tree against the same instance in the
 mutated copy, and needs ``FLOW_HOME`` for the macro views. ``dv/mutant_equivalent.tsv`` names
-the instance for rows 2, 21, 23, 30 and 48 and can give eqy ``collect`` lines. Row 23 is killed by
-its test on this tree, so its proof does not run. Row 30 joins the bits
-of each net (``join *``), because eqy by default proves every bit on its own and splits
-``atl_psum`` into far too many partitions.
+the instance for rows 2, 21, 23, 30, 48 and 59 and can give eqy ``collect`` lines. Row 23 is
+killed by its test, so its proof does not run. Row 30 joins the bits of each net (``join *``),
+because eqy by default proves every bit on its own and splits ``atl_psum`` into far too many
+partitions.
 
 The runner finds a moved line by the row's old text, taking the copy nearest the table's line
 number. A row whose line has gone is replaced by ``scripts/mutants.py draw`` with one for the
@@ -1109,7 +1120,8 @@ where that matters, as in ``ns_mask`` and ``decode`` of ``atl_regs``. The effect
 ``atl_cons_node``, the saturation of ``atl_llrbuf`` and the pointer wrap of ``atl_fifo``.
 
 The figures below come from ``make coverage-report`` in the ``.ci/run`` of ``37f7c73``, on
-the vectors and seeds of CI.
+the vectors and seeds of CI. The coverage result of the latest CI run is in the Measured
+results section of the project overview.
 
 .. table:: Line and branch coverage, ``make coverage-report`` after the CI tests
 
@@ -1131,13 +1143,13 @@ the vectors and seeds of CI.
    core, if, pkg, top  no points          no points
    ==================  =================  =================  ===============
 
-Of the 245 covergroup bins, 244 are hit (every bin but ``spc_2`` of ``cg_node``). The CI set hits every bin of the top-level
-covergroups, which are sampled from the records that the scoreboard matched, the case data of
-the slot, ``IRQ_STATUS`` reads, the path enables and the Q-channel ports. The bin
+Every covergroup bin is hit but ``spc_2`` of ``cg_node``. The CI set hits every bin of the
+top-level covergroups, which are sampled from the records that the scoreboard matched, the case
+data of the slot, ``IRQ_STATUS`` reads, the path enables and the Q-channel ports. The bin
 ``not_taken_failed`` of the top-level ``cg_escalation`` is reached by ``test-top-etinv`` and by
 the threshold slot of ``test-top-mergerate``, and the scheduler's descriptor rules by the
-directed CORESET cases of ``test-sched``. The counts include the four UCI covergroups and the ``uci_found`` bin of
-``cg_irq_cause``.
+directed CORESET cases of ``test-sched``. The bins include those of the four UCI covergroups
+and the ``uci_found`` bin of ``cg_irq_cause``.
 
 .. table:: Top-level covergroups
 
@@ -1318,82 +1330,39 @@ cannot take the RTL. The targets prove the testbench before a netlist exists and
 ``make test`` and CI like the netlist targets. Verilator has two-state logic, so the X and Z
 checks cannot fail there and only the values are checked.
 
-We ran them on this tree with ``JOBS=2``. The build took 58 s and each test under a second.
+At seed 1 ``gate-test`` and ``gate-rtl-test`` take slot 0 of the case file: an AL 4 candidate
+at A = 73, PBCH job 1 (row 65) with v = 0 and N_ID^cell = 600 on store CCEs 25 to 32, and UCI
+job 0 (row 66) with A = 19 and E = 503 at L = 8 on store CCEs 2 to 6 (K = 25, N = 256 and two
+repetitions). The model expects all three found. With
+``GATE_PBCH=0 GATE_AL=1 GATE_LSIZE=2`` the test takes slot 2, an AL 2 candidate at A = 70.
 
-.. list-table::
-   :header-rows: 1
+The results of ``gate-rtl-reset`` and ``gate-rtl-test`` are in the Measured results section of
+the project overview. On ``e5ddcee`` with ``JOBS=2`` the build took 58 s, each test took under
+a second, and the reduced slot passed 15 checks. Each of three changes, made on a copy of that
+tree, failed a test:
 
-   * - Run
-     - Result
-   * - ``gate-rtl-reset``
-     - Pass, 61 checks: 58 register reads with their reset values, the ``IRQ_ENABLE`` read back,
-       ``irq`` low, and 871 samples over 443 cycles
-   * - ``gate-rtl-test``
-     - Pass, 39 checks: the three records and bursts, all 15 counters, three status words,
-       ``STATUS`` before and after the drain, ``IRQ_STATUS`` and the reads
-   * - ``gate-rtl-test GATE_PBCH=0 GATE_AL=1 GATE_LSIZE=2``
-     - Pass, 15 checks on slot 2, an AL 2 candidate at A = 70
-
-``gate-rtl-test`` used slot 0: an AL 4 candidate at A = 73, PBCH job 1 (row 65) with v = 0
-and N_ID^cell = 600 on store CCEs 25 to 32, and UCI job 0 (row 66) with A = 19 and E = 503 at
-L = 8 on store CCEs 2 to 6 (K = 25, N = 256 and two repetitions). All three are found.
-
-Each of three changes, made on a copy of the tree, fails a test:
-
-- With the floor's reset value in ``atl_pkg`` changed from 864 to 865, ``gate-rtl-reset`` fails
-  on exactly the ``NS_PBCH_FLOOR`` read (60 passed, 1 failed).
-- With the CRC6 limit of ``atl_pkg`` moved from A = 19 to A = 18, the UCI job reports
-  ``NOT_FOUND`` and ``gate-rtl-test`` fails on ``CNT_UCI_FOUND``, the UCI record, its status
+- With the floor's reset value in ``atl_pkg`` changed from 864 to 865, ``gate-rtl-reset``
+  failed on exactly the ``NS_PBCH_FLOOR`` read (60 passed, 1 failed).
+- With the CRC6 limit of ``atl_pkg`` moved from A = 19 to A = 18, the UCI job reported
+  ``NOT_FOUND`` and ``gate-rtl-test`` failed on ``CNT_UCI_FOUND``, the UCI record, its status
   word (reported both as unmatched and as missing) and ``IRQ_STATUS`` (34 passed, 5 failed).
-- With the ``uci`` bit cleared in the expected UCI record of the case file, the test fails on
+- With the ``uci`` bit cleared in the expected UCI record of the case file, the test failed on
   that record, its status word twice and ``IRQ_STATUS`` (35 passed, 4 failed).
 
 Netlist runs
 ~~~~~~~~~~~~
 
-On the full-size netlist of ``b9ce5e7``, whose synthesized RTL is this tree's, ``gate-reset``
-passes 61 checks in 57 s, with every control output known after reset, and ``gate-test``
-passes 39 checks in 537 s over 2,515 cycles, on the slot that ``gate-rtl-test`` uses. The
-netlist of ``13dd7b1`` passed the same two tests. On the netlist of ``71e227a`` the record test
-hung at the first record with the result writer's write channel at X (design review row P10).
-
-Before UCI decoding, the reset test of
-that time (54 register reads, 14 counters) and a record test of a DCI candidate beside a PBCH
-job passed on the full-size netlist synthesized on ``191a547``. The times are those of the
-result lines, and the testbench build took 54 s more.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Result
-     - Time
-   * - ``gate-reset``
-     - Pass, 56 checks: 54 register reads with their reset values, and 847 samples over
-       431 cycles with no X or Z
-     - 48 s
-   * - ``gate-test``
-     - Pass, 25 checks: both records, both bursts and every counter equal the model's
-     - 288 s
-
-That ``gate-test`` used the same DCI candidate and PBCH job as slot 0 above. Both records
-equal the model's, both bursts and addresses are right, and every counter reads the model's
-count. On the netlist of ``f62385f``, before the counters took their next value from a kept net
-(design review row T19), ``gate-test`` failed on X in bit 1 of ``CNT_START_REFUSED``,
-``CNT_HALF_REFUSED`` and ``CNT_TABLE_OVERRUN``, and the reset test of that time fails on that
-netlist on exactly those three reads (53 passed, 3 failed).
-
-The same DCI-only test passed on ``a0c7371`` (470 s) and on the release 1.0 RTL
-(``5003826``). Before the partial sums below a fast node were cleared in reset, ``gate-test``
-failed on X from a never-written partial sum (design review row T17).
+The results of ``gate-reset`` and ``gate-test`` on the full-size netlist are in the Measured
+results section of the project overview.
 
 Limits
 ------
 
 - The scheduler proofs are bounded at depths 17 to 21, because PDR did not converge on the
   four-entry model. At four entries they do not reach the end of a slot whose entries are
-  decoded, and progress is proved at one entry only. Those slots are checked in simulation only,
-  by the checker's assertions and their twins.
+  decoded, and progress is proved only on slots of at most one entry and one UCI job and on
+  slots of at most two UCI jobs and no entry. Other slots are checked in simulation only, by
+  the checker's assertions and their twins.
 - With one threshold per AL, most of the failures at the BLER 1e-3 points that L = 8 decodes do
   not escalate at AL 1 and AL 4 (see the failures table under Energy). No measure we compared
   reaches most AL 4 failures.
