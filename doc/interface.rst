@@ -1197,8 +1197,8 @@ descriptor is fetched, the job in the decoder and the prepared job are decoded a
 records written, outstanding AXI transactions complete and the stream is held off. Then
 ``qaccept_n`` falls. The construction cache is invalidated on acceptance. All other state is
 kept. While stopped, from the edge at which ``qaccept_n`` falls to the edge at which it
-rises, ``s_axis_tready`` and ``pready`` stay low. ``pready`` is low only in Q_STOPPED, which
-the block is also in after reset (see Reset). A register access or a stream beat that
+rises, ``s_axis_tready`` and ``pready`` stay low. ``pready`` is low only while ``qaccept_n`` is
+low, which includes the cycles after reset (see Reset). A register access or a stream beat that
 meets Q_STOPPED raises ``qactive`` and waits. A waiting access is performed once, in the
 access phase that completes after the return to run, and a read returns the register as it
 stood in the cycle before that phase. When ``qreq_n`` rises, ``qaccept_n`` rises and work
