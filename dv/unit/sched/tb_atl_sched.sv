@@ -2826,124 +2826,109 @@ module tb_atl_sched;
     finish_case("budget out in the last cycles before and after the slot end");
   endtask
 
-  // A slot in context 0 waits 200 cycles for its write response while the next slot in
-  // context 1 is fetched. The second budget runs out as the first slot is released and must
-  // count, while the first runs out three or four cycles after its last response and must not.
-  task automatic case_budget_next_context();
+  // Two slots, one in each context. The slot in context 0 holds one table entry and waits 200
+  // cycles for its write response while the slot in context 1, with three entries, is fetched.
+  typedef struct {
     slot_ctx_t first;
     slot_ctx_t second;
-    plan_t plan[CandMax];
+    plan_t first_plan[CandMax];
     plan_t second_plan[CandMax];
-    longint unsigned to_response;
-    longint unsigned between;
+    longint unsigned to_response;  // first slot's last response after its acceptance
+    longint unsigned between;  // second acceptance after the first
+  } context_pair_t;
+
+  function automatic context_pair_t context_pair(int row);
+    context_pair_t pair;
     response_hold = 200;
-    first = uci_cfg(1, 0, 0, 36);
-    first.expected = '0;
-    plan[0] = make_plan(make_good_desc(first, 0));
-    second = uci_cfg(3, 0, 1, 37);
-    for (int i = 0; i < 3; i++) second_plan[i] = make_plan(make_good_desc(second));
+    pair.first = uci_cfg(1, 0, 0, row);
+    pair.first.expected = '0;
+    pair.first_plan[0] = make_plan(make_good_desc(pair.first, 0));
+    pair.second = uci_cfg(3, 0, 1, row + 1);
+    for (int i = 0; i < 3; i++) pair.second_plan[i] = make_plan(make_good_desc(pair.second));
+    return pair;
+  endfunction
+
+  // One run of the pair with its budgets already set. The measuring run takes the timing, and
+  // every later run must repeat it and end with three budget records.
+  task automatic run_context_pair(string what, bit measure, inout context_pair_t pair);
+    int budget_before;
+    replay_point(measure);
+    budget_before = status_seen[ST_BUDGET];
+    budget_pulses = 0;
+    budget_ctx_edge = '{default: 0};
+    done_edges.delete();
+    budget_watch = 1;
+    add_slot(pair.first, pair.first_plan, 0);
+    repeat (20) @(posedge clk);
+    add_slot(pair.second, pair.second_plan, 1);
+    wait_slots_done(what);
+    repeat (8) @(posedge clk);
+    budget_watch = 0;
+    if (slots[slots.size()-2].ctx != 0 || slots[slots.size()-1].ctx != 1)
+      fail($sformatf("%s: slots in contexts %0d and %0d", what, slots[slots.size()-2].ctx,
+                     slots[slots.size()-1].ctx));
+    if (measure) begin
+      pair.to_response = end_response_edge[end_response_edge.size()-2] - accept_edge[0];
+      pair.between = accept_edge[1] - accept_edge[0];
+      if (budget_pulses != 0) fail($sformatf("%s: %0d budget events", what, budget_pulses));
+      return;
+    end
+    if (accept_edge[1] - accept_edge[0] != pair.between ||
+        end_response_edge[end_response_edge.size()-2] - accept_edge[0] != pair.to_response)
+      fail($sformatf("%s: timing differs from the measuring run", what));
+    if (status_seen[ST_BUDGET] - budget_before != 3)
+      fail($sformatf("%s: %0d budget records, expected 3", what,
+                     status_seen[ST_BUDGET] - budget_before));
+  endtask
+
+  // The second budget runs out as the first slot is released and must count, while the first
+  // runs out three or four cycles after its last response and must not.
+  task automatic case_budget_next_context();
+    context_pair_t pair;
+    pair = context_pair(36);
     for (int run = -1; run < 3; run++) begin
       string what;
-      int budget_before;
       what = run < 0 ? "measuring run" :
           $sformatf("second budget due %0d after the first slot's last response", run + 2);
-      replay_point(run < 0);
-      first.budget = run < 0 ? '0 : 24'(to_response + (run == 2 ? 3 : 4));
-      second.budget = run < 0 ? '0 : 24'(to_response + longint'(run) + 2 - between);
-      budget_before = status_seen[ST_BUDGET];
-      budget_pulses = 0;
-      budget_watch = 1;
-      add_slot(first, plan, 0);
-      repeat (20) @(posedge clk);
-      add_slot(second, second_plan, 1);
-      wait_slots_done(what);
-      repeat (8) @(posedge clk);
-      budget_watch = 0;
-      if (slots[slots.size()-2].ctx != 0 || slots[slots.size()-1].ctx != 1)
-        fail($sformatf("%s: slots in contexts %0d and %0d", what, slots[slots.size()-2].ctx,
-                       slots[slots.size()-1].ctx));
-      if (run < 0) begin
-        to_response = end_response_edge[end_response_edge.size()-2] - accept_edge[0];
-        between = accept_edge[1] - accept_edge[0];
-        if (budget_pulses != 0) fail($sformatf("%s: %0d budget events", what, budget_pulses));
-        continue;
-      end
-      if (accept_edge[1] - accept_edge[0] != between ||
-          end_response_edge[end_response_edge.size()-2] - accept_edge[0] != to_response)
-        fail($sformatf("%s: timing differs from the measuring run", what));
-      if (budget_pulses != 1 || budget_edge != accept_edge[1] + longint'(second.budget))
+      pair.first.budget = run < 0 ? '0 : 24'(pair.to_response + (run == 2 ? 3 : 4));
+      pair.second.budget = run < 0 ? '0 :
+          24'(pair.to_response + longint'(run) + 2 - pair.between);
+      run_context_pair(what, run < 0, pair);
+      if (run < 0) continue;
+      if (budget_pulses != 1 || budget_edge != accept_edge[1] + longint'(pair.second.budget))
         fail($sformatf("%s: %0d budget events, the last at edge %0d, expected one at %0d", what,
-                       budget_pulses, budget_edge, accept_edge[1] + longint'(second.budget)));
-      if (status_seen[ST_BUDGET] - budget_before != 3)
-        fail($sformatf("%s: %0d budget records, expected 3", what,
-                       status_seen[ST_BUDGET] - budget_before));
+                       budget_pulses, budget_edge, accept_edge[1] + longint'(pair.second.budget)));
     end
     response_hold = 0;
     finish_case("budget of the next slot at the release of the head slot");
   endtask
 
-  // The two slots above with both budgets running out at one edge, 20 cycles before the first
+  // The same two slots with both budgets running out at one edge, 20 cycles before the first
   // slot's last write response and then two cycles after it, the last edge at which the first
   // still counts. Each context has its own event bit, so that edge must carry two events.
   task automatic case_budget_both_contexts();
     int offset[2] = '{-20, 2};
-    slot_ctx_t first;
-    slot_ctx_t second;
-    plan_t plan[CandMax];
-    plan_t second_plan[CandMax];
-    longint unsigned to_response;
-    longint unsigned between;
-    response_hold = 200;
-    first = uci_cfg(1, 0, 0, 38);
-    first.expected = '0;
-    plan[0] = make_plan(make_good_desc(first, 0));
-    second = uci_cfg(3, 0, 1, 39);
-    for (int i = 0; i < 3; i++) second_plan[i] = make_plan(make_good_desc(second));
+    context_pair_t pair;
+    pair = context_pair(38);
     for (int run = -1; run < 2; run++) begin
       string what;
-      int budget_before;
       longint unsigned due;
       what = run < 0 ? "measuring run" :
           $sformatf("both budgets due %0d after the first slot's last response", offset[run]);
-      replay_point(run < 0);
-      first.budget = run < 0 ? '0 : 24'(longint'(to_response) + longint'(offset[run]));
-      second.budget = run < 0 ? '0 :
-          24'(longint'(to_response) + longint'(offset[run]) - longint'(between));
-      budget_before = status_seen[ST_BUDGET];
-      budget_pulses = 0;
-      budget_ctx_edge = '{default: 0};
-      done_edges.delete();
-      budget_watch = 1;
-      add_slot(first, plan, 0);
-      repeat (20) @(posedge clk);
-      add_slot(second, second_plan, 1);
-      wait_slots_done(what);
-      repeat (8) @(posedge clk);
-      budget_watch = 0;
-      if (slots[slots.size()-2].ctx != 0 || slots[slots.size()-1].ctx != 1)
-        fail($sformatf("%s: slots in contexts %0d and %0d", what, slots[slots.size()-2].ctx,
-                       slots[slots.size()-1].ctx));
-      if (run < 0) begin
-        to_response = end_response_edge[end_response_edge.size()-2] - accept_edge[0];
-        between = accept_edge[1] - accept_edge[0];
-        if (budget_pulses != 0) fail($sformatf("%s: %0d budget events", what, budget_pulses));
-        continue;
-      end
-      if (accept_edge[1] - accept_edge[0] != between ||
-          end_response_edge[end_response_edge.size()-2] - accept_edge[0] != to_response)
-        fail($sformatf("%s: timing differs from the measuring run", what));
-      due = accept_edge[0] + longint'(first.budget);
-      if (accept_edge[1] + longint'(second.budget) != due)
+      pair.first.budget = run < 0 ? '0 : 24'(longint'(pair.to_response) + longint'(offset[run]));
+      pair.second.budget = run < 0 ? '0 :
+          24'(longint'(pair.to_response) + longint'(offset[run]) - longint'(pair.between));
+      run_context_pair(what, run < 0, pair);
+      if (run < 0) continue;
+      due = accept_edge[0] + longint'(pair.first.budget);
+      if (accept_edge[1] + longint'(pair.second.budget) != due)
         fail($sformatf("%s: budgets due at edges %0d and %0d", what, due,
-                       accept_edge[1] + longint'(second.budget)));
+                       accept_edge[1] + longint'(pair.second.budget)));
       if (budget_pulses != 2 || budget_ctx_edge[0] != due || budget_ctx_edge[1] != due)
         fail($sformatf("%s: %0d budget events, at edges %0d and %0d, expected two at %0d", what,
                        budget_pulses, budget_ctx_edge[0], budget_ctx_edge[1], due));
       if (done_edges.size() != 2 || due >= done_edges[0])
         fail($sformatf("%s: budget events not ahead of the first slot_done", what));
-      if (status_seen[ST_BUDGET] - budget_before != 3)
-        fail($sformatf("%s: %0d budget records, expected 3", what,
-                       status_seen[ST_BUDGET] - budget_before));
     end
     response_hold = 0;
     finish_case("budgets of both contexts at one edge");
