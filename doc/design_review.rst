@@ -799,8 +799,11 @@ constraints were read against the assembled block. Rows P1 to P10 are the faults
      - medium
      - The progress bounds of the result writer and the scheduler count only the cycles in
        which no subordinate holds the unit, in the checkers and in their formal twins, whose
-       subordinates are now free to stall.
-     - ``make test-out``, ``make test-sched``, ``make test-top-slowaxi``, ``make formal``
+       subordinates are free to stall. The scheduler's PBCH order checks count a PBCH job as
+       passed once the record walk loads its record, so a record that the result writer
+       holds back does not make a later job look early.
+     - ``make test-out``, ``make test-sched`` (PBCH records held by the result writer),
+       ``make test-top-slowaxi``, ``make formal``
    * - P5
      - A reset of one edge while the rate recovery gathers a job from the LLR store stopped
        the simulation on ``a_rvalid_latency``, which compares ``rd_rvalid`` with

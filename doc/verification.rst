@@ -160,7 +160,9 @@ unit targets are described here and the top-level ones under Top level and Energ
 - Slow partners run with every checker bound. ``test-out`` writes a record whose response comes
   4,500 cycles late and records held by ``awready`` and then ``wready`` low for 6,000 cycles.
   ``test-sched`` holds ``arready`` low for 20,000 cycles from a slot start and delays every
-  write response of the next slot by 17,000 cycles.
+  write response of the next slot by 17,000 cycles. It also refuses every record for 20 to
+  400 cycles from the start of 40 slots whose PBCH job 0 has an unwritten CCE, so that its
+  ``LLR_MISSING`` record waits at the writer while PBCH job 1, UCI jobs and table jobs go on.
 
 ``test-regs``, ``test-llrbuf`` and ``test-out`` check the reset rule of the interface
 specification at the units' own ports. Every ready, valid, ``pslverr`` and ``irq`` must be low

@@ -69,6 +69,7 @@ bind atl_sched atl_sched_chk u_atl_sched_chk (
     .pbch_ready(pbch_ready),
     .uci_ready(uci_ready),
     .report_load(report_load),
+    .report_pbch(report_pbch),
     .report_uci(report_uci),
     .report_entry(report_entry),
     .dec_valid(dec_valid),

@@ -92,6 +92,7 @@ module atl_sched_chk
 
     // Record walk loads
     input logic   report_load,
+    input logic   report_pbch,
     input logic   report_uci,
     input entry_t report_entry,
 
@@ -347,23 +348,25 @@ module atl_sched_chk
       uci_check_valid |-> !past_reset && $past(uci_desc_valid));
 
   // PBCH JOBS AHEAD OF TABLE JOBS
-  // A PBCH job has passed once rate recovery took it or its record was taken.
+  // A PBCH job has passed once rate recovery took it or the record walk loaded its record,
+  // which it does without a decode for a job that cannot start. Either may happen in the cycle
+  // in which a later job is taken. The result writer may hold the record back for as long as
+  // the AXI subordinate stalls, so the record's take is no mark of order.
   logic [PbchNum-1:0] pbch_passed;
+  logic [PbchNum-1:0] pbch_pass;
   logic [PbchNum-1:0] pbch_waiting;
   logic rrec_take;
 
   assign rrec_take = rrec_valid && rrec_ready;
 
   for (genvar p = 0; p < PbchNum; p++) begin : g_pbch_passed
-    assign pbch_waiting[p] = head_pbch[p].enable && !pbch_passed[p];
+    assign pbch_pass[p] = rrec_take && job.pbch && job.entry == entry_t'(p) ||
+        report_load && report_pbch && report_entry == entry_t'(p);
+    assign pbch_waiting[p] = head_pbch[p].enable && !pbch_passed[p] && !pbch_pass[p];
 
     always_ff @(posedge clk) begin
-      if (!rst_n || release_valid) begin
-        pbch_passed[p] <= 1'b0;
-      end else if (rrec_take && job.pbch && job.entry == entry_t'(p) ||
-                   record_take && res_tail.pbch && res_tail.entry == entry_t'(p)) begin
-        pbch_passed[p] <= 1'b1;
-      end
+      if (!rst_n || release_valid) pbch_passed[p] <= 1'b0;
+      else if (pbch_pass[p]) pbch_passed[p] <= 1'b1;
     end
   end
 

@@ -1222,6 +1222,7 @@ module tb_atl_sched;
   endfunction
 
   int response_delay = 0;  // added to every write response
+  bit writer_full = 0;  // every record refused
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1244,7 +1245,7 @@ module tb_atl_sched;
                                         longint'(rnd_range(2, 25)) + response_delay));
       end
       res.idle  <= inflight == 0;
-      res.ready <= (rnd() % 3) != 0;
+      res.ready <= (rnd() % 3) != 0 && !writer_full;
     end
   end
 
@@ -3610,6 +3611,42 @@ module tb_atl_sched;
     finish_case($sformatf("%0d random slots with PBCH jobs", n));
   endtask
 
+  // PBCH job 0 has an unwritten CCE, so its record goes to the writer without a decode, and
+  // PBCH job 1, UCI jobs and table entries follow it. The writer refuses every record for a
+  // while from the slot start, as it does behind a stalled AXI subordinate.
+  task automatic case_pbch_record_held(int n);
+    plan_t plan[CandMax];
+    for (int k = 0; k < n; k++) begin
+      slot_ctx_t cfg;
+      int count;
+      count = rnd_range(0, 8);
+      read_latency_max = rnd_range(1, 8);
+      memory_fast = rnd() % 2;
+      cfg = uci_cfg(count, rnd_range(0, 4), k % 2, 50 + k % 60, rnd_range(0, 255));
+      for (int i = 0; i < count; i++) plan[i] = make_plan(make_good_desc(cfg));
+      pbch_plans();
+      cfg.pbch[0] = make_pbch(rnd_range(0, 120));
+      cfg.pbch[1] = make_pbch(rnd_range(0, 120));
+      cfg.pbch[1].enable = rnd() % 2;
+      pbch_hole[0] = rnd_range(0, 7);
+      for (int u = 0; u < UciNum; u++) uci_desc_next[u] = make_uci_desc();
+      uci_plans();
+      fork
+        begin
+          repeat (rnd_range(0, 3)) @(posedge clk);
+          writer_full = 1;
+          repeat (rnd_range(20, 400)) @(posedge clk);
+          writer_full = 0;
+        end
+      join_none
+      add_slot(cfg, plan, 0);
+      wait_slots_done("PBCH record held");
+    end
+    memory_fast = 0;
+    read_latency_max = 20;
+    finish_case($sformatf("%0d slots with a held PBCH record ahead of later jobs", n));
+  endtask
+
   // MAIN
   initial begin
     start_pending = 1'b0;
@@ -3651,6 +3688,7 @@ module tb_atl_sched;
     case_pbch_budget();
     case_pbch_hold();
     case_pbch_random(12);
+    case_pbch_record_held(40);
     case_uci_counts();
     case_uci_validation();
     case_uci_budget();
