@@ -151,7 +151,7 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | UCI directed cases | review rows U1 to U5, read errors, INVALID and LLR_MISSING, budget, Q-channel, resets | 3,823 checks against the model, including the slot of 64 candidates, both PBCH jobs and 16 UCI jobs drained once (82 status words, no overflow) | `make test-top-ucicases` |
 | PBCH directed cases | review rows PB1 to PB5, budget, Q-channel, reset, INVALID, LLR_MISSING, table count 0 | 3,344 checks against the model | `make test-top-pbchcases` |
 | Merges at full descriptor rate | | jobs of 3 to 12 back-to-back entries, every record equal to the model | `make test-top-mergerate`, `make test-sched` |
-| Early termination never changes a successful result | invariant | no difference in 1,024 candidate pairs (1,000 DCI pairs, noise-only, BLER 1e-2 and 1e-3, 12 PBCH pairs and 12 UCI pairs, 31,381 checks, 660 found) on `4c43876`, whose design RTL predates this tree's Q-channel, budget, status FIFO, reset and layout changes (the 1,000-pair run was not repeated on this tree's RTL), 36 DCI, 12 PBCH and 12 UCI pairs per CI run | `make test-top-etinv TB_ETINV_COUNT=1000` |
+| Early termination never changes a successful result | invariant | no difference in 1,024 candidate pairs (1,000 DCI pairs, noise-only, BLER 1e-2 and 1e-3, 12 PBCH pairs and 12 UCI pairs, 31,381 checks, 660 found) on `5775819`, whose design RTL is this tree's, 36 DCI, 12 PBCH and 12 UCI pairs per CI run | `make test-top-etinv TB_ETINV_COUNT=1000` |
 | Requests that meet on one address or resource | outcome given for each | 18,546 checks against the specification or the model | `make test-top-meet` |
 | Escalated job stopped by the budget | record fields specified | stops at 2%, 50% and 95% of the second decode and 33 budgets across the first, every record equal to the model | `make test-top-budget` |
 | Q-channel wake with the clock stopped, and the Q-channel device reset | an access or stream beat raises `qactive` with no clock edge and waits until the return to run, reset values of the specification | 168 checks on the delivered build and 168 on the L_MAX = 2 build (an access and a stream beat with `clk` stopped, `SLOT_START` with `clk` stopped, a requester on a running clock, `qactive` through a slot start, four reset cases with an access in the first cycle after each) | `make test-top-qwake`, `make test-top-qwake-l2` |
@@ -168,21 +168,17 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Same, UCI A = 16, E = 432 (N = 256, PC bits with the weight bit) | at most 1.5e-2 | 9.6e-3 at -8.74 dB | `make accuracy-uci` |
 | Same, UCI A = 40, E = 2,000 (N = 512, repetition) | at most 1.5e-2 | 1.09e-2 at -11.93 dB | `make accuracy-uci` |
 | Same, UCI A = 100, E = 480 (N = 512, puncturing) | at most 1.5e-2 | 1.08e-2 at -2.27 dB | `make accuracy-uci` |
-| Noise-only SC-datapath enabled cycles against a full decode | at most 50% | 41.8% at the top level (1,000 candidates), 39.4% in the model (5,000), over all ALs | `make energy` |
-| Escalation to L = 8 at the BLER 1e-3 SNR, A = 40 AL 1, A = 40 AL 4, A = 100 AL 8 | at most 10% | 0, 0 and 0 of 1,000 at the top level, 0, 5 and 34 of 20,000 in the model | `make energy` |
+| Noise-only SC-datapath enabled cycles against a full decode | at most 50% | 41.8% at the top level (1,000 candidates), 39.4% in the model (5,000), over all ALs, on `5775819` | `make energy` |
+| Escalation to L = 8 at the BLER 1e-3 SNR, A = 40 AL 1, A = 40 AL 4, A = 100 AL 8 | at most 10% | 0, 0 and 0 of 1,000 at the top level, 0, 5 and 34 of 20,000 in the model, on `5775819` | `make energy` |
 | Scheduler records, path-memory ownership and result writer AXI writes | proved | 13 of 13 sby tasks pass. Path-memory ownership at two sizes, the result writer's safety and its progress bounds under a fair subordinate are proved unbounded, and the progress bounds hold to depth 30 under a free one. Scheduler safety holds to depth 17 and 19 and progress to depth 21 with the AXI subordinate and the result writer free, in one task of table, PBCH and UCI jobs and one of UCI jobs alone, with both PBCH jobs and up to two UCI jobs of a slot. The covers of the scheduler (to depth 24, a UCI decode and a slot end after UCI records among them), the core (depth 30) and the result writer (depth 40 and 30) are reached | `make formal` |
 | Line and branch coverage per unit | 90% each | at least 97.2% of lines and 96.4% of branches in every unit, 244 of 245 cover-point bins hit (every PBCH and UCI bin), on `18c325e` | `make coverage` |
 | Mutants | 30 rows, 6 on the PBCH lines, 2 on the registered write data beats, 10 on the UCI lines and 6 on the rate recovery lines of its area reduction, each killed or proved equivalent, at most two waived | 46 killed, 5 proved equivalent, 2 waived, on `18c325e` | `make mutants` |
-| Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met with the port drive and load, worst slack +331.6 ps in the scheduler (757,755 cells, 90,341 flops, 24 clock gates, 10 macros, 108,707 um2, 35 minutes on two cores) on `b9ce5e7`, whose synthesized RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
+| Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met with the port drive and load, worst slack +331.8 ps in the scheduler (756,483 cells, 90,342 flops, 24 clock gates, 10 macros, 108,278 um2, 39 minutes on two cores) on `d0b20b2`, whose design RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
 | Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | Under the port drive and load, WC setup and BC hold in ps: `atl_path` (+102.3, +17.5), `atl_llrbuf` (+98.2, +8.5), `atl_psum` (+7.8, +11.5), `atl_out` (+19.4, +17.3), `atl_regs` (+9.4, +12.9), `atl_crc` (+2.8, +10.9) and `atl_rrec_tile_syn` (+129.6, +14.8) pass. `atl_cons` (+27.8, -9.6) and `atl_rrec_core_syn` (+4.2, -11.6) fail BC hold. `atl_sched` (+11.4, -3.2) fails BC hold after two attempts, and `atl_sc` (+5.6 WC setup) reached global routing only. The failed earlier runs, commits and SDC hashes are in the design notes | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
 | Gate level, full-size netlist | one slot with a DCI candidate, a PBCH job and a UCI job equal to the model, reset from X | On the netlist of `b9ce5e7` (this tree's synthesized RTL), `gate-reset` passes 61 checks: every control output known and all 57 registers at their reset values. `gate-test` passes 39 checks in 537 s: all three records, every status word and all 15 counters equal the model's, over 2,515 cycles. The same testbench passes on the RTL in Verilator (`gate-rtl-reset` 61 checks, `gate-rtl-test` 39: all three records, every status word and all 15 counters equal the model's) | `make gate-synth gate-reset gate-test`, `make gate-rtl-reset gate-rtl-test` |
 | CI | about 30 minutes on eight cores | 59 passed, 0 failed in 86 minutes (5,141 s) on eight cores, a clean-clone run of `18c325e` (this tree's RTL and tests): lint, elab, every unit and top-level test including `test-top-budgetpair` and `test-top-qwake-l2`, 13 sby tasks, coverage (at least 97.2% of lines and 96.4% of branches in every unit) and 53 mutant rows (46 killed, 5 proved equivalent, 2 waived) | `.ci/run` |
 
-The energy figures were measured again with UCI decoding on `4c43876` and are unchanged. They
-were not measured again on this tree's RTL. Its changes since then are the Q-channel, the
-budget, the status FIFO, the reset of some registers, and registers added or restructured for
-timing, which leave every decode cycle and clock enable as it was and add one cycle to a UCI
-job's preparation. The accuracy figures come from the bit-exact model on 4,000 codewords per point. The accuracy
+The accuracy figures come from the bit-exact model on 4,000 codewords per point. The accuracy
 run does not simulate the RTL, which matches the model on every vector tested.
 
 ## Release status
@@ -226,9 +222,6 @@ What stands between this tree and release 1.2:
   +4.2 ps. The first run was at -18.0 ps there at global routing. That input has 20% of the
   period inside the core (the split of `read_addr`), so its hold buffers do not fit in its
   setup budget at WC. Two attempts were made.
-- The 1,000-pair early-termination run and the energy figures come from `4c43876`, before this
-  tree's Q-channel, budget, status FIFO, reset and layout changes, and were not repeated on
-  this tree's RTL.
 - The testbench's APB model gives up after 64 wait states, and a wake from a stopped clock
   takes about 30 cycles in `test-top-qwake`.
 - The result writer's response and intake bounds are proved unbounded only with a fair
