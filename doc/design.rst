@@ -978,11 +978,10 @@ The report times data pins only, so the paths from ``rst_n`` into the units are 
 They are timed in the layouts, once the reset is buffered.
 
 At full size (``make gate-synth GATE_SYN_CORES=2``, then ``make synth-report
-SYN_PARAMS="L_MAX=8 N_MAX=512"``) the block mapped on ``b9ce5e7``, before the construction
-busy flop, to 757,755 cells with 90,341 flops, 24 clock gates and 10 macros in 108,707 um2, in
-35 minutes on two cores. Every path met 575 MHz at the slow corner before placement, with
-the port drive and load. The worst slack was +331.6 ps, inside the scheduler, and the worst
-per unit were:
+SYN_PARAMS="L_MAX=8 N_MAX=512"``) the block mapped on ``d0b20b2`` to 756,483 cells with 90,342
+flops, 24 clock gates and 10 macros in 108,278 um2, in 39 minutes on two cores. Every path met
+575 MHz at the slow corner before placement, with the port drive and load. The worst slack was
++331.8 ps, inside the scheduler, and the worst per unit were:
 
 .. list-table::
    :header-rows: 1
@@ -990,31 +989,31 @@ per unit were:
    * - Endpoints in
      - Worst slack (ps)
    * - scheduler
-     - 331.6
+     - 331.8
    * - result writer
-     - 367.1
+     - 368.2
    * - SC controller
-     - 416.1
-   * - registers
-     - 446.5
-   * - rate recovery
-     - 459.9
+     - 396.6
    * - partial sums
-     - 488.1
+     - 426.5
+   * - rate recovery
+     - 435.5
+   * - registers
+     - 446.9
    * - CRC unit
-     - 494.9
-   * - construction
-     - 645.0
+     - 487.8
+   * - path manager
+     - 624.8
    * - block outputs
      - 650.7
    * - LLR store
-     - 654.3
-   * - path manager
-     - 665.9
+     - 654.6
+   * - construction
+     - 672.8
    * - clock-gate enables
      - 681.2 or more
    * - power unit
-     - 760.3
+     - 760.4
 
 Port budgets
 ~~~~~~~~~~~~
@@ -1169,8 +1168,8 @@ Only the first table is under the present SDC with the port drive and load (see 
 budgets), so only its runs can sign off a unit. A failed run stays in its table with the
 commit it ran on.
 
-- The path, LLR store, partial-sum, result writer, register, CRC unit and tile deinterleaver
-  runs pass, and the RTL of each is this tree's for its unit.
+- The path, LLR store, partial-sum, result writer, register, CRC unit, tile deinterleaver and
+  SC controller runs pass, and the RTL of each is this tree's for its unit.
 - The register run of ``c89489b`` fails WC setup by 20.4 ps from ``rst_n`` through its buffer
   tree into a slot context. The slot contexts, the next-slot registers and the start counters
   take their reset from registered copies of ``rst_n`` (see Clocking and reset).
@@ -1186,14 +1185,10 @@ commit it ran on.
   ``read_addr``, and its minimum delay is the flop share less the skew allowance, so the hold
   buffers it needs do not fit in its setup budget at WC. A fix needs a register at the tile
   end or a split moved toward the core, which changes the tile deinterleaver's RTL or run.
-- The SC controller run with the copied PE input select (``adcbd72``) reached global routing
-  at -14.2 ps of WC setup on one endpoint, the output ``ps_commit``, from the input
-  ``cons_node_data`` through the commit decode. The ``pipe_valid`` path of the run before is
-  gone. With the child of a direct operation taken from node flags stored with the node word
-  (``b9ce5e7``), the commit no longer starts at the construction read data, and the next run
-  reached global routing at +5.6 ps of WC setup with no failing endpoint, the worst from
-  ``crc_check_idle`` to ``leaf_valid``. Neither run's detailed route was made, because the
-  scheduler, construction and rate recovery runs took the machine's memory.
+- The SC controller run of ``b9ce5e7`` passes. The child of a direct operation comes from
+  node flags stored with the node word, so the commit strobe ``ps_commit`` does not start at
+  the construction read data (``cons_node_data``), which held the run of ``adcbd72`` 14.2 ps
+  short of WC setup at global routing.
 - The scheduler run (``87856f4``) routes every net with no violation and meets WC setup at
   +11.4 ps, but fails BC hold by 3.2 ps from a descriptor field of the beat register
   (``entry_data[23]``) through the write gate into the candidate macro's write data (review
@@ -1223,6 +1218,15 @@ commit it ran on.
      - Time, memory
      - Commit, SDC
      - Result
+   * - ``atl_sc_syn`` ``L_MAX=2 N_MAX=128``
+     - ``u_sc.abort_q$_SDFF_PN0_/CLK``
+     - 45,925, 46,450, 0
+     - 10.5, 80.3
+     - 117.1, 8.6
+     - 7,011
+     - 1.32 h, 12.7 GB
+     - ``b9ce5e7``, ``2dca2429d54e``
+     - pass
    * - ``atl_psum_syn`` ``L_MAX=4 N_MAX=256``
      - ``u_psum.g_path[0].store_high_q[100]$_DFFE_PP_/CLK``
      - 12,108, 12,139, 0
