@@ -175,7 +175,7 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Mutants | 30 rows, 6 on the PBCH lines, 2 on the registered write data beats, 10 on the UCI lines and 6 on the rate recovery lines of its area reduction, each killed or proved equivalent, at most two waived | 46 killed, 5 proved equivalent, 2 waived, on `18c325e` | `make mutants` |
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met with the port drive and load, worst slack +331.8 ps in the scheduler (756,483 cells, 90,342 flops, 24 clock gates, 10 macros, 108,278 um2, 39 minutes on two cores) on `d0b20b2`, whose design RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
 | Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | Under the port drive and load, WC setup and BC hold in ps: `atl_path` (+102.3, +17.5), `atl_llrbuf` (+98.2, +8.5), `atl_psum` (+7.8, +11.5), `atl_out` (+19.4, +17.3), `atl_regs` (+9.4, +12.9), `atl_crc` (+2.8, +10.9), `atl_rrec_tile_syn` (+129.6, +14.8) and `atl_sc` (+10.5, +8.6) pass. `atl_cons` (+27.8, -9.6) and `atl_rrec_core_syn` (+4.2, -11.6) fail BC hold. `atl_sched` (+11.4, -3.2) fails BC hold after two attempts. The failed earlier runs, commits and SDC hashes are in the design notes | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
-| Gate level, full-size netlist | one slot with a DCI candidate, a PBCH job and a UCI job equal to the model, reset from X | On the netlist of `d0b20b2` (this tree's design RTL), `gate-reset` passes 61 checks: every control output known and all 57 registers at their reset values. `gate-test` passes 39 checks in 534 s: all three records, every status word and all 15 counters equal the model's, over 2,515 cycles. The same testbench passes on the RTL in Verilator (`gate-rtl-reset` 61 checks, `gate-rtl-test` 39: all three records, every status word and all 15 counters equal the model's) | `make gate-synth gate-reset gate-test`, `make gate-rtl-reset gate-rtl-test` |
+| Gate level, full-size netlist | one slot with a DCI candidate, a PBCH job and a UCI job equal to the model, reset from X | On the netlist of `d0b20b2` (this tree's design RTL), `gate-reset` passes 61 checks: every control output known and all 57 registers at their reset values. `gate-test` passes 39 checks in 534 s: all three records, every status word and all 15 counters equal the model's, over 2,515 cycles. The same testbench passes on the RTL of `5d88b8a` in Verilator (`gate-rtl-reset` 61 checks, `gate-rtl-test` 39: all three records, every status word and all 15 counters equal the model's) | `make gate-synth gate-reset gate-test`, `make gate-rtl-reset gate-rtl-test` |
 | CI | about 30 minutes on eight cores | 59 passed, 0 failed in 86 minutes (5,141 s) on eight cores, a clean-clone run of `18c325e` (this tree's RTL and tests): lint, elab, every unit and top-level test including `test-top-budgetpair` and `test-top-qwake-l2`, 13 sby tasks, coverage (at least 97.2% of lines and 96.4% of branches in every unit) and 53 mutant rows (46 killed, 5 proved equivalent, 2 waived) | `.ci/run` |
 
 The accuracy figures come from the bit-exact model on 4,000 codewords per point. The accuracy
