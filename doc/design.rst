@@ -1168,8 +1168,8 @@ Only the first table is under the present SDC with the port drive and load (see 
 budgets), so only its runs can sign off a unit. A failed run stays in its table with the
 commit it ran on.
 
-- The path, LLR store, partial-sum, result writer, register, CRC unit, tile deinterleaver and
-  SC controller runs pass, and the RTL of each is this tree's for its unit.
+- The path, LLR store, partial-sum, result writer, register, CRC unit, tile deinterleaver, SC
+  controller and construction runs pass, and the RTL of each is this tree's for its unit.
 - The register run of ``c89489b`` fails WC setup by 20.4 ps from ``rst_n`` through its buffer
   tree into a slot context. The slot contexts, the next-slot registers and the start counters
   take their reset from registered copies of ``rst_n`` (see Clocking and reset).
@@ -1197,14 +1197,11 @@ commit it ran on.
   flops', and the macro's Liberty view asks for 50 ps of hold. Writing the macro from a copy
   of the beat register (``69c359f``) fails the same pins by 7.8 ps, so the scheduler keeps the
   RTL of ``87856f4``.
-- The construction run (``cc2f320``) reached global routing at -3.1 ps of WC setup, from the
-  input ``rd_entry`` through its buffer tree and the entry read select into a read register.
-  The store now selects on a registered copy of the entry (see Code construction). The run on
-  that RTL (``bffe420``) routed every net with no violation and met WC setup at +27.8 ps, but
-  failed BC hold by 9.6 ps on the output ``cons_busy``, which the state flops drive through two
-  gates to the power unit. That output keeps the skew allowance in its minimum delay, and its
-  0.75 split leaves a quarter of the period for the gates and their hold buffers at WC. A
-  ``cons_busy`` from its own flop, as the rate recovery core has, was not laid out.
+- The construction run of ``bffe420`` fails BC hold by 9.6 ps on the output ``cons_busy``,
+  which the state flops drove through two gates to the power unit. That output keeps the skew
+  allowance in its minimum delay, and its 0.75 split leaves a quarter of the period for the
+  gates and their hold buffers at WC. ``cons_busy`` comes from its own flop from ``5775819``
+  on, and the run on it passes.
 
 .. list-table::
    :header-rows: 1
@@ -1218,6 +1215,15 @@ commit it ran on.
      - Time, memory
      - Commit, SDC
      - Result
+   * - ``atl_cons_syn``
+     - ``u_cons.age[0][0]$_SDFFCE_PN0P_/CLK``
+     - 30,288, 30,371, 0
+     - 19.5, 83.1
+     - 197.2, 0.5
+     - 3,891
+     - 0.92 h, 9.5 GB
+     - ``5775819``, ``9695d3b84d15``
+     - pass
    * - ``atl_sc_syn`` ``L_MAX=2 N_MAX=128``
      - ``u_sc.abort_q$_SDFF_PN0_/CLK``
      - 45,925, 46,450, 0

@@ -888,11 +888,12 @@ constraints were read against the assembled block. Rows P1 to P10 are the faults
      - The construction store selects on a registered copy of the entry. The SC controller
        takes the child of a direct operation from node flags stored with the node word. The
        core loads the store address through one select by its state, and ``rrec_busy`` is a
-       flop. Each is cycle-exact at the block's ports, and the construction and core runs
-       still fail BC hold. A copy of the descriptor beat for the macro's write data made the
+       flop. The construction run then failed BC hold by 9.6 ps on ``cons_busy``, which is a
+       flop too. Each is cycle-exact at the block's ports. The construction and SC controller
+       runs pass, and the core run still fails BC hold. A copy of the descriptor beat for the macro's write data made the
        scheduler's miss 7.8 ps and was removed again (see the layout runs in the design
        notes).
      - ``make test-cons``, ``make test-core``, ``make test-rrec``, ``make test-sched``
-       (``a_entry_settled``, ``a_node_flags``, ``a_direct_flags`` and the core's request
-       source assertions, each shown to fire on a planted copy), the
+       (``a_entry_settled``, ``a_busy_is_state``, ``a_node_flags``, ``a_direct_flags`` and
+       the core's request source assertions, each shown to fire on a planted copy), the
        layout runs in the design notes

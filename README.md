@@ -174,7 +174,7 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Line and branch coverage per unit | 90% each | at least 97.2% of lines and 96.4% of branches in every unit, 244 of 245 cover-point bins hit (every PBCH and UCI bin), on `18c325e` | `make coverage` |
 | Mutants | 30 rows, 6 on the PBCH lines, 2 on the registered write data beats, 10 on the UCI lines and 6 on the rate recovery lines of its area reduction, each killed or proved equivalent, at most two waived | 46 killed, 5 proved equivalent, 2 waived, on `18c325e` | `make mutants` |
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met with the port drive and load, worst slack +331.8 ps in the scheduler (756,483 cells, 90,342 flops, 24 clock gates, 10 macros, 108,278 um2, 39 minutes on two cores) on `d0b20b2`, whose design RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
-| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | Under the port drive and load, WC setup and BC hold in ps: `atl_path` (+102.3, +17.5), `atl_llrbuf` (+98.2, +8.5), `atl_psum` (+7.8, +11.5), `atl_out` (+19.4, +17.3), `atl_regs` (+9.4, +12.9), `atl_crc` (+2.8, +10.9), `atl_rrec_tile_syn` (+129.6, +14.8) and `atl_sc` (+10.5, +8.6) pass. `atl_cons` (+27.8, -9.6) and `atl_rrec_core_syn` (+4.2, -11.6) fail BC hold. `atl_sched` (+11.4, -3.2) fails BC hold after two attempts. The failed earlier runs, commits and SDC hashes are in the design notes | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
+| Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | Under the port drive and load, WC setup and BC hold in ps: `atl_path` (+102.3, +17.5), `atl_llrbuf` (+98.2, +8.5), `atl_psum` (+7.8, +11.5), `atl_out` (+19.4, +17.3), `atl_regs` (+9.4, +12.9), `atl_crc` (+2.8, +10.9), `atl_rrec_tile_syn` (+129.6, +14.8), `atl_sc` (+10.5, +8.6) and `atl_cons` (+19.5, +0.5) pass. `atl_rrec_core_syn` (+4.2, -11.6) and `atl_sched` (+11.4, -3.2) fail BC hold after two attempts each. The failed earlier runs, commits and SDC hashes are in the design notes | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
 | Gate level, full-size netlist | one slot with a DCI candidate, a PBCH job and a UCI job equal to the model, reset from X | On the netlist of `d0b20b2` (this tree's design RTL), `gate-reset` passes 61 checks: every control output known and all 57 registers at their reset values. `gate-test` passes 39 checks in 534 s: all three records, every status word and all 15 counters equal the model's, over 2,515 cycles. The same testbench passes on the RTL of `5d88b8a` in Verilator (`gate-rtl-reset` 61 checks, `gate-rtl-test` 39: all three records, every status word and all 15 counters equal the model's) | `make gate-synth gate-reset gate-test`, `make gate-rtl-reset gate-rtl-test` |
 | CI | about 30 minutes on eight cores | 59 passed, 0 failed in 86 minutes (5,141 s) on eight cores, a clean-clone run of `18c325e` (this tree's RTL and tests): lint, elab, every unit and top-level test including `test-top-budgetpair` and `test-top-qwake-l2`, 13 sby tasks, coverage (at least 97.2% of lines and 96.4% of branches in every unit) and 53 mutant rows (46 killed, 5 proved equivalent, 2 waived) | `.ci/run` |
 
@@ -190,8 +190,8 @@ layout run now sees a driven input and a loaded output (see the design notes, Po
 What stands between this tree and release 1.2:
 
 - Under the port drive and load, the path, LLR store, partial-sum, result writer, register,
-  CRC unit, tile deinterleaver and SC controller runs pass. The scheduler, construction and
-  rate recovery core runs fail BC hold by 3.2, 9.6 and 11.6 ps (see Known issues).
+  CRC unit, tile deinterleaver, SC controller and construction runs pass. The scheduler and
+  rate recovery core runs fail BC hold by 3.2 and 11.6 ps (see Known issues).
 - The power unit is never laid out alone, so its timing, including the new `qactive` paths,
   is checked only in the full-size synthesis before placement.
 
@@ -199,23 +199,17 @@ What stands between this tree and release 1.2:
 
 - Release 1.2 is not signed off (see Release status). The layout figures in the design notes
   under the earlier SDC (ideal drivers, no load) no longer sign off any unit.
-- The `atl_cons` run fails BC hold by 9.6 ps on the output `cons_busy`, which the state flops
-  drive through two gates to the power unit, with every net routed and WC setup at +27.8 ps.
-  The run before it was 3.1 ps short of WC setup at global routing on `rd_entry`, which the
-  registered read entry removed. Two attempts were made. A `cons_busy` from its own flop was
-  not laid out.
-- The `atl_sched` run (CAND_MAX = 16) fails BC hold by 3.2 ps from a descriptor field into
-  the candidate macro's write data (review row T18), with every net routed and WC setup at
-  +11.4 ps. Hold repair meets its margin there at global routing, and detailed routing takes
-  more than the margin. A second run with the write data from its own copy of the descriptor
-  beat failed by 7.8 ps, so that copy is not in this tree. Two attempts were made. The macro's
-  clock arrives with the entry flops' within a picosecond, and its Liberty view asks for 50 ps
-  of hold.
+- The `atl_sched` run (CAND_MAX = 16) fails BC hold by 3.2 ps from a descriptor field through
+  the write gate into the candidate macro's write data (review row T18), with every net routed
+  and WC setup at +11.4 ps, after two attempts (see the design notes, Layout runs). Hold
+  repair meets its 20 ps margin there at global routing, and detailed routing takes more than
+  the margin. The macro's Liberty view asks for 50 ps of hold, so the assembled block's clock
+  tree decides this margin, and no run checks it.
 - The `atl_rrec_core_syn` run (N_MAX = 64) fails BC hold by 11.6 ps from the input
   `tile_addr` into the core's store address register, with every net routed and WC setup at
-  +4.2 ps. The first run was at -18.0 ps there at global routing. That input has 20% of the
-  period inside the core (the split of `read_addr`), so its hold buffers do not fit in its
-  setup budget at WC. Two attempts were made.
+  +4.2 ps, after two attempts. That input has 20% of the period inside the core (the split of
+  `read_addr`), so its hold buffers do not fit in its setup budget at WC. A register at the
+  tile end or a split moved toward the core would change the tile deinterleaver's RTL or run.
 - The testbench's APB model gives up after 64 wait states, and a wake from a stopped clock
   takes about 30 cycles in `test-top-qwake`.
 - The result writer's response and intake bounds are proved unbounded only with a fair
@@ -223,15 +217,13 @@ What stands between this tree and release 1.2:
 - The flat ports of the unit wrappers for UCI decoding (the UCI found event, the parity register
   and commit ports between `atl_sc` and `atl_crc`, the PC map of the construction) take the
   default port share of the SDC, because listing them as flop ports would ease their
-  constraint. With them the `atl_crc` and `atl_sc` runs pass and the `atl_cons` run routed
-  every net.
+  constraint. The `atl_crc`, `atl_sc` and `atl_cons` runs pass with them.
 - A PBCH or UCI job reads the written map of its CCEs no earlier than `PBCH_SETTLE` (eight)
   cycles after its slot start reaches the scheduler, because the LLR store marks a CCE written
   only after its six word writes. The scheduler proofs run with a wait of one cycle, because
   their written map is a free input (see the verification notes, Formal).
 - Release 1.1 software that masks `STATUS` with 0x7F00 for the status FIFO level reads a level
   of 128 as 0. The level only reaches 128 when software leaves more than 127 words unpopped.
-- The candidate macro's write data in `atl_sched` has no hold margin at BC. The macro's clock arrives before the entry flops', and its Liberty view asks for 50 ps of hold. The write data is gated by the write enable, which added about 30 ps to each path (review row T18), and hold repair meets its 20 ps margin at global routing, but detailed routing takes it back. The assembled block's clock tree decides this margin, and no run checks it.
 - The rate recovery core is laid out at N_MAX = 64, where its read port selects from 4 of the
   32 groups of each half, so the full-size read path from `chan_addr_a` is timed only in the
   synthesis before placement (the rate recovery row of Measured results). The unit test at
