@@ -984,8 +984,7 @@ or 2 fails, and ``formal-out-reach_fair`` reaches each bound less one (``c_respo
 ``c_intake_near``). ``formal-out-reach`` reaches four records
 in flight (``c_four_in_flight``), a data burst two ahead of the addresses (``c_w_ahead``), a found
 PBCH record's response (``c_tracked_answered``), a response after a reset that dropped records
-in flight (``c_after_reset``) and the wrap of the counts (``c_wrap``, at step 36). Each
-property of the table has failed its proof on a one-line fault in a copy of ``atl_out``.
+in flight (``c_after_reset``) and the wrap of the counts (``c_wrap``, at step 36).
 
 Simulation twins
 ~~~~~~~~~~~~~~~~
