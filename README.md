@@ -171,12 +171,12 @@ Checks listed in `dv/known_failures.txt` are reported but do not fail the run.
 | Noise-only SC-datapath enabled cycles against a full decode | at most 50% | 41.8% at the top level (1,000 candidates), 39.4% in the model (5,000), over all ALs, on `5775819` | `make energy` |
 | Escalation to L = 8 at the BLER 1e-3 SNR, A = 40 AL 1, A = 40 AL 4, A = 100 AL 8 | at most 10% | 0, 0 and 0 of 1,000 at the top level, 0, 5 and 34 of 20,000 in the model, on `5775819` | `make energy` |
 | Scheduler records, path-memory ownership and result writer AXI writes | proved | 13 of 13 sby tasks pass. Path-memory ownership at two sizes, the result writer's safety and its progress bounds under a fair subordinate are proved unbounded, and the progress bounds hold to depth 30 under a free one. Scheduler safety holds to depth 17 and 19 and progress to depth 21 with the AXI subordinate and the result writer free, in one task of table, PBCH and UCI jobs and one of UCI jobs alone, with both PBCH jobs and up to two UCI jobs of a slot. The covers of the scheduler (to depth 24, a UCI decode and a slot end after UCI records among them), the core (depth 30) and the result writer (depth 40 and 30) are reached | `make formal` |
-| Line and branch coverage per unit | 90% each | at least 97.2% of lines and 96.4% of branches in every unit, 244 of 245 cover-point bins hit (every PBCH and UCI bin), on `18c325e` | `make coverage` |
-| Mutants | 30 rows, 6 on the PBCH lines, 2 on the registered write data beats, 10 on the UCI lines and 6 on the rate recovery lines of its area reduction, each killed or proved equivalent, at most two waived | 46 killed, 5 proved equivalent, 2 waived, on `18c325e` | `make mutants` |
+| Line and branch coverage per unit | 90% each | at least 97.2% of lines and 96.4% of branches in every unit, 244 of 245 cover-point bins hit (every PBCH and UCI bin), on `14eebd0` | `make coverage` |
+| Mutants | 30 rows, 6 on the PBCH lines, 2 on the registered write data beats, 10 on the UCI lines and 6 on the rate recovery lines of its area reduction, each killed or proved equivalent, at most two waived | 53 rows, 9 of them on the UCI lines (row 45 left the table with its line): 46 killed, 5 proved equivalent, 2 waived, on `14eebd0` | `make mutants` |
 | Full-size synthesis, L_MAX = 8, N_MAX = 512, slow corner, before placement | 575 MHz | met with the port drive and load, worst slack +331.8 ps in the scheduler (756,483 cells, 90,342 flops, 24 clock gates, 10 macros, 108,278 um2, 39 minutes on two cores) on `d0b20b2`, whose design RTL and SDC are this tree's | `make gate-synth`, `make synth-report SYN_PARAMS="L_MAX=8 N_MAX=512"` |
 | Layout of each run of the layout plan | every net routed, no DRC violation, no negative slack at WC and BC | Under the port drive and load, WC setup and BC hold in ps: `atl_path` (+102.3, +17.5), `atl_llrbuf` (+98.2, +8.5), `atl_psum` (+7.8, +11.5), `atl_out` (+19.4, +17.3), `atl_regs` (+9.4, +12.9), `atl_crc` (+2.8, +10.9), `atl_rrec_tile_syn` (+129.6, +14.8), `atl_sc` (+10.5, +8.6) and `atl_cons` (+19.5, +0.5) pass. `atl_rrec_core_syn` (+4.2, -11.6) and `atl_sched` (+11.4, -3.2) fail BC hold after two attempts each. The failed earlier runs, commits and SDC hashes are in the design notes | `make pnr`, `make pnr-unit SYN_TOP=... SYN_PARAMS=...` |
 | Gate level, full-size netlist | one slot with a DCI candidate, a PBCH job and a UCI job equal to the model, reset from X | On the netlist of `d0b20b2` (this tree's design RTL), `gate-reset` passes 61 checks: every control output known and all 57 registers at their reset values. `gate-test` passes 39 checks in 534 s: all three records, every status word and all 15 counters equal the model's, over 2,515 cycles. The same testbench passes on the RTL of `5d88b8a` in Verilator (`gate-rtl-reset` 61 checks, `gate-rtl-test` 39: all three records, every status word and all 15 counters equal the model's) | `make gate-synth gate-reset gate-test`, `make gate-rtl-reset gate-rtl-test` |
-| CI | about 30 minutes on eight cores | 59 passed, 0 failed in 86 minutes (5,141 s) on eight cores, a clean-clone run of `18c325e` (this tree's RTL and tests): lint, elab, every unit and top-level test including `test-top-budgetpair` and `test-top-qwake-l2`, 13 sby tasks, coverage (at least 97.2% of lines and 96.4% of branches in every unit) and 53 mutant rows (46 killed, 5 proved equivalent, 2 waived) | `.ci/run` |
+| CI | about 30 minutes on eight cores | 59 passed, 0 failed in 83 minutes (5,009 s) on eight cores, a clean-clone run of `14eebd0` (this tree's RTL and tests): lint, elab, every unit and top-level test including `test-top-budgetpair` and `test-top-qwake-l2`, 13 sby tasks, coverage (at least 97.2% of lines and 96.4% of branches in every unit) and 53 mutant rows (46 killed, 5 proved equivalent, 2 waived) | `.ci/run` |
 
 The accuracy figures come from the bit-exact model on 4,000 codewords per point. The accuracy
 run does not simulate the RTL, which matches the model on every vector tested.
@@ -239,7 +239,7 @@ What stands between this tree and release 1.2:
 - Each gate-level run decodes a single slot, so no multi-candidate slot, error case, Q-channel
   handshake or reset under traffic has run on a netlist (see the verification notes, Limits).
 - `formal-sched-reach` runs against a 20-minute wall-clock time-out in its sby file, so
-  `.ci/run` starts it at a higher priority (its run time is in the verification notes, Formal).
+  `.ci/run` starts it at a higher priority. It took 720 s in the CI run of `14eebd0`.
 - Only the model's own round trip checks the PBCH payload recovery at `L_max` 64 and with
   nonzero bits after the half-frame bit (see the verification notes, Reference model).
 - The CRC does not cover the `L_max` class, so a PBCH job programmed with the wrong class still
@@ -283,7 +283,7 @@ What stands between this tree and release 1.2:
   proved equivalent, and row 57 (the rate recovery state's unused code) is killed only by
   forcing that code in the unit test.
 - `.ci/run` takes well over its aim of about 30 minutes on eight cores (the CI row of Measured
-  results). Its top-level testbench build with coverage (`make COVERAGE=1 build-top`) takes
-  most of an hour beside the mutant and proof jobs, and `make test-top-qwake-l2` builds a
-  second top-level testbench at L_MAX = 2, about 20 minutes more of one build. Its time on two cores
-  with the present tests is not measured.
+  results). In the run of `14eebd0` the top-level testbench build with coverage
+  (`make COVERAGE=1 build-top`) took 3,653 s beside the mutant and proof jobs, and
+  `make test-top-qwake-l2` built a second top-level testbench at L_MAX = 2 in 1,351 s. Its
+  time on two cores with the present tests is not measured.
