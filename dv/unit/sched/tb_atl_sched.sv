@@ -2840,7 +2840,6 @@ module tb_atl_sched;
 
   function automatic context_pair_t context_pair(int row);
     context_pair_t pair;
-    response_hold = 200;
     pair.first = uci_cfg(1, 0, 0, row);
     pair.first.expected = '0;
     pair.first_plan[0] = make_plan(make_good_desc(pair.first, 0));
@@ -2887,6 +2886,7 @@ module tb_atl_sched;
   task automatic case_budget_next_context();
     context_pair_t pair;
     pair = context_pair(36);
+    response_hold = 200;
     for (int run = -1; run < 3; run++) begin
       string what;
       what = run < 0 ? "measuring run" :
@@ -2911,6 +2911,7 @@ module tb_atl_sched;
     int offset[2] = '{-20, 2};
     context_pair_t pair;
     pair = context_pair(38);
+    response_hold = 200;
     for (int run = -1; run < 2; run++) begin
       string what;
       longint unsigned due;
