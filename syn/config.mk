@@ -51,7 +51,12 @@ export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
 # Hold is repaired with some margin, because the slack after detailed routing and extraction
-# moves by a few picoseconds from the estimate the repair works on.
+# moves by a few picoseconds from the estimate the repair works on. At the scheduler's candidate
+# macro the write data lost 23 ps of hold between that estimate and the routed netlist, which
+# the macro's 50 ps hold time leaves no room for, so that run repairs with 40 ps.
+ifeq ($(SYN_TOP),atl_sched_syn)
+  export HOLD_SLACK_MARGIN ?= 40
+endif
 export HOLD_SLACK_MARGIN ?= 20
 # Hold repair buffer limit, see syn/hold_repair.tcl
 export PRE_CTS_TCL = $(SYN_ROOT)/syn/hold_repair.tcl
