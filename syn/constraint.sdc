@@ -139,13 +139,6 @@ split_net atl_out_syn res_idle 0.75 {atl_sched_syn res_idle}
 split_net atl_cons_syn cons_busy 0.75 {atl_sched_syn job_cons_busy}
 split_net atl_rrec_syn rrec_busy 0.75 {atl_sched_syn job_rrec_busy}
 split_net atl_rrec_core_syn rrec_busy 0.75 {atl_sched_syn job_rrec_busy}
-# Store read request and address of the tile deinterleaver, from its column walk through the
-# run length compare and the word increment, into the core's store request registers. There
-# the address passes one select by the controller state, and the request one gate. At 50%,
-# with the hold select of the address there, the tile end missed by 287.3 ps (request) and
-# 433.5 ps (address) before placement, where the core end had +588.5 ps and +634.5 ps.
-split_net atl_rrec_tile_syn read_req 0.25 {atl_rrec_core_syn tile_req}
-split_net atl_rrec_tile_syn read_addr 0.20 {atl_rrec_core_syn tile_addr}
 
 # PATH MANAGER
 # Start and list size from SC control flops, the frozen flag from its node pipeline. The
@@ -205,13 +198,13 @@ dict set flop_outputs atl_rrec_syn {}
 
 # RATE RECOVERY CORE AND TILE DEINTERLEAVER
 # The two runs of the rate recovery take the ports of atl_rrec_syn at its budgets. The tile
-# rows and done flag are tile flops, and the job's E, first word and the tile start are core
-# flops. E meets the tile's E register through its hold mux alone. The start reaches the
+# rows, done flag and store request and address are tile flops, and the job's E, first word
+# and the tile start are core flops. E meets the tile's E register through its hold mux alone. The start reaches the
 # tile's phase logic and the enable of its E and search registers, so the core end keeps the
 # logic share.
 dict set flop_inputs atl_rrec_core_syn {
   job slot_ctx llr_rvalid llr_written
-  row_valid row_llr row_pos row_count tile_done
+  row_valid row_llr row_pos row_count tile_done tile_req tile_addr
 }
 dict set flop_outputs atl_rrec_core_syn {job_e}
 dict set flop_inputs atl_rrec_tile_syn {start e word_base read_valid}

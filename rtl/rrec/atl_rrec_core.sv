@@ -152,9 +152,8 @@ module atl_rrec_core
     end
   end
 
-  // The address and half load on every cycle with no hold or request select, so that tile_addr
-  // passes a single select and its hold buffers can use the fifth of the period that the port
-  // leaves the core. The store reads them only with a request.
+  // The address and half load on every cycle with no hold or request select. The store reads
+  // them only with a request.
   always_ff @(posedge clk) begin
     llr.addr <= (state == ST_TILE) ? tile_addr : read_addr;
     llr.half <= job_half;

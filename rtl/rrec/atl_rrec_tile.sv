@@ -13,7 +13,8 @@ module atl_rrec_tile
     input e_t e,
     input store_addr_t word_base,  // held through the job
 
-    // Store reads, registered by the caller, data two cycles after the request
+    // Store reads from the tile's own flops, registered again by the caller, data two cycles
+    // after the request
     output logic read_req,
     output store_addr_t read_addr,
     input logic read_valid,
@@ -248,8 +249,17 @@ module atl_rrec_tile
   assign last_band = band_base + side_t'(Lanes) >= side;
 
   assign fire = (phase == PH_RUN) && !issue_done && (!tile_start || !pending[fill_slot]);
-  assign read_req = fire && (second || need_low || need_high);
-  assign read_addr = read_high ? word_now + 1'b1 : word_now;
+
+  // The request leaves from flops, because the column walk behind it takes most of the period
+  // and the core's address register needs the rest for the hold buffers of its port.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) read_req <= 1'b0;
+    else read_req <= fire && (second || need_low || need_high);
+  end
+
+  always_ff @(posedge clk) begin
+    read_addr <= read_high ? word_now + 1'b1 : word_now;
+  end
 
   always_ff @(posedge clk) begin
     if (phase == PH_LENGTH) begin
@@ -360,7 +370,7 @@ module atl_rrec_tile
   end
 
   // READ STEPS
-  // Step fields travel with the request and meet the data two cycles later.
+  // Step fields travel with the request and meet the data three cycles after the walk fires.
   typedef struct packed {
     logic read_high;
     logic use_kept;
@@ -373,8 +383,8 @@ module atl_rrec_tile
   } step_t;
 
   step_t step_now;
-  step_t [2:0] step_pipe;
-  logic [2:0] step_valid;
+  step_t [3:0] step_pipe;
+  logic [3:0] step_valid;
   step_t landed;
 
   assign step_now = '{
@@ -390,14 +400,14 @@ module atl_rrec_tile
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) step_valid <= '0;
-    else step_valid <= {step_valid[1:0], fire};
+    else step_valid <= {step_valid[2:0], fire};
   end
 
   always_ff @(posedge clk) begin
-    step_pipe <= {step_pipe[1:0], step_now};
+    step_pipe <= {step_pipe[2:0], step_now};
   end
 
-  assign landed = step_pipe[2];
+  assign landed = step_pipe[3];
 
   // TILE BUFFER
   // Two tiles in one buffer, one filling while the other drains
@@ -418,7 +428,7 @@ module atl_rrec_tile
       .landed_column_end(landed.column_end),
       .landed_column(landed.column),
       .landed_offset(landed.offset),
-      .write(step_valid[2] && landed.column_end),
+      .write(step_valid[3] && landed.column_end),
       .write_slot(landed.slot),
       .drain_fire(drain_fire),
       .drain_slot(drain_slot),
@@ -431,7 +441,7 @@ module atl_rrec_tile
       full <= '0;
     end else begin
       for (int s = 0; s < Slots; s++) begin
-        if (step_valid[2] && landed.tile_end && (landed.slot == 1'(s))) full[s] <= 1'b1;
+        if (step_valid[3] && landed.tile_end && (landed.slot == 1'(s))) full[s] <= 1'b1;
         else if (drain_release[s]) full[s] <= 1'b0;
       end
     end
