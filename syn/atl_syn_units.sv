@@ -1252,3 +1252,110 @@ module atl_llrbuf_syn
       .pwr  (pwr)
   );
 endmodule
+
+// POWER UNIT
+// The run also holds the gates of atl_top that form the unit's slot-pending and drained inputs.
+// The clock gates stay in atl_top.
+module atl_pwr_syn
+  import atl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic llrbuf_busy,
+    input logic sched_busy,
+    input logic rrec_busy,
+    input logic cons_busy,
+    input logic core_busy,
+    input logic out_busy,
+    input logic [LMax-1:0] core_live,
+    input logic s_axis_tvalid,
+    input logic psel,
+    input logic [CtxNum-1:0] slot_ctx_busy,
+    input logic start_waiting,
+    input logic sched_drained,
+    input logic res_idle,
+    input logic policy_deny,
+
+    output logic llrbuf_en,
+    output logic sched_en,
+    output logic rrec_en,
+    output logic cons_en,
+    output logic core_en,
+    output logic out_en,
+    output logic [LMax-1:0] path_en,
+    output logic hold,
+    output logic cache_invalidate,
+    output logic stopped,
+
+    input lsize_e esc_ss_lsize,
+    input logic esc_starts_at_2,
+    input lsize_e esc_dec_lsize,
+    input al_e esc_dec_al,
+    input logic esc_esc_enable,
+    input logic esc_esc_valid,
+    input metric_t esc_esc_metric,
+    input metric_t [AlNum-1:0] esc_esc_threshold,
+    input metric_t [AlNum-1:0] esc_esc_threshold_l4,
+    output lsize_e esc_job_lsize,
+    output logic esc_escalate,
+
+    input  logic qreq_n,
+    output logic qaccept_n,
+    output logic qdeny,
+    output logic qactive
+);
+
+  atl_pwr_if pwr ();
+  atl_esc_if esc ();
+
+  assign pwr.llrbuf_busy = llrbuf_busy;
+  assign pwr.sched_busy = sched_busy;
+  assign pwr.rrec_busy = rrec_busy;
+  assign pwr.cons_busy = cons_busy;
+  assign pwr.core_busy = core_busy;
+  assign pwr.out_busy = out_busy;
+  assign pwr.core_live = core_live;
+  assign pwr.stream_valid = s_axis_tvalid;
+  assign pwr.apb_sel = psel;
+  assign pwr.start_waiting = start_waiting;
+  assign pwr.policy_deny = policy_deny;
+
+  // Gates of atl_top
+  assign pwr.slot_pending = |slot_ctx_busy;
+  assign pwr.drained = sched_drained && res_idle && !rrec_busy && !cons_busy;
+
+  assign llrbuf_en = pwr.llrbuf_en;
+  assign sched_en = pwr.sched_en;
+  assign rrec_en = pwr.rrec_en;
+  assign cons_en = pwr.cons_en;
+  assign core_en = pwr.core_en;
+  assign out_en = pwr.out_en;
+  assign path_en = pwr.path_en;
+  assign hold = pwr.hold;
+  assign cache_invalidate = pwr.cache_invalidate;
+  assign stopped = pwr.stopped;
+
+  assign esc.ss_lsize = esc_ss_lsize;
+  assign esc.starts_at_2 = esc_starts_at_2;
+  assign esc.dec_lsize = esc_dec_lsize;
+  assign esc.dec_al = esc_dec_al;
+  assign esc.esc_enable = esc_esc_enable;
+  assign esc.esc_valid = esc_esc_valid;
+  assign esc.esc_metric = esc_esc_metric;
+  assign esc.esc_threshold = esc_esc_threshold;
+  assign esc.esc_threshold_l4 = esc_esc_threshold_l4;
+  assign esc_job_lsize = esc.job_lsize;
+  assign esc_escalate = esc.escalate;
+
+  atl_pwr u_pwr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pwr(pwr),
+      .esc(esc),
+      .qreq_n(qreq_n),
+      .qaccept_n(qaccept_n),
+      .qdeny(qdeny),
+      .qactive(qactive)
+  );
+endmodule

@@ -57,6 +57,7 @@ dict set top_ports atl_regs_syn {
 dict set top_ports atl_out_syn {rst_n m_axi_*}
 dict set top_ports atl_llrbuf_syn {rst_n s_axis_*}
 dict set top_ports atl_sched_syn {rst_n axi_ar* axi_r*}
+dict set top_ports atl_pwr_syn {rst_n qreq_n s_axis_tvalid psel qaccept_n qdeny qactive}
 foreach unit {
   atl_path_syn atl_sc_syn atl_crc_syn atl_psum_syn atl_cons_syn atl_rrec_syn atl_rrec_core_syn
   atl_rrec_tile_syn
@@ -64,9 +65,11 @@ foreach unit {
   dict set top_ports $unit {rst_n}
 }
 
-# Outputs of each unit wrapper that reach the power unit, which is never laid out alone. They
-# keep the skew allowance in their minimum delay, like the outputs of the block.
+# Outputs of each unit wrapper that reach the power unit. They keep the skew allowance in their
+# minimum delay, like the outputs of the block, so their hold is checked at both ends. So do
+# the clock enables of the power unit, whose clock gates sit in atl_top outside every run.
 set pwr_outputs [dict create]
+dict set pwr_outputs atl_pwr_syn {llrbuf_en sched_en rrec_en cons_en core_en out_en}
 dict set pwr_outputs atl_regs_syn {policy_deny start_waiting}
 dict set pwr_outputs atl_llrbuf_syn {llrbuf_busy}
 dict set pwr_outputs atl_out_syn {out_busy}
@@ -79,8 +82,7 @@ dict set pwr_outputs atl_sc_syn {pwr_core_busy pwr_core_live}
 # Nets between two units whose ends share the period unevenly. The sender's output takes the
 # given share and every receiver's input the rest of the period, so the two ends of a net add
 # up to the period by construction. The end that gives up time is the one with a few gates
-# or a wire behind the port. The power unit is not laid out alone, so its ends are checked
-# only in the full-size run.
+# or a wire behind the port.
 set split_inputs [dict create]
 set split_outputs [dict create]
 proc split_net {sender port output_share receivers} {
@@ -105,7 +107,13 @@ split_net atl_sc_syn crc_a 0.70 {atl_crc_syn ctl_a}
 # The wire through the SC controller takes 18% of the period.
 split_net atl_sched_syn dec_rnti 0.55 {atl_sc_syn dec_rnti}
 split_net atl_sc_syn crc_rnti 0.37 {atl_crc_syn ctl_rnti}
-# Path enables of the power unit, wired through the SC controller to the partial-sum gates
+# Path enables of the power unit, from the reset and the SC controller's live set through a
+# few gates, then wired through the SC controller to its own and the partial-sum clock gates.
+# The live set and busy flag are gates behind SC flops and path flops. The wire through the
+# SC controller takes 20% of the period and the power unit 15% from the reset port.
+split_net atl_sc_syn pwr_core_busy 0.65 {atl_pwr_syn core_busy}
+split_net atl_sc_syn pwr_core_live 0.65 {atl_pwr_syn core_live}
+split_net atl_pwr_syn path_en 0.45 {atl_sc_syn pwr_path_en}
 split_net atl_sc_syn ps_path_en 0.25 {atl_psum_syn ps_path_en}
 # Partial-sum read and commit strobes and the construction read enable, from the SC read
 # pipeline and the construction data, into the partial-sum and construction read registers
@@ -135,10 +143,16 @@ split_net atl_sc_syn chan_en 0.40 {atl_rrec_syn chan_en atl_rrec_core_syn chan_e
 split_net atl_out_syn res_ready 0.45 {atl_sched_syn res_ready}
 # Busy flags of the units, compares of their state flops, into the scheduler's drain flag and
 # the power unit
-split_net atl_out_syn res_idle 0.75 {atl_sched_syn res_idle}
-split_net atl_cons_syn cons_busy 0.75 {atl_sched_syn job_cons_busy}
-split_net atl_rrec_syn rrec_busy 0.75 {atl_sched_syn job_rrec_busy}
-split_net atl_rrec_core_syn rrec_busy 0.75 {atl_sched_syn job_rrec_busy}
+split_net atl_out_syn res_idle 0.75 {atl_sched_syn res_idle atl_pwr_syn res_idle}
+split_net atl_cons_syn cons_busy 0.75 {atl_sched_syn job_cons_busy atl_pwr_syn cons_busy}
+split_net atl_rrec_syn rrec_busy 0.75 {atl_sched_syn job_rrec_busy atl_pwr_syn rrec_busy}
+split_net atl_rrec_core_syn rrec_busy 0.75 {atl_sched_syn job_rrec_busy atl_pwr_syn rrec_busy}
+# Clock enables of the power unit into the clock gates of atl_top, a wire away. The quarter of
+# the period covers the wire, the gate's setup and the insertion delay of the unit's tree below
+# the gate, by which the gate's clock runs ahead of the unit's registers.
+foreach port {llrbuf_en sched_en rrec_en cons_en core_en out_en} {
+  split_net atl_pwr_syn $port 0.25 {}
+}
 
 # PATH MANAGER
 # Start and list size from SC control flops, the frozen flag from its node pipeline. The
@@ -209,6 +223,15 @@ dict set flop_inputs atl_rrec_core_syn {
 dict set flop_outputs atl_rrec_core_syn {job_e}
 dict set flop_inputs atl_rrec_tile_syn {start e word_base read_valid}
 dict set flop_outputs atl_rrec_tile_syn {}
+
+# POWER UNIT
+# Escalation fields and thresholds from the scheduler's decode registers, and the policy bit of
+# the control register. The stopped flag, hold and cache invalidate leave from power unit flops.
+dict set flop_inputs atl_pwr_syn {
+  esc_ss_lsize esc_starts_at_2 esc_dec_lsize esc_dec_al esc_esc_enable esc_esc_valid
+  esc_esc_metric esc_esc_threshold esc_esc_threshold_l4 policy_deny
+}
+dict set flop_outputs atl_pwr_syn {}
 
 # SLOT SCHEDULER
 # Slot contexts, unit ready and done flags and entry, SC result, power hold and LLR written map
