@@ -147,11 +147,13 @@ split_net atl_out_syn res_idle 0.75 {atl_sched_syn res_idle atl_pwr_syn res_idle
 split_net atl_cons_syn cons_busy 0.75 {atl_sched_syn job_cons_busy atl_pwr_syn cons_busy}
 split_net atl_rrec_syn rrec_busy 0.75 {atl_sched_syn job_rrec_busy atl_pwr_syn rrec_busy}
 split_net atl_rrec_core_syn rrec_busy 0.75 {atl_sched_syn job_rrec_busy atl_pwr_syn rrec_busy}
-# Clock enables of the power unit into the clock gates of atl_top, a wire away. The quarter of
-# the period covers the wire, the gate's setup and the insertion delay of the unit's tree below
-# the gate, by which the gate's clock runs ahead of the unit's registers.
+# Clock enables of the power unit into the clock gates of atl_top, a wire away. The 15% covers
+# the wire, the gate's setup and the insertion delay of the unit's tree below the gate, by which
+# the gate's clock runs ahead of the unit's registers. The enables keep the skew allowance in
+# their minimum delay, so the power unit needs the rest of the period for the hold buffers
+# behind the busy flags that it joins.
 foreach port {llrbuf_en sched_en rrec_en cons_en core_en out_en} {
-  split_net atl_pwr_syn $port 0.25 {}
+  split_net atl_pwr_syn $port 0.15 {}
 }
 
 # PATH MANAGER
