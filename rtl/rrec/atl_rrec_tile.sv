@@ -13,8 +13,7 @@ module atl_rrec_tile
     input e_t e,
     input store_addr_t word_base,  // held through the job
 
-    // Store reads from the tile's own flops, registered again by the caller, data two cycles
-    // after the request
+    // Store reads from its own flops, registered again by the caller, data two cycles later
     output logic read_req,
     output store_addr_t read_addr,
     input logic read_valid,
