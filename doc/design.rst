@@ -463,19 +463,22 @@ takes the running position.
 - Sum. The magnitude sum takes the drained rows, which hold each LLR once, and not the
   store words, some of which are read twice.
 
-At E = 8,192 (T = 128, 35 tiles) a job reads 583 REG words and takes 804 cycles from its
-acceptance to ``rrec_done``. The target is 1,100 cycles, and ``make test-rrec`` fails a job of
-E = 8,192 that takes longer.
+In ``make test-rrec`` a job of E = 8,192 (T = 128, 35 tiles) reads 583 REG words and takes
+820 cycles from its acceptance to ``rrec_done``. The target is 1,100 cycles, and the test
+fails a job of E = 8,192 that takes longer.
 
-The tile's read address reaches the core with a fifth of the period left (the split of
-``read_addr``, see Port budgets). The hold buffers that it needs at the fast corner take
-setup time at the slow corner, so the register that takes it can afford no more than one gate
-in front. The store address and half registers therefore load on every cycle,
-the tile's address in the tile state and the gather's otherwise, with no hold select and no
-select on the tile's request. The store reads them only with a request. The checker asserts
-that the tile requests only in the tile state and that every request carries the address of
-its source from the cycle before. ``rrec_busy`` comes from its own flop, which takes the
-controller's next state in the same way as ``rrec_ready``.
+The tile drives its store read request and address from its own flops, because the column
+walk behind them takes most of the period. The core takes them at the flop share (see Port
+budgets) and registers them again toward the store, so a read's data arrives three cycles
+after the walk step that issues it. The step fields travel with the read through four
+pipeline stages and meet the registered data word.
+
+The store address and half registers load on every cycle, the tile's address in the tile
+state and the gather's otherwise, with no hold select and no select on the tile's request.
+The store reads them only with a request. The checker asserts that the tile requests only in
+the tile state and that every request carries the address of its source from the cycle
+before. ``rrec_busy`` comes from its own flop, which takes the controller's next state in the
+same way as ``rrec_ready``.
 
 Repetition is combined at every N from 32 to 512, with up to 32 terms at N = 256. The tiles
 deliver the repeats of a position out of e order, and a sum that is rounded or saturated
@@ -1027,7 +1030,7 @@ period spent outside the unit, and the shares compose across units:
   has neither enable nor synchronous-reset flops. An enable that fans out to a register bank
   does not.
 - A net between two units with logic at both ends takes 50% at each end.
-- Twenty-two nets are split unevenly, each listed in the SDC with its reason. The sender's
+- Twenty-nine nets are split unevenly, each listed in the SDC with its reason. The sender's
   output takes its share and every receiver's input the rest of the period, so the two ends
   of a net add up to the period. The end that gives up time has a few gates or a wire behind
   its port.
@@ -1035,6 +1038,24 @@ period spent outside the unit, and the shares compose across units:
   it faces the SoC interconnect. The Q-channel request is asynchronous and is a false path,
   and so are the paths from ``psel`` and ``s_axis_tvalid`` to ``qactive``, which the power
   controller synchronizes.
+
+The power unit's ports take the budgets of the nets they meet:
+
+- The escalation fields and thresholds and the policy bit come from registers and take the
+  flop share. The ports of the block that reach the unit (``rst_n``, ``qreq_n``,
+  ``s_axis_tvalid``, ``psel`` and the three Q-channel outputs) take the top share.
+- The SC controller's live set and busy flag leave it at 35% of the period. The path enables
+  take 45% outside the power unit, so they reach the SC controller at 55% and leave it toward
+  the partial sums at 75%. The power unit has 20% of the period from the live set and 15% from
+  the reset port, and the wire through the SC controller 20%.
+- The busy flags of the result writer, construction and rate recovery reach the power unit as
+  further receivers of their splits.
+- The six clock enables drive the clock gates of ``atl_top``, which lie outside every run,
+  and take 15% of the period outside the unit. That covers the wire, the gate's setup and the
+  insertion delay of the gated tree below the gate, by which the gate's clock runs ahead of
+  the unit's registers. The enables keep the skew allowance in their minimum delay (see Clock
+  model), so the unit needs the rest of the period for the hold buffers behind the busy flags
+  that it joins.
 
 Every minimum input delay is 2% of the period, the fast-corner clock to output of the driving
 flop, less the skew allowance below.
@@ -1076,8 +1097,10 @@ register of each unit it exchanges data with.
 Hold of a net between two laid-out units is checked once, at the receiving unit's input,
 which launches 60 ps early with only the 2% clock to output. An output to another laid-out
 unit therefore gets a minimum output delay of the clock uncertainty less 2% of the period,
-which asks only for the clock to output that the receiver assumes. Outputs of the block and
-outputs to the power unit keep the allowance. A path from an input straight to an output
+which asks only for the clock to output that the receiver assumes. Outputs of the block keep
+the allowance, and so do the power unit's clock enables, whose clock gates sit in ``atl_top``
+outside every run. Outputs to the power unit keep it too, so their hold is checked at both
+ends. A path from an input straight to an output
 toward another laid-out unit is not hold checked in the unit run, because both ends refer to
 one pin and the receiver's check covers the whole net.
 
@@ -1115,8 +1138,9 @@ deinterleaver does not shrink with N_MAX. We therefore lay it out as two runs.
 stage with the channel memory), at N_MAX = 64. ``atl_rrec`` only wires the two together.
 The nets between them are budgeted like any other nets between units (see Port budgets), and
 the tile takes the cancel and the store read data and valid straight from the ports of
-``atl_rrec``. Synthesized flat before placement (``make synth synth-report SYN_TOP=...``), the
-two runs are:
+``atl_rrec``. Synthesized flat before placement on ``ea1383c`` (``make synth synth-report
+SYN_TOP=...``), where the tile's read request and address still left it through gates, the
+two runs were:
 
 .. list-table::
    :header-rows: 1
@@ -1137,6 +1161,12 @@ two runs are:
      - 4,129.2
      - +84.4 (``rrec_busy`` port)
 
+The power unit is laid out whole in ``atl_pwr_syn``. The run also holds the two gates of
+``atl_top`` that form its inputs ``slot_pending``, the OR of the scheduler's slot context busy
+flags, and ``drained``, the AND of the scheduler's drained flag, the result writer's idle flag
+and the inverted busy flags of rate recovery and construction. The six clock gates that its
+enables drive stay in ``atl_top``.
+
 The reduced runs leave out what only the full size has:
 
 - the L = 8 crossbar and six of the eight datapaths of ``atl_sc`` (the run has two, at
@@ -1149,8 +1179,9 @@ The reduced runs leave out what only the full size has:
   selects of the three code sizes from N = 128 to 512,
 - 48 of the 64 candidate entries of ``atl_sched``.
 
-The tile deinterleaver of the rate recovery is laid out at full size. These parts, the power
-unit and the wiring of ``atl_top`` are timed only in the full-size run, before placement.
+The tile deinterleaver of the rate recovery is laid out at full size. These parts, the clock
+gates and the remaining wiring of ``atl_top`` are timed only in the full-size run, before
+placement.
 
 Layout runs
 ~~~~~~~~~~~

@@ -537,10 +537,13 @@ of the SDC. The rows below are the faults they showed in the constraints.
        laid-out unit, both ends of one net would carry it, and the sending run would pad
        every output bit by about 80 ps at the fast corner.
      - medium
-     - Hold of a net between two laid-out units is checked once, at the receiving input. An
-       output toward another laid-out unit asks only for the clock to output that the
-       receiver assumes (the clock uncertainty less 2% of the period, 15.2 ps). Outputs of
-       the block and outputs to the power unit keep the allowance.
+     - Hold of a net between two laid-out units is checked once, at the receiving input,
+       unless the net goes to the power unit. An output toward another laid-out unit asks
+       only for the clock to output that the receiver assumes (the clock uncertainty less 2%
+       of the period, 15.2 ps). Outputs of the block and outputs to the power unit keep the
+       allowance, so the hold of a net into the power unit, which has a layout run of its
+       own, is checked at both ends. The power unit's clock enables keep it too, because
+       their clock gates sit in ``atl_top`` outside every run.
      - The layout runs in the table of the design notes, which meet hold at both corners
        with these minimum output delays.
    * - T6
@@ -592,16 +595,17 @@ of the SDC. The rows below are the faults they showed in the constraints.
        no path from an input to an output, and found the nine paths on the tree before the
        change. That search was run once and is not a make target.
    * - T10
-     - An output toward the power unit keeps the allowance, because that unit is never laid
-       out alone, so a path from a unit input to such an output has the same conflict as row
-       T9. The first ``atl_sched`` run under the reference-pin SDC ended global routing at
-       -82.2 ps of hold on ``pwr_sched_busy`` (from ``slot_start``) and about -55 ps on
-       ``drained`` (from ``res_idle`` and the busy flags of rate recovery and construction).
+     - An output toward the power unit keeps the allowance (row T5), so a path from a unit
+       input to such an output has the same conflict as row T9. The first ``atl_sched`` run
+       under the reference-pin SDC ended global routing at -82.2 ps of hold on
+       ``pwr_sched_busy`` (from ``slot_start``) and about -55 ps on ``drained`` (from
+       ``res_idle`` and the busy flags of rate recovery and construction).
      - high
      - The register file sends ``start_waiting`` from its pending flags to the power unit,
        which counts it as scheduler activity, and the scheduler's busy flag no longer
        includes the start. The scheduler's ``drained`` covers its own fetch, jobs and records,
-       and the other idle flags are joined at the power unit's input.
+       and the other idle flags are joined at the power unit's input, by a gate of
+       ``atl_top`` that the power unit's layout run holds.
      - ``make test-pwr`` (a waiting start keeps five enables on, ``a_waiting_start_clocked``),
        ``make test-sched`` (the drain case with the new ``drained``), ``make test-top-qchannel``.
        The later ``atl_sched`` runs no longer fail hold on these outputs (row T13).
@@ -715,7 +719,10 @@ of the SDC. The rows below are the faults they showed in the constraints.
        macro's write data is now zero outside a write, and that gate adds about 30 ps at BC to
        each path from the entry flops. The run then passes at +0.4 ps of BC hold, still on a
        write data pin of the macro, whose clock arrives about 10 ps before the entry flops'
-       and whose Liberty view asks for 50 ps of hold. The SDC is unchanged.
+       and whose Liberty view asks for 50 ps of hold. The SDC is unchanged. The scheduler
+       run repairs hold with a 40 ps margin (``HOLD_SLACK_MARGIN``), where the other runs
+       keep 20 ps, because the macro's write data lost 23 ps of hold between global and
+       detailed routing, which a 20 ps margin does not cover.
      - The five ``atl_sched`` runs of this tree, the last of which is the row in the layout
        table of the design notes. ``make test-sched`` and the full-size gate-level runs with
        the gate in place.
@@ -887,13 +894,18 @@ constraints were read against the assembled block. Rows P1 to P10 are the faults
      - medium
      - The construction store selects on a registered copy of the entry. The SC controller
        takes the child of a direct operation from node flags stored with the node word. The
-       core loads the store address through one select by its state, and ``rrec_busy`` is a
-       flop. The construction run then failed BC hold by 9.6 ps on ``cons_busy``, which is a
-       flop too. Each is cycle-exact at the block's ports. The construction and SC controller
-       runs pass, and the core run still fails BC hold. A copy of the descriptor beat for the macro's write data made the
-       scheduler's miss 7.8 ps and was removed again (see the layout runs in the design
-       notes).
+       tile deinterleaver drives its store request and address from its own flops, so the
+       core takes ``tile_req`` and ``tile_addr`` at the flop share and loads the store
+       address through one select by its state. ``rrec_busy`` is a flop. The construction run
+       then failed BC hold by 9.6 ps on ``cons_busy``, which is a flop too. A tile read
+       leaves a cycle after the column walk issues it, and the tile's step pipeline has one
+       more stage to meet the data, so a UCI job takes more cycles of preparation. Every
+       other fix is cycle-exact at the block's ports. The construction and SC controller
+       runs pass, and the core run still fails BC hold. A copy of the descriptor beat for
+       the macro's write data made the scheduler's miss 7.8 ps and was removed again (see
+       the layout runs in the design notes).
      - ``make test-cons``, ``make test-core``, ``make test-rrec``, ``make test-sched``
        (``a_entry_settled``, ``a_busy_is_state``, ``a_node_flags``, ``a_direct_flags`` and
        the core's request source assertions, each shown to fire on a planted copy), the
-       layout runs in the design notes
+       layout runs in the design notes. ``make test-rrec`` prepares a UCI job of E = 8,192
+       in 820 cycles (target 1,100).
