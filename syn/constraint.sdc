@@ -109,12 +109,13 @@ split_net atl_sched_syn dec_rnti 0.55 {atl_sc_syn dec_rnti}
 split_net atl_sc_syn crc_rnti 0.37 {atl_crc_syn ctl_rnti}
 # Path enables of the power unit, from the reset and the SC controller's live set through a
 # few gates, then wired through the SC controller to its own and the partial-sum clock gates.
-# The live set and busy flag are gates behind SC flops and path flops. The wire through the
-# SC controller takes 20% of the period and the power unit 15% from the reset port.
+# The live set and busy flag are gates behind SC flops and path flops. The power unit takes 20%
+# of the period from the reset port, where 15% left it 38.4 ps short at WC with its port
+# buffers, the wire through the SC controller 18% and the partial sums' gates the last 22%.
 split_net atl_sc_syn pwr_core_busy 0.65 {atl_pwr_syn core_busy}
 split_net atl_sc_syn pwr_core_live 0.65 {atl_pwr_syn core_live}
-split_net atl_pwr_syn path_en 0.45 {atl_sc_syn pwr_path_en}
-split_net atl_sc_syn ps_path_en 0.25 {atl_psum_syn ps_path_en}
+split_net atl_pwr_syn path_en 0.40 {atl_sc_syn pwr_path_en}
+split_net atl_sc_syn ps_path_en 0.22 {atl_psum_syn ps_path_en}
 # Partial-sum read and commit strobes and the construction read enable, from the SC read
 # pipeline and the construction data, into the partial-sum and construction read registers
 split_net atl_sc_syn ps_rd_en 0.40 {atl_psum_syn ps_rd_en}
