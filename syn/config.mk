@@ -52,12 +52,21 @@ export ADDER_MAP_FILE :=
 
 # Hold is repaired with some margin, because the slack after detailed routing and extraction
 # moves by a few picoseconds from the estimate the repair works on. At the scheduler's candidate
-# macro the write data lost 23 ps of hold between that estimate and the routed netlist, which
-# the macro's 50 ps hold time leaves no room for, so that run repairs with 40 ps.
-ifeq ($(SYN_TOP),atl_sched_syn)
-  export HOLD_SLACK_MARGIN ?= 40
-endif
+# macro the write data lost 20 to 23 ps of hold between that estimate and the routed netlist,
+# which the macro's 50 ps hold time leaves no room for, so that run repairs the macro's pins
+# with 45 ps (syn/hold_repair.tcl). A 40 ps margin on every path of the run put hold buffers on
+# setup paths and took 30 ps of WC setup from the record registers.
 export HOLD_SLACK_MARGIN ?= 20
+ifeq ($(SYN_TOP),atl_sched_syn)
+  export MACRO_HOLD_SLACK_MARGIN ?= 45
+endif
+# The power unit joins busy flags that arrive at half the period into clock enables that keep
+# the skew allowance in their minimum delay, so those paths need 135 ps at BC and get 439 ps at
+# WC. A single repair at a 20 ps margin left them 10 to 23 ps short of hold, so that run repairs
+# hold again at rising margins (syn/hold_repair.tcl).
+ifeq ($(SYN_TOP),atl_pwr_syn)
+  export HOLD_REPAIR_STEPS ?= 0 10 20
+endif
 # Hold repair buffer limit, see syn/hold_repair.tcl
 export PRE_CTS_TCL = $(SYN_ROOT)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_ROOT)/syn/hold_repair.tcl
