@@ -861,6 +861,55 @@ def abandon_cases(rng, n_max):
     return cases
 
 
+# DROPS THROUGH THE TILE WALK
+# Cycles from the job's acceptance to the cancel or reset, through the setup, the first reads,
+# the tile changes and the last reads of each walk. Cancels take every cycle. Resets take every
+# second or third cycle of the long walks, which still meets every read phase because the reads
+# come in runs, and the testbench fails a build whose drops miss one.
+DROP_SWEEPS = [
+    # A, E, cancels, resets
+    (12, 64, range(12, 46), range(12, 40)),
+    (12, 8192, list(range(12, 200)) + list(range(780, 818)),
+     list(range(12, 200, 3)) + list(range(780, 818, 2))),
+    (30, 6000, list(range(40, 70)) + list(range(585, 630)), range(585, 630, 2)),
+]
+FOLLOW_E_MAX = 1500  # keeps the clean jobs after the drops short
+
+
+def follow_case(rng, n_max, index):
+    """A clean job for after a drop, mostly UCI, a DCI or PBCH job now and then where it fits."""
+    if index % 10 == 3 and n_max >= 512:
+        return make_pbch_case(rng, int(rng.integers(0, 8)), int(rng.integers(0, 1008)),
+                              int(rng.integers(0, 121)))
+    if index % 10 == 7 and n_max >= 128:
+        al = int(rng.choice([1, 2]))
+        dci = make_case(rng, fit_geometry(rng, al), al, random_a(rng, al))
+        if (1 << dci["n_log2"]) <= n_max:
+            add_sums(rng, [dci])
+            return dci
+    codes = sorted(key for key in uci_pairs()[0] if (1 << key[0]) <= n_max)
+    pairs = [(a, e) for a, e in uci_pairs()[0][codes[int(rng.integers(len(codes)))]]
+             if e <= FOLLOW_E_MAX]
+    a, e = pairs[int(rng.integers(len(pairs)))]
+    return make_uci_case(rng, a, e)
+
+
+def drop_sweep_cases(rng, n_max):
+    """UCI jobs dropped through their tile walk, each followed in the same half by a clean job
+    in the first cycle that the interface allows. A reset lasts one edge or three."""
+    cases = []
+    for a, e, cancels, resets in DROP_SWEEPS:
+        if (1 << rm_params(uci_k(a), e, 10)[0]) > n_max:
+            continue
+        drops = [(cycles, 3) for cycles in cancels]
+        drops += [(-cycles, 1 + 2 * (index % 2)) for index, cycles in enumerate(resets)]
+        for cycles, edges in drops:
+            dropped = make_uci_case(rng, a, e, name=f"drop-uci-e{e}")
+            dropped.update(abandon=cycles, at_once=True, reset_edges=edges)
+            cases += [dropped, follow_case(rng, n_max, len(cases) // 2)]
+    return cases
+
+
 def check_coverage(cases, n_max):
     """Names of the codes whose reachable bins the cases leave out, with the number left."""
     covered = covered_bins(cases)
@@ -897,7 +946,8 @@ def write_cases(cases, path):
                 f"{int(case['below'])}\n"
             )
             out.write(f"uci {int(case.get('uci', False))} {case.get('limit', 0)}\n")
-            out.write(f"flow {case.get('abandon', 0)} {int(case.get('full_read', False))}\n")
+            out.write(f"flow {case.get('abandon', 0)} {int(case.get('full_read', False))} "
+                      f"{int(case.get('at_once', False))} {case.get('reset_edges', 3)}\n")
             out.write(f"words {len(case['addresses'])}\n")
             for address, word in zip(case["addresses"], case["words"]):
                 out.write(f"{address} " + " ".join(str(int(v)) for v in word) + "\n")
@@ -933,6 +983,10 @@ def main():
     cases += rounding_chain(extra_rng, args.n_max)
     cases += abandon_cases(extra_rng, args.n_max)
     cases += window_cases(extra_rng, cases, args.n_max)
+
+    # A fifth generator for the drops through the tile walk
+    drop_rng = np.random.default_rng(args.seed + 4)
+    cases += drop_sweep_cases(drop_rng, args.n_max)
 
     downlink = [case for case in cases if not case.get("uci")]
     mismatches = sum(not model_check(case) for case in downlink)

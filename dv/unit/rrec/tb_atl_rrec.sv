@@ -84,6 +84,88 @@ module tb_atl_rrec
     if (rst_n && job.rrec_done) done_pulses <= done_pulses + 1;
   end
 
+  // HANDSHAKE CHECKS
+  // Busy in every cycle with a job held up to its done, never with ready, no done without a
+  // job, and neither ready nor busy in the first cycle after reset
+  bit handshake_on = 1'b1;
+  int handshake_errors = 0;
+  string current_case = "";
+  logic after_reset = 1'b0;  // reset at the last edge
+
+  task automatic handshake_error(input string what);
+    if (handshake_errors < 10) $display("  @%0d case %s: %s", cycle, current_case, what);
+    handshake_errors++;
+  endtask
+
+  always @(posedge clk) begin
+    after_reset <= !rst_n;
+    if (rst_n && handshake_on) begin
+      if (job.rrec_busy && job.rrec_ready) handshake_error("busy and ready together");
+      if (filling && !job.rrec_done && !job.rrec_busy) handshake_error("not busy with a job held");
+      if (job.rrec_done && !filling) handshake_error("done with no job held");
+      if (after_reset && (job.rrec_ready || job.rrec_busy)) begin
+        handshake_error("ready or busy in the first cycle after reset");
+      end
+    end
+  end
+
+  // STORE READS AROUND A DROPPED JOB
+  // A drop is classed by the last store request at or before the edge that takes the cancel
+  // or the reset, zero to two cycles back or none (3), and by a read returning in that cycle.
+  logic [1:0] recent_req = '0;  // requests at the last two edges, newest in bit 0
+  int job_reads = 0;  // requests since the last acceptance
+  bit dropped = 1'b0;  // from the drop to the next acceptance
+  int late_reads = 0;  // requests after the edge that takes the cancel, or after reset
+  int late_total = 0;
+  int late_drops = 0;
+  int drop_class[2][4] = '{default: 0};  // cancel and reset, by distance
+  int drop_returning[2] = '{0, 0};
+  string late_label = "";
+
+  always @(posedge clk) begin
+    recent_req <= {recent_req[0], llr.req};
+    if (rst_n && job.rrec_valid && job.rrec_ready) begin
+      job_reads <= 0;
+      dropped   <= 1'b0;
+    end else if (llr.req) job_reads <= job_reads + 1;
+    if (dropped && rst_n && llr.req) late_reads <= late_reads + 1;
+  end
+
+  // Sampled at the falling edge that raises the cancel or the reset
+  function automatic int read_distance();
+    if (llr.req) return 0;
+    if (recent_req[0]) return 1;
+    if (recent_req[1]) return 2;
+    return 3;
+  endfunction
+
+  function automatic string distance_text(input int distance, input bit returning = 0);
+    string text;
+    if (distance == 0) text = "a store request in that cycle";
+    else if (distance < 3) text = $sformatf("the last store request %0d cycles before", distance);
+    else text = "no store request within two cycles";
+    if (returning) text = {text, ", a read returning"};
+    return text;
+  endfunction
+
+  task automatic open_drop(input string label);
+    dropped = 1'b1;
+    late_reads = 0;
+    late_label = label;
+  endtask
+
+  // Requests after the previous drop, counted once the next job is accepted. The dropped job
+  // must issue none, because its half can be released by then.
+  task automatic close_drop();
+    if (late_label != "" && late_reads != 0) begin
+      $display("FAIL case %s: %0d store requests after the drop", late_label, late_reads);
+      failed++;
+      late_total += late_reads;
+      late_drops++;
+    end
+    late_label = "";
+  endtask
+
   // Decoder reads of the half that is not being filled, one read a cycle. A sweep takes
   // every group of the half's code on port a and, at a random offset, on port b.
   bit swept_a[NMax/PeNum];
@@ -181,6 +263,8 @@ module tb_atl_rrec
     int limit;  // preparation cycles, 0 for none
     int abandon;  // cancel after this many cycles, reset if negative, 0 for a clean job
     bit full_read;  // the other half must be read in full on both ports during the fill
+    bit at_once;  // the next job comes in the first cycle that the interface allows
+    int reset_edges;  // edges that a reset lasts
     int word_count;
     int address[StoreWords];
     int llrs[StoreWords][LlrsPerReg];
@@ -238,6 +322,8 @@ module tb_atl_rrec
     void'($fscanf(fd, "%s", token));
     c.abandon   = read_int();
     c.full_read = 1'(read_int());
+    c.at_once = 1'(read_int());
+    c.reset_edges = read_int();
     void'($fscanf(fd, "%s", token));
     c.word_count = read_int();
     for (int w = 0; w < c.word_count; w++) begin
@@ -383,7 +469,23 @@ module tb_atl_rrec
     end
   endtask
 
-  task automatic run_case(ref case_t c, input logic chan_half);
+  // Class of a drop in the retry cases, which run the same job again
+  task automatic note_drop(ref case_t c, input bit kind);
+    int distance;
+    string what;
+    distance = read_distance();
+    what = "cancel";
+    if (kind) what = "reset";
+    if (c.uci) begin
+      drop_class[kind][distance]++;
+      if (llr.rvalid) drop_returning[kind]++;
+    end
+    $display("  case %0d: %s after %0d cycles, %0d store reads before it, %s", c.index, what,
+             kind ? -c.cancel : c.cancel, job_reads,
+             distance_text(distance, llr.rvalid));
+  endtask
+
+  task automatic run_case(ref case_t c, input logic chan_half, input bit at_once = 0);
     int reads_before;
     int cycles;
     bit done;
@@ -395,6 +497,7 @@ module tb_atl_rrec
     string label;
 
     label = (c.name == "") ? $sformatf("%0d", c.index) : $sformatf("%0d %s", c.index, c.name);
+    current_case = label;
 
     // The package function that gives job.rm, checked on its own
     rm = rm_params_nmax(k_t'(c.k), e_t'(c.e), c.uci);
@@ -420,9 +523,11 @@ module tb_atl_rrec
       background_en   = 1'b1;
       drive_job(c, chan_half);
       repeat (c.cancel) @(negedge clk);
+      note_drop(c, 0);
       job.cancel = 1'b1;
       @(negedge clk);
       job.cancel = 1'b0;
+      open_drop(label);
       repeat (20) begin
         @(negedge clk);
         if (job.rrec_done) begin
@@ -438,7 +543,9 @@ module tb_atl_rrec
     if (c.cancel < 0) begin
       drive_job(c, chan_half);
       repeat (-c.cancel) @(negedge clk);
+      note_drop(c, 1);
       rst_n = 1'b0;
+      open_drop(label);
       repeat (3) @(negedge clk);
       rst_n = 1'b1;
       reads_before = reads;
@@ -448,12 +555,13 @@ module tb_atl_rrec
       drive_job(c, chan_half, 1);
     end else begin
       background_half = !chan_half;
-      @(negedge clk);
+      if (!at_once) @(negedge clk);
       background_en = 1'b1;
       clear_sweep();
       done_pulses = 0;
-      drive_job(c, chan_half);
+      drive_job(c, chan_half, at_once);
     end
+    close_drop();
     wait_done(done, missing, llr_sum, below, cycles);
     @(negedge clk);
     background_en = 1'b0;
@@ -540,8 +648,14 @@ module tb_atl_rrec
   task automatic abandon_case(ref case_t c, input logic chan_half);
     string label;
     bit ok;
+    int distance;
+    bit returning;
+    int reads_before_drop;
+    bit kind;
     ok = 1;
     label = (c.name == "") ? $sformatf("%0d", c.index) : $sformatf("%0d %s", c.index, c.name);
+    current_case = label;
+    kind = c.abandon < 0;
     load_store(c);
     chan_errors = 0;
     background_half = !chan_half;
@@ -551,18 +665,33 @@ module tb_atl_rrec
     drive_job(c, chan_half);
     if (c.abandon > 0) begin
       repeat (c.abandon) @(negedge clk);
+      distance = read_distance();
+      returning = llr.rvalid;
+      reads_before_drop = job_reads;
       job.cancel = 1'b1;
       @(negedge clk);
       job.cancel = 1'b0;
       background_en = 1'b0;
+      open_drop(label);
     end else begin
       repeat (-c.abandon - 1) @(negedge clk);
       background_en = 1'b0;
       @(negedge clk);
+      distance = read_distance();
+      returning = llr.rvalid;
+      reads_before_drop = job_reads;
       rst_n = 1'b0;
-      repeat (3) @(negedge clk);
+      open_drop(label);
+      repeat (c.reset_edges) @(negedge clk);
       rst_n = 1'b1;
       forget_half(!chan_half);
+
+      // The scheduler offers no job in the first cycle after reset
+      if (c.at_once) @(negedge clk);
+    end
+    if (c.uci) begin
+      drop_class[kind][distance]++;
+      if (returning) drop_returning[kind]++;
     end
     forget_half(chan_half);
     if (done_pulses != 0) begin
@@ -583,6 +712,8 @@ module tb_atl_rrec
     $display("case %s: %s after %0d cycles, N %0d mode %0d", label,
              (c.abandon > 0) ? "cancel" : "reset", (c.abandon > 0) ? c.abandon : -c.abandon, c.n,
              c.mode);
+    $display("  %0d store reads before it, %s", reads_before_drop,
+             distance_text(distance, returning));
   endtask
 
   // UNUSED STATE CODE
@@ -593,6 +724,7 @@ module tb_atl_rrec
     int cycles;
     @(negedge clk);
     $assertoff;
+    handshake_on = 1'b0;
     // The code is no member of the state type, so the forced value cannot be cast to it.
     /* verilator lint_off ENUMVALUE */
     force dut.u_core.state = 3'b111;
@@ -606,6 +738,7 @@ module tb_atl_rrec
     end
     repeat (2) @(negedge clk);
     $asserton;
+    handshake_on = 1'b1;
     if (job.rrec_ready && !job.rrec_busy) begin
       passed++;
       $display("case unused state: idle again after %0d cycles", cycles + 1);
@@ -620,6 +753,7 @@ module tb_atl_rrec
     string path;
     case_t c;
     logic  chan_half;
+    bit    at_once;
 
     if (!$value$plusargs("cases=%s", path)) path = "cases.txt";
     fd = $fopen(path, "r");
@@ -644,15 +778,40 @@ module tb_atl_rrec
     unused_state_case();
 
     chan_half = 1'b0;
+    at_once   = 1'b0;
     while (read_case(
         c
     )) begin
-      if (c.abandon != 0) abandon_case(c, chan_half);
-      else begin
-        run_case(c, chan_half);
+      if (c.abandon != 0) begin
+        abandon_case(c, chan_half);
+        at_once = c.at_once;
+      end else begin
+        run_case(c, chan_half, at_once);
         chan_half = !chan_half;
+        at_once   = 1'b0;
       end
     end
+    close_drop();
+
+    check(handshake_errors == 0, $sformatf("%0d handshake errors", handshake_errors));
+
+    // Every drop class of a UCI job, for cancel and for reset
+    for (int kind = 0; kind < 2; kind++) begin
+      string what;
+      what = "cancel";
+      if (kind != 0) what = "reset";
+      $display("UCI jobs dropped by %s: %0d, %0d and %0d with the last store request 0, 1 and",
+               what, drop_class[kind][0], drop_class[kind][1], drop_class[kind][2]);
+      $display("  2 cycles back, %0d with none within two cycles, %0d with a read returning",
+               drop_class[kind][3], drop_returning[kind]);
+      for (int distance = 0; distance < 3; distance++) begin
+        check(drop_class[kind][distance] != 0,
+              $sformatf("no UCI job dropped by %s with %s", what, distance_text(distance)));
+      end
+      check(drop_returning[kind] != 0,
+            $sformatf("no UCI job dropped by %s with a read returning", what));
+    end
+    $display("store requests after a drop: %0d in %0d dropped jobs", late_total, late_drops);
 
     $display("%0d passed, %0d failed", passed, failed);
     $fclose(fd);
