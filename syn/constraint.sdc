@@ -228,11 +228,12 @@ dict set flop_inputs atl_rrec_tile_syn {start e word_base read_valid}
 dict set flop_outputs atl_rrec_tile_syn {}
 
 # POWER UNIT
-# Escalation fields and thresholds from the scheduler's decode registers, and the policy bit of
-# the control register. The stopped flag, hold and cache invalidate leave from power unit flops.
+# Escalation fields and thresholds from the scheduler's decode registers, and the policy bit and
+# the waiting-start flag of the registers. The stopped flag, hold and cache invalidate leave from
+# power unit flops.
 dict set flop_inputs atl_pwr_syn {
   esc_ss_lsize esc_starts_at_2 esc_dec_lsize esc_dec_al esc_esc_enable esc_esc_valid
-  esc_esc_metric esc_esc_threshold esc_esc_threshold_l4 policy_deny
+  esc_esc_metric esc_esc_threshold esc_esc_threshold_l4 policy_deny start_waiting
 }
 dict set flop_outputs atl_pwr_syn {}
 

@@ -468,13 +468,19 @@ module atl_regs
     if (start_accept) start_pending_next[start_ctx] = 1'b1;
   end
 
+  // The power unit joins the waiting flag into clock enables whose hold and setup leave it a
+  // narrow window, so the flag leaves from a flop of its own, loaded from the next pending set.
+  logic start_waiting_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       start_pending_q <= '0;
+      start_waiting_q <= 1'b0;
       start_older_q <= 1'b0;
       seq_q <= '0;
     end else begin
       start_pending_q <= start_pending_next;
+      start_waiting_q <= start_pending_next != '0;
       if (start_pending_next != '1) start_older_q <= start_pending_next[1];
       if (start_accept) seq_q <= seq_q + 1'b1;
     end
@@ -578,7 +584,7 @@ module atl_regs
   end
 
   assign policy_deny = ctrl_q;
-  assign start_waiting = start_pending_q != '0;
+  assign start_waiting = start_waiting_q;
   assign irq = irq_q;
 
   // COUNTERS

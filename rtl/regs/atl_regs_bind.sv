@@ -53,6 +53,8 @@ bind atl_regs atl_regs_chk #(
     .half_sealed(slot.half_sealed),
     .start_accept(start_accept),
     .start_new_ctx(start_ctx),
+    .start_pending(start_pending_q),
+    .start_waiting(start_waiting),
     .pbch_job({ns_q[NsPbchJob+1], ns_q[NsPbchJob]}),
     .pbch_floor(ns_q[NsPbchFloor]),
     .table_count(table_count),

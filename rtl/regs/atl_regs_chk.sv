@@ -41,6 +41,8 @@ module atl_regs_chk
 
     input logic start_accept,
     input logic start_new_ctx,
+    input logic [CtxNum-1:0] start_pending,
+    input logic start_waiting,
     input logic [PbchNum-1:0][31:0] pbch_job,
     input logic [31:0] pbch_floor,
     input logic [7:0] table_count,  // NS_TABLE_COUNT as written
@@ -352,6 +354,11 @@ module atl_regs_chk
   a_budget_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
       $past(rst_n) && $past(budget) != '0 |-> irq_status[CAUSE_BUDGET]);
+
+  // The waiting flag is registered from the next pending set, so it must repeat the set it
+  // stands for
+  a_waiting_is_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) start_waiting == (start_pending != '0));
 
   a_overrun_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
