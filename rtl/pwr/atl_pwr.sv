@@ -58,10 +58,16 @@ module atl_pwr
   assign apb_wake = pwr.apb_sel || apb_sel_q;
 
   // A start that waits in the registers counts as scheduler work, so the scheduler and the
-  // LLR store get the edge that takes it.
+  // LLR store get the edge that takes it. The scheduler's busy flag wakes the same units, but
+  // only through wake_q. The scheduler leaves idle only by taking a start that waited in the
+  // cycle before (a_sched_busy_after_start in the checker), and that start is in wake_now, so
+  // wake_q already holds those enables in its first busy cycle and the enables are the same as
+  // with the flag in wake_now. The flag comes late in the period, and the enables keep the skew
+  // allowance in their minimum delay, so the path from it to the clock gates had no room for
+  // its hold buffers.
   logic sched_wake;
 
-  assign sched_wake = pwr.sched_busy || pwr.start_waiting;
+  assign sched_wake = pwr.start_waiting;
 
   typedef enum int unsigned {
     UNIT_LLRBUF,
@@ -86,12 +92,15 @@ module atl_pwr
   assign wake_now[UNIT_CORE] = !rst_n || pwr.core_busy || sched_wake;
   assign wake_now[UNIT_OUT] = !rst_n || pwr.out_busy || apb_wake;
 
+  localparam logic [UNIT_COUNT-1:0] SchedWoken = (1 << UNIT_LLRBUF) | (1 << UNIT_SCHED) |
+      (1 << UNIT_RREC) | (1 << UNIT_CONS) | (1 << UNIT_CORE);
+
   // A unit keeps its clock for one cycle after its work ends. Its last event pulse is then
   // cleared before the clock stops, because the registers count pulses on the free clock.
   // The same cycle gives every unit the edge at which reset is released.
   always_ff @(posedge clk) begin
     if (!rst_n) wake_q <= '1;
-    else wake_q <= wake_now;
+    else wake_q <= wake_now | (pwr.sched_busy ? SchedWoken : '0);
   end
 
   assign wake = wake_now | wake_q;

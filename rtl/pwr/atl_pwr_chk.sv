@@ -60,6 +60,12 @@ module atl_pwr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       start_waiting |-> sched_en && llrbuf_en && rrec_en && cons_en && core_en);
 
+  // The power unit joins the scheduler's busy flag into the enables one cycle late, which
+  // holds only while the scheduler leaves idle by taking a start that waited in the cycle before
+  a_sched_busy_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && sched_busy && !$past(sched_busy) |-> $past(start_waiting));
+
   a_paths_need_core :
   assert property (@(posedge clk) disable iff (!rst_n) path_en != '0 |-> core_busy && core_en);
 

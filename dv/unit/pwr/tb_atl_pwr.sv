@@ -227,7 +227,8 @@ module tb_atl_pwr;
   always @(negedge clk) begin
     if (rand_activity) begin
       pwr.llrbuf_busy = $urandom_range(99) < 20;
-      pwr.sched_busy = $urandom_range(99) < 20;
+      // The scheduler leaves idle only by taking a start that waited in the cycle before
+      pwr.sched_busy = (pwr.sched_busy || pwr.start_waiting) && $urandom_range(99) < 60;
       pwr.start_waiting = $urandom_range(99) < 15;
       pwr.rrec_busy = $urandom_range(99) < 20;
       pwr.cons_busy = $urandom_range(99) < 20;
