@@ -231,7 +231,9 @@ $(TB_L2_SIM): $(TB_SOURCES) dv/tb/atl_tb.f $(TB_RTL)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --timescale 1ns/1ps -j $(JOBS) --top-module atl_tb \
 	  -GLMax=2 -Mdir $(TB_L2_BUILD)/obj -Idv/tb -f rtl/atl.f -f rtl/atl_chk.f -f dv/tb/atl_tb.f
 
-.PHONY: test-top-qwake-l2
+.PHONY: build-top-l2 test-top-qwake-l2
+build-top-l2: $(TB_L2_SIM)
+
 test-top-qwake-l2: $(TB_L2_SIM)
 	@$(TB_L2_SIM) +test=qwake $(TB_RUN_ARGS) $(call cov_file,$@) > $(TB_L2_BUILD)/qwake.log 2>&1; \
 	code=$$?; \
