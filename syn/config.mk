@@ -60,14 +60,7 @@ export HOLD_SLACK_MARGIN ?= 20
 ifeq ($(SYN_TOP),atl_sched_syn)
   export MACRO_HOLD_SLACK_MARGIN ?= 45
 endif
-# The power unit joins busy flags that arrive at half the period into clock enables that keep
-# the skew allowance in their minimum delay, so those paths need 135 ps at BC and get 439 ps at
-# WC. A single repair at a 20 ps margin left them 10 to 23 ps short of hold, so that run repairs
-# hold again at rising margins (syn/hold_repair.tcl).
-ifeq ($(SYN_TOP),atl_pwr_syn)
-  export HOLD_REPAIR_STEPS ?= 0 10 20
-endif
-# Hold repair buffer limit, see syn/hold_repair.tcl
+# Timing repair hook: buffer limit and macro hold margin, see syn/hold_repair.tcl
 export PRE_CTS_TCL = $(SYN_ROOT)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_ROOT)/syn/hold_repair.tcl
 

@@ -11,11 +11,6 @@
 # the pins of the RAM macros, in place of HOLD_SLACK_MARGIN. For the length of the repair the
 # macros' clock pins carry that much more hold uncertainty, which is removed again before the
 # flow writes its constraints, so every later report checks the SDC as written.
-#
-# HOLD_REPAIR_STEPS, where a run sets it, lists hold margins (ps) for further hold repairs after
-# the flow's own. Hold repair inserts a buffer only where the setup slack covers the whole
-# remaining shortfall up to the margin, so a path whose hold and setup windows are narrow gets
-# no buffer at all at a 20 ps margin. Repairs at rising margins add the buffers that fit.
 rename repair_timing_helper repair_timing_helper_flow
 
 proc macro_pins {} {
@@ -55,14 +50,6 @@ proc repair_timing_helper {args} {
     set_clock_uncertainty -hold [expr {$uncertainty + $extra}] $macro_clock_pins
   }
   repair_timing_helper_flow -max_buffer_percent 100 {*}$args
-  if {[info exists ::env(HOLD_REPAIR_STEPS)]} {
-    set setup_margin 0
-    if {[info exists ::env(SETUP_SLACK_MARGIN)]} { set setup_margin $::env(SETUP_SLACK_MARGIN) }
-    foreach margin $::env(HOLD_REPAIR_STEPS) {
-      log_cmd repair_timing -hold -hold_margin $margin -setup_margin $setup_margin \
-        -max_buffer_percent 100 -verbose
-    }
-  }
   if {[llength $macro_clock_pins] > 0} {
     unset_clock_uncertainty -hold $macro_clock_pins
   }
